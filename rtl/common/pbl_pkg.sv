@@ -8,88 +8,88 @@ package pbl_pkg;
   // ---------------------------------------------------------------------------
   // Address and line geometry
   // ---------------------------------------------------------------------------
-  localparam int PA_W          = 40;
-  localparam int LINE_BYTES    = 128;
-  localparam int SECTOR_BYTES  = 32;
-  localparam int NUM_SECTOR    = 4;
-  localparam int SECTOR_IDX_W  = 2;
-  localparam int LINE_OFF_W    = 7;
-  localparam int SECTOR_OFF_W  = 5;
-  localparam int LINE_ADDR_W   = PA_W - LINE_OFF_W;
-  localparam int LINE_W        = LINE_BYTES * 8;
-  localparam int SECTOR_W      = SECTOR_BYTES * 8;
-  localparam int WORD_W        = 64;
+  localparam int PA_W = 40;
+  localparam int LINE_BYTES = 128;
+  localparam int SECTOR_BYTES = 32;
+  localparam int NUM_SECTOR = 4;
+  localparam int SECTOR_IDX_W = 2;
+  localparam int LINE_OFF_W = 7;
+  localparam int SECTOR_OFF_W = 5;
+  localparam int LINE_ADDR_W = PA_W - LINE_OFF_W;
+  localparam int LINE_W = LINE_BYTES * 8;
+  localparam int SECTOR_W = SECTOR_BYTES * 8;
+  localparam int WORD_W = 64;
   localparam int WORDS_PER_SEC = SECTOR_W / WORD_W;
 
   // ---------------------------------------------------------------------------
   // Block sizes
   // ---------------------------------------------------------------------------
-  localparam int MAX_SM        = 16;
-  localparam int MAX_SLICE     = 16;
-  localparam int NUM_PART      = 8;
-  localparam int NUM_BUCKET    = 64;
-  localparam int NUM_WARP      = 64;
+  localparam int MAX_SM = 16;
+  localparam int MAX_SLICE = 16;
+  localparam int NUM_PART = 8;
+  localparam int NUM_BUCKET = 64;
+  localparam int NUM_WARP = 64;
 
-  localparam int SRC_W         = 5;
-  localparam int HOST_SRC      = 16;
-  localparam int SM_W          = 4;
-  localparam int SLICE_W       = 4;
-  localparam int PART_W        = 3;
-  localparam int BUCKET_W      = 6;
-  localparam int WARP_W        = 6;
-  localparam int REQ_TAG_W     = 8;
-  localparam int XTXN_W        = 8;
+  localparam int SRC_W = 5;
+  localparam int HOST_SRC = 16;
+  localparam int SM_W = 4;
+  localparam int SLICE_W = 4;
+  localparam int PART_W = 3;
+  localparam int BUCKET_W = 6;
+  localparam int WARP_W = 6;
+  localparam int REQ_TAG_W = 8;
+  localparam int XTXN_W = 8;
 
   // ---------------------------------------------------------------------------
   // L1
   // ---------------------------------------------------------------------------
-  localparam int L1_WAYS       = 8;
-  localparam int L1_WAY_W      = 3;
-  localparam int L1_SETS       = 128;
-  localparam int L1_SET_W      = 7;
-  localparam int L1_MSHRS      = 32;
-  localparam int L1_MERGE      = 8;
-  localparam int EPOCH_W       = 3;
-  localparam int SMEM_ADDR_W   = L1_WAY_W + L1_SET_W;
-  localparam int SMEM_LATENCY  = 2;
-  localparam int CARVE_W       = 2;
+  localparam int L1_WAYS = 8;
+  localparam int L1_WAY_W = 3;
+  localparam int L1_SETS = 128;
+  localparam int L1_SET_W = 7;
+  localparam int L1_MSHRS = 32;
+  localparam int L1_MERGE = 8;
+  localparam int EPOCH_W = 3;
+  localparam int SMEM_ADDR_W = L1_WAY_W + L1_SET_W;
+  localparam int SMEM_LATENCY = 2;
+  localparam int CARVE_W = 2;
 
   // ---------------------------------------------------------------------------
   // L2 slice
   // ---------------------------------------------------------------------------
-  localparam int L2_WAYS       = 16;
-  localparam int L2_WAY_W      = 4;
-  localparam int L2_SETS_MAX   = 256;
-  localparam int L2_SET_W_MAX  = 8;
-  localparam int L2_ROW_W      = L2_SET_W_MAX + L2_WAY_W;
-  localparam int L2_MSHRS      = 96;
-  localparam int L2_MSHR_W     = 7;
-  localparam int QUOTA_W       = 7;
-  localparam int WBB_DEPTH     = 16;
-  localparam int WBB_IDX_W     = 4;
-  localparam int PW_DEPTH      = 64;
+  localparam int L2_WAYS = 16;
+  localparam int L2_WAY_W = 4;
+  localparam int L2_SETS_MAX = 256;
+  localparam int L2_SET_W_MAX = 8;
+  localparam int L2_ROW_W = L2_SET_W_MAX + L2_WAY_W;
+  localparam int L2_MSHRS = 96;
+  localparam int L2_MSHR_W = 7;
+  localparam int QUOTA_W = 7;
+  localparam int WBB_DEPTH = 16;
+  localparam int WBB_IDX_W = 4;
+  localparam int PW_DEPTH = 64;
 
   // ---------------------------------------------------------------------------
   // Crossbar
   // ---------------------------------------------------------------------------
   localparam int XBAR_IN_DEPTH = 8;
-  localparam int PARTQ_DEPTH   = 16;
-  localparam int SLICE_LANES   = 2;
+  localparam int PARTQ_DEPTH = 16;
+  localparam int SLICE_LANES = 2;
 
   // ---------------------------------------------------------------------------
   // AXI
   // ---------------------------------------------------------------------------
-  localparam int AXI_DATA_W    = 256;
-  localparam int AXI_STRB_W    = AXI_DATA_W / 8;
-  localparam int MEM_ID_W      = 8;
-  localparam int HOST_ID_W     = 8;
-  localparam int SYS_ID_W      = 8;
+  localparam int AXI_DATA_W = 256;
+  localparam int AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int MEM_ID_W = 8;
+  localparam int HOST_ID_W = 8;
+  localparam int SYS_ID_W = 8;
 
   // ---------------------------------------------------------------------------
   // APB
   // ---------------------------------------------------------------------------
-  localparam int APB_ADDR_W    = 12;
-  localparam int APB_DATA_W    = 32;
+  localparam int APB_ADDR_W = 12;
+  localparam int APB_DATA_W = 32;
 
   // ---------------------------------------------------------------------------
   // Build variant
@@ -142,28 +142,28 @@ package pbl_pkg;
   } err_e;
 
   typedef struct packed {
-    sm_op_e                 op;
-    logic [WARP_W-1:0]      warp;
-    logic [REQ_TAG_W-1:0]   tag;
-    scope_e                 scope;
-    fence_e                 fence;
-    logic                   hc;
-    logic [PA_W-1:0]        addr;
-    logic [NUM_SECTOR-1:0]  sector_mask;
-    logic [LINE_BYTES-1:0]  byte_mask;
-    amo_op_e                amo_op;
-    logic                   amo_64;
-    logic [WORD_W-1:0]      amo_operand;
-    logic [WORD_W-1:0]      amo_compare;
-    logic [LINE_W-1:0]      data;
+    sm_op_e                op;
+    logic [WARP_W-1:0]     warp;
+    logic [REQ_TAG_W-1:0]  tag;
+    scope_e                scope;
+    fence_e                fence;
+    logic                  hc;
+    logic [PA_W-1:0]       addr;
+    logic [NUM_SECTOR-1:0] sector_mask;
+    logic [LINE_BYTES-1:0] byte_mask;
+    amo_op_e               amo_op;
+    logic                  amo_64;
+    logic [WORD_W-1:0]     amo_operand;
+    logic [WORD_W-1:0]     amo_compare;
+    logic [LINE_W-1:0]     data;
   } sm_req_t;
 
   typedef struct packed {
-    sm_op_e                 op;
-    logic [WARP_W-1:0]      warp;
-    logic [REQ_TAG_W-1:0]   tag;
-    err_e                   err;
-    logic [LINE_W-1:0]      data;
+    sm_op_e               op;
+    logic [WARP_W-1:0]    warp;
+    logic [REQ_TAG_W-1:0] tag;
+    err_e                 err;
+    logic [LINE_W-1:0]    data;
   } sm_rsp_t;
 
   // ---------------------------------------------------------------------------
@@ -198,8 +198,8 @@ package pbl_pkg;
   } xreq_hdr_t;
 
   typedef struct packed {
-    xreq_hdr_t               hdr;
-    logic [SECTOR_W-1:0]     data;
+    xreq_hdr_t           hdr;
+    logic [SECTOR_W-1:0] data;
   } xreq_flit_t;
 
   // ---------------------------------------------------------------------------
@@ -223,46 +223,46 @@ package pbl_pkg;
   } xrsp_hdr_t;
 
   typedef struct packed {
-    xrsp_hdr_t               hdr;
-    logic [SECTOR_W-1:0]     data;
+    xrsp_hdr_t           hdr;
+    logic [SECTOR_W-1:0] data;
   } xrsp_flit_t;
 
   // ---------------------------------------------------------------------------
   // AXI4 channels
   // ---------------------------------------------------------------------------
   localparam logic [1:0] AXI_BURST_FIXED = 2'b00;
-  localparam logic [1:0] AXI_BURST_INCR  = 2'b01;
-  localparam logic [1:0] AXI_BURST_WRAP  = 2'b10;
-  localparam logic [1:0] AXI_RESP_OKAY   = 2'b00;
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [1:0] AXI_BURST_WRAP = 2'b10;
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
   localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
   localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
   localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
-  localparam logic [2:0] AXI_SIZE_32B    = 3'd5;
+  localparam logic [2:0] AXI_SIZE_32B = 3'd5;
 
   typedef struct packed {
-    logic [MEM_ID_W-1:0]     id;
-    logic [PA_W-1:0]         addr;
-    logic [7:0]              len;
-    logic [2:0]              size;
-    logic [1:0]              burst;
+    logic [MEM_ID_W-1:0] id;
+    logic [PA_W-1:0]     addr;
+    logic [7:0]          len;
+    logic [2:0]          size;
+    logic [1:0]          burst;
   } mem_ax_t;
 
   typedef struct packed {
-    logic [AXI_DATA_W-1:0]   data;
-    logic [AXI_STRB_W-1:0]   strb;
-    logic                    last;
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic                  last;
   } mem_w_t;
 
   typedef struct packed {
-    logic [MEM_ID_W-1:0]     id;
-    logic [1:0]              resp;
+    logic [MEM_ID_W-1:0] id;
+    logic [1:0]          resp;
   } mem_b_t;
 
   typedef struct packed {
-    logic [MEM_ID_W-1:0]     id;
-    logic [AXI_DATA_W-1:0]   data;
-    logic [1:0]              resp;
-    logic                    last;
+    logic [MEM_ID_W-1:0]   id;
+    logic [AXI_DATA_W-1:0] data;
+    logic [1:0]            resp;
+    logic                  last;
   } mem_r_t;
 
   // ---------------------------------------------------------------------------
@@ -291,17 +291,17 @@ package pbl_pkg;
   // L2 slice internal: write-back, memory reads and fills
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [LINE_ADDR_W-1:0]  line;
-    logic [NUM_SECTOR-1:0]   sector_mask;
-    logic [BUCKET_W-1:0]     bucket;
+    logic [LINE_ADDR_W-1:0] line;
+    logic [NUM_SECTOR-1:0]  sector_mask;
+    logic [BUCKET_W-1:0]    bucket;
   } wb_alloc_t;
 
   typedef struct packed {
-    logic [L2_MSHR_W-1:0]    mshr;
-    logic [LINE_ADDR_W-1:0]  line;
-    logic [NUM_SECTOR-1:0]   sector_mask;
-    logic [NUM_SECTOR-1:0]   dirty_mask;
-    logic [L2_ROW_W-1:0]     row;
+    logic [L2_MSHR_W-1:0]   mshr;
+    logic [LINE_ADDR_W-1:0] line;
+    logic [NUM_SECTOR-1:0]  sector_mask;
+    logic [NUM_SECTOR-1:0]  dirty_mask;
+    logic [L2_ROW_W-1:0]    row;
   } mem_rd_t;
 
   typedef struct packed {
@@ -326,18 +326,18 @@ package pbl_pkg;
   // Slice events to the register block
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic                    data_corr;
-    logic                    data_uncorr;
-    logic                    tag_corr;
-    logic                    tag_uncorr;
-    logic [PA_W-1:0]         ecc_addr;
-    logic [7:0]              ecc_syndrome;
-    logic                    mem_rd_err;
-    logic                    mem_wr_err;
-    logic [PA_W-1:0]         mem_err_addr;
-    logic                    hit;
-    logic                    miss;
-    logic [PART_W-1:0]       part;
+    logic              data_corr;
+    logic              data_uncorr;
+    logic              tag_corr;
+    logic              tag_uncorr;
+    logic [PA_W-1:0]   ecc_addr;
+    logic [7:0]        ecc_syndrome;
+    logic              mem_rd_err;
+    logic              mem_wr_err;
+    logic [PA_W-1:0]   mem_err_addr;
+    logic              hit;
+    logic              miss;
+    logic [PART_W-1:0] part;
   } l2_evt_t;
 
   // ---------------------------------------------------------------------------

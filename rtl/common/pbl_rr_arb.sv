@@ -52,10 +52,12 @@ module pbl_rr_arb #(
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_grant_onehot : assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_grant));
+  a_grant_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_grant));
   a_grant_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant & ~i_req) == '0);
-  a_prio_onehot : assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(prio_r));
+  a_prio_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(prio_r));
 `endif
 
 endmodule

@@ -21,7 +21,7 @@ module pbl_sram_2p #(
 
   // Behavioural model. Contents are not reset. A read of the row written in the
   // same cycle returns undefined data, which the model makes random.
-  logic [WIDTH-1:0] mem_r  [DEPTH];
+  logic [WIDTH-1:0] mem_r[DEPTH];
   logic [WIDTH-1:0] rdata_r;
 
   always_ff @(posedge i_clk) begin

@@ -20,7 +20,7 @@ module pbl_sram_sp #(
 
   // Behavioural model. Contents are not reset, and read data is undefined in a
   // cycle after a write.
-  logic [WIDTH-1:0] mem_r  [DEPTH];
+  logic [WIDTH-1:0] mem_r[DEPTH];
   logic [WIDTH-1:0] rdata_r;
 
   always_ff @(posedge i_clk) begin

@@ -1,0 +1,248 @@
+// =============================================================================
+// pbl_core.sv
+// L1s, crossbar, L2 slices and registers
+// =============================================================================
+
+module pbl_core
+  import pbl_pkg::*;
+#(
+    parameter variant_e VARIANT    = VARIANT_D,
+    parameter int       NUM_SM     = 16,
+    parameter int       NUM_SLICE  = 16,
+    parameter int       SLICE_SETS = 256
+) (
+    input  logic                                           i_clk,
+    input  logic                                           i_rst_n,
+    // SM ports
+    input  logic       [      NUM_SM-1:0]                  i_sm_req_valid,
+    input  sm_req_t    [      NUM_SM-1:0]                  i_sm_req,
+    output logic       [      NUM_SM-1:0]                  o_sm_req_ready,
+    output logic       [      NUM_SM-1:0]                  o_sm_rsp_valid,
+    output sm_rsp_t    [      NUM_SM-1:0]                  o_sm_rsp,
+    input  logic       [      NUM_SM-1:0]                  i_sm_rsp_ready,
+    input  logic       [      NUM_SM-1:0]                  i_smem_en,
+    input  logic       [      NUM_SM-1:0][ NUM_SECTOR-1:0] i_smem_we,
+    input  logic       [      NUM_SM-1:0][SMEM_ADDR_W-1:0] i_smem_addr,
+    input  logic       [      NUM_SM-1:0][     LINE_W-1:0] i_smem_wdata,
+    output logic       [      NUM_SM-1:0][     LINE_W-1:0] o_smem_rdata,
+    output logic       [      NUM_SM-1:0]                  o_sm_idle_req,
+    input  logic       [      NUM_SM-1:0]                  i_sm_idle_ack,
+    // Memory masters, one per slice
+    output logic       [   NUM_SLICE-1:0]                  o_mem_awvalid,
+    output mem_ax_t    [   NUM_SLICE-1:0]                  o_mem_aw,
+    input  logic       [   NUM_SLICE-1:0]                  i_mem_awready,
+    output logic       [   NUM_SLICE-1:0]                  o_mem_wvalid,
+    output mem_w_t     [   NUM_SLICE-1:0]                  o_mem_w,
+    input  logic       [   NUM_SLICE-1:0]                  i_mem_wready,
+    input  logic       [   NUM_SLICE-1:0]                  i_mem_bvalid,
+    input  mem_b_t     [   NUM_SLICE-1:0]                  i_mem_b,
+    output logic       [   NUM_SLICE-1:0]                  o_mem_bready,
+    output logic       [   NUM_SLICE-1:0]                  o_mem_arvalid,
+    output mem_ax_t    [   NUM_SLICE-1:0]                  o_mem_ar,
+    input  logic       [   NUM_SLICE-1:0]                  i_mem_arready,
+    input  logic       [   NUM_SLICE-1:0]                  i_mem_rvalid,
+    input  mem_r_t     [   NUM_SLICE-1:0]                  i_mem_r,
+    output logic       [   NUM_SLICE-1:0]                  o_mem_rready,
+    // Host source on the crossbar, used by the D system port
+    input  logic                                           i_host_req_valid,
+    input  xreq_flit_t                                     i_host_req,
+    output logic                                           o_host_req_credit,
+    output logic                                           o_host_rsp_valid,
+    output xrsp_flit_t                                     o_host_rsp,
+    input  logic                                           i_host_rsp_ready,
+    // APB4 slave
+    input  logic                                           i_apb_psel,
+    input  logic                                           i_apb_penable,
+    input  logic                                           i_apb_pwrite,
+    input  logic       [  APB_ADDR_W-1:0]                  i_apb_paddr,
+    input  logic       [  APB_DATA_W-1:0]                  i_apb_pwdata,
+    input  logic       [APB_DATA_W/8-1:0]                  i_apb_pstrb,
+    input  logic       [             2:0]                  i_apb_pprot,
+    output logic       [  APB_DATA_W-1:0]                  o_apb_prdata,
+    output logic                                           o_apb_pready,
+    output logic                                           o_apb_pslverr,
+    output logic                                           o_irq,
+    output logic                                           o_init_done
+);
+
+  localparam bit HOST_PORT = (VARIANT == VARIANT_D);
+  localparam int NUM_SRC = NUM_SM + (HOST_PORT ? 1 : 0);
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+  cfg_t                    cfg;
+  l2_evt_t [NUM_SLICE-1:0] slice_evt;
+  logic    [   NUM_SM-1:0] l1_init_done;
+  logic    [NUM_SLICE-1:0] slice_init_done;
+
+  assign o_init_done = (&l1_init_done) && (&slice_init_done);
+
+  pbl_regs #(
+      .VARIANT   (VARIANT),
+      .NUM_SM    (NUM_SM),
+      .NUM_SLICE (NUM_SLICE),
+      .SLICE_SETS(SLICE_SETS)
+  ) u_regs (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_apb_psel   (i_apb_psel),
+      .i_apb_penable(i_apb_penable),
+      .i_apb_pwrite (i_apb_pwrite),
+      .i_apb_paddr  (i_apb_paddr),
+      .i_apb_pwdata (i_apb_pwdata),
+      .i_apb_pstrb  (i_apb_pstrb),
+      .i_apb_pprot  (i_apb_pprot),
+      .o_apb_prdata (o_apb_prdata),
+      .o_apb_pready (o_apb_pready),
+      .o_apb_pslverr(o_apb_pslverr),
+      .o_cfg        (cfg),
+      .i_init_done  (o_init_done),
+      .i_slice_evt  (slice_evt),
+      .o_irq        (o_irq)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Crossbar sources and destinations
+  // ---------------------------------------------------------------------------
+  logic       [  NUM_SRC-1:0]                  src_valid;
+  xreq_flit_t [  NUM_SRC-1:0]                  src_flit;
+  logic       [  NUM_SRC-1:0]                  src_credit;
+  logic       [  NUM_SRC-1:0]                  dst_valid;
+  xrsp_flit_t [  NUM_SRC-1:0]                  dst_flit;
+  logic       [  NUM_SRC-1:0]                  dst_ready;
+  logic       [NUM_SLICE-1:0][SLICE_LANES-1:0] slice_req_valid;
+  xreq_flit_t [NUM_SLICE-1:0][SLICE_LANES-1:0] slice_req_flit;
+  logic       [NUM_SLICE-1:0][   NUM_PART-1:0] slice_req_credit;
+  logic       [NUM_SLICE-1:0]                  slice_rsp_valid;
+  xrsp_flit_t [NUM_SLICE-1:0]                  slice_rsp_flit;
+  logic       [NUM_SLICE-1:0]                  slice_rsp_ready;
+
+  // ---------------------------------------------------------------------------
+  // L1 caches
+  // ---------------------------------------------------------------------------
+  for (genvar sm = 0; sm < NUM_SM; sm++) begin : g_l1
+    pbl_l1 #(
+        .VARIANT  (VARIANT),
+        .NUM_SLICE(NUM_SLICE)
+    ) u_l1 (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_sm_req_valid(i_sm_req_valid[sm]),
+        .i_sm_req      (i_sm_req[sm]),
+        .o_sm_req_ready(o_sm_req_ready[sm]),
+        .o_sm_rsp_valid(o_sm_rsp_valid[sm]),
+        .o_sm_rsp      (o_sm_rsp[sm]),
+        .i_sm_rsp_ready(i_sm_rsp_ready[sm]),
+        .i_smem_en     (i_smem_en[sm]),
+        .i_smem_we     (i_smem_we[sm]),
+        .i_smem_addr   (i_smem_addr[sm]),
+        .i_smem_wdata  (i_smem_wdata[sm]),
+        .o_smem_rdata  (o_smem_rdata[sm]),
+        .o_xreq_valid  (src_valid[sm]),
+        .o_xreq        (src_flit[sm]),
+        .i_xreq_credit (src_credit[sm]),
+        .i_xrsp_valid  (dst_valid[sm]),
+        .i_xrsp        (dst_flit[sm]),
+        .o_xrsp_ready  (dst_ready[sm]),
+        .i_carveout    (cfg.carveout[sm]),
+        .i_quiesce_req (1'b0),
+        .o_sm_idle_req (o_sm_idle_req[sm]),
+        .i_sm_idle_ack (i_sm_idle_ack[sm]),
+        .o_quiesced    (),
+        .o_init_done   (l1_init_done[sm])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Host source
+  // ---------------------------------------------------------------------------
+  if (HOST_PORT) begin : g_host
+    assign src_valid[NUM_SM] = i_host_req_valid;
+    assign src_flit[NUM_SM]  = i_host_req;
+    assign o_host_req_credit = src_credit[NUM_SM];
+    assign o_host_rsp_valid  = dst_valid[NUM_SM];
+    assign o_host_rsp        = dst_flit[NUM_SM];
+    assign dst_ready[NUM_SM] = i_host_rsp_ready;
+  end else begin : g_no_host
+    assign o_host_req_credit = 1'b0;
+    assign o_host_rsp_valid  = 1'b0;
+    assign o_host_rsp        = '0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Crossbar
+  // ---------------------------------------------------------------------------
+  pbl_xbar #(
+      .NUM_SM   (NUM_SM),
+      .NUM_SLICE(NUM_SLICE),
+      .HOST_PORT(HOST_PORT)
+  ) u_xbar (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_src_valid   (src_valid),
+      .i_src_flit    (src_flit),
+      .o_src_credit  (src_credit),
+      .o_slice_valid (slice_req_valid),
+      .o_slice_flit  (slice_req_flit),
+      .i_slice_credit(slice_req_credit),
+      .i_rsp_valid   (slice_rsp_valid),
+      .i_rsp_flit    (slice_rsp_flit),
+      .o_rsp_ready   (slice_rsp_ready),
+      .o_dst_valid   (dst_valid),
+      .o_dst_flit    (dst_flit),
+      .i_dst_ready   (dst_ready),
+      .i_bucket_slice(cfg.bucket_slice),
+      .i_sm_part     (cfg.sm_part),
+      .i_host_part   (cfg.host_part),
+      .i_hold_mask   ('0),
+      .i_drain_req   (1'b0),
+      .i_drain_slice ('0),
+      .o_drain_sent  (),
+      .i_release     (1'b0),
+      .o_hold_empty  ()
+  );
+
+  // ---------------------------------------------------------------------------
+  // L2 slices
+  // ---------------------------------------------------------------------------
+  for (genvar slice = 0; slice < NUM_SLICE; slice++) begin : g_slice
+    pbl_l2_slice #(
+        .VARIANT   (VARIANT),
+        .SLICE_SETS(SLICE_SETS),
+        .SLICE_ID  (slice)
+    ) u_slice (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_req_valid  (slice_req_valid[slice]),
+        .i_req_flit   (slice_req_flit[slice]),
+        .o_req_credit (slice_req_credit[slice]),
+        .o_rsp_valid  (slice_rsp_valid[slice]),
+        .o_rsp_flit   (slice_rsp_flit[slice]),
+        .i_rsp_ready  (slice_rsp_ready[slice]),
+        .o_mem_awvalid(o_mem_awvalid[slice]),
+        .o_mem_aw     (o_mem_aw[slice]),
+        .i_mem_awready(i_mem_awready[slice]),
+        .o_mem_wvalid (o_mem_wvalid[slice]),
+        .o_mem_w      (o_mem_w[slice]),
+        .i_mem_wready (i_mem_wready[slice]),
+        .i_mem_bvalid (i_mem_bvalid[slice]),
+        .i_mem_b      (i_mem_b[slice]),
+        .o_mem_bready (o_mem_bready[slice]),
+        .o_mem_arvalid(o_mem_arvalid[slice]),
+        .o_mem_ar     (o_mem_ar[slice]),
+        .i_mem_arready(i_mem_arready[slice]),
+        .i_mem_rvalid (i_mem_rvalid[slice]),
+        .i_mem_r      (i_mem_r[slice]),
+        .o_mem_rready (o_mem_rready[slice]),
+        .i_way_mask   (cfg.way_mask),
+        .i_quota      (cfg.quota),
+        .i_frozen_ways('0),
+        .o_init_done  (slice_init_done[slice]),
+        .o_evt        (slice_evt[slice]),
+        .o_bucket_busy(),
+        .o_drain_seen ()
+    );
+  end
+
+endmodule

@@ -1,0 +1,407 @@
+// =============================================================================
+// pbl_regs.sv
+// APB4 configuration, status and error registers
+// =============================================================================
+
+module pbl_regs
+  import pbl_pkg::*;
+#(
+    parameter variant_e VARIANT    = VARIANT_D,
+    parameter int       NUM_SM     = 16,
+    parameter int       NUM_SLICE  = 16,
+    parameter int       SLICE_SETS = 256
+) (
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    // APB4 slave
+    input  logic                       i_apb_psel,
+    input  logic                       i_apb_penable,
+    input  logic                       i_apb_pwrite,
+    input  logic    [  APB_ADDR_W-1:0] i_apb_paddr,
+    input  logic    [  APB_DATA_W-1:0] i_apb_pwdata,
+    input  logic    [APB_DATA_W/8-1:0] i_apb_pstrb,
+    // Every register is open to every privilege level, so PPROT is not decoded
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic    [             2:0] i_apb_pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic    [  APB_DATA_W-1:0] o_apb_prdata,
+    output logic                       o_apb_pready,
+    output logic                       o_apb_pslverr,
+    // Live configuration
+    output cfg_t                       o_cfg,
+    // Unit status and events
+    input  logic                       i_init_done,
+    input  l2_evt_t [   NUM_SLICE-1:0] i_slice_evt,
+    output logic                       o_irq
+);
+
+  // ---------------------------------------------------------------------------
+  // Register map
+  // ---------------------------------------------------------------------------
+  localparam logic [APB_ADDR_W-1:0] ADDR_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] ADDR_BUILD = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] ADDR_HOST_PART = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CARVEOUT = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SM_PART0 = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SM_PART1 = 12'h02C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_WAY_MASK = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] ADDR_QUOTA = 12'h060;
+  localparam logic [APB_ADDR_W-1:0] ADDR_BUCKET = 12'h080;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ECC_COUNT = 12'h100;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ECC_ADDR_LO = 12'h104;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ECC_ADDR_HI = 12'h108;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ECC_INFO = 12'h10C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MEM_ADDR_LO = 12'h110;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MEM_ADDR_HI = 12'h114;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MEM_INFO = 12'h118;
+  localparam logic [APB_ADDR_W-1:0] ADDR_COUNTERS = 12'h200;
+
+  localparam logic [31:0] ID_VALUE = 32'h5042_4C32;
+
+  localparam int IRQ_DATA_UNCORR = 0;
+  localparam int IRQ_TAG_UNCORR = 1;
+  localparam int IRQ_MEM_RD_ERR = 2;
+  localparam int IRQ_MEM_WR_ERR = 3;
+  localparam int NUM_IRQ = 4;
+
+  localparam int SUM_W = $clog2(NUM_SLICE + 1);
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+  cfg_t                          cfg_r;
+  logic    [  NUM_IRQ-1:0]       irq_status_r;
+  logic    [  NUM_IRQ-1:0]       irq_enable_r;
+  logic    [         31:0]       ecc_count_r;
+  logic                          ecc_valid_r;
+  logic                          ecc_is_tag_r;
+  logic    [     PA_W-1:0]       ecc_addr_r;
+  logic    [          7:0]       ecc_syndrome_r;
+  logic                          mem_valid_r;
+  logic                          mem_is_write_r;
+  logic    [  SLICE_W-1:0]       mem_slice_r;
+  logic    [     PA_W-1:0]       mem_addr_r;
+  logic    [ NUM_PART-1:0][31:0] hit_count_r;
+  logic    [ NUM_PART-1:0][31:0] miss_count_r;
+  logic                          ready_r;
+
+  l2_evt_t [NUM_SLICE-1:0]       evt_r;
+
+  // ---------------------------------------------------------------------------
+  // APB decode
+  // ---------------------------------------------------------------------------
+  logic                          access;
+  logic                          wr_access;
+  logic                          rd_access;
+  logic    [         31:0]       rdata;
+  logic                          addr_hit;
+  logic                          addr_writable;
+  logic    [         31:0]       wmask;
+  logic    [         31:0]       wdata_merged;
+
+  assign access    = i_apb_psel && i_apb_penable && ready_r;
+  assign wr_access = access && i_apb_pwrite;
+  assign rd_access = access && !i_apb_pwrite;
+
+  always_comb begin
+    for (int byte_idx = 0; byte_idx < 4; byte_idx++) begin
+      wmask[byte_idx*8+:8] = {8{i_apb_pstrb[byte_idx]}};
+    end
+  end
+
+  always_comb begin
+    rdata         = '0;
+    addr_hit      = 1'b1;
+    addr_writable = 1'b0;
+    unique case (i_apb_paddr) inside
+      ADDR_ID:          rdata = ID_VALUE;
+      ADDR_BUILD: begin
+        rdata[7:0]   = 8'(NUM_SM);
+        rdata[15:8]  = 8'(NUM_SLICE);
+        rdata[27:16] = 12'(SLICE_SETS);
+        rdata[31]    = (VARIANT == VARIANT_I);
+      end
+      ADDR_STATUS:      rdata[0] = i_init_done;
+      ADDR_IRQ_STATUS: begin
+        rdata[NUM_IRQ-1:0] = irq_status_r;
+        addr_writable      = 1'b1;
+      end
+      ADDR_IRQ_ENABLE: begin
+        rdata[NUM_IRQ-1:0] = irq_enable_r;
+        addr_writable      = 1'b1;
+      end
+      ADDR_HOST_PART: begin
+        rdata[PART_W-1:0] = cfg_r.host_part;
+        addr_writable     = 1'b1;
+      end
+      ADDR_CARVEOUT: begin
+        rdata         = cfg_r.carveout;
+        addr_writable = 1'b1;
+      end
+      ADDR_SM_PART0, ADDR_SM_PART1: begin
+        for (int sm = 0; sm < 8; sm++) begin
+          rdata[sm*4+:PART_W] = cfg_r.sm_part[sm+(i_apb_paddr[2]?8 : 0)];
+        end
+        addr_writable = 1'b1;
+      end
+      [ADDR_WAY_MASK : ADDR_WAY_MASK + 12'h01C]: begin
+        rdata[L2_WAYS-1:0] = cfg_r.way_mask[i_apb_paddr[4:2]];
+        addr_writable      = 1'b1;
+      end
+      [ADDR_QUOTA : ADDR_QUOTA + 12'h01C]: begin
+        rdata[QUOTA_W-1:0] = cfg_r.quota[i_apb_paddr[4:2]];
+        addr_writable      = 1'b1;
+      end
+      [ADDR_BUCKET : ADDR_BUCKET + 12'h01C]: begin
+        for (int field = 0; field < 8; field++) begin
+          rdata[field*4+:SLICE_W] = cfg_r.bucket_slice[{i_apb_paddr[4:2], 3'(field)}];
+        end
+        addr_writable = 1'b1;
+      end
+      ADDR_ECC_COUNT: begin
+        rdata         = ecc_count_r;
+        addr_writable = 1'b1;
+      end
+      ADDR_ECC_ADDR_LO: rdata = ecc_addr_r[31:0];
+      ADDR_ECC_ADDR_HI: rdata[PA_W-33:0] = ecc_addr_r[PA_W-1:32];
+      ADDR_ECC_INFO: begin
+        rdata[7:0]    = ecc_syndrome_r;
+        rdata[8]      = ecc_valid_r;
+        rdata[9]      = ecc_is_tag_r;
+        addr_writable = 1'b1;
+      end
+      ADDR_MEM_ADDR_LO: rdata = mem_addr_r[31:0];
+      ADDR_MEM_ADDR_HI: rdata[PA_W-33:0] = mem_addr_r[PA_W-1:32];
+      ADDR_MEM_INFO: begin
+        rdata[0]      = mem_valid_r;
+        rdata[1]      = mem_is_write_r;
+        rdata[5:2]    = mem_slice_r;
+        addr_writable = 1'b1;
+      end
+      [ADDR_COUNTERS : ADDR_COUNTERS + 12'h03C]: begin
+        rdata = i_apb_paddr[2] ? miss_count_r[i_apb_paddr[5:3]] : hit_count_r[i_apb_paddr[5:3]];
+      end
+      default:          addr_hit = 1'b0;
+    endcase
+  end
+
+  assign wdata_merged  = i_apb_pwdata & wmask;
+
+  assign o_apb_pready  = ready_r;
+  assign o_apb_prdata  = rd_access ? rdata : '0;
+  assign o_apb_pslverr = access && (!addr_hit || (i_apb_pwrite && !addr_writable));
+
+  // ---------------------------------------------------------------------------
+  // Event capture, one cycle after the slices
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      evt_r <= '0;
+    end else begin
+      evt_r <= i_slice_evt;
+    end
+  end
+
+  logic [   SUM_W-1:0]            corr_sum;
+  logic [NUM_PART-1:0][SUM_W-1:0] hit_sum;
+  logic [NUM_PART-1:0][SUM_W-1:0] miss_sum;
+  logic                           any_data_uncorr;
+  logic                           any_tag_uncorr;
+  logic                           any_rd_err;
+  logic                           any_wr_err;
+  logic [    PA_W-1:0]            first_ecc_addr;
+  logic [         7:0]            first_ecc_syndrome;
+  logic                           first_ecc_is_tag;
+  logic [    PA_W-1:0]            first_mem_addr;
+  logic                           first_mem_is_write;
+  logic [ SLICE_W-1:0]            first_mem_slice;
+
+  always_comb begin
+    corr_sum           = '0;
+    hit_sum            = '0;
+    miss_sum           = '0;
+    any_data_uncorr    = 1'b0;
+    any_tag_uncorr     = 1'b0;
+    any_rd_err         = 1'b0;
+    any_wr_err         = 1'b0;
+    first_ecc_addr     = '0;
+    first_ecc_syndrome = '0;
+    first_ecc_is_tag   = 1'b0;
+    first_mem_addr     = '0;
+    first_mem_is_write = 1'b0;
+    first_mem_slice    = '0;
+    for (int slice = NUM_SLICE - 1; slice >= 0; slice--) begin
+      corr_sum = corr_sum + SUM_W'(evt_r[slice].data_corr) + SUM_W'(evt_r[slice].tag_corr);
+      hit_sum[evt_r[slice].part] = hit_sum[evt_r[slice].part] + SUM_W'(evt_r[slice].hit);
+      miss_sum[evt_r[slice].part] = miss_sum[evt_r[slice].part] + SUM_W'(evt_r[slice].miss);
+      any_data_uncorr = any_data_uncorr || evt_r[slice].data_uncorr;
+      any_tag_uncorr = any_tag_uncorr || evt_r[slice].tag_uncorr;
+      any_rd_err = any_rd_err || evt_r[slice].mem_rd_err;
+      any_wr_err = any_wr_err || evt_r[slice].mem_wr_err;
+      if (evt_r[slice].data_uncorr || evt_r[slice].tag_uncorr) begin
+        first_ecc_addr     = evt_r[slice].ecc_addr;
+        first_ecc_syndrome = evt_r[slice].ecc_syndrome;
+        first_ecc_is_tag   = !evt_r[slice].data_uncorr;
+      end
+      if (evt_r[slice].mem_rd_err || evt_r[slice].mem_wr_err) begin
+        first_mem_addr     = evt_r[slice].mem_err_addr;
+        first_mem_is_write = !evt_r[slice].mem_rd_err;
+        first_mem_slice    = SLICE_W'(slice);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Configuration registers
+  // ---------------------------------------------------------------------------
+  function automatic cfg_t cfg_reset();
+    cfg_t cfg;
+    cfg = '0;
+    cfg.way_mask[0] = '1;
+    cfg.quota[0]    = QUOTA_W'(L2_MSHRS);
+    for (int bucket = 0; bucket < NUM_BUCKET; bucket++) begin
+      cfg.bucket_slice[bucket] = SLICE_W'(bucket % NUM_SLICE);
+    end
+    return cfg;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cfg_r        <= cfg_reset();
+      irq_enable_r <= '0;
+      ready_r      <= 1'b0;
+    end else begin
+      ready_r <= 1'b1;
+      if (wr_access && addr_hit && addr_writable) begin
+        unique case (i_apb_paddr) inside
+          ADDR_IRQ_ENABLE:
+          irq_enable_r <= NUM_IRQ'(wdata_merged) | (irq_enable_r & ~NUM_IRQ'(wmask));
+          ADDR_HOST_PART: begin
+            if (i_apb_pstrb[0]) cfg_r.host_part <= i_apb_pwdata[PART_W-1:0];
+          end
+          ADDR_CARVEOUT: cfg_r.carveout <= wdata_merged | (cfg_r.carveout & ~wmask);
+          ADDR_SM_PART0, ADDR_SM_PART1: begin
+            for (int sm = 0; sm < 8; sm++) begin
+              if (i_apb_pstrb[sm/2]) begin
+                cfg_r.sm_part[sm+(i_apb_paddr[2]?8 : 0)] <= i_apb_pwdata[sm*4+:PART_W];
+              end
+            end
+          end
+          [ADDR_WAY_MASK : ADDR_WAY_MASK + 12'h01C]: begin
+            for (int byte_idx = 0; byte_idx < 2; byte_idx++) begin
+              if (i_apb_pstrb[byte_idx]) begin
+                cfg_r.way_mask[i_apb_paddr[4:2]][byte_idx*8+:8] <= i_apb_pwdata[byte_idx*8+:8];
+              end
+            end
+          end
+          [ADDR_QUOTA : ADDR_QUOTA + 12'h01C]: begin
+            if (i_apb_pstrb[0]) cfg_r.quota[i_apb_paddr[4:2]] <= i_apb_pwdata[QUOTA_W-1:0];
+          end
+          [ADDR_BUCKET : ADDR_BUCKET + 12'h01C]: begin
+            for (int field = 0; field < 8; field++) begin
+              if (i_apb_pstrb[field/2]) begin
+                cfg_r.bucket_slice[{i_apb_paddr[4:2], 3'(field)}] <= i_apb_pwdata[field*4+:SLICE_W];
+              end
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Error logs, counters and interrupt status
+  // ---------------------------------------------------------------------------
+  logic [NUM_IRQ-1:0] irq_set;
+  logic               ecc_clear;
+  logic               mem_clear;
+  logic               count_clear;
+  logic               irq_clear;
+
+  always_comb begin
+    irq_set                  = '0;
+    irq_set[IRQ_DATA_UNCORR] = any_data_uncorr;
+    irq_set[IRQ_TAG_UNCORR]  = any_tag_uncorr;
+    irq_set[IRQ_MEM_RD_ERR]  = any_rd_err;
+    irq_set[IRQ_MEM_WR_ERR]  = any_wr_err;
+  end
+  assign ecc_clear   = wr_access && (i_apb_paddr == ADDR_ECC_INFO);
+  assign mem_clear   = wr_access && (i_apb_paddr == ADDR_MEM_INFO);
+  assign count_clear = wr_access && (i_apb_paddr == ADDR_ECC_COUNT);
+  assign irq_clear   = wr_access && (i_apb_paddr == ADDR_IRQ_STATUS);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      irq_status_r   <= '0;
+      ecc_count_r    <= '0;
+      ecc_valid_r    <= 1'b0;
+      ecc_is_tag_r   <= 1'b0;
+      ecc_addr_r     <= '0;
+      ecc_syndrome_r <= '0;
+      mem_valid_r    <= 1'b0;
+      mem_is_write_r <= 1'b0;
+      mem_slice_r    <= '0;
+      mem_addr_r     <= '0;
+      hit_count_r    <= '0;
+      miss_count_r   <= '0;
+    end else begin
+      irq_status_r <= (irq_status_r & ~(irq_clear ? NUM_IRQ'(wdata_merged) : '0)) | irq_set;
+
+      if (count_clear) begin
+        ecc_count_r <= '0;
+      end else if (ecc_count_r <= (32'hFFFF_FFFF - 32'(corr_sum))) begin
+        ecc_count_r <= ecc_count_r + 32'(corr_sum);
+      end else begin
+        ecc_count_r <= 32'hFFFF_FFFF;
+      end
+
+      if (ecc_clear) begin
+        ecc_valid_r <= 1'b0;
+      end else if (!ecc_valid_r && (any_data_uncorr || any_tag_uncorr)) begin
+        ecc_valid_r    <= 1'b1;
+        ecc_is_tag_r   <= first_ecc_is_tag;
+        ecc_addr_r     <= first_ecc_addr;
+        ecc_syndrome_r <= first_ecc_syndrome;
+      end
+
+      if (mem_clear) begin
+        mem_valid_r <= 1'b0;
+      end else if (!mem_valid_r && (any_rd_err || any_wr_err)) begin
+        mem_valid_r    <= 1'b1;
+        mem_is_write_r <= first_mem_is_write;
+        mem_slice_r    <= first_mem_slice;
+        mem_addr_r     <= first_mem_addr;
+      end
+
+      for (int part = 0; part < NUM_PART; part++) begin
+        hit_count_r[part]  <= hit_count_r[part] + 32'(hit_sum[part]);
+        miss_count_r[part] <= miss_count_r[part] + 32'(miss_sum[part]);
+      end
+    end
+  end
+
+  assign o_cfg = cfg_r;
+  assign o_irq = |(irq_status_r & irq_enable_r);
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_apb_setup_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_apb_psel && i_apb_penable) |-> $past(
+      i_apb_psel
+  ));
+  a_apb_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_apb_psel && !i_apb_penable) |=> (i_apb_paddr == $past(
+      i_apb_paddr
+  )));
+  a_pready_after_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> o_apb_pready);
+`endif
+
+endmodule
