@@ -278,6 +278,8 @@ package pbl_pkg;
   typedef struct packed {
     bank_op_e                op;
     logic [L2_ROW_W-1:0]     row;
+    logic [LINE_ADDR_W-1:0]  line;
+    logic                    sector_valid;
     logic                    dirty_valid;
     logic [SECTOR_BYTES-1:0] byte_mask;
     amo_op_e                 amo_op;

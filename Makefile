@@ -1,0 +1,52 @@
+# =============================================================================
+# Makefile
+# Lint, elaboration, tests and models
+# =============================================================================
+
+SHELL  := /bin/bash
+NPROC  ?= $(shell nproc)
+BUILDS := d i d_small i_small
+export TMPDIR ?= /tmp
+
+top_of = pbl_top_$(firstword $(subst _, ,$(1)))
+
+.PHONY: ci lint elab test test-long model clean
+
+ci: lint elab test
+
+# -----------------------------------------------------------------------------
+# Lint: Verilator -Wall and slang on every shipped build
+# -----------------------------------------------------------------------------
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	verilator --lint-only -Wall rtl/lint.vlt -f rtl/pbl_$*.f --top-module $(call top_of,$*)
+	slang -f rtl/pbl_$*.f --top $(call top_of,$*) -Wextra --error-limit=50 -Werror=default
+
+# -----------------------------------------------------------------------------
+# Elaboration: latches, loops, undriven and multiply driven nets
+# -----------------------------------------------------------------------------
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	mkdir -p build/elab
+	yosys -q -l build/elab/$*.log -p "read_slang -f rtl/pbl_$*.f --top $(call top_of,$*); \
+	  tcl syn/elab.tcl"
+
+# -----------------------------------------------------------------------------
+# Simulation
+# -----------------------------------------------------------------------------
+test:
+	python3 dv/run.py
+
+test-long:
+	python3 dv/run.py --long
+
+# -----------------------------------------------------------------------------
+# Protocol models, outside CI
+# -----------------------------------------------------------------------------
+model:
+	$(MAKE) -C model
+
+clean:
+	rm -rf build
