@@ -5,6 +5,7 @@
 
 module pbl_l1
   import pbl_pkg::*;
+  import pbl_l1_pkg::*;
 #(
     parameter variant_e VARIANT   = VARIANT_D,
     parameter int       NUM_SLICE = 16
@@ -39,5 +40,422 @@ module pbl_l1
     output logic                         o_quiesced,
     output logic                         o_init_done
 );
+
+  // ---------------------------------------------------------------------------
+  // Interconnect
+  // ---------------------------------------------------------------------------
+  logic       [       L1_WAY_W:0] carve_ways;
+
+  logic       [     NUM_WARP-1:0] phase;
+  logic       [     NUM_WARP-1:0] fence_busy;
+  logic                           release_ok;
+  logic       [        GEN_W-1:0] cur_gen;
+  logic                           acc_load;
+  logic                           acc_store;
+  logic                           acc_fence;
+  logic                           store_p3;
+  logic       [       WARP_W-1:0] store_p3_warp;
+  logic                           store_p3_phase;
+  logic       [      EPOCH_W-1:0] epoch;
+  logic                           bump;
+  logic       [SCRUB_GROUP_W-1:0] scrub_group;
+  logic                           tok_valid;
+  logic       [       WARP_W-1:0] tok_warp;
+  logic                           tok_ready;
+  logic                           tok_answer;
+  logic       [       WARP_W-1:0] tok_answer_warp;
+  logic                           store_acked;
+  logic       [        GEN_W-1:0] store_acked_gen;
+
+  logic                           slot_avail;
+  logic       [       SLOT_W-1:0] slot_idx;
+  logic                           slot_alloc;
+  logic       [  SLOT_DATA_W-1:0] slot_wdata;
+  logic                           store_free_valid;
+  logic       [  STORE_IDX_W-1:0] store_free_idx;
+  logic                           store_alloc;
+  logic       [   NUM_SECTOR-1:0] store_sectors;
+  logic                           atomic_free_valid;
+  logic       [ ATOMIC_IDX_W-1:0] atomic_free_idx;
+  logic                           atomic_alloc;
+  logic                           alloc_phase;
+  logic                           enq_valid;
+  l1_outq_t                       enq;
+  logic                           enq_ready;
+
+  logic       [  LINE_ADDR_W-1:0] lu_line;
+  logic       [   NUM_SECTOR-1:0] lu_mask;
+  logic       [     L1_MSHRS-1:0] lu_match;
+  logic                           lu_open_valid;
+  logic       [   MSHR_IDX_W-1:0] lu_open_idx;
+  logic                           lu_subset;
+  logic       [     L1_MSHRS-1:0] mshr_open;
+  logic       [     L1_MSHRS-1:0] mshr_complete;
+  logic       [     L1_MSHRS-1:0] mshr_full;
+  logic                           mshr_free_valid;
+  logic       [   MSHR_IDX_W-1:0] mshr_free_idx;
+  logic       [     MSHR_IDX_W:0] mshr_free_cnt;
+  logic                           alloc_valid;
+  logic       [   MSHR_IDX_W-1:0] alloc_idx;
+  logic       [  LINE_ADDR_W-1:0] alloc_line;
+  logic                           merge_valid;
+  logic       [   MSHR_IDX_W-1:0] merge_idx;
+  l1_target_t                     target;
+  logic       [     L1_MSHRS-1:0] close_mask;
+  logic                           inst_valid;
+  logic       [   MSHR_IDX_W-1:0] inst_idx;
+  logic       [  LINE_ADDR_W-1:0] inst_line;
+  logic       [   NUM_SECTOR-1:0] inst_mask;
+  logic                           inst_pop;
+  logic                           inst_rd;
+  logic       [   MSHR_IDX_W-1:0] inst_rd_idx;
+  logic       [       LINE_W-1:0] inst_rdata;
+  logic                           inst_done;
+  logic       [   MSHR_IDX_W-1:0] inst_done_idx;
+  logic                           fill_valid;
+
+  logic                           data_rd;
+  logic                           data_wr;
+  logic       [     L1_WAY_W-1:0] data_way;
+  logic       [     L1_SET_W-1:0] data_set;
+  logic       [   LINE_BYTES-1:0] data_bytes;
+  logic       [       LINE_W-1:0] data_wdata;
+  logic       [       LINE_W-1:0] data_rdata;
+
+  logic                           fence_rsp_valid;
+  l1_rsp_t                        fence_rsp;
+  logic                           fence_rsp_grant;
+  logic                           atomic_rsp_valid;
+  l1_rsp_t                        atomic_rsp;
+  logic                           atomic_rsp_grant;
+  logic                           store_rsp_valid;
+  l1_rsp_t                        store_rsp;
+  logic                           store_rsp_grant;
+  logic                           ans_valid;
+  l1_rsp_t                        ans_rsp;
+  logic                           ans_grant;
+  logic                           hit_valid;
+  l1_rsp_t                        hit_rsp;
+  logic                           hit_grant;
+  logic                           rsp_fire;
+  logic       [       WARP_W-1:0] rsp_fire_warp;
+  logic                           rsp_fire_phase;
+  logic                           rsp_fire_counted;
+
+  logic                           pipe_idle;
+  logic                           mshr_idle;
+  logic                           out_idle;
+  logic                           fence_idle;
+  logic                           idle_req_r;
+  logic                           quiesced_r;
+
+  // ---------------------------------------------------------------------------
+  // Pipeline
+  // ---------------------------------------------------------------------------
+  pbl_l1_pipe u_pipe (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_sm_req_valid     (i_sm_req_valid),
+      .i_sm_req           (i_sm_req),
+      .o_sm_req_ready     (o_sm_req_ready),
+      .o_init_done        (o_init_done),
+      .i_carveout         (i_carveout),
+      .o_carve_ways       (carve_ways),
+      .i_phase            (phase),
+      .i_fence_busy       (fence_busy),
+      .i_release_ok       (release_ok),
+      .o_acc_load         (acc_load),
+      .o_acc_store        (acc_store),
+      .o_acc_fence        (acc_fence),
+      .o_store_p3         (store_p3),
+      .o_store_p3_warp    (store_p3_warp),
+      .o_store_p3_phase   (store_p3_phase),
+      .i_epoch            (epoch),
+      .i_scrub_group      (scrub_group),
+      .i_slot_avail       (slot_avail),
+      .i_slot_idx         (slot_idx),
+      .o_slot_alloc       (slot_alloc),
+      .o_slot_wdata       (slot_wdata),
+      .i_store_free_valid (store_free_valid),
+      .i_store_free_idx   (store_free_idx),
+      .o_store_alloc      (store_alloc),
+      .o_store_sectors    (store_sectors),
+      .i_atomic_free_valid(atomic_free_valid),
+      .i_atomic_free_idx  (atomic_free_idx),
+      .o_atomic_alloc     (atomic_alloc),
+      .o_alloc_phase      (alloc_phase),
+      .o_enq_valid        (enq_valid),
+      .o_enq              (enq),
+      .i_enq_ready        (enq_ready),
+      .o_lu_line          (lu_line),
+      .o_lu_mask          (lu_mask),
+      .i_lu_match         (lu_match),
+      .i_lu_open_valid    (lu_open_valid),
+      .i_lu_open_idx      (lu_open_idx),
+      .i_lu_subset        (lu_subset),
+      .i_mshr_open        (mshr_open),
+      .i_mshr_complete    (mshr_complete),
+      .i_mshr_full        (mshr_full),
+      .i_mshr_free_valid  (mshr_free_valid),
+      .i_mshr_free_idx    (mshr_free_idx),
+      .i_mshr_free_cnt    (mshr_free_cnt),
+      .o_alloc_valid      (alloc_valid),
+      .o_alloc_idx        (alloc_idx),
+      .o_alloc_line       (alloc_line),
+      .o_merge_valid      (merge_valid),
+      .o_merge_idx        (merge_idx),
+      .o_target           (target),
+      .o_close_mask       (close_mask),
+      .i_inst_valid       (inst_valid),
+      .i_inst_idx         (inst_idx),
+      .i_inst_line        (inst_line),
+      .i_inst_mask        (inst_mask),
+      .o_inst_pop         (inst_pop),
+      .o_inst_rd          (inst_rd),
+      .o_inst_rd_idx      (inst_rd_idx),
+      .i_inst_rdata       (inst_rdata),
+      .o_inst_done        (inst_done),
+      .o_inst_done_idx    (inst_done_idx),
+      .o_data_rd          (data_rd),
+      .o_data_wr          (data_wr),
+      .o_data_way         (data_way),
+      .o_data_set         (data_set),
+      .o_data_bytes       (data_bytes),
+      .o_data_wdata       (data_wdata),
+      .i_data_rdata       (data_rdata),
+      .o_rsp_valid        (hit_valid),
+      .o_rsp              (hit_rsp),
+      .i_rsp_grant        (hit_grant),
+      .o_idle             (pipe_idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Data array and shared memory
+  // ---------------------------------------------------------------------------
+  pbl_l1_data u_data (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_carve_ways(carve_ways),
+      .i_rd        (data_rd),
+      .i_wr        (data_wr),
+      .i_way       (data_way),
+      .i_set       (data_set),
+      .i_wr_bytes  (data_bytes),
+      .i_wdata     (data_wdata),
+      .o_rdata     (data_rdata),
+      .i_smem_en   (i_smem_en),
+      .i_smem_we   (i_smem_we),
+      .i_smem_addr (i_smem_addr),
+      .i_smem_wdata(i_smem_wdata),
+      .o_smem_rdata(o_smem_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // MSHRs
+  // ---------------------------------------------------------------------------
+  assign fill_valid = i_xrsp_valid && (i_xrsp.hdr.kind == XRSP_DATA);
+
+  pbl_l1_mshr u_mshr (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_lu_line      (lu_line),
+      .i_lu_mask      (lu_mask),
+      .o_lu_match     (lu_match),
+      .o_lu_open_valid(lu_open_valid),
+      .o_lu_open_idx  (lu_open_idx),
+      .o_lu_subset    (lu_subset),
+      .o_open         (mshr_open),
+      .o_complete     (mshr_complete),
+      .o_full         (mshr_full),
+      .o_free_valid   (mshr_free_valid),
+      .o_free_idx     (mshr_free_idx),
+      .o_free_cnt     (mshr_free_cnt),
+      .i_alloc_valid  (alloc_valid),
+      .i_alloc_idx    (alloc_idx),
+      .i_alloc_line   (alloc_line),
+      .i_alloc_mask   (target.sector_mask),
+      .i_merge_valid  (merge_valid),
+      .i_merge_idx    (merge_idx),
+      .i_target       (target),
+      .i_close_mask   (close_mask),
+      .i_bump         (bump),
+      .i_fill_valid   (fill_valid),
+      .i_fill_idx     (i_xrsp.hdr.txn[MSHR_IDX_W-1:0]),
+      .i_fill_sector  (i_xrsp.hdr.sector),
+      .i_fill_err     (i_xrsp.hdr.err != ERR_NONE),
+      .i_fill_data    (i_xrsp.data),
+      .o_inst_valid   (inst_valid),
+      .o_inst_idx     (inst_idx),
+      .o_inst_line    (inst_line),
+      .o_inst_mask    (inst_mask),
+      .i_inst_pop     (inst_pop),
+      .i_inst_rd      (inst_rd),
+      .i_inst_rd_idx  (inst_rd_idx),
+      .o_inst_rdata   (inst_rdata),
+      .i_inst_done    (inst_done),
+      .i_inst_done_idx(inst_done_idx),
+      .o_ans_valid    (ans_valid),
+      .o_ans          (ans_rsp),
+      .i_ans_grant    (ans_grant),
+      .o_idle         (mshr_idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Outbound flits and write tracking
+  // ---------------------------------------------------------------------------
+  pbl_l1_out u_out (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .o_slot_avail       (slot_avail),
+      .o_slot_idx         (slot_idx),
+      .i_slot_alloc       (slot_alloc),
+      .i_slot_wdata       (slot_wdata),
+      .o_store_free_valid (store_free_valid),
+      .o_store_free_idx   (store_free_idx),
+      .i_store_alloc      (store_alloc),
+      .i_store_sectors    (store_sectors),
+      .i_store_gen        (cur_gen),
+      .o_atomic_free_valid(atomic_free_valid),
+      .o_atomic_free_idx  (atomic_free_idx),
+      .i_atomic_alloc     (atomic_alloc),
+      .i_atomic_64        (i_sm_req.amo_64),
+      .i_alloc_warp       (i_sm_req.warp),
+      .i_alloc_tag        (i_sm_req.tag),
+      .i_alloc_phase      (alloc_phase),
+      .i_enq_valid        (enq_valid),
+      .i_enq              (enq),
+      .o_enq_ready        (enq_ready),
+      .i_tok_valid        (tok_valid),
+      .i_tok_warp         (tok_warp),
+      .o_tok_ready        (tok_ready),
+      .o_xreq_valid       (o_xreq_valid),
+      .o_xreq             (o_xreq),
+      .i_xreq_credit      (i_xreq_credit),
+      .i_xrsp_valid       (i_xrsp_valid),
+      .i_xrsp             (i_xrsp),
+      .o_store_acked      (store_acked),
+      .o_store_acked_gen  (store_acked_gen),
+      .o_tok_answer       (tok_answer),
+      .o_tok_answer_warp  (tok_answer_warp),
+      .o_store_rsp_valid  (store_rsp_valid),
+      .o_store_rsp        (store_rsp),
+      .i_store_rsp_grant  (store_rsp_grant),
+      .o_atomic_rsp_valid (atomic_rsp_valid),
+      .o_atomic_rsp       (atomic_rsp),
+      .i_atomic_rsp_grant (atomic_rsp_grant),
+      .o_idle             (out_idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Fence engine
+  // ---------------------------------------------------------------------------
+  pbl_l1_fence #(
+      .VARIANT  (VARIANT),
+      .NUM_SLICE(NUM_SLICE)
+  ) u_fence (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_acc_load       (acc_load),
+      .i_acc_store      (acc_store),
+      .i_acc_fence      (acc_fence),
+      .i_acc_warp       (i_sm_req.warp),
+      .i_acc_tag        (i_sm_req.tag),
+      .i_acc_scope      (i_sm_req.scope),
+      .i_acc_type       (i_sm_req.fence),
+      .o_phase          (phase),
+      .o_fence_busy     (fence_busy),
+      .o_release_ok     (release_ok),
+      .o_cur_gen        (cur_gen),
+      .i_store_p3       (store_p3),
+      .i_store_p3_warp  (store_p3_warp),
+      .i_store_p3_phase (store_p3_phase),
+      .i_rsp_fire       (rsp_fire),
+      .i_rsp_warp       (rsp_fire_warp),
+      .i_rsp_phase      (rsp_fire_phase),
+      .i_rsp_counted    (rsp_fire_counted),
+      .i_store_acked    (store_acked),
+      .i_store_acked_gen(store_acked_gen),
+      .o_tok_valid      (tok_valid),
+      .o_tok_warp       (tok_warp),
+      .i_tok_ready      (tok_ready),
+      .i_tok_answer     (tok_answer),
+      .i_tok_answer_warp(tok_answer_warp),
+      .o_epoch          (epoch),
+      .o_bump           (bump),
+      .o_scrub_group    (scrub_group),
+      .o_rsp_valid      (fence_rsp_valid),
+      .o_rsp            (fence_rsp),
+      .i_rsp_grant      (fence_rsp_grant),
+      .o_idle           (fence_idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Responses
+  // ---------------------------------------------------------------------------
+  pbl_l1_rsp u_rsp (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_fence_valid (fence_rsp_valid),
+      .i_fence       (fence_rsp),
+      .i_atomic_valid(atomic_rsp_valid),
+      .i_atomic      (atomic_rsp),
+      .i_store_valid (store_rsp_valid),
+      .i_store       (store_rsp),
+      .i_ans_valid   (ans_valid),
+      .i_ans         (ans_rsp),
+      .i_hit_valid   (hit_valid),
+      .i_hit         (hit_rsp),
+      .o_fence_grant (fence_rsp_grant),
+      .o_atomic_grant(atomic_rsp_grant),
+      .o_store_grant (store_rsp_grant),
+      .o_ans_grant   (ans_grant),
+      .o_hit_grant   (hit_grant),
+      .o_sm_rsp_valid(o_sm_rsp_valid),
+      .o_sm_rsp      (o_sm_rsp),
+      .i_sm_rsp_ready(i_sm_rsp_ready),
+      .o_fire        (rsp_fire),
+      .o_fire_warp   (rsp_fire_warp),
+      .o_fire_phase  (rsp_fire_phase),
+      .o_fire_counted(rsp_fire_counted)
+  );
+
+  // Fills, acks, atomic results and token answers all land in reserved space.
+  assign o_xrsp_ready = 1'b1;
+
+  // ---------------------------------------------------------------------------
+  // Quiesce
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idle_req_r <= 1'b0;
+      quiesced_r <= 1'b0;
+    end else begin
+      idle_req_r <= i_quiesce_req;
+      quiesced_r <= i_quiesce_req && idle_req_r && i_sm_idle_ack && pipe_idle && mshr_idle &&
+          out_idle && fence_idle && !o_sm_rsp_valid;
+    end
+  end
+
+  assign o_sm_idle_req = idle_req_r;
+  assign o_quiesced    = quiesced_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_req_ready_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sm_req_ready |-> o_init_done);
+  a_xreq_no_x :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_xreq_valid));
+  a_rsp_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_sm_rsp_valid && !i_sm_rsp_ready) |=> (o_sm_rsp_valid && $stable(
+      o_sm_rsp
+  )));
+  a_xrsp_kind_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_xrsp_valid && (i_xrsp.hdr.kind == XRSP_DATA)) |->
+      (i_xrsp.hdr.txn[XTXN_W-1-:2] == TXN_LOAD));
+`endif
 
 endmodule

@@ -1,0 +1,399 @@
+// =============================================================================
+// pbl_l1_mshr.sv
+// L1 miss status registers, fill buffers and answers
+// =============================================================================
+
+module pbl_l1_mshr
+  import pbl_pkg::*;
+  import pbl_l1_pkg::*;
+(
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    // Lookup from P2
+    input  logic       [ LINE_ADDR_W-1:0] i_lu_line,
+    input  logic       [  NUM_SECTOR-1:0] i_lu_mask,
+    output logic       [    L1_MSHRS-1:0] o_lu_match,
+    output logic                          o_lu_open_valid,
+    output logic       [  MSHR_IDX_W-1:0] o_lu_open_idx,
+    output logic                          o_lu_subset,
+    // Entry state for P0 and P3
+    output logic       [    L1_MSHRS-1:0] o_open,
+    output logic       [    L1_MSHRS-1:0] o_complete,
+    output logic       [    L1_MSHRS-1:0] o_full,
+    output logic                          o_free_valid,
+    output logic       [  MSHR_IDX_W-1:0] o_free_idx,
+    output logic       [    MSHR_IDX_W:0] o_free_cnt,
+    // Allocate, merge and close from P3
+    input  logic                          i_alloc_valid,
+    input  logic       [  MSHR_IDX_W-1:0] i_alloc_idx,
+    input  logic       [ LINE_ADDR_W-1:0] i_alloc_line,
+    input  logic       [  NUM_SECTOR-1:0] i_alloc_mask,
+    input  logic                          i_merge_valid,
+    input  logic       [  MSHR_IDX_W-1:0] i_merge_idx,
+    input  l1_target_t                    i_target,
+    input  logic       [    L1_MSHRS-1:0] i_close_mask,
+    input  logic                          i_bump,
+    // Fill flits
+    input  logic                          i_fill_valid,
+    input  logic       [  MSHR_IDX_W-1:0] i_fill_idx,
+    input  logic       [SECTOR_IDX_W-1:0] i_fill_sector,
+    input  logic                          i_fill_err,
+    input  logic       [    SECTOR_W-1:0] i_fill_data,
+    // Install requests to P0, fill read at P2, done at P3
+    output logic                          o_inst_valid,
+    output logic       [  MSHR_IDX_W-1:0] o_inst_idx,
+    output logic       [ LINE_ADDR_W-1:0] o_inst_line,
+    output logic       [  NUM_SECTOR-1:0] o_inst_mask,
+    input  logic                          i_inst_pop,
+    input  logic                          i_inst_rd,
+    input  logic       [  MSHR_IDX_W-1:0] i_inst_rd_idx,
+    output logic       [      LINE_W-1:0] o_inst_rdata,
+    input  logic                          i_inst_done,
+    input  logic       [  MSHR_IDX_W-1:0] i_inst_done_idx,
+    // Answers to waiting warps
+    output logic                          o_ans_valid,
+    output l1_rsp_t                       o_ans,
+    input  logic                          i_ans_grant,
+    output logic                          o_idle
+);
+
+  localparam int TGT_ADDR_W = MSHR_IDX_W + TARGET_IDX_W;
+  localparam int TGT_W = $bits(l1_target_t);
+
+  // ---------------------------------------------------------------------------
+  // Entry state
+  // ---------------------------------------------------------------------------
+  logic       [    L1_MSHRS-1:0]                  valid_r;
+  logic       [    L1_MSHRS-1:0]                  open_r;
+  logic       [    L1_MSHRS-1:0]                  complete_r;
+  logic       [    L1_MSHRS-1:0]                  answered_r;
+  logic       [    L1_MSHRS-1:0]                  installed_r;
+  logic       [    L1_MSHRS-1:0][LINE_ADDR_W-1:0] line_r;
+  logic       [    L1_MSHRS-1:0][ NUM_SECTOR-1:0] req_r;
+  logic       [    L1_MSHRS-1:0][ NUM_SECTOR-1:0] arrived_r;
+  logic       [    L1_MSHRS-1:0][ NUM_SECTOR-1:0] err_r;
+  logic       [    L1_MSHRS-1:0][MERGE_CNT_W-1:0] count_r;
+  logic       [    MSHR_IDX_W:0]                  free_cnt_r;
+
+  logic       [    L1_MSHRS-1:0]                  valid_nxt;
+  logic       [    L1_MSHRS-1:0]                  free_now;
+  logic       [  NUM_SECTOR-1:0]                  fill_onehot;
+  logic                                           fill_last;
+  logic       [    MSHR_IDX_W:0]                  free_cnt_nxt;
+
+  // Answer engine
+  logic                                           ans_busy_r;
+  logic       [  MSHR_IDX_W-1:0]                  ans_idx_r;
+  logic       [TARGET_IDX_W-1:0]                  ans_t_r;
+  logic                                           a1_valid_r;
+  logic       [  NUM_SECTOR-1:0]                  a1_err_r;
+  logic                                           a1_free;
+  logic                                           ans_issue;
+  logic       [  MSHR_IDX_W-1:0]                  ans_cur_idx;
+  logic       [TARGET_IDX_W-1:0]                  ans_cur_t;
+  logic                                           ans_last;
+
+  // Queues
+  logic                                           done_empty;
+  logic                                           done_full;
+  logic       [  MSHR_IDX_W-1:0]                  done_head;
+  logic                                           done_pop;
+  logic                                           inst_empty;
+  logic                                           inst_full;
+  logic       [    MSHR_IDX_W:0]                  done_count;
+  logic       [    MSHR_IDX_W:0]                  inst_count;
+
+  // RAM ports
+  logic                                           tgt_wen;
+  logic       [  TGT_ADDR_W-1:0]                  tgt_waddr;
+  logic       [  TGT_ADDR_W-1:0]                  tgt_raddr;
+  logic       [       TGT_W-1:0]                  tgt_rdata;
+  l1_target_t                                     a1_target;
+  logic       [      LINE_W-1:0]                  ans_rdata;
+  logic       [      LINE_W-1:0]                  ans_masked;
+
+  // ---------------------------------------------------------------------------
+  // Lookup
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    o_lu_open_valid = 1'b0;
+    o_lu_open_idx   = '0;
+    for (int idx = 0; idx < L1_MSHRS; idx++) begin
+      o_lu_match[idx] = valid_r[idx] && (line_r[idx] == i_lu_line);
+      if (o_lu_match[idx] && open_r[idx] && !complete_r[idx]) begin
+        o_lu_open_valid = 1'b1;
+        o_lu_open_idx   = MSHR_IDX_W'(idx);
+      end
+    end
+    o_lu_subset = ((i_lu_mask & ~req_r[o_lu_open_idx]) == '0);
+  end
+
+  always_comb begin
+    o_free_valid = 1'b0;
+    o_free_idx   = '0;
+    for (int idx = L1_MSHRS - 1; idx >= 0; idx--) begin
+      if (!valid_r[idx]) begin
+        o_free_valid = 1'b1;
+        o_free_idx   = MSHR_IDX_W'(idx);
+      end
+    end
+    for (int idx = 0; idx < L1_MSHRS; idx++) begin
+      o_full[idx] = (count_r[idx] == MERGE_CNT_W'(L1_MERGE));
+    end
+  end
+
+  assign o_open      = open_r;
+  assign o_complete  = complete_r;
+  assign o_free_cnt  = free_cnt_r;
+
+  // ---------------------------------------------------------------------------
+  // Entry updates
+  // ---------------------------------------------------------------------------
+  assign fill_onehot = NUM_SECTOR'(1) << i_fill_sector;
+  assign fill_last   = ((arrived_r[i_fill_idx] | fill_onehot) == req_r[i_fill_idx]);
+  assign free_now    = valid_r & answered_r & installed_r;
+
+  always_comb begin
+    valid_nxt = valid_r & ~free_now;
+    if (i_alloc_valid) valid_nxt[i_alloc_idx] = 1'b1;
+    free_cnt_nxt = '0;
+    for (int idx = 0; idx < L1_MSHRS; idx++) begin
+      free_cnt_nxt = free_cnt_nxt + (MSHR_IDX_W + 1)'(!valid_nxt[idx]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r     <= '0;
+      open_r      <= '0;
+      complete_r  <= '0;
+      answered_r  <= '0;
+      installed_r <= '0;
+      free_cnt_r  <= (MSHR_IDX_W + 1)'(L1_MSHRS);
+    end else begin
+      valid_r    <= valid_nxt;
+      free_cnt_r <= free_cnt_nxt;
+
+      // close and bump
+      if (i_bump) begin
+        open_r <= '0;
+      end else begin
+        open_r <= open_r & ~i_close_mask;
+      end
+
+      // fill arrival
+      if (i_fill_valid && fill_last) complete_r[i_fill_idx] <= 1'b1;
+
+      // answers and install
+      if (ans_issue && ans_last) answered_r[ans_cur_idx] <= 1'b1;
+      if (i_inst_done) installed_r[i_inst_done_idx] <= 1'b1;
+
+      // allocation
+      if (i_alloc_valid) begin
+        open_r[i_alloc_idx]      <= !i_bump;
+        complete_r[i_alloc_idx]  <= 1'b0;
+        answered_r[i_alloc_idx]  <= 1'b0;
+        installed_r[i_alloc_idx] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_fill_valid) begin
+      arrived_r[i_fill_idx] <= arrived_r[i_fill_idx] | fill_onehot;
+      err_r[i_fill_idx]     <= err_r[i_fill_idx] | (i_fill_err ? fill_onehot : '0);
+    end
+    if (i_merge_valid) begin
+      count_r[i_merge_idx] <= count_r[i_merge_idx] + 1'b1;
+    end
+    if (i_alloc_valid) begin
+      line_r[i_alloc_idx]    <= i_alloc_line;
+      req_r[i_alloc_idx]     <= i_alloc_mask;
+      arrived_r[i_alloc_idx] <= '0;
+      err_r[i_alloc_idx]     <= '0;
+      count_r[i_alloc_idx]   <= MERGE_CNT_W'(1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Target lists
+  // ---------------------------------------------------------------------------
+  assign tgt_wen = i_alloc_valid || i_merge_valid;
+  assign tgt_waddr = i_alloc_valid ? {i_alloc_idx, TARGET_IDX_W'(0)}
+                                   : {i_merge_idx, count_r[i_merge_idx][TARGET_IDX_W-1:0]};
+  assign tgt_raddr = {ans_cur_idx, ans_cur_t};
+
+  pbl_sram_2p #(
+      .DEPTH(L1_MSHRS * L1_MERGE),
+      .WIDTH(TGT_W)
+  ) u_targets (
+      .i_clk  (i_clk),
+      .i_ren  (ans_issue),
+      .i_raddr(tgt_raddr),
+      .o_rdata(tgt_rdata),
+      .i_wen  (tgt_wen),
+      .i_waddr(tgt_waddr),
+      .i_wdata(i_target)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Fill buffers
+  // ---------------------------------------------------------------------------
+  // Answers and installs each read a whole line in one cycle, so the buffer is
+  // kept twice and neither reader can disturb the other's held output.
+  for (genvar col = 0; col < NUM_SECTOR; col++) begin : g_fill
+    pbl_sram_2p #(
+        .DEPTH(L1_MSHRS),
+        .WIDTH(SECTOR_W)
+    ) u_fill_ans (
+        .i_clk  (i_clk),
+        .i_ren  (ans_issue),
+        .i_raddr(ans_cur_idx),
+        .o_rdata(ans_rdata[col*SECTOR_W+:SECTOR_W]),
+        .i_wen  (i_fill_valid && (i_fill_sector == SECTOR_IDX_W'(col))),
+        .i_waddr(i_fill_idx),
+        .i_wdata(i_fill_data)
+    );
+
+    pbl_sram_2p #(
+        .DEPTH(L1_MSHRS),
+        .WIDTH(SECTOR_W)
+    ) u_fill_inst (
+        .i_clk  (i_clk),
+        .i_ren  (i_inst_rd),
+        .i_raddr(i_inst_rd_idx),
+        .o_rdata(o_inst_rdata[col*SECTOR_W+:SECTOR_W]),
+        .i_wen  (i_fill_valid && (i_fill_sector == SECTOR_IDX_W'(col))),
+        .i_waddr(i_fill_idx),
+        .i_wdata(i_fill_data)
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Completion queues
+  // ---------------------------------------------------------------------------
+  pbl_fifo #(
+      .WIDTH(MSHR_IDX_W),
+      .DEPTH(L1_MSHRS)
+  ) u_done_q (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_fill_valid && fill_last),
+      .i_data (i_fill_idx),
+      .i_pop  (done_pop),
+      .o_data (done_head),
+      .o_empty(done_empty),
+      .o_full (done_full),
+      .o_count(done_count)
+  );
+
+  pbl_fifo #(
+      .WIDTH(MSHR_IDX_W),
+      .DEPTH(L1_MSHRS)
+  ) u_inst_q (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_fill_valid && fill_last),
+      .i_data (i_fill_idx),
+      .i_pop  (i_inst_pop),
+      .o_data (o_inst_idx),
+      .o_empty(inst_empty),
+      .o_full (inst_full),
+      .o_count(inst_count)
+  );
+
+  assign o_inst_valid = !inst_empty;
+  assign o_inst_line  = line_r[o_inst_idx];
+  assign o_inst_mask  = req_r[o_inst_idx] & ~err_r[o_inst_idx];
+
+  // ---------------------------------------------------------------------------
+  // Answer engine
+  // ---------------------------------------------------------------------------
+  assign a1_free      = !a1_valid_r || i_ans_grant;
+  assign ans_cur_idx  = ans_busy_r ? ans_idx_r : done_head;
+  assign ans_cur_t    = ans_busy_r ? ans_t_r : '0;
+  assign ans_issue    = a1_free && (ans_busy_r || !done_empty);
+  assign ans_last     = ((MERGE_CNT_W'(ans_cur_t) + 1'b1) == count_r[ans_cur_idx]);
+  assign done_pop     = ans_issue && !ans_busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ans_busy_r <= 1'b0;
+      a1_valid_r <= 1'b0;
+    end else begin
+      if (ans_issue) begin
+        ans_busy_r <= !ans_last;
+        a1_valid_r <= 1'b1;
+      end else if (i_ans_grant) begin
+        a1_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ans_issue) begin
+      ans_idx_r <= ans_cur_idx;
+      ans_t_r   <= ans_cur_t + 1'b1;
+      a1_err_r  <= err_r[ans_cur_idx];
+    end
+  end
+
+  assign a1_target = l1_target_t'(tgt_rdata);
+
+  always_comb begin
+    for (int sec = 0; sec < NUM_SECTOR; sec++) begin
+      ans_masked[sec*SECTOR_W+:SECTOR_W] =
+          a1_target.sector_mask[sec] ? ans_rdata[sec*SECTOR_W+:SECTOR_W] : '0;
+    end
+  end
+
+  assign o_ans_valid = a1_valid_r;
+  assign o_ans.rsp.op = SM_LOAD;
+  assign o_ans.rsp.warp = a1_target.warp;
+  assign o_ans.rsp.tag = a1_target.tag;
+  assign o_ans.rsp.err = ((a1_err_r & a1_target.sector_mask) != '0) ? ERR_DATA : ERR_NONE;
+  assign o_ans.rsp.data = ans_masked;
+  assign o_ans.counted = 1'b1;
+  assign o_ans.phase = a1_target.phase;
+
+  assign o_idle = (valid_r == '0) && !a1_valid_r && (done_count == '0) && (inst_count == '0);
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> !valid_r[i_alloc_idx]);
+  a_alloc_merge_excl :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_alloc_valid && i_merge_valid));
+  a_merge_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_merge_valid |-> (valid_r[i_merge_idx] && open_r[i_merge_idx] &&
+                         !complete_r[i_merge_idx] && !o_full[i_merge_idx]));
+  a_fill_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fill_valid |-> (valid_r[i_fill_idx] && !complete_r[i_fill_idx]));
+  a_fill_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fill_valid |-> ((req_r[i_fill_idx] & ~arrived_r[i_fill_idx] & fill_onehot) != '0));
+  a_one_open_per_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      o_lu_match & open_r & ~complete_r
+  ));
+  a_inst_done_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_inst_done |-> (valid_r[i_inst_done_idx] && complete_r[i_inst_done_idx]));
+  a_ans_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ans_issue |-> (valid_r[ans_cur_idx] && complete_r[ans_cur_idx]));
+  a_queues_not_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_fill_valid && fill_last) |->
+      (!done_full && !inst_full));
+  a_ans_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (a1_valid_r && !i_ans_grant) |=> (a1_valid_r && $stable(
+      o_ans
+  )));
+`endif
+
+endmodule

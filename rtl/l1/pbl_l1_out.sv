@@ -1,0 +1,413 @@
+// =============================================================================
+// pbl_l1_out.sv
+// L1 outbound flits, store and atomic tracking
+// =============================================================================
+
+module pbl_l1_out
+  import pbl_pkg::*;
+  import pbl_l1_pkg::*;
+(
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    // Store data slots, written at acceptance
+    output logic                          o_slot_avail,
+    output logic       [      SLOT_W-1:0] o_slot_idx,
+    input  logic                          i_slot_alloc,
+    input  logic       [ SLOT_DATA_W-1:0] i_slot_wdata,
+    // Store and atomic table allocation at acceptance
+    output logic                          o_store_free_valid,
+    output logic       [ STORE_IDX_W-1:0] o_store_free_idx,
+    input  logic                          i_store_alloc,
+    input  logic       [  NUM_SECTOR-1:0] i_store_sectors,
+    input  logic       [       GEN_W-1:0] i_store_gen,
+    output logic                          o_atomic_free_valid,
+    output logic       [ATOMIC_IDX_W-1:0] o_atomic_free_idx,
+    input  logic                          i_atomic_alloc,
+    input  logic                          i_atomic_64,
+    input  logic       [      WARP_W-1:0] i_alloc_warp,
+    input  logic       [   REQ_TAG_W-1:0] i_alloc_tag,
+    input  logic                          i_alloc_phase,
+    // Outbound queue producers
+    input  logic                          i_enq_valid,
+    input  l1_outq_t                      i_enq,
+    output logic                          o_enq_ready,
+    input  logic                          i_tok_valid,
+    input  logic       [      WARP_W-1:0] i_tok_warp,
+    output logic                          o_tok_ready,
+    // Crossbar
+    output logic                          o_xreq_valid,
+    output xreq_flit_t                    o_xreq,
+    input  logic                          i_xreq_credit,
+    input  logic                          i_xrsp_valid,
+    input  xrsp_flit_t                    i_xrsp,
+    // Progress to the fence engine
+    output logic                          o_store_acked,
+    output logic       [       GEN_W-1:0] o_store_acked_gen,
+    output logic                          o_tok_answer,
+    output logic       [      WARP_W-1:0] o_tok_answer_warp,
+    // Responses
+    output logic                          o_store_rsp_valid,
+    output l1_rsp_t                       o_store_rsp,
+    input  logic                          i_store_rsp_grant,
+    output logic                          o_atomic_rsp_valid,
+    output l1_rsp_t                       o_atomic_rsp,
+    input  logic                          i_atomic_rsp_grant,
+    output logic                          o_idle
+);
+
+  localparam int QPTR_W = $clog2(OUTQ_DEPTH);
+  localparam int QCNT_W = QPTR_W + 1;
+  localparam int SLOT_CNT_W = SLOT_W + 1;
+  localparam int CREDIT_W = $clog2(XBAR_IN_DEPTH + 1);
+
+  // ---------------------------------------------------------------------------
+  // Outbound queue
+  // ---------------------------------------------------------------------------
+  l1_outq_t   [  OUTQ_DEPTH-1:0] q_r;
+  logic       [      QPTR_W-1:0] q_wr_r;
+  logic       [      QPTR_W-1:0] q_rd_r;
+  logic       [      QCNT_W-1:0] q_cnt_r;
+  logic       [  NUM_SECTOR-1:0] sent_r;
+  logic                          data_ok_r;
+  logic       [      SLOT_W-1:0] slot_wr_r;
+  logic       [  SLOT_CNT_W-1:0] slot_cnt_r;
+  logic                          xreq_valid_r;
+  xreq_flit_t                    xreq_r;
+
+  logic                          q_push;
+  l1_outq_t                      q_push_entry;
+  l1_outq_t                      head;
+  logic                          head_valid;
+  logic                          needs_data;
+  logic       [  NUM_SECTOR-1:0] remaining;
+  logic       [SECTOR_IDX_W-1:0] cur_sector;
+  logic       [  NUM_SECTOR-1:0] cur_onehot;
+  logic                          last_flit;
+  logic                          credit_avail;
+  logic       [    CREDIT_W-1:0] credit_count;
+  logic                          send;
+  logic                          pop;
+  logic       [      QPTR_W-1:0] q_rd_inc;
+  logic       [      SLOT_W-1:0] slot_raddr;
+  logic       [ SLOT_DATA_W-1:0] slot_rdata;
+  logic       [      LINE_W-1:0] row_data;
+  logic       [  LINE_BYTES-1:0] row_mask;
+  xreq_flit_t                    flit;
+
+  assign head        = q_r[q_rd_r];
+  assign head_valid  = (q_cnt_r != '0);
+  assign q_rd_inc    = q_rd_r + 1'b1;
+
+  assign o_tok_ready = (q_cnt_r != QCNT_W'(OUTQ_DEPTH));
+  assign o_enq_ready = o_tok_ready && !i_tok_valid;
+  assign q_push      = (i_tok_valid && o_tok_ready) || (i_enq_valid && o_enq_ready);
+
+  always_comb begin
+    q_push_entry = i_enq;
+    if (i_tok_valid) begin
+      q_push_entry       = '0;
+      q_push_entry.kind  = XREQ_TOKEN;
+      q_push_entry.txn   = {TXN_TOKEN, i_tok_warp};
+      q_push_entry.scope = SCOPE_SYS;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sender
+  // ---------------------------------------------------------------------------
+  assign needs_data = (head.kind == XREQ_STORE) || (head.kind == XREQ_ATOMIC);
+  assign remaining  = head.sector_mask & ~sent_r;
+
+  always_comb begin
+    cur_sector = '0;
+    for (int sec = NUM_SECTOR - 1; sec >= 0; sec--) begin
+      if (remaining[sec]) cur_sector = SECTOR_IDX_W'(sec);
+    end
+  end
+
+  assign cur_onehot = NUM_SECTOR'(1) << cur_sector;
+  assign last_flit  = (head.kind != XREQ_STORE) || ((remaining & ~cur_onehot) == '0);
+  assign send       = head_valid && credit_avail && (!needs_data || data_ok_r);
+  assign pop        = send && last_flit;
+  assign slot_raddr = pop ? q_r[q_rd_inc].slot : head.slot;
+
+  pbl_credit #(
+      .MAX_CREDIT(XBAR_IN_DEPTH)
+  ) u_credit (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_take  (send),
+      .i_return(i_xreq_credit),
+      .o_avail (credit_avail),
+      .o_count (credit_count)
+  );
+
+  pbl_sram_2p #(
+      .DEPTH(NUM_SLOT),
+      .WIDTH(SLOT_DATA_W)
+  ) u_slot_data (
+      .i_clk  (i_clk),
+      .i_ren  (1'b1),
+      .i_raddr(slot_raddr),
+      .o_rdata(slot_rdata),
+      .i_wen  (i_slot_alloc),
+      .i_waddr(slot_wr_r),
+      .i_wdata(i_slot_wdata)
+  );
+
+  assign row_data = slot_rdata[LINE_W-1:0];
+  assign row_mask = slot_rdata[LINE_W+:LINE_BYTES];
+
+  always_comb begin
+    flit                 = '0;
+    flit.hdr.kind        = head.kind;
+    flit.hdr.txn         = head.txn;
+    flit.hdr.scope       = head.scope;
+    flit.hdr.hc          = head.hc;
+    flit.hdr.line        = head.line;
+    flit.hdr.sector_mask = head.sector_mask;
+    flit.hdr.amo_op      = head.amo_op;
+    flit.hdr.amo_64      = head.amo_64;
+    flit.hdr.token       = TOKEN_SYS_ACQ;
+    if (head.kind == XREQ_STORE) begin
+      flit.hdr.sector_mask = cur_onehot;
+      flit.hdr.byte_mask   = row_mask[cur_sector*SECTOR_BYTES+:SECTOR_BYTES];
+      flit.data            = row_data[cur_sector*SECTOR_W+:SECTOR_W];
+    end else if (head.kind == XREQ_ATOMIC) begin
+      flit.hdr.byte_mask = head.amo_bytes;
+      flit.data          = {{(SECTOR_W - 2 * WORD_W) {1'b0}}, row_data[2*WORD_W-1:0]};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      q_wr_r       <= '0;
+      q_rd_r       <= '0;
+      q_cnt_r      <= '0;
+      sent_r       <= '0;
+      data_ok_r    <= 1'b0;
+      slot_wr_r    <= '0;
+      slot_cnt_r   <= '0;
+      xreq_valid_r <= 1'b0;
+    end else begin
+      if (q_push) q_wr_r <= q_wr_r + 1'b1;
+      if (pop) q_rd_r <= q_rd_inc;
+      q_cnt_r <= q_cnt_r + QCNT_W'(q_push) - QCNT_W'(pop);
+
+      if (pop) begin
+        sent_r <= '0;
+      end else if (send) begin
+        sent_r <= sent_r | cur_onehot;
+      end
+      data_ok_r <= pop ? (q_cnt_r >= QCNT_W'(2)) : head_valid;
+
+      if (i_slot_alloc) slot_wr_r <= slot_wr_r + 1'b1;
+      slot_cnt_r   <= slot_cnt_r + SLOT_CNT_W'(i_slot_alloc) - SLOT_CNT_W'(pop && needs_data);
+
+      xreq_valid_r <= send;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (q_push) q_r[q_wr_r] <= q_push_entry;
+    if (send) xreq_r <= flit;
+  end
+
+  assign o_xreq_valid = xreq_valid_r;
+  assign o_xreq       = xreq_r;
+  assign o_slot_avail = (slot_cnt_r != SLOT_CNT_W'(NUM_SLOT));
+  assign o_slot_idx   = slot_wr_r;
+
+  // ---------------------------------------------------------------------------
+  // Store table
+  // ---------------------------------------------------------------------------
+  logic [  NUM_STORE-1:0]                 st_valid_r;
+  logic [  NUM_STORE-1:0]                 st_done_r;
+  logic [  NUM_STORE-1:0][    WARP_W-1:0] st_warp_r;
+  logic [  NUM_STORE-1:0][ REQ_TAG_W-1:0] st_tag_r;
+  logic [  NUM_STORE-1:0][SECTOR_IDX_W:0] st_left_r;
+  logic [  NUM_STORE-1:0][     GEN_W-1:0] st_gen_r;
+  logic [  NUM_STORE-1:0]                 st_err_r;
+  logic [STORE_IDX_W-1:0]                 st_rsp_idx;
+  logic [STORE_IDX_W-1:0]                 ack_idx;
+  logic                                   ack_valid;
+  logic [ SECTOR_IDX_W:0]                 store_count;
+
+  assign ack_valid = i_xrsp_valid && (i_xrsp.hdr.kind == XRSP_ACK);
+  assign ack_idx   = i_xrsp.hdr.txn[STORE_IDX_W-1:0];
+
+  always_comb begin
+    store_count = '0;
+    for (int sec = 0; sec < NUM_SECTOR; sec++) begin
+      store_count = store_count + (SECTOR_IDX_W + 1)'(i_store_sectors[sec]);
+    end
+    o_store_free_valid = 1'b0;
+    o_store_free_idx   = '0;
+    o_store_rsp_valid  = 1'b0;
+    st_rsp_idx         = '0;
+    for (int idx = NUM_STORE - 1; idx >= 0; idx--) begin
+      if (!st_valid_r[idx]) begin
+        o_store_free_valid = 1'b1;
+        o_store_free_idx   = STORE_IDX_W'(idx);
+      end
+      if (st_done_r[idx]) begin
+        o_store_rsp_valid = 1'b1;
+        st_rsp_idx        = STORE_IDX_W'(idx);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      st_valid_r <= '0;
+      st_done_r  <= '0;
+    end else begin
+      if (ack_valid && (st_left_r[ack_idx] == (SECTOR_IDX_W + 1)'(1))) st_done_r[ack_idx] <= 1'b1;
+      if (o_store_rsp_valid && i_store_rsp_grant) begin
+        st_valid_r[st_rsp_idx] <= 1'b0;
+        st_done_r[st_rsp_idx]  <= 1'b0;
+      end
+      if (i_store_alloc) st_valid_r[o_store_free_idx] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ack_valid) begin
+      st_left_r[ack_idx] <= st_left_r[ack_idx] - 1'b1;
+      if (i_xrsp.hdr.err != ERR_NONE) st_err_r[ack_idx] <= 1'b1;
+    end
+    if (i_store_alloc) begin
+      st_warp_r[o_store_free_idx] <= i_alloc_warp;
+      st_tag_r[o_store_free_idx]  <= i_alloc_tag;
+      st_left_r[o_store_free_idx] <= store_count;
+      st_gen_r[o_store_free_idx]  <= i_store_gen;
+      st_err_r[o_store_free_idx]  <= 1'b0;
+    end
+  end
+
+  assign o_store_acked        = ack_valid && (st_left_r[ack_idx] == (SECTOR_IDX_W + 1)'(1));
+  assign o_store_acked_gen    = st_gen_r[ack_idx];
+
+  assign o_store_rsp.rsp.op   = SM_STORE;
+  assign o_store_rsp.rsp.warp = st_warp_r[st_rsp_idx];
+  assign o_store_rsp.rsp.tag  = st_tag_r[st_rsp_idx];
+  assign o_store_rsp.rsp.err  = st_err_r[st_rsp_idx] ? ERR_DATA : ERR_NONE;
+  assign o_store_rsp.rsp.data = '0;
+  assign o_store_rsp.counted  = 1'b0;
+  assign o_store_rsp.phase    = 1'b0;
+
+  // ---------------------------------------------------------------------------
+  // Atomic table
+  // ---------------------------------------------------------------------------
+  logic [  NUM_ATOMIC-1:0]                at_valid_r;
+  logic [  NUM_ATOMIC-1:0]                at_done_r;
+  logic [  NUM_ATOMIC-1:0][   WARP_W-1:0] at_warp_r;
+  logic [  NUM_ATOMIC-1:0][REQ_TAG_W-1:0] at_tag_r;
+  logic [  NUM_ATOMIC-1:0]                at_phase_r;
+  logic [  NUM_ATOMIC-1:0]                at_64_r;
+  logic [  NUM_ATOMIC-1:0][   WORD_W-1:0] at_old_r;
+  logic [  NUM_ATOMIC-1:0]                at_err_r;
+  logic [ATOMIC_IDX_W-1:0]                at_rsp_idx;
+  logic [ATOMIC_IDX_W-1:0]                amo_idx;
+  logic                                   amo_valid;
+  logic [      WORD_W-1:0]                old_value;
+
+  assign amo_valid = i_xrsp_valid && (i_xrsp.hdr.kind == XRSP_ATOMIC);
+  assign amo_idx   = i_xrsp.hdr.txn[ATOMIC_IDX_W-1:0];
+
+  always_comb begin
+    o_atomic_free_valid = 1'b0;
+    o_atomic_free_idx   = '0;
+    o_atomic_rsp_valid  = 1'b0;
+    at_rsp_idx          = '0;
+    for (int idx = NUM_ATOMIC - 1; idx >= 0; idx--) begin
+      if (!at_valid_r[idx]) begin
+        o_atomic_free_valid = 1'b1;
+        o_atomic_free_idx   = ATOMIC_IDX_W'(idx);
+      end
+      if (at_done_r[idx]) begin
+        o_atomic_rsp_valid = 1'b1;
+        at_rsp_idx         = ATOMIC_IDX_W'(idx);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      at_valid_r <= '0;
+      at_done_r  <= '0;
+    end else begin
+      if (amo_valid) at_done_r[amo_idx] <= 1'b1;
+      if (o_atomic_rsp_valid && i_atomic_rsp_grant) begin
+        at_valid_r[at_rsp_idx] <= 1'b0;
+        at_done_r[at_rsp_idx]  <= 1'b0;
+      end
+      if (i_atomic_alloc) at_valid_r[o_atomic_free_idx] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (amo_valid) begin
+      at_old_r[amo_idx] <= i_xrsp.data[WORD_W-1:0];
+      at_err_r[amo_idx] <= (i_xrsp.hdr.err != ERR_NONE);
+    end
+    if (i_atomic_alloc) begin
+      at_warp_r[o_atomic_free_idx]  <= i_alloc_warp;
+      at_tag_r[o_atomic_free_idx]   <= i_alloc_tag;
+      at_phase_r[o_atomic_free_idx] <= i_alloc_phase;
+      at_64_r[o_atomic_free_idx]    <= i_atomic_64;
+    end
+  end
+
+  assign old_value = at_64_r[at_rsp_idx] ? at_old_r[at_rsp_idx]
+                                         : {32'b0, at_old_r[at_rsp_idx][31:0]};
+
+  assign o_atomic_rsp.rsp.op = SM_ATOMIC;
+  assign o_atomic_rsp.rsp.warp = at_warp_r[at_rsp_idx];
+  assign o_atomic_rsp.rsp.tag = at_tag_r[at_rsp_idx];
+  assign o_atomic_rsp.rsp.err = at_err_r[at_rsp_idx] ? ERR_DATA : ERR_NONE;
+  assign o_atomic_rsp.rsp.data = {{(LINE_W - WORD_W) {1'b0}}, old_value};
+  assign o_atomic_rsp.counted = 1'b1;
+  assign o_atomic_rsp.phase = at_phase_r[at_rsp_idx];
+
+  // ---------------------------------------------------------------------------
+  // Token answers
+  // ---------------------------------------------------------------------------
+  assign o_tok_answer = i_xrsp_valid && (i_xrsp.hdr.kind == XRSP_TOKEN);
+  assign o_tok_answer_warp = i_xrsp.hdr.txn[WARP_W-1:0];
+
+  assign o_idle = (q_cnt_r == '0) && !xreq_valid_r && (st_valid_r == '0) &&
+      (at_valid_r == '0) && (slot_cnt_r == '0) && (credit_count == CREDIT_W'(XBAR_IN_DEPTH));
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_q_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      q_push |-> (q_cnt_r != QCNT_W'(OUTQ_DEPTH)));
+  a_slot_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_alloc |-> o_slot_avail);
+  a_slot_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (pop && needs_data) |-> (slot_cnt_r != '0));
+  a_store_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_store_alloc |-> o_store_free_valid);
+  a_atomic_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_atomic_alloc |-> o_atomic_free_valid);
+  a_ack_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ack_valid |-> (st_valid_r[ack_idx] && !st_done_r[ack_idx] && (st_left_r[ack_idx] != '0)));
+  a_amo_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      amo_valid |-> (at_valid_r[amo_idx] && !at_done_r[amo_idx]));
+  a_store_has_sector :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (head_valid && (head.kind == XREQ_STORE)) |-> (head.sector_mask != '0));
+  a_data_slot_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (send && !pop) |=> (q_rd_r == $past(
+      q_rd_r
+  )));
+`endif
+
+endmodule

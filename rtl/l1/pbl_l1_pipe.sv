@@ -1,0 +1,685 @@
+// =============================================================================
+// pbl_l1_pipe.sv
+// L1 tag pipeline from request select to response
+// =============================================================================
+
+module pbl_l1_pipe
+  import pbl_pkg::*;
+  import pbl_l1_pkg::*;
+(
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    // SM requests
+    input  logic                           i_sm_req_valid,
+    input  sm_req_t                        i_sm_req,
+    output logic                           o_sm_req_ready,
+    output logic                           o_init_done,
+    // Carveout
+    input  logic       [      CARVE_W-1:0] i_carveout,
+    output logic       [       L1_WAY_W:0] o_carve_ways,
+    // Fence engine
+    input  logic       [     NUM_WARP-1:0] i_phase,
+    input  logic       [     NUM_WARP-1:0] i_fence_busy,
+    input  logic                           i_release_ok,
+    output logic                           o_acc_load,
+    output logic                           o_acc_store,
+    output logic                           o_acc_fence,
+    output logic                           o_store_p3,
+    output logic       [       WARP_W-1:0] o_store_p3_warp,
+    output logic                           o_store_p3_phase,
+    input  logic       [      EPOCH_W-1:0] i_epoch,
+    input  logic       [SCRUB_GROUP_W-1:0] i_scrub_group,
+    // Outbound side and tables
+    input  logic                           i_slot_avail,
+    input  logic       [       SLOT_W-1:0] i_slot_idx,
+    output logic                           o_slot_alloc,
+    output logic       [  SLOT_DATA_W-1:0] o_slot_wdata,
+    input  logic                           i_store_free_valid,
+    input  logic       [  STORE_IDX_W-1:0] i_store_free_idx,
+    output logic                           o_store_alloc,
+    output logic       [   NUM_SECTOR-1:0] o_store_sectors,
+    input  logic                           i_atomic_free_valid,
+    input  logic       [ ATOMIC_IDX_W-1:0] i_atomic_free_idx,
+    output logic                           o_atomic_alloc,
+    output logic                           o_alloc_phase,
+    output logic                           o_enq_valid,
+    output l1_outq_t                       o_enq,
+    input  logic                           i_enq_ready,
+    // MSHRs
+    output logic       [  LINE_ADDR_W-1:0] o_lu_line,
+    output logic       [   NUM_SECTOR-1:0] o_lu_mask,
+    input  logic       [     L1_MSHRS-1:0] i_lu_match,
+    input  logic                           i_lu_open_valid,
+    input  logic       [   MSHR_IDX_W-1:0] i_lu_open_idx,
+    input  logic                           i_lu_subset,
+    input  logic       [     L1_MSHRS-1:0] i_mshr_open,
+    input  logic       [     L1_MSHRS-1:0] i_mshr_complete,
+    input  logic       [     L1_MSHRS-1:0] i_mshr_full,
+    input  logic                           i_mshr_free_valid,
+    input  logic       [   MSHR_IDX_W-1:0] i_mshr_free_idx,
+    input  logic       [     MSHR_IDX_W:0] i_mshr_free_cnt,
+    output logic                           o_alloc_valid,
+    output logic       [   MSHR_IDX_W-1:0] o_alloc_idx,
+    output logic       [  LINE_ADDR_W-1:0] o_alloc_line,
+    output logic                           o_merge_valid,
+    output logic       [   MSHR_IDX_W-1:0] o_merge_idx,
+    output l1_target_t                     o_target,
+    output logic       [     L1_MSHRS-1:0] o_close_mask,
+    input  logic                           i_inst_valid,
+    input  logic       [   MSHR_IDX_W-1:0] i_inst_idx,
+    input  logic       [  LINE_ADDR_W-1:0] i_inst_line,
+    input  logic       [   NUM_SECTOR-1:0] i_inst_mask,
+    output logic                           o_inst_pop,
+    output logic                           o_inst_rd,
+    output logic       [   MSHR_IDX_W-1:0] o_inst_rd_idx,
+    input  logic       [       LINE_W-1:0] i_inst_rdata,
+    output logic                           o_inst_done,
+    output logic       [   MSHR_IDX_W-1:0] o_inst_done_idx,
+    // Data array
+    output logic                           o_data_rd,
+    output logic                           o_data_wr,
+    output logic       [     L1_WAY_W-1:0] o_data_way,
+    output logic       [     L1_SET_W-1:0] o_data_set,
+    output logic       [   LINE_BYTES-1:0] o_data_bytes,
+    output logic       [       LINE_W-1:0] o_data_wdata,
+    input  logic       [       LINE_W-1:0] i_data_rdata,
+    // Hit and error responses
+    output logic                           o_rsp_valid,
+    output l1_rsp_t                        o_rsp,
+    input  logic                           i_rsp_grant,
+    output logic                           o_idle
+);
+
+  typedef logic [TAG_ENTRY_W-1:0] tag_entry_t;
+
+  // ---------------------------------------------------------------------------
+  // Pipeline registers
+  // ---------------------------------------------------------------------------
+  logic                                                    p1_valid_r;
+  l1_op_t                                                  p1_op_r;
+  logic                                                    p2_valid_r;
+  l1_op_t                                                  p2_op_r;
+  logic                                                    p3_valid_r;
+  l1_op_t                                                  p3_op_r;
+  logic                                                    p3_present_r;
+  logic                                                    p3_hit_r;
+  logic       [    L1_WAY_W-1:0]                           p3_way_r;
+  logic       [  NUM_SECTOR-1:0]                           p3_sv_r;
+  logic                                                    p3_use_rr_r;
+  logic       [    L1_MSHRS-1:0]                           p3_match_r;
+  logic                                                    p3_cand_valid_r;
+  logic       [  MSHR_IDX_W-1:0]                           p3_cand_idx_r;
+  logic                                                    p4_valid_r;
+  l1_op_e                                                  p4_op_r;
+  sm_op_e                                                  p4_sm_op_r;
+  logic       [      WARP_W-1:0]                           p4_warp_r;
+  logic       [   REQ_TAG_W-1:0]                           p4_tag_r;
+  logic                                                    p4_phase_r;
+  logic       [  NUM_SECTOR-1:0]                           p4_mask_r;
+  logic                                                    p4_hit_r;
+
+  logic                                                    adv;
+  logic                                                    p3_enq;
+  logic                                                    p4_needs_rsp;
+  logic                                                    p3_ok;
+
+  // Line state
+  logic       [     L1_SETS-1:0][L1_WAYS-1:0]              line_valid_r;
+  logic       [     L1_SETS-1:0][L1_WAYS-1:0][EPOCH_W-1:0] line_epoch_r;
+  logic       [     CARVE_W-1:0]                           carve_r;
+  logic       [      L1_WAY_W:0]                           carve_ways;
+  logic       [    L1_WAY_W-1:0]                           rr_r;
+  logic       [    L1_SET_W-1:0]                           init_cnt_r;
+  logic                                                    init_done_r;
+
+  // Tag RAM
+  tag_entry_t [     L1_WAYS-1:0]                           tag_rdata;
+  logic       [     L1_WAYS-1:0]                           tag_wen;
+  logic       [    L1_SET_W-1:0]                           tag_waddr;
+  tag_entry_t                                              tag_wdata;
+  logic                                                    wrl_valid_r;
+  logic       [    L1_SET_W-1:0]                           wrl_set_r;
+  logic       [    L1_WAY_W-1:0]                           wrl_way_r;
+  tag_entry_t                                              wrl_entry_r;
+
+  // ---------------------------------------------------------------------------
+  // P0 request decode
+  // ---------------------------------------------------------------------------
+  sm_req_t                                                 req;
+  logic       [ LINE_ADDR_W-1:0]                           req_line;
+  logic       [  NUM_SECTOR-1:0]                           req_store_sectors;
+  logic       [SECTOR_IDX_W-1:0]                           req_amo_sector;
+  logic       [SECTOR_BYTES-1:0]                           req_amo_bytes;
+  logic                                                    req_misaligned;
+  logic                                                    req_fp;
+  logic                                                    req_malformed;
+  logic                                                    req_resource_ok;
+  logic       [             1:0]                           loads_inflight;
+  logic                                                    mshr_ok;
+  logic                                                    accept;
+  logic                                                    sel_inst;
+  l1_op_t                                                  req_op;
+  l1_op_t                                                  inst_op;
+
+  assign req = i_sm_req;
+  assign req_line = req.addr[PA_W-1:LINE_OFF_W];
+  assign req_amo_sector = req.addr[LINE_OFF_W-1:SECTOR_OFF_W];
+  assign req_misaligned = req.amo_64 ? (req.addr[2:0] != '0) : (req.addr[1:0] != '0);
+  assign req_fp = (req.amo_op == AMO_FADD32) || (req.amo_op == AMO_FADD16X2);
+  assign req_amo_bytes  = req.amo_64 ? (SECTOR_BYTES'(8'hff) << {req.addr[4:3], 3'b000})
+                                     : (SECTOR_BYTES'(4'hf) << {req.addr[4:2], 2'b00});
+
+  always_comb begin
+    for (int sec = 0; sec < NUM_SECTOR; sec++) begin
+      req_store_sectors[sec] = (req.byte_mask[sec*SECTOR_BYTES+:SECTOR_BYTES] != '0);
+    end
+  end
+
+  always_comb begin
+    req_malformed = (req.scope == scope_e'(2'd3));
+    case (req.op)
+      SM_LOAD:  req_malformed = req_malformed || (req.sector_mask == '0);
+      SM_STORE: req_malformed = req_malformed || (req.byte_mask == '0);
+      SM_ATOMIC: begin
+        req_malformed = req_malformed || req_misaligned || (req_fp && req.amo_64) ||
+            (req.amo_op > AMO_FADD16X2);
+      end
+      default:  req_malformed = req_malformed;
+    endcase
+  end
+
+  // Every load may allocate, so one MSHR is held back for each load in P1 to P3.
+  assign loads_inflight = 2'(p1_valid_r && (p1_op_r.op == OP_LOAD)) +
+      2'(p2_valid_r && (p2_op_r.op == OP_LOAD)) + 2'(p3_valid_r && (p3_op_r.op == OP_LOAD));
+  assign mshr_ok = (i_mshr_free_cnt > (MSHR_IDX_W + 1)'(loads_inflight));
+
+  always_comb begin
+    if (req_malformed) begin
+      req_resource_ok = 1'b1;
+    end else begin
+      case (req.op)
+        SM_LOAD:   req_resource_ok = mshr_ok;
+        SM_STORE:  req_resource_ok = i_slot_avail && i_store_free_valid;
+        SM_ATOMIC: req_resource_ok = i_slot_avail && i_atomic_free_valid;
+        default: begin
+          req_resource_ok = !i_fence_busy[req.warp] &&
+              ((req.fence == FENCE_ACQ) || (req.scope == SCOPE_CTA) || i_release_ok);
+        end
+      endcase
+    end
+  end
+
+  assign sel_inst       = init_done_r && i_inst_valid;
+  assign o_sm_req_ready = init_done_r && adv && !i_inst_valid && req_resource_ok;
+  assign accept         = i_sm_req_valid && o_sm_req_ready;
+  assign o_inst_pop     = sel_inst && adv;
+
+  always_comb begin
+    req_op = '0;
+    req_op.op          = req_malformed ? OP_MALFORMED :
+        (req.op == SM_STORE) ? OP_STORE : (req.op == SM_ATOMIC) ? OP_ATOMIC : OP_LOAD;
+    req_op.sm_op = req.op;
+    req_op.warp = req.warp;
+    req_op.tag = req.tag;
+    req_op.phase = i_phase[req.warp];
+    req_op.scope = req.scope;
+    req_op.hc = req.hc;
+    req_op.line = req_line;
+    req_op.sector_mask = (req.op == SM_STORE) ? req_store_sectors :
+        (req.op == SM_ATOMIC) ? (NUM_SECTOR'(1) << req_amo_sector) : req.sector_mask;
+    req_op.slot = i_slot_idx;
+    req_op.store_id = i_store_free_idx;
+    req_op.atomic_id = i_atomic_free_idx;
+    req_op.amo_bytes = req_amo_bytes;
+    req_op.amo_op = req.amo_op;
+    req_op.amo_64 = req.amo_64;
+
+    inst_op = '0;
+    inst_op.op = OP_INSTALL;
+    inst_op.line = i_inst_line;
+    inst_op.sector_mask = i_inst_mask;
+    inst_op.mshr = i_inst_idx;
+  end
+
+  // Acceptance side effects
+  assign o_acc_load = accept && (req_malformed || (req.op == SM_LOAD) || (req.op == SM_ATOMIC));
+  assign o_acc_store = accept && !req_malformed && (req.op == SM_STORE);
+  assign o_acc_fence = accept && !req_malformed && (req.op == SM_FENCE);
+  assign o_atomic_alloc = accept && !req_malformed && (req.op == SM_ATOMIC);
+  assign o_store_alloc = o_acc_store;
+  assign o_store_sectors = req_store_sectors;
+  assign o_slot_alloc = o_acc_store || o_atomic_alloc;
+  assign o_alloc_phase = i_phase[req.warp];
+  assign o_slot_wdata    = (req.op == SM_STORE) ? {req.byte_mask, req.data} :
+      {{(SLOT_DATA_W - 2 * WORD_W) {1'b0}}, req.amo_compare, req.amo_operand};
+
+  // ---------------------------------------------------------------------------
+  // Stage advance
+  // ---------------------------------------------------------------------------
+  // The stages move together, so a set-state bypass never sees a stage that
+  // advanced without its neighbour.
+  assign p4_needs_rsp = p4_valid_r && ((p4_op_r == OP_MALFORMED) ||
+      ((p4_op_r == OP_LOAD) && p4_hit_r));
+  assign p3_ok = !(p3_valid_r && p3_enq) || i_enq_ready;
+  assign adv = (!p4_needs_rsp || i_rsp_grant) && p3_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p1_valid_r <= 1'b0;
+      p2_valid_r <= 1'b0;
+      p3_valid_r <= 1'b0;
+      p4_valid_r <= 1'b0;
+    end else if (adv) begin
+      p1_valid_r <= sel_inst || (accept && (req_malformed || (req.op != SM_FENCE)));
+      p2_valid_r <= p1_valid_r;
+      p3_valid_r <= p2_valid_r;
+      p4_valid_r <= p3_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (adv) begin
+      p1_op_r <= sel_inst ? inst_op : req_op;
+      p2_op_r <= p1_op_r;
+      p3_op_r <= p2_op_r;
+      p4_op_r    <= p3_op_r.op;
+      p4_sm_op_r <= p3_op_r.sm_op;
+      p4_warp_r  <= p3_op_r.warp;
+      p4_tag_r   <= p3_op_r.tag;
+      p4_phase_r <= p3_op_r.phase;
+      p4_mask_r  <= p3_op_r.sector_mask;
+      p4_hit_r <= p3_hit_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Init walk and carveout
+  // ---------------------------------------------------------------------------
+  assign carve_ways   = carve_way_count(carve_r);
+  assign o_carve_ways = carve_ways;
+  assign o_init_done  = init_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_cnt_r  <= '0;
+      init_done_r <= 1'b0;
+      carve_r     <= i_carveout;
+    end else begin
+      if (!init_done_r) begin
+        init_cnt_r <= init_cnt_r + 1'b1;
+        if (init_cnt_r == L1_SET_W'(L1_SETS - 1)) init_done_r <= 1'b1;
+      end
+      carve_r <= i_carveout;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // P1 tag read
+  // ---------------------------------------------------------------------------
+  logic [L1_SET_W-1:0] p1_set;
+  assign p1_set = p1_op_r.line[L1_SET_W-1:0];
+
+  for (genvar way = 0; way < L1_WAYS; way++) begin : g_tag
+    pbl_sram_2p #(
+        .DEPTH(L1_SETS),
+        .WIDTH(TAG_ENTRY_W)
+    ) u_tag (
+        .i_clk  (i_clk),
+        .i_ren  (adv && p1_valid_r),
+        .i_raddr(p1_set),
+        .o_rdata(tag_rdata[way]),
+        .i_wen  (tag_wen[way]),
+        .i_waddr(tag_waddr),
+        .i_wdata(tag_wdata)
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // P2 compare
+  // ---------------------------------------------------------------------------
+  logic       [  L1_SET_W-1:0] p2_set;
+  logic       [  L1_TAG_W-1:0] p2_tag;
+  tag_entry_t [   L1_WAYS-1:0] p2_entry;
+  logic       [   L1_WAYS-1:0] p2_live;
+  logic       [   L1_WAYS-1:0] p2_match;
+  logic                        p2_present;
+  logic       [  L1_WAY_W-1:0] p2_hit_way;
+  logic       [NUM_SECTOR-1:0] p2_sv;
+  logic                        p2_free_found;
+  logic       [  L1_WAY_W-1:0] p2_free_way;
+  logic       [  L1_WAY_W-1:0] rr_way;
+  logic       [  L1_WAY_W-1:0] p2_way;
+  logic                        p2_hit;
+  logic       [  L1_MSHRS-1:0] p2_match_vec;
+  logic                        p2_cand_valid;
+  logic       [MSHR_IDX_W-1:0] p2_cand_idx;
+
+  // P3 writes, visible to P2 in the same cycle
+  logic                        p3_tag_we;
+  tag_entry_t                  p3_tag_entry;
+  logic                        p3_installs;
+  logic       [  L1_SET_W-1:0] p3_set;
+  logic                        p3_alloc;
+
+  assign p2_set = p2_op_r.line[L1_SET_W-1:0];
+  assign p2_tag = p2_op_r.line[LINE_ADDR_W-1:L1_SET_W];
+  assign rr_way = ({1'b0, rr_r} < carve_ways) ? carve_ways[L1_WAY_W-1:0] : rr_r;
+
+  always_comb begin
+    p2_present    = 1'b0;
+    p2_hit_way    = '0;
+    p2_free_found = 1'b0;
+    p2_free_way   = '0;
+    for (int way = 0; way < L1_WAYS; way++) begin
+      logic               lv;
+      logic [EPOCH_W-1:0] ep;
+      p2_entry[way] = tag_rdata[way];
+      if (wrl_valid_r && (wrl_set_r == p2_set) && (wrl_way_r == L1_WAY_W'(way))) begin
+        p2_entry[way] = wrl_entry_r;
+      end
+      lv = line_valid_r[p2_set][way];
+      ep = line_epoch_r[p2_set][way];
+      if (p3_valid_r && (p3_set == p2_set) && (p3_way_r == L1_WAY_W'(way))) begin
+        if (p3_tag_we) p2_entry[way] = p3_tag_entry;
+        if (p3_installs) begin
+          lv = 1'b1;
+          ep = i_epoch;
+        end
+      end
+      p2_live[way]  = lv && (ep == i_epoch) && ((L1_WAY_W + 1)'(way) >= carve_ways);
+      p2_match[way] = p2_live[way] && (p2_entry[way][TAG_ENTRY_W-1:NUM_SECTOR] == p2_tag);
+    end
+    for (int way = L1_WAYS - 1; way >= 0; way--) begin
+      if (p2_match[way]) begin
+        p2_present = 1'b1;
+        p2_hit_way = L1_WAY_W'(way);
+      end
+      if (!p2_live[way] && ((L1_WAY_W + 1)'(way) >= carve_ways)) begin
+        p2_free_found = 1'b1;
+        p2_free_way   = L1_WAY_W'(way);
+      end
+    end
+    p2_sv = p2_present ? p2_entry[p2_hit_way][NUM_SECTOR-1:0] : '0;
+    p2_way = p2_present ? p2_hit_way : p2_free_found ? p2_free_way : rr_way;
+    p2_hit = p2_present && (p2_op_r.op == OP_LOAD) && (p2_op_r.scope == SCOPE_CTA) &&
+        ((p2_sv & p2_op_r.sector_mask) == p2_op_r.sector_mask);
+  end
+
+  // MSHR lookup, with the allocation in P3 treated as already made
+  assign o_lu_line = p2_op_r.line;
+  assign o_lu_mask = p2_op_r.sector_mask;
+
+  always_comb begin
+    p2_match_vec  = i_lu_match;
+    p2_cand_valid = i_lu_open_valid && i_lu_subset;
+    p2_cand_idx   = i_lu_open_idx;
+    if (p3_valid_r && p3_alloc && (p3_op_r.line == p2_op_r.line)) begin
+      p2_match_vec[o_alloc_idx] = 1'b1;
+      p2_cand_valid = ((p2_op_r.sector_mask & ~p3_op_r.sector_mask) == '0);
+      p2_cand_idx = o_alloc_idx;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (adv) begin
+      p3_present_r    <= p2_present;
+      p3_hit_r        <= p2_hit;
+      p3_way_r        <= p2_way;
+      p3_sv_r         <= p2_sv;
+      p3_use_rr_r     <= !p2_present && !p2_free_found;
+      p3_match_r      <= p2_match_vec;
+      p3_cand_valid_r <= p2_cand_valid;
+      p3_cand_idx_r   <= p2_cand_idx;
+    end
+  end
+
+  // Fill and store data for P3
+  logic [SLOT_DATA_W-1:0] slot_rdata;
+
+  pbl_sram_2p #(
+      .DEPTH(NUM_SLOT),
+      .WIDTH(SLOT_DATA_W)
+  ) u_slot_data (
+      .i_clk  (i_clk),
+      .i_ren  (adv && p2_valid_r && (p2_op_r.op == OP_STORE)),
+      .i_raddr(p2_op_r.slot),
+      .o_rdata(slot_rdata),
+      .i_wen  (o_slot_alloc),
+      .i_waddr(i_slot_idx),
+      .i_wdata(o_slot_wdata)
+  );
+
+  assign o_inst_rd     = adv && p2_valid_r && (p2_op_r.op == OP_INSTALL);
+  assign o_inst_rd_idx = p2_op_r.mshr;
+
+  // ---------------------------------------------------------------------------
+  // P3 act
+  // ---------------------------------------------------------------------------
+  logic                      p3_cta;
+  logic                      p3_merge;
+  logic                      p3_inst_open;
+  logic     [LINE_BYTES-1:0] p3_sv_bytes;
+  logic     [LINE_BYTES-1:0] p3_inst_bytes;
+  logic     [NUM_SECTOR-1:0] p3_sv_cleared;
+  l1_outq_t                  p3_outq;
+
+  assign p3_set = p3_op_r.line[L1_SET_W-1:0];
+  assign p3_cta = (p3_op_r.scope == SCOPE_CTA);
+  assign p3_merge     = (p3_op_r.op == OP_LOAD) && p3_cta && !p3_hit_r && p3_cand_valid_r &&
+      i_mshr_open[p3_cand_idx_r] && !i_mshr_complete[p3_cand_idx_r] && !i_mshr_full[p3_cand_idx_r];
+  assign p3_alloc = (p3_op_r.op == OP_LOAD) && !(p3_cta && p3_hit_r) && !p3_merge;
+  assign p3_inst_open = (p3_op_r.op == OP_INSTALL) && i_mshr_open[p3_op_r.mshr] &&
+      (p3_op_r.sector_mask != '0);
+  assign p3_installs = p3_inst_open;
+  assign p3_sv_cleared = p3_sv_r & ~p3_op_r.sector_mask;
+
+  always_comb begin
+    for (int sec = 0; sec < NUM_SECTOR; sec++) begin
+      p3_sv_bytes[sec*SECTOR_BYTES+:SECTOR_BYTES]   = p3_sv_r[sec] ? '1 : '0;
+      p3_inst_bytes[sec*SECTOR_BYTES+:SECTOR_BYTES] = p3_op_r.sector_mask[sec] ? '1 : '0;
+    end
+  end
+
+  // Tag writes: install, or sector invalidation by an atomic or a scoped load
+  always_comb begin
+    p3_tag_we    = 1'b0;
+    p3_tag_entry = {p3_op_r.line[LINE_ADDR_W-1:L1_SET_W], p3_sv_cleared};
+    if (p3_op_r.op == OP_INSTALL) begin
+      p3_tag_we    = p3_inst_open;
+      p3_tag_entry = {p3_op_r.line[LINE_ADDR_W-1:L1_SET_W], p3_sv_r | p3_op_r.sector_mask};
+    end else if ((p3_op_r.op == OP_ATOMIC) || ((p3_op_r.op == OP_LOAD) && !p3_cta)) begin
+      p3_tag_we = p3_present_r && ((p3_sv_r & p3_op_r.sector_mask) != '0);
+    end
+  end
+
+  // MSHR commands
+  assign o_alloc_valid = adv && p3_valid_r && p3_alloc;
+  assign o_alloc_idx = i_mshr_free_idx;
+  assign o_alloc_line = p3_op_r.line;
+  assign o_merge_valid = adv && p3_valid_r && p3_merge;
+  assign o_merge_idx = p3_cand_idx_r;
+  assign o_target.warp = p3_op_r.warp;
+  assign o_target.tag = p3_op_r.tag;
+  assign o_target.phase = p3_op_r.phase;
+  assign o_target.sector_mask = p3_op_r.sector_mask;
+  assign o_close_mask = (adv && p3_valid_r && (p3_alloc || (p3_op_r.op == OP_STORE) ||
+      (p3_op_r.op == OP_ATOMIC))) ? p3_match_r : '0;
+  assign o_inst_done = adv && p3_valid_r && (p3_op_r.op == OP_INSTALL);
+  assign o_inst_done_idx = p3_op_r.mshr;
+
+  // Outbound flit
+  assign p3_enq = p3_alloc || (p3_op_r.op == OP_STORE) || (p3_op_r.op == OP_ATOMIC);
+
+  always_comb begin
+    p3_outq             = '0;
+    p3_outq.scope       = p3_op_r.scope;
+    p3_outq.hc          = p3_op_r.hc;
+    p3_outq.line        = p3_op_r.line;
+    p3_outq.sector_mask = p3_op_r.sector_mask;
+    p3_outq.slot        = p3_op_r.slot;
+    p3_outq.amo_bytes   = p3_op_r.amo_bytes;
+    p3_outq.amo_op      = p3_op_r.amo_op;
+    p3_outq.amo_64      = p3_op_r.amo_64;
+    case (p3_op_r.op)
+      OP_STORE: begin
+        p3_outq.kind = XREQ_STORE;
+        p3_outq.txn  = {TXN_STORE, (XTXN_W - 2 - STORE_IDX_W)'(0), p3_op_r.store_id};
+      end
+      OP_ATOMIC: begin
+        p3_outq.kind = XREQ_ATOMIC;
+        p3_outq.txn  = {TXN_ATOMIC, (XTXN_W - 2 - ATOMIC_IDX_W)'(0), p3_op_r.atomic_id};
+      end
+      default: begin
+        p3_outq.kind = XREQ_LOAD;
+        p3_outq.txn  = {TXN_LOAD, (XTXN_W - 2 - MSHR_IDX_W)'(0), i_mshr_free_idx};
+      end
+    endcase
+  end
+
+  assign o_enq_valid = p3_valid_r && p3_enq && (!p4_needs_rsp || i_rsp_grant);
+  assign o_enq = p3_outq;
+
+  // Data array access
+  assign o_data_rd = adv && p3_valid_r && (p3_op_r.op == OP_LOAD) && p3_hit_r;
+  assign o_data_wr    = adv && p3_valid_r &&
+      (((p3_op_r.op == OP_STORE) && p3_present_r) || p3_inst_open);
+  assign o_data_way = p3_way_r;
+  assign o_data_set = p3_set;
+  assign o_data_bytes = (p3_op_r.op == OP_INSTALL) ? p3_inst_bytes
+                                                   : (slot_rdata[LINE_W+:LINE_BYTES] & p3_sv_bytes);
+  assign o_data_wdata = (p3_op_r.op == OP_INSTALL) ? i_inst_rdata : slot_rdata[LINE_W-1:0];
+
+  // Fence progress
+  assign o_store_p3 = adv && p3_valid_r && (p3_op_r.op == OP_STORE);
+  assign o_store_p3_warp = p3_op_r.warp;
+  assign o_store_p3_phase = p3_op_r.phase;
+
+  // ---------------------------------------------------------------------------
+  // Tag RAM write port and last-write bypass
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    tag_wen   = '0;
+    tag_waddr = p3_set;
+    tag_wdata = p3_tag_entry;
+    if (!init_done_r) begin
+      tag_wen   = '1;
+      tag_waddr = init_cnt_r;
+      tag_wdata = '0;
+    end else if (adv && p3_valid_r && p3_tag_we) begin
+      tag_wen[p3_way_r] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wrl_valid_r <= 1'b0;
+    end else if (adv) begin
+      wrl_valid_r <= p3_valid_r && p3_tag_we;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (adv) begin
+      wrl_set_r   <= p3_set;
+      wrl_way_r   <= p3_way_r;
+      wrl_entry_r <= p3_tag_entry;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Line-valid and epoch flops
+  // ---------------------------------------------------------------------------
+  logic [L1_WAY_W:0] carve_lo;
+  logic [L1_WAY_W:0] carve_hi;
+  logic [L1_WAY_W:0] carve_new;
+
+  assign carve_new = carve_way_count(i_carveout);
+  assign carve_lo  = (carve_new < carve_ways) ? carve_new : carve_ways;
+  assign carve_hi  = (carve_new < carve_ways) ? carve_ways : carve_new;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      line_valid_r <= '0;
+      rr_r         <= '0;
+    end else begin
+      // scrub: clear lines of a stale epoch in one group of sets
+      for (int sub = 0; sub < SCRUB_SETS; sub++) begin
+        for (int way = 0; way < L1_WAYS; way++) begin
+          if (line_epoch_r[{i_scrub_group, 4'(sub)}][way] != i_epoch) begin
+            line_valid_r[{i_scrub_group, 4'(sub)}][way] <= 1'b0;
+          end
+        end
+      end
+
+      // carveout change: ways that move between cache and shared memory
+      for (int way = 0; way < L1_WAYS; way++) begin
+        if (((L1_WAY_W + 1)'(way) >= carve_lo) && ((L1_WAY_W + 1)'(way) < carve_hi)) begin
+          for (int set = 0; set < L1_SETS; set++) begin
+            line_valid_r[set][way] <= 1'b0;
+          end
+        end
+      end
+
+      if (adv && p3_valid_r && p3_installs) begin
+        line_valid_r[p3_set][p3_way_r] <= 1'b1;
+        if (p3_use_rr_r)
+          rr_r <= (rr_way == L1_WAY_W'(L1_WAYS - 1)) ? carve_ways[L1_WAY_W-1:0] : rr_way + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (adv && p3_valid_r && p3_installs) line_epoch_r[p3_set][p3_way_r] <= i_epoch;
+  end
+
+  // ---------------------------------------------------------------------------
+  // P4 response
+  // ---------------------------------------------------------------------------
+  logic [LINE_W-1:0] p4_masked;
+
+  always_comb begin
+    for (int sec = 0; sec < NUM_SECTOR; sec++) begin
+      p4_masked[sec*SECTOR_W+:SECTOR_W] =
+          p4_mask_r[sec] ? i_data_rdata[sec*SECTOR_W+:SECTOR_W] : '0;
+    end
+  end
+
+  // Offer the response only when P3 can also move, so a grant always advances.
+  assign o_rsp_valid    = p4_needs_rsp && p3_ok;
+  assign o_rsp.rsp.op   = p4_sm_op_r;
+  assign o_rsp.rsp.warp = p4_warp_r;
+  assign o_rsp.rsp.tag  = p4_tag_r;
+  assign o_rsp.rsp.err  = (p4_op_r == OP_MALFORMED) ? ERR_MALFORMED : ERR_NONE;
+  assign o_rsp.rsp.data = (p4_op_r == OP_MALFORMED) ? '0 : p4_masked;
+  assign o_rsp.counted  = 1'b1;
+  assign o_rsp.phase    = p4_phase_r;
+
+  assign o_idle = !p1_valid_r && !p2_valid_r && !p3_valid_r && !p4_valid_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_ready_after_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sm_req_ready |-> init_done_r);
+  a_alloc_has_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_valid |-> i_mshr_free_valid);
+  a_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_sm_req_valid && !o_sm_req_ready) |=> i_sm_req_valid);
+  a_no_carve_victim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (p3_valid_r && p3_installs) |-> ({1'b0, p3_way_r} >= carve_ways));
+  a_rsp_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_rsp_valid && !i_rsp_grant) |=> (o_rsp_valid && $stable(
+      o_rsp.rsp.tag
+  )));
+  a_one_hit_way :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p2_valid_r |-> $onehot0(p2_match));
+  a_carve_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_carveout != carve_r) |-> (o_idle && !i_sm_req_valid));
+`endif
+
+endmodule
