@@ -5,6 +5,7 @@
 
 module pbl_l2_slice
   import pbl_pkg::*;
+  import pbl_l2_tag_pkg::*;
 #(
     parameter variant_e VARIANT    = VARIANT_D,
     parameter int       SLICE_SETS = 256,
@@ -46,5 +47,275 @@ module pbl_l2_slice
     output logic       [ NUM_BUCKET-1:0]              o_bucket_busy,
     output logic                                      o_drain_seen
 );
+
+  localparam int BUSY_CNT_W = 9;
+
+  // Input queues
+  logic       [   NUM_PART-1:0]                  head_valid;
+  xreq_hdr_t  [   NUM_PART-1:0]                  head_hdr;
+  logic       [   SECTOR_W-1:0]                  issue_data;
+  logic                                          issue_valid;
+  logic       [     PART_W-1:0]                  issue_part;
+  logic                                          pop_valid;
+  logic       [     PART_W-1:0]                  pop_part;
+  logic                                          rewind_valid;
+  logic       [     PART_W-1:0]                  rewind_part;
+  logic       [   NUM_PART-1:0]                  queue_nonempty;
+
+  // MSHRs
+  logic       [LINE_ADDR_W-1:0]                  look_line;
+  logic       [   L2_MSHRS-1:0]                  look_match;
+  logic       [  L2_MSHR_W-1:0]                  query_mshr;
+  logic                                          query_last;
+  logic       [  L2_MSHR_W-1:0]                  free_idx;
+  logic       [    L2_MSHR_W:0]                  free_cnt;
+  logic       [  TGT_CNT_W-1:0]                  tgt_free_cnt;
+  logic       [   NUM_PART-1:0][    L2_MSHR_W:0] part_cnt;
+  logic                                          freed;
+  logic                                          mcmd_valid;
+  mshr_cmd_t                                     mcmd;
+  xreq_flit_t                                    mcmd_flit;
+  logic                                          stage_valid;
+  op_t                                           stage_op;
+  logic       [   SECTOR_W-1:0]                  stage_data;
+  logic                                          stage_accept;
+  logic                                          mrd_valid;
+  mem_rd_t                                       mrd;
+  logic                                          mrd_ready;
+  logic                                          fill_valid;
+  fill_done_t                                    fill;
+
+  // Back end
+  logic       [ NUM_SECTOR-1:0]                  bank_valid;
+  bank_cmd_t  [ NUM_SECTOR-1:0]                  bank_cmd;
+  logic       [ NUM_SECTOR-1:0]                  bank_afull;
+  logic                                          drsp_valid;
+  xrsp_flit_t                                    drsp;
+  logic                                          drsp_afull;
+  logic                                          wb_alloc_valid;
+  wb_alloc_t                                     wb_alloc;
+  logic       [  WBB_IDX_W-1:0]                  wb_alloc_idx;
+  logic       [    WBB_IDX_W:0]                  wb_free_cnt;
+  logic       [            1:0][LINE_ADDR_W-1:0] pw_line;
+  logic       [            1:0]                  pw_hit;
+  logic                                          pw_release;
+  logic       [ NUM_BUCKET-1:0]                  back_bucket_busy;
+  l2_evt_t                                       back_evt;
+  l2_evt_t                                       tag_evt;
+
+  // Status
+  logic                                          done_valid;
+  logic       [   BUCKET_W-1:0]                  done_bucket;
+  logic       [   NUM_PART-1:0]                  paused;
+
+  // ---------------------------------------------------------------------------
+  // Units
+  // ---------------------------------------------------------------------------
+  pbl_l2_inq u_inq (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_push_valid  (i_req_valid),
+      .i_push_flit   (i_req_flit),
+      .o_req_credit  (o_req_credit),
+      .o_head_valid  (head_valid),
+      .o_head_hdr    (head_hdr),
+      .i_issue_valid (issue_valid),
+      .i_issue_part  (issue_part),
+      .o_issue_data  (issue_data),
+      .i_pop_valid   (pop_valid),
+      .i_pop_part    (pop_part),
+      .i_rewind_valid(rewind_valid),
+      .i_rewind_part (rewind_part),
+      .o_nonempty    (queue_nonempty)
+  );
+
+  pbl_l2_tag #(
+      .SLICE_SETS(SLICE_SETS),
+      .SLICE_ID  (SLICE_ID)
+  ) u_tag (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_head_valid    (head_valid),
+      .i_head_hdr      (head_hdr),
+      .i_issue_data    (issue_data),
+      .o_issue_valid   (issue_valid),
+      .o_issue_part    (issue_part),
+      .o_pop_valid     (pop_valid),
+      .o_pop_part      (pop_part),
+      .o_rewind_valid  (rewind_valid),
+      .o_rewind_part   (rewind_part),
+      .o_look_line     (look_line),
+      .i_look_match    (look_match),
+      .o_query_mshr    (query_mshr),
+      .i_query_last    (query_last),
+      .i_free_idx      (free_idx),
+      .i_free_cnt      (free_cnt),
+      .i_tgt_free_cnt  (tgt_free_cnt),
+      .i_part_cnt      (part_cnt),
+      .i_freed         (freed),
+      .o_mcmd_valid    (mcmd_valid),
+      .o_mcmd          (mcmd),
+      .o_mcmd_flit     (mcmd_flit),
+      .i_stage_valid   (stage_valid),
+      .i_stage_op      (stage_op),
+      .i_stage_data    (stage_data),
+      .o_stage_accept  (stage_accept),
+      .o_bank_valid    (bank_valid),
+      .o_bank_cmd      (bank_cmd),
+      .i_bank_afull    (bank_afull),
+      .o_drsp_valid    (drsp_valid),
+      .o_drsp          (drsp),
+      .i_drsp_afull    (drsp_afull),
+      .o_wb_alloc_valid(wb_alloc_valid),
+      .o_wb_alloc      (wb_alloc),
+      .i_wb_alloc_idx  (wb_alloc_idx),
+      .i_wb_free_cnt   (wb_free_cnt),
+      .o_pw_line       (pw_line),
+      .i_pw_hit        (pw_hit),
+      .i_pw_release    (pw_release),
+      .i_way_mask      (i_way_mask),
+      .i_quota         (i_quota),
+      .i_frozen_ways   (i_frozen_ways),
+      .o_init_done     (o_init_done),
+      .o_done_valid    (done_valid),
+      .o_done_bucket   (done_bucket),
+      .o_paused        (paused),
+      .o_evt           (tag_evt),
+      .o_drain_seen    (o_drain_seen)
+  );
+
+  pbl_l2_mshr #(
+      .SLICE_SETS(SLICE_SETS)
+  ) u_mshr (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_look_line   (look_line),
+      .o_look_match  (look_match),
+      .i_query_mshr  (query_mshr),
+      .o_query_last  (query_last),
+      .o_free_idx    (free_idx),
+      .o_free_cnt    (free_cnt),
+      .o_tgt_free_cnt(tgt_free_cnt),
+      .o_part_cnt    (part_cnt),
+      .o_freed       (freed),
+      .i_cmd_valid   (mcmd_valid),
+      .i_cmd         (mcmd),
+      .i_cmd_flit    (mcmd_flit),
+      .o_stage_valid (stage_valid),
+      .o_stage_op    (stage_op),
+      .o_stage_data  (stage_data),
+      .i_stage_accept(stage_accept),
+      .o_mrd_valid   (mrd_valid),
+      .o_mrd         (mrd),
+      .i_mrd_ready   (mrd_ready),
+      .i_fill_valid  (fill_valid),
+      .i_fill        (fill)
+  );
+
+  pbl_l2_back #(
+      .SLICE_SETS(SLICE_SETS),
+      .SLICE_ID  (SLICE_ID)
+  ) u_back (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_bank_valid    (bank_valid),
+      .i_bank_cmd      (bank_cmd),
+      .o_bank_afull    (bank_afull),
+      .i_drsp_valid    (drsp_valid),
+      .i_drsp          (drsp),
+      .o_drsp_afull    (drsp_afull),
+      .i_wb_alloc_valid(wb_alloc_valid),
+      .i_wb_alloc      (wb_alloc),
+      .o_wb_alloc_idx  (wb_alloc_idx),
+      .o_wb_free_cnt   (wb_free_cnt),
+      .i_pw_line       (pw_line),
+      .o_pw_hit        (pw_hit),
+      .o_pw_release    (pw_release),
+      .i_mrd_valid     (mrd_valid),
+      .i_mrd           (mrd),
+      .o_mrd_ready     (mrd_ready),
+      .o_fill_valid    (fill_valid),
+      .o_fill          (fill),
+      .o_rsp_valid     (o_rsp_valid),
+      .o_rsp_flit      (o_rsp_flit),
+      .i_rsp_ready     (i_rsp_ready),
+      .o_mem_awvalid   (o_mem_awvalid),
+      .o_mem_aw        (o_mem_aw),
+      .i_mem_awready   (i_mem_awready),
+      .o_mem_wvalid    (o_mem_wvalid),
+      .o_mem_w         (o_mem_w),
+      .i_mem_wready    (i_mem_wready),
+      .i_mem_bvalid    (i_mem_bvalid),
+      .i_mem_b         (i_mem_b),
+      .o_mem_bready    (o_mem_bready),
+      .o_mem_arvalid   (o_mem_arvalid),
+      .o_mem_ar        (o_mem_ar),
+      .i_mem_arready   (i_mem_arready),
+      .i_mem_rvalid    (i_mem_rvalid),
+      .i_mem_r         (i_mem_r),
+      .o_mem_rready    (o_mem_rready),
+      .o_bucket_busy   (back_bucket_busy),
+      .o_evt           (back_evt)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Requests held per bucket
+  // ---------------------------------------------------------------------------
+  // A request counts from its arrival until T4 issues its last bank command or
+  // direct response, including time spent on an MSHR target list.
+  logic [NUM_BUCKET-1:0][BUSY_CNT_W-1:0] busy_cnt_r;
+
+  function automatic logic counted(input logic valid, input xreq_hdr_t hdr, input int bucket);
+    return valid && (hdr.kind != XREQ_TOKEN) && (int'(hdr.bucket) == bucket);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_cnt_r <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BUCKET; b++) begin
+        busy_cnt_r[b] <= busy_cnt_r[b] + BUSY_CNT_W'(counted(i_req_valid[0], i_req_flit[0].hdr, b))
+            + BUSY_CNT_W'(counted(i_req_valid[1], i_req_flit[1].hdr, b)) -
+            BUSY_CNT_W'(done_valid && (int'(done_bucket) == b));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NUM_BUCKET; b++) begin
+      o_bucket_busy[b] = back_bucket_busy[b] || (busy_cnt_r[b] != '0);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    o_evt            = back_evt;
+    o_evt.tag_corr   = tag_evt.tag_corr;
+    o_evt.tag_uncorr = tag_evt.tag_uncorr;
+    o_evt.hit        = tag_evt.hit;
+    o_evt.miss       = tag_evt.miss;
+    o_evt.part       = tag_evt.part;
+    if (!(back_evt.data_corr || back_evt.data_uncorr)) begin
+      o_evt.ecc_addr     = tag_evt.ecc_addr;
+      o_evt.ecc_syndrome = tag_evt.ecc_syndrome;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_credit_only_after_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_init_done |-> (o_req_credit == '0));
+  a_busy_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      done_valid |-> (busy_cnt_r[done_bucket] != '0));
+  a_paused_has_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (paused & ~queue_nonempty) == '0);
+  a_variant_known :
+  assert property (@(posedge i_clk) (VARIANT == VARIANT_D) || (VARIANT == VARIANT_I));
+`endif
 
 endmodule

@@ -1,0 +1,406 @@
+// =============================================================================
+// pbl_l2_mshr.sv
+// Slice MSHRs, target lists and replay source
+// =============================================================================
+
+module pbl_l2_mshr
+  import pbl_pkg::*;
+  import pbl_l2_tag_pkg::*;
+#(
+    parameter int SLICE_SETS = 256
+) (
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    // Line lookup at T1
+    input  logic       [LINE_ADDR_W-1:0]              i_look_line,
+    output logic       [   L2_MSHRS-1:0]              o_look_match,
+    // Target count query at T3
+    input  logic       [  L2_MSHR_W-1:0]              i_query_mshr,
+    output logic                                      o_query_last,
+    // Resources
+    output logic       [  L2_MSHR_W-1:0]              o_free_idx,
+    output logic       [    L2_MSHR_W:0]              o_free_cnt,
+    output logic       [  TGT_CNT_W-1:0]              o_tgt_free_cnt,
+    output logic       [   NUM_PART-1:0][L2_MSHR_W:0] o_part_cnt,
+    output logic                                      o_freed,
+    // Commands from T4
+    input  logic                                      i_cmd_valid,
+    input  mshr_cmd_t                                 i_cmd,
+    input  xreq_flit_t                                i_cmd_flit,
+    // Replays and fill completions toward T0
+    output logic                                      o_stage_valid,
+    output op_t                                       o_stage_op,
+    output logic       [   SECTOR_W-1:0]              o_stage_data,
+    input  logic                                      i_stage_accept,
+    // Memory reads and fills
+    output logic                                      o_mrd_valid,
+    output mem_rd_t                                   o_mrd,
+    input  logic                                      i_mrd_ready,
+    input  logic                                      i_fill_valid,
+    input  fill_done_t                                i_fill
+);
+
+  localparam int SET_W = $clog2(SLICE_SETS);
+  localparam int FLIT_W = $bits(xreq_flit_t);
+  localparam int MRDQ_CNT_W = $clog2(L2_MSHRS + 1);
+
+  typedef enum logic [2:0] {
+    MS_IDLE     = 3'd0,
+    MS_FETCH    = 3'd1,
+    MS_READY    = 3'd2,
+    MS_COMPLETE = 3'd3,
+    MS_REPLAY   = 3'd4,
+    MS_INFLIGHT = 3'd5
+  } mshr_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Entry state
+  // ---------------------------------------------------------------------------
+  mshr_state_e [  L2_MSHRS-1:0]                  state_r;
+  logic        [  L2_MSHRS-1:0][LINE_ADDR_W-1:0] line_r;
+  logic        [  L2_MSHRS-1:0][   L2_WAY_W-1:0] way_r;
+  logic        [  L2_MSHRS-1:0][     PART_W-1:0] part_r;
+  logic        [  L2_MSHRS-1:0][ NUM_SECTOR-1:0] fetch_r;
+  logic        [  L2_MSHRS-1:0][ NUM_SECTOR-1:0] dirty_r;
+  logic        [  L2_MSHRS-1:0][ NUM_SECTOR-1:0] arrived_r;
+  logic        [  L2_MSHRS-1:0][ NUM_SECTOR-1:0] err_r;
+  logic        [  L2_MSHRS-1:0][ NUM_SECTOR-1:0] done_r;
+  logic        [  L2_MSHRS-1:0][      TGT_W-1:0] head_r;
+  logic        [  L2_MSHRS-1:0][      TGT_W-1:0] tail_r;
+  logic        [  L2_MSHRS-1:0][  TGT_CNT_W-1:0] tcount_r;
+  logic        [  L2_MSHRS-1:0]                  busy;
+
+  // Target pool
+  logic        [ TGT_DEPTH-1:0]                  tgt_free_r;
+  logic        [ TGT_DEPTH-1:0][      TGT_W-1:0] next_r;
+  logic        [     TGT_W-1:0]                  tgt_free_idx;
+  logic        [ TGT_CNT_W-1:0]                  tgt_free_cnt_r;
+  logic        [     TGT_W-1:0]                  tgt_raddr;
+  logic                                          tgt_ren;
+  logic        [    FLIT_W-1:0]                  tgt_rdata;
+  logic                                          tgt_wen;
+
+  // Counts
+  logic        [   L2_MSHR_W:0]                  free_cnt_r;
+  logic        [  NUM_PART-1:0][    L2_MSHR_W:0] part_cnt_r;
+
+  // Command decode
+  logic                                          cmd_alloc;
+  logic                                          cmd_join;
+  logic                                          cmd_pop;
+  logic                                          cmd_rearm;
+  logic                                          cmd_again;
+  logic                                          cmd_complete;
+  logic                                          cmd_recheck;
+  logic        [ L2_MSHR_W-1:0]                  cmd_idx;
+  logic                                          pop_last;
+  logic                                          free_now;
+  logic        [    PART_W-1:0]                  free_part;
+
+  // Staging
+  logic                                          stage_valid_r;
+  logic        [ L2_MSHR_W-1:0]                  stage_idx_r;
+  logic        [  L2_MSHRS-1:0]                  want;
+  logic        [  L2_MSHRS-1:0]                  grant;
+  logic        [ L2_MSHR_W-1:0]                  grant_idx;
+  logic                                          grant_valid;
+  logic                                          stage_load;
+
+  // Memory read queue
+  logic                                          mrdq_push;
+  logic        [ L2_MSHR_W-1:0]                  mrdq_push_idx;
+  logic        [ L2_MSHR_W-1:0]                  mrdq_head;
+  logic                                          mrdq_empty;
+  logic                                          mrdq_full;
+  logic        [MRDQ_CNT_W-1:0]                  mrdq_count;
+  logic                                          mrdq_pop;
+
+  for (genvar m = 0; m < L2_MSHRS; m++) begin : g_busy
+    assign busy[m] = (state_r[m] != MS_IDLE);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lookups and free slots
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int m = 0; m < L2_MSHRS; m++) begin
+      o_look_match[m] = busy[m] && (line_r[m] == i_look_line);
+    end
+  end
+
+  always_comb begin
+    o_free_idx = '0;
+    for (int m = L2_MSHRS - 1; m >= 0; m--) begin
+      if (!busy[m]) o_free_idx = L2_MSHR_W'(m);
+    end
+  end
+
+  always_comb begin
+    tgt_free_idx = '0;
+    for (int t = TGT_DEPTH - 1; t >= 0; t--) begin
+      if (tgt_free_r[t]) tgt_free_idx = TGT_W'(t);
+    end
+  end
+
+  assign o_query_last   = (tcount_r[i_query_mshr] == TGT_CNT_W'(1));
+  assign o_free_cnt     = free_cnt_r;
+  assign o_tgt_free_cnt = tgt_free_cnt_r;
+  assign o_part_cnt     = part_cnt_r;
+
+  // ---------------------------------------------------------------------------
+  // Command decode
+  // ---------------------------------------------------------------------------
+  assign cmd_alloc      = i_cmd_valid && (i_cmd.kind == MCMD_ALLOC);
+  assign cmd_join       = i_cmd_valid && (i_cmd.kind == MCMD_JOIN);
+  assign cmd_pop        = i_cmd_valid && (i_cmd.kind == MCMD_POP);
+  assign cmd_rearm      = i_cmd_valid && (i_cmd.kind == MCMD_REARM);
+  assign cmd_again      = i_cmd_valid && (i_cmd.kind == MCMD_AGAIN);
+  assign cmd_complete   = i_cmd_valid && (i_cmd.kind == MCMD_COMPLETE);
+  assign cmd_recheck    = i_cmd_valid && (i_cmd.kind == MCMD_RECHECK);
+  assign cmd_idx        = cmd_alloc ? o_free_idx : i_cmd.mshr;
+  assign pop_last       = (tcount_r[cmd_idx] == TGT_CNT_W'(1));
+  assign free_now       = (cmd_pop || cmd_complete) && (tcount_r[cmd_idx] <= TGT_CNT_W'(cmd_pop));
+  assign free_part      = part_r[cmd_idx];
+  assign o_freed        = free_now;
+
+  // ---------------------------------------------------------------------------
+  // Entry updates
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int m = 0; m < L2_MSHRS; m++) state_r[m] <= MS_IDLE;
+    end else begin
+      // Fills
+      for (int m = 0; m < L2_MSHRS; m++) begin
+        if (state_r[m] == MS_FETCH) begin
+          if ((fill_arrived(m) & fetch_r[m]) == fetch_r[m]) state_r[m] <= MS_READY;
+        end
+      end
+
+      // Hand-off to T0
+      if (stage_valid_r && i_stage_accept) begin
+        if (state_r[stage_idx_r] == MS_READY) state_r[stage_idx_r] <= MS_COMPLETE;
+        else state_r[stage_idx_r] <= MS_INFLIGHT;
+      end
+
+      // T4 results
+      if (cmd_alloc) state_r[cmd_idx] <= MS_FETCH;
+      if (cmd_rearm) state_r[cmd_idx] <= MS_FETCH;
+      if (cmd_again) state_r[cmd_idx] <= MS_REPLAY;
+      if (cmd_recheck) state_r[cmd_idx] <= MS_READY;
+      if (cmd_complete) state_r[cmd_idx] <= free_now ? MS_IDLE : MS_REPLAY;
+      if (cmd_pop) state_r[cmd_idx] <= free_now ? MS_IDLE : MS_REPLAY;
+    end
+  end
+
+  function automatic logic [NUM_SECTOR-1:0] fill_arrived(input int m);
+    logic [NUM_SECTOR-1:0] mask;
+    mask = arrived_r[m];
+    if (i_fill_valid && (int'(i_fill.mshr) == m)) mask[i_fill.sector] = 1'b1;
+    return mask;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    for (int m = 0; m < L2_MSHRS; m++) arrived_r[m] <= fill_arrived(m);
+    if (i_fill_valid && i_fill.err) err_r[i_fill.mshr][i_fill.sector] <= 1'b1;
+
+    if (cmd_alloc) begin
+      line_r[cmd_idx]    <= i_cmd.line;
+      way_r[cmd_idx]     <= i_cmd.way;
+      part_r[cmd_idx]    <= i_cmd.part;
+      fetch_r[cmd_idx]   <= i_cmd.fetch;
+      dirty_r[cmd_idx]   <= i_cmd.dirty;
+      arrived_r[cmd_idx] <= '0;
+      err_r[cmd_idx]     <= '0;
+      done_r[cmd_idx]    <= '0;
+    end
+    if (cmd_rearm) begin
+      fetch_r[cmd_idx]   <= i_cmd.fetch;
+      dirty_r[cmd_idx]   <= i_cmd.dirty;
+      arrived_r[cmd_idx] <= arrived_r[cmd_idx] & ~i_cmd.fetch;
+      done_r[cmd_idx]    <= i_cmd.done;
+    end
+    if (cmd_again) done_r[cmd_idx] <= i_cmd.done;
+    if (cmd_pop) done_r[cmd_idx] <= '0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Target lists
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tgt_free_r     <= '1;
+      tgt_free_cnt_r <= TGT_CNT_W'(TGT_DEPTH);
+      free_cnt_r     <= (L2_MSHR_W + 1)'(L2_MSHRS);
+      part_cnt_r     <= '0;
+      for (int m = 0; m < L2_MSHRS; m++) tcount_r[m] <= '0;
+    end else begin
+      if (cmd_alloc) begin
+        head_r[cmd_idx]          <= tgt_free_idx;
+        tail_r[cmd_idx]          <= tgt_free_idx;
+        tcount_r[cmd_idx]        <= TGT_CNT_W'(1);
+        tgt_free_r[tgt_free_idx] <= 1'b0;
+        tgt_free_cnt_r           <= tgt_free_cnt_r - 1'b1;
+        free_cnt_r               <= free_cnt_r - 1'b1;
+        part_cnt_r[i_cmd.part]   <= part_cnt_r[i_cmd.part] + 1'b1;
+      end
+      if (cmd_join) begin
+        next_r[tail_r[cmd_idx]]  <= tgt_free_idx;
+        tail_r[cmd_idx]          <= tgt_free_idx;
+        tcount_r[cmd_idx]        <= tcount_r[cmd_idx] + 1'b1;
+        tgt_free_r[tgt_free_idx] <= 1'b0;
+        tgt_free_cnt_r           <= tgt_free_cnt_r - 1'b1;
+      end
+      if (cmd_pop) begin
+        head_r[cmd_idx]             <= next_r[head_r[cmd_idx]];
+        tcount_r[cmd_idx]           <= tcount_r[cmd_idx] - 1'b1;
+        tgt_free_r[head_r[cmd_idx]] <= 1'b1;
+        tgt_free_cnt_r              <= tgt_free_cnt_r + 1'b1;
+      end
+      if (free_now) begin
+        free_cnt_r            <= free_cnt_r + 1'b1;
+        part_cnt_r[free_part] <= part_cnt_r[free_part] - 1'b1;
+      end
+    end
+  end
+
+  assign tgt_wen = cmd_alloc || cmd_join;
+
+  pbl_sram_2p #(
+      .DEPTH(TGT_DEPTH),
+      .WIDTH(FLIT_W)
+  ) u_tgt_ram (
+      .i_clk  (i_clk),
+      .i_ren  (tgt_ren),
+      .i_raddr(tgt_raddr),
+      .o_rdata(tgt_rdata),
+      .i_wen  (tgt_wen),
+      .i_waddr(tgt_free_idx),
+      .i_wdata(i_cmd_flit)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Replay staging
+  // ---------------------------------------------------------------------------
+  // The staged MSHR is kept out of arbitration until T0 takes it, and its
+  // head target is read here so the flit is ready one cycle later.
+  always_comb begin
+    for (int m = 0; m < L2_MSHRS; m++) begin
+      want[m] = ((state_r[m] == MS_READY) || (state_r[m] == MS_REPLAY)) &&
+          !(stage_valid_r && (int'(stage_idx_r) == m));
+    end
+  end
+
+  assign stage_load = grant_valid && (!stage_valid_r || i_stage_accept);
+  assign tgt_ren    = stage_load;
+  assign tgt_raddr  = head_r[grant_idx];
+
+  pbl_rr_arb #(
+      .N(L2_MSHRS)
+  ) u_replay_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (want),
+      .i_advance  (stage_load),
+      .o_grant    (grant),
+      .o_grant_idx(grant_idx),
+      .o_valid    (grant_valid)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_valid_r <= 1'b0;
+    end else if (stage_load) begin
+      stage_valid_r <= 1'b1;
+    end else if (i_stage_accept) begin
+      stage_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stage_load) stage_idx_r <= grant_idx;
+  end
+
+  always_comb begin
+    xreq_flit_t flit;
+    flit                = tgt_rdata;
+    o_stage_valid       = stage_valid_r;
+    o_stage_op          = '0;
+    o_stage_op.mshr     = stage_idx_r;
+    o_stage_op.mway     = way_r[stage_idx_r];
+    o_stage_op.marrived = arrived_r[stage_idx_r];
+    o_stage_op.merr     = err_r[stage_idx_r];
+    o_stage_op.mdone    = done_r[stage_idx_r];
+    if (state_r[stage_idx_r] == MS_READY) begin
+      o_stage_op.src      = OPSRC_COMPLETE;
+      o_stage_op.hdr.kind = XREQ_LOAD;
+      o_stage_op.hdr.part = part_r[stage_idx_r];
+      o_stage_op.hdr.line = line_r[stage_idx_r];
+    end else begin
+      o_stage_op.src = OPSRC_REPLAY;
+      o_stage_op.hdr = flit.hdr;
+    end
+    o_stage_data = flit.data;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Memory reads
+  // ---------------------------------------------------------------------------
+  assign mrdq_push     = cmd_alloc || cmd_rearm;
+  assign mrdq_push_idx = cmd_idx;
+  assign mrdq_pop      = !mrdq_empty && i_mrd_ready;
+
+  pbl_fifo #(
+      .WIDTH(L2_MSHR_W),
+      .DEPTH(L2_MSHRS)
+  ) u_mrdq (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (mrdq_push),
+      .i_data (mrdq_push_idx),
+      .i_pop  (mrdq_pop),
+      .o_data (mrdq_head),
+      .o_empty(mrdq_empty),
+      .o_full (mrdq_full),
+      .o_count(mrdq_count)
+  );
+
+  always_comb begin
+    o_mrd_valid       = !mrdq_empty;
+    o_mrd.mshr        = mrdq_head;
+    o_mrd.line        = line_r[mrdq_head];
+    o_mrd.sector_mask = fetch_r[mrdq_head];
+    o_mrd.dirty_mask  = dirty_r[mrdq_head];
+    o_mrd.row         = {L2_SET_W_MAX'(line_r[mrdq_head][SET_W-1:0]), way_r[mrdq_head]};
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_mrdq_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mrdq_push |-> !mrdq_full);
+  a_alloc_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_alloc |-> ((free_cnt_r != '0) && (tgt_free_cnt_r != '0)));
+  a_join_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_join |-> ((tgt_free_cnt_r != '0) && busy[cmd_idx]));
+  a_fill_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fill_valid |-> ((state_r[i_fill.mshr] == MS_FETCH) && fetch_r[i_fill.mshr][i_fill.sector]));
+  a_pop_inflight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (cmd_pop || cmd_again || cmd_rearm) |-> (state_r[cmd_idx] == MS_INFLIGHT));
+  a_complete_inflight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (cmd_complete || cmd_recheck) |-> (state_r[cmd_idx] == MS_COMPLETE));
+  a_line_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_look_match));
+  a_stage_accept_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stage_accept |-> stage_valid_r);
+  a_pop_last_frees :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (cmd_pop && pop_last) |-> free_now);
+`endif
+
+endmodule

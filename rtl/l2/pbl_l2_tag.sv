@@ -1,0 +1,694 @@
+// =============================================================================
+// pbl_l2_tag.sv
+// Slice tag pipeline, stages T0 to T4
+// =============================================================================
+
+module pbl_l2_tag
+  import pbl_pkg::*;
+  import pbl_l2_tag_pkg::*;
+#(
+    parameter int SLICE_SETS = 256,
+    parameter int SLICE_ID   = 0
+) (
+    input  logic                                          i_clk,
+    input  logic                                          i_rst_n,
+    // Input queues
+    input  logic       [   NUM_PART-1:0]                  i_head_valid,
+    input  xreq_hdr_t  [   NUM_PART-1:0]                  i_head_hdr,
+    input  logic       [   SECTOR_W-1:0]                  i_issue_data,
+    output logic                                          o_issue_valid,
+    output logic       [     PART_W-1:0]                  o_issue_part,
+    output logic                                          o_pop_valid,
+    output logic       [     PART_W-1:0]                  o_pop_part,
+    output logic                                          o_rewind_valid,
+    output logic       [     PART_W-1:0]                  o_rewind_part,
+    // MSHRs
+    output logic       [LINE_ADDR_W-1:0]                  o_look_line,
+    input  logic       [   L2_MSHRS-1:0]                  i_look_match,
+    output logic       [  L2_MSHR_W-1:0]                  o_query_mshr,
+    input  logic                                          i_query_last,
+    input  logic       [  L2_MSHR_W-1:0]                  i_free_idx,
+    input  logic       [    L2_MSHR_W:0]                  i_free_cnt,
+    input  logic       [  TGT_CNT_W-1:0]                  i_tgt_free_cnt,
+    input  logic       [   NUM_PART-1:0][    L2_MSHR_W:0] i_part_cnt,
+    input  logic                                          i_freed,
+    output logic                                          o_mcmd_valid,
+    output mshr_cmd_t                                     o_mcmd,
+    output xreq_flit_t                                    o_mcmd_flit,
+    input  logic                                          i_stage_valid,
+    input  op_t                                           i_stage_op,
+    input  logic       [   SECTOR_W-1:0]                  i_stage_data,
+    output logic                                          o_stage_accept,
+    // Back end
+    output logic       [ NUM_SECTOR-1:0]                  o_bank_valid,
+    output bank_cmd_t  [ NUM_SECTOR-1:0]                  o_bank_cmd,
+    input  logic       [ NUM_SECTOR-1:0]                  i_bank_afull,
+    output logic                                          o_drsp_valid,
+    output xrsp_flit_t                                    o_drsp,
+    input  logic                                          i_drsp_afull,
+    output logic                                          o_wb_alloc_valid,
+    output wb_alloc_t                                     o_wb_alloc,
+    input  logic       [  WBB_IDX_W-1:0]                  i_wb_alloc_idx,
+    input  logic       [    WBB_IDX_W:0]                  i_wb_free_cnt,
+    output logic       [            1:0][LINE_ADDR_W-1:0] o_pw_line,
+    input  logic       [            1:0]                  i_pw_hit,
+    input  logic                                          i_pw_release,
+    // Partition configuration
+    input  logic       [   NUM_PART-1:0][    L2_WAYS-1:0] i_way_mask,
+    input  logic       [   NUM_PART-1:0][    QUOTA_W-1:0] i_quota,
+    input  logic       [    L2_WAYS-1:0]                  i_frozen_ways,
+    // Status
+    output logic                                          o_init_done,
+    output logic                                          o_done_valid,
+    output logic       [   BUCKET_W-1:0]                  o_done_bucket,
+    output logic       [   NUM_PART-1:0]                  o_paused,
+    output l2_evt_t                                       o_evt,
+    output logic                                          o_drain_seen
+);
+
+  localparam int SET_W = $clog2(SLICE_SETS);
+
+  function automatic logic [SET_W-1:0] set_of(input logic [LINE_ADDR_W-1:0] line);
+    return line[SET_W-1:0];
+  endfunction
+
+  function automatic logic [TAG_W-1:0] tag_of(input logic [LINE_ADDR_W-1:0] line);
+    return TAG_W'(line >> SET_W);
+  endfunction
+
+  // Operations that read and write a set; tokens only pass through
+  function automatic logic uses_set(input op_t op);
+    return !((op.src == OPSRC_QUEUE) && (op.hdr.kind == XREQ_TOKEN));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stage registers
+  // ---------------------------------------------------------------------------
+  logic                    t1_valid_r;
+  op_t                     t1_op_r;
+  logic     [SECTOR_W-1:0] t1_data_r;
+
+  logic                    t2_valid_r;
+  op_t                     t2_op_r;
+  logic     [SECTOR_W-1:0] t2_data_r;
+  logic     [L2_MSHRS-1:0] t2_match_r;
+
+  logic                    t3_valid_r;
+  op_t                     t3_op_r;
+  logic     [SECTOR_W-1:0] t3_data_r;
+  logic     [L2_MSHRS-1:0] t3_match_r;
+  tag_row_t                t3_row_r;
+  logic                    t3_corr_r;
+  logic     [ L2_WAYS-1:0] t3_uncorr_r;
+  logic     [  SYND_W-1:0] t3_synd_r;
+  logic     [   TAG_W-1:0] t3_bad_tag_r;
+  logic     [ L2_WAYS-1:0] t3_hit_r;
+  logic                    t3_victim_valid_r;
+  logic     [L2_WAY_W-1:0] t3_victim_r;
+  logic     [   LRU_W-1:0] t3_lru_r;
+
+  logic                    t4_valid_r;
+  op_t                     t4_op_r;
+  logic     [SECTOR_W-1:0] t4_data_r;
+  t4_act_t                 t4_act_r;
+  tag_row_t                t4_row_r;
+  logic     [   LRU_W-1:0] t4_lru_r;
+  logic     [  SYND_W-1:0] t4_synd_r;
+  logic     [   TAG_W-1:0] t4_bad_tag_r;
+
+  logic                    r1_valid_r;
+  logic     [   SET_W-1:0] r1_set_r;
+  tag_row_t                r1_row_r;
+
+  // ---------------------------------------------------------------------------
+  // Init walk
+  // ---------------------------------------------------------------------------
+  logic                    init_busy_r;
+  logic     [   SET_W-1:0] init_set_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_busy_r <= 1'b1;
+      init_set_r  <= '0;
+    end else if (init_busy_r) begin
+      init_set_r <= init_set_r + 1'b1;
+      if (init_set_r == SET_W'(SLICE_SETS - 1)) init_busy_r <= 1'b0;
+    end
+  end
+
+  assign o_init_done = !init_busy_r;
+
+  // ---------------------------------------------------------------------------
+  // Squash from T4
+  // ---------------------------------------------------------------------------
+  logic              squash;
+  logic [PART_W-1:0] squash_part;
+
+  assign squash = t4_valid_r && (t4_op_r.src == OPSRC_QUEUE) &&
+      ((t4_act_r.qact == QACT_REWIND) || (t4_act_r.qact == QACT_PARK));
+  assign squash_part = t4_op_r.hdr.part;
+
+  function automatic logic squashed(input logic valid, input op_t op);
+    return valid && squash && (op.src == OPSRC_QUEUE) && (op.hdr.part == squash_part);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Park state per partition
+  // ---------------------------------------------------------------------------
+  logic  [NUM_PART-1:0]              paused_r;
+  park_e [NUM_PART-1:0]              reason_r;
+  logic                              pw_release_last_r;
+  logic                              freed_last_r;
+  logic                              cfg_change;
+  logic  [NUM_PART-1:0][L2_WAYS-1:0] way_mask_r;
+  logic  [ L2_WAYS-1:0]              frozen_r;
+  logic  [NUM_PART-1:0]              wake;
+
+  assign cfg_change = (way_mask_r != i_way_mask) || (frozen_r != i_frozen_ways);
+
+  // Edge-woken reasons also look one cycle back, because the event may fall
+  // between the T3 lookup and the park in T4
+  function automatic logic wake_for(input park_e reason, input int part);
+    unique case (reason)
+      PARK_QUOTA: return i_part_cnt[part] < (L2_MSHR_W + 1)'(i_quota[part]);
+      PARK_MSHR:  return i_free_cnt != '0;
+      PARK_POOL:  return i_tgt_free_cnt != '0;
+      PARK_WBB:   return i_wb_free_cnt != '0;
+      PARK_NOWAY: return i_freed || freed_last_r || cfg_change;
+      default:    return i_pw_release || pw_release_last_r;
+    endcase
+  endfunction
+
+  always_comb begin
+    for (int p = 0; p < NUM_PART; p++) wake[p] = wake_for(reason_r[p], p);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      paused_r          <= '0;
+      pw_release_last_r <= 1'b0;
+      freed_last_r      <= 1'b0;
+    end else begin
+      pw_release_last_r <= i_pw_release;
+      freed_last_r      <= i_freed;
+      for (int p = 0; p < NUM_PART; p++) begin
+        if (paused_r[p] && wake[p]) paused_r[p] <= 1'b0;
+      end
+      if (t4_valid_r && (t4_op_r.src == OPSRC_QUEUE) && (t4_act_r.qact == QACT_PARK)) begin
+        paused_r[t4_op_r.hdr.part] <= !wake_for(t4_act_r.park, int'(t4_op_r.hdr.part));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    way_mask_r <= i_way_mask;
+    frozen_r   <= i_frozen_ways;
+    if (t4_valid_r && (t4_op_r.src == OPSRC_QUEUE) && (t4_act_r.qact == QACT_PARK)) begin
+      reason_r[t4_op_r.hdr.part] <= t4_act_r.park;
+    end
+  end
+
+  assign o_paused = paused_r;
+
+  // ---------------------------------------------------------------------------
+  // T0 select
+  // ---------------------------------------------------------------------------
+  logic                can_issue;
+  logic                stage_set_ok;
+  logic [NUM_PART-1:0] eligible;
+  logic [NUM_PART-1:0] part_grant;
+  logic [  PART_W-1:0] part_idx;
+  logic                part_any;
+  logic                issue_mshr;
+  logic                issue_queue;
+  op_t                 t0_op;
+
+  function automatic logic set_clear(input logic [LINE_ADDR_W-1:0] line, input logic token);
+    return token || !t1_valid_r || !uses_set(t1_op_r) || (set_of(line) != set_of(t1_op_r.hdr.line));
+  endfunction
+
+  assign can_issue = !init_busy_r && (i_bank_afull == '0) && !i_drsp_afull;
+  assign stage_set_ok = set_clear(i_stage_op.hdr.line, 1'b0);
+
+  always_comb begin
+    for (int p = 0; p < NUM_PART; p++) begin
+      eligible[p] = i_head_valid[p] && !paused_r[p] &&
+          !(squash && (squash_part == PART_W'(p))) &&
+          set_clear(i_head_hdr[p].line, i_head_hdr[p].kind == XREQ_TOKEN);
+    end
+  end
+
+  pbl_rr_arb #(
+      .N(NUM_PART)
+  ) u_part_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (eligible),
+      .i_advance  (issue_queue),
+      .o_grant    (part_grant),
+      .o_grant_idx(part_idx),
+      .o_valid    (part_any)
+  );
+
+  assign issue_mshr     = can_issue && i_stage_valid && stage_set_ok;
+  assign issue_queue    = can_issue && !issue_mshr && part_any;
+  assign o_stage_accept = issue_mshr;
+  assign o_issue_valid  = issue_queue;
+  assign o_issue_part   = part_idx;
+
+  always_comb begin
+    t0_op     = '0;
+    t0_op.src = OPSRC_QUEUE;
+    t0_op.hdr = i_head_hdr[part_idx];
+    if (issue_mshr) t0_op = i_stage_op;
+  end
+
+  // ---------------------------------------------------------------------------
+  // T1 tag read and lookups
+  // ---------------------------------------------------------------------------
+  logic [   ROW_W-1:0] ram_rdata;
+  logic [   ROW_W-1:0] ram_wdata;
+  logic                ram_wen;
+  logic [   SET_W-1:0] ram_waddr;
+  logic [L2_MSHRS-1:0] alloc_vec;
+  logic [L2_MSHRS-1:0] free_vec;
+  logic                t4_alloc;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      t1_valid_r <= 1'b0;
+    end else begin
+      t1_valid_r <= issue_mshr || issue_queue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    t1_op_r   <= t0_op;
+    t1_data_r <= i_stage_data;
+  end
+
+  assign o_look_line  = t1_op_r.hdr.line;
+  assign o_pw_line[0] = t1_op_r.hdr.line;
+
+  pbl_sram_2p #(
+      .DEPTH(SLICE_SETS),
+      .WIDTH(ROW_W)
+  ) u_tag_ram (
+      .i_clk  (i_clk),
+      .i_ren  (t1_valid_r),
+      .i_raddr(set_of(t1_op_r.hdr.line)),
+      .o_rdata(ram_rdata),
+      .i_wen  (ram_wen),
+      .i_waddr(ram_waddr),
+      .i_wdata(ram_wdata)
+  );
+
+  // MSHR entries made or freed in T4 are folded into the lookups in flight
+  assign t4_alloc = t4_valid_r && t4_act_r.mcmd_valid && (t4_act_r.mcmd.kind == MCMD_ALLOC);
+
+  always_comb begin
+    alloc_vec = '0;
+    free_vec  = '0;
+    if (t4_alloc) alloc_vec[i_free_idx] = 1'b1;
+    if (i_freed) free_vec[t4_act_r.mcmd.mshr] = 1'b1;
+  end
+
+  function automatic logic [L2_MSHRS-1:0] match_update(input logic [L2_MSHRS-1:0] match,
+                                                       input logic [LINE_ADDR_W-1:0] line);
+    logic [L2_MSHRS-1:0] next;
+    next = match & ~free_vec;
+    if (t4_alloc && (t4_act_r.mcmd.line == line)) next = next | alloc_vec;
+    return next;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      t2_valid_r <= 1'b0;
+    end else begin
+      t2_valid_r <= t1_valid_r && !squashed(t1_valid_r, t1_op_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    t2_op_r    <= t1_op_r;
+    t2_data_r  <= (t1_op_r.src == OPSRC_QUEUE) ? i_issue_data : t1_data_r;
+    t2_match_r <= match_update(i_look_match, t1_op_r.hdr.line);
+  end
+
+  // ---------------------------------------------------------------------------
+  // T2 check, compare and victim
+  // ---------------------------------------------------------------------------
+  logic     [     SET_W-1:0]            t2_set;
+  logic                                 t2_bypass_t4;
+  logic                                 t2_bypass_r1;
+  tag_row_t                             t2_bypass_row;
+  logic     [     LRU_W-1:0]            t2_lru;
+  logic     [   L2_WAYS-1:0]            t2_allowed;
+  tag_row_t                             t2_row;
+  logic                                 t2_corr;
+  logic     [   L2_WAYS-1:0]            t2_uncorr;
+  logic     [    SYND_W-1:0]            t2_synd;
+  logic     [     TAG_W-1:0]            t2_bad_tag;
+  logic     [   L2_WAYS-1:0]            t2_hit;
+  logic                                 t2_victim_valid;
+  logic     [  L2_WAY_W-1:0]            t2_victim;
+  logic     [SLICE_SETS-1:0][LRU_W-1:0] lru_r;
+
+  assign t2_set        = set_of(t2_op_r.hdr.line);
+  assign t2_bypass_t4  = t4_valid_r && t4_act_r.row_write && (set_of(t4_op_r.hdr.line) == t2_set);
+  assign t2_bypass_r1  = r1_valid_r && (r1_set_r == t2_set);
+  assign t2_bypass_row = t2_bypass_t4 ? t4_row_r : r1_row_r;
+  assign t2_allowed    = i_way_mask[t2_op_r.hdr.part] & ~i_frozen_ways;
+
+  always_comb begin
+    t2_lru = lru_r[t2_set];
+    if (t4_valid_r && t4_act_r.lru_write && (set_of(t4_op_r.hdr.line) == t2_set)) begin
+      t2_lru = t4_lru_r;
+    end
+  end
+
+  pbl_l2_tag_lookup u_lookup (
+      .i_raw         (ram_rdata),
+      .i_bypass_valid(t2_bypass_t4 || t2_bypass_r1),
+      .i_bypass_row  (t2_bypass_row),
+      .i_tag         (tag_of(t2_op_r.hdr.line)),
+      .i_allowed     (t2_allowed),
+      .i_lru         (t2_lru),
+      .o_row         (t2_row),
+      .o_corr_any    (t2_corr),
+      .o_uncorr      (t2_uncorr),
+      .o_syndrome    (t2_synd),
+      .o_bad_tag     (t2_bad_tag),
+      .o_hit         (t2_hit),
+      .o_victim_valid(t2_victim_valid),
+      .o_victim      (t2_victim)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      t3_valid_r <= 1'b0;
+    end else begin
+      t3_valid_r <= t2_valid_r && !squashed(t2_valid_r, t2_op_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    t3_op_r           <= t2_op_r;
+    t3_data_r         <= t2_data_r;
+    t3_match_r        <= match_update(t2_match_r, t2_op_r.hdr.line);
+    t3_row_r          <= t2_row;
+    t3_corr_r         <= t2_corr;
+    t3_uncorr_r       <= t2_uncorr;
+    t3_synd_r         <= t2_synd;
+    t3_bad_tag_r      <= t2_bad_tag;
+    t3_hit_r          <= t2_hit;
+    t3_victim_valid_r <= t2_victim_valid;
+    t3_victim_r       <= t2_victim;
+    t3_lru_r          <= t2_lru;
+  end
+
+  // ---------------------------------------------------------------------------
+  // T3 decide
+  // ---------------------------------------------------------------------------
+  logic                       t3_pw_hit;
+  logic                       t3_mshr_free;
+  logic                       t3_tgt_free;
+  logic                       t3_quota_ok;
+  logic                       t3_wbb_free;
+  logic                       t4_tgt_take;
+  logic     [    L2_MSHR_W:0] t3_part_cnt;
+  t4_act_t                    t3_act;
+  tag_row_t                   t3_new_row;
+  logic     [      LRU_W-1:0] t3_new_lru;
+  logic     [LINE_ADDR_W-1:0] t4_evict_line;
+
+  assign o_pw_line[1] = t3_op_r.hdr.line;
+  assign o_query_mshr = t3_op_r.mshr;
+  assign t4_evict_line = LINE_ADDR_W'({t4_act_r.victim_tag, set_of(t4_op_r.hdr.line)});
+
+  // Resources taken by the operation now in T4 are not yet counted
+  assign t4_tgt_take = t4_valid_r && t4_act_r.mcmd_valid &&
+      ((t4_act_r.mcmd.kind == MCMD_ALLOC) || (t4_act_r.mcmd.kind == MCMD_JOIN));
+  assign t3_part_cnt = i_part_cnt[t3_op_r.hdr.part] +
+      (L2_MSHR_W + 1)'(t4_alloc && (t4_op_r.hdr.part == t3_op_r.hdr.part));
+  assign t3_quota_ok = t3_part_cnt < (L2_MSHR_W + 1)'(i_quota[t3_op_r.hdr.part]);
+  assign t3_mshr_free = i_free_cnt > (L2_MSHR_W + 1)'(t4_alloc);
+  assign t3_tgt_free = i_tgt_free_cnt > TGT_CNT_W'(t4_tgt_take);
+  assign t3_wbb_free = i_wb_free_cnt > (WBB_IDX_W + 1)'(t4_valid_r && t4_act_r.wb_alloc);
+  assign t3_pw_hit = i_pw_hit[1] ||
+      (t4_valid_r && t4_act_r.wb_alloc && (t4_evict_line == t3_op_r.hdr.line));
+
+  pbl_l2_tag_decide u_decide (
+      .i_op          (t3_op_r),
+      .i_tag         (tag_of(t3_op_r.hdr.line)),
+      .i_row         (t3_row_r),
+      .i_corr_any    (t3_corr_r),
+      .i_uncorr      (t3_uncorr_r),
+      .i_hit         (t3_hit_r),
+      .i_victim_valid(t3_victim_valid_r),
+      .i_victim      (t3_victim_r),
+      .i_lru         (t3_lru_r),
+      .i_match       (t3_match_r),
+      .i_pw_hit      (t3_pw_hit),
+      .i_mshr_free   (t3_mshr_free),
+      .i_tgt_free    (t3_tgt_free),
+      .i_quota_ok    (t3_quota_ok),
+      .i_wbb_free    (t3_wbb_free),
+      .i_last        (i_query_last),
+      .o_act         (t3_act),
+      .o_row         (t3_new_row),
+      .o_lru         (t3_new_lru)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      t4_valid_r <= 1'b0;
+    end else begin
+      t4_valid_r <= t3_valid_r && !squashed(t3_valid_r, t3_op_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    t4_op_r      <= t3_op_r;
+    t4_data_r    <= t3_data_r;
+    t4_act_r     <= t3_act;
+    t4_row_r     <= t3_new_row;
+    t4_lru_r     <= t3_new_lru;
+    t4_synd_r    <= t3_synd_r;
+    t4_bad_tag_r <= t3_bad_tag_r;
+  end
+
+  // ---------------------------------------------------------------------------
+  // T4 tag and LRU write
+  // ---------------------------------------------------------------------------
+  logic [SET_W-1:0] t4_set;
+  logic             t4_row_write;
+
+  assign t4_set       = set_of(t4_op_r.hdr.line);
+  assign t4_row_write = t4_valid_r && t4_act_r.row_write;
+
+  always_comb begin
+    ram_wen   = init_busy_r || t4_row_write;
+    ram_waddr = init_busy_r ? init_set_r : t4_set;
+    ram_wdata = '0;
+    if (!init_busy_r) begin
+      for (int w = 0; w < L2_WAYS; w++) ram_wdata[w*CODE_W+:CODE_W] = {enc_check[w], t4_row_r[w]};
+    end
+  end
+
+  logic [L2_WAYS-1:0][ECC_W-1:0] enc_check;
+
+  for (genvar w = 0; w < L2_WAYS; w++) begin : g_enc
+    pbl_secded_enc #(
+        .DATA_W(ENTRY_W),
+        .CHK_W (ECC_W)
+    ) u_enc (
+        .i_data (t4_row_r[w]),
+        .o_check(enc_check[w])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lru_r <= '0;
+    end else if (t4_valid_r && t4_act_r.lru_write) begin
+      lru_r[t4_set] <= t4_lru_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r1_valid_r <= 1'b0;
+    end else begin
+      r1_valid_r <= t4_row_write;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    r1_set_r <= t4_set;
+    r1_row_r <= t4_row_r;
+  end
+
+  // ---------------------------------------------------------------------------
+  // T4 bank commands and write-back
+  // ---------------------------------------------------------------------------
+  xrsp_hdr_t rsp_base;
+
+  always_comb begin
+    rsp_base       = '0;
+    rsp_base.dst   = t4_op_r.hdr.src;
+    rsp_base.slice = SLICE_W'(SLICE_ID);
+    rsp_base.txn   = t4_op_r.hdr.txn;
+    rsp_base.err   = ERR_NONE;
+    rsp_base.token = t4_op_r.hdr.token;
+  end
+
+  always_comb begin
+    for (int b = 0; b < NUM_SECTOR; b++) begin
+      o_bank_valid[b]            = t4_valid_r && (t4_act_r.access[b] || t4_act_r.evict[b]);
+      o_bank_cmd[b]              = '0;
+      o_bank_cmd[b].row          = {L2_SET_W_MAX'(t4_set), t4_act_r.way};
+      o_bank_cmd[b].op           = t4_act_r.access_op;
+      o_bank_cmd[b].line         = t4_op_r.hdr.line;
+      o_bank_cmd[b].sector_valid = t4_act_r.sector_valid[b];
+      o_bank_cmd[b].dirty_valid  = t4_act_r.dirty_valid[b];
+      o_bank_cmd[b].byte_mask    = t4_op_r.hdr.byte_mask;
+      o_bank_cmd[b].amo_op       = t4_op_r.hdr.amo_op;
+      o_bank_cmd[b].amo_64       = t4_op_r.hdr.amo_64;
+      o_bank_cmd[b].rsp          = rsp_base;
+      o_bank_cmd[b].rsp.sector   = SECTOR_IDX_W'(b);
+      o_bank_cmd[b].wdata        = t4_data_r;
+      unique case (t4_act_r.access_op)
+        BANK_WRITE:  o_bank_cmd[b].rsp.kind = XRSP_ACK;
+        BANK_ATOMIC: o_bank_cmd[b].rsp.kind = XRSP_ATOMIC;
+        default:     o_bank_cmd[b].rsp.kind = XRSP_DATA;
+      endcase
+      if (t4_act_r.evict[b]) begin
+        o_bank_cmd[b].op           = BANK_EVICT;
+        o_bank_cmd[b].row          = {L2_SET_W_MAX'(t4_set), t4_act_r.victim};
+        o_bank_cmd[b].line         = t4_evict_line;
+        o_bank_cmd[b].sector_valid = 1'b1;
+        o_bank_cmd[b].dirty_valid  = 1'b1;
+        o_bank_cmd[b].wbb_idx      = i_wb_alloc_idx;
+      end
+    end
+  end
+
+  assign o_wb_alloc_valid       = t4_valid_r && t4_act_r.wb_alloc;
+  assign o_wb_alloc.line        = t4_evict_line;
+  assign o_wb_alloc.sector_mask = t4_act_r.evict;
+  assign o_wb_alloc.bucket      = bucket_of(t4_evict_line);
+
+  // ---------------------------------------------------------------------------
+  // T4 direct responses, MSHR commands and queue actions
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    o_drsp            = '0;
+    o_drsp.hdr        = rsp_base;
+    o_drsp.hdr.kind   = t4_act_r.drsp_kind;
+    o_drsp.hdr.sector = t4_act_r.drsp_sector;
+    o_drsp.hdr.err    = (t4_act_r.drsp_kind == XRSP_TOKEN) ? ERR_NONE : ERR_DATA;
+  end
+
+  assign o_drsp_valid = t4_valid_r && t4_act_r.drsp;
+
+  always_comb begin
+    o_mcmd           = t4_act_r.mcmd;
+    o_mcmd.line      = t4_op_r.hdr.line;
+    o_mcmd.part      = t4_op_r.hdr.part;
+    o_mcmd_flit.hdr  = t4_op_r.hdr;
+    o_mcmd_flit.data = t4_data_r;
+  end
+
+  assign o_mcmd_valid   = t4_valid_r && t4_act_r.mcmd_valid;
+  assign o_pop_valid    = t4_valid_r && (t4_op_r.src == OPSRC_QUEUE) && (t4_act_r.qact == QACT_POP);
+  assign o_pop_part     = t4_op_r.hdr.part;
+  assign o_rewind_valid = squash;
+  assign o_rewind_part  = squash_part;
+  assign o_done_valid   = t4_valid_r && t4_act_r.done;
+  assign o_done_bucket  = t4_op_r.hdr.bucket;
+  assign o_drain_seen   = t4_valid_r && t4_act_r.drain;
+
+  // ---------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    o_evt              = '0;
+    o_evt.tag_corr     = t4_valid_r && t4_act_r.tag_corr;
+    o_evt.tag_uncorr   = t4_valid_r && t4_act_r.tag_uncorr;
+    o_evt.ecc_addr     = PA_W'({LINE_ADDR_W'({t4_bad_tag_r, t4_set}), LINE_OFF_W'(0)});
+    o_evt.ecc_syndrome = 8'(t4_synd_r);
+    o_evt.hit          = t4_valid_r && t4_act_r.hit;
+    o_evt.miss         = t4_valid_r && t4_act_r.miss;
+    o_evt.part         = t4_op_r.hdr.part;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic t4_set_user;
+  assign t4_set_user = t4_valid_r && uses_set(t4_op_r);
+
+  // Same-set rule: the operations in T3 and T4 never share a set
+  a_same_set_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (t3_valid_r && uses_set(
+      t3_op_r
+  ) && t4_set_user) |-> (set_of(
+      t3_op_r.hdr.line
+  ) != t4_set));
+  a_no_issue_in_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      init_busy_r |-> !(o_issue_valid || o_stage_accept));
+  a_bank_disjoint :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      t4_valid_r |-> ((t4_act_r.access & t4_act_r.evict) == '0));
+  a_wb_idx_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wb_alloc_valid |-> (i_wb_free_cnt != '0));
+  a_no_issue_afull :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((i_bank_afull != '0) || i_drsp_afull) |-> !(o_issue_valid || o_stage_accept));
+
+  // One response per request: a finished load answers every sector it asked for
+  a_one_response_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (t4_valid_r && t4_act_r.done && (t4_op_r.hdr.kind == XREQ_LOAD) &&
+       (t4_op_r.src == OPSRC_QUEUE)) |->
+      ((t4_act_r.access == t4_op_r.hdr.sector_mask) && !t4_act_r.drsp));
+  a_one_response_store :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (t4_valid_r && t4_act_r.done && (t4_op_r.hdr.kind == XREQ_STORE)) |->
+      ((t4_act_r.access == t4_op_r.hdr.sector_mask) && !t4_act_r.drsp));
+  a_answer_means_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (t4_valid_r && (t4_act_r.access != '0) && (t4_op_r.hdr.kind != XREQ_LOAD)) |->
+      t4_act_r.done);
+
+  // No two ways of a set hold the same line
+  function automatic logic row_tags_unique(input tag_row_t row);
+    for (int a = 0; a < L2_WAYS; a++) begin
+      for (int b = a + 1; b < L2_WAYS; b++) begin
+        if (row[a].lv && row[b].lv && (row[a].tag == row[b].tag)) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  a_tags_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) t4_row_write |-> row_tags_unique(
+      t4_row_r
+  ));
+
+  // Allocation stays inside the partition mask, off frozen and pending ways
+  a_alloc_in_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (t4_valid_r && t4_act_r.fresh) |->
+      (i_way_mask[t4_op_r.hdr.part][t4_act_r.victim] && !i_frozen_ways[t4_act_r.victim]));
+  a_alloc_not_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (t3_valid_r && t3_act.fresh) |->
+      !(t3_row_r[t3_act.victim].lv && t3_row_r[t3_act.victim].pend));
+`endif
+
+endmodule

@@ -1,0 +1,327 @@
+// =============================================================================
+// pbl_l2_tag_decide.sv
+// T3 decision of the slice tag pipeline
+// =============================================================================
+
+module pbl_l2_tag_decide
+  import pbl_pkg::*;
+  import pbl_l2_tag_pkg::*;
+(
+    input  op_t                     i_op,
+    input  logic     [   TAG_W-1:0] i_tag,
+    input  tag_row_t                i_row,
+    input  logic                    i_corr_any,
+    input  logic     [ L2_WAYS-1:0] i_uncorr,
+    input  logic     [ L2_WAYS-1:0] i_hit,
+    input  logic                    i_victim_valid,
+    input  logic     [L2_WAY_W-1:0] i_victim,
+    input  logic     [   LRU_W-1:0] i_lru,
+    input  logic     [L2_MSHRS-1:0] i_match,
+    input  logic                    i_pw_hit,
+    input  logic                    i_mshr_free,
+    input  logic                    i_tgt_free,
+    input  logic                    i_quota_ok,
+    input  logic                    i_wbb_free,
+    input  logic                    i_last,
+    output t4_act_t                 o_act,
+    output tag_row_t                o_row,
+    output logic     [   LRU_W-1:0] o_lru
+);
+
+  logic [  NUM_SECTOR-1:0] sect;
+  logic [SECTOR_IDX_W-1:0] s;
+  logic                    full_store;
+  logic                    hit_any;
+  logic [    L2_WAY_W-1:0] hit_way;
+  logic                    match_any;
+  logic [   L2_MSHR_W-1:0] match_idx;
+  logic                    ecc_bad;
+
+  assign sect       = i_op.hdr.sector_mask;
+  assign s          = sector_idx(sect);
+  assign full_store = (i_op.hdr.byte_mask == '1);
+  assign hit_any    = (i_hit != '0);
+  assign match_any  = (i_match != '0);
+  assign ecc_bad    = i_corr_any || (i_uncorr != '0);
+
+  always_comb begin
+    hit_way = '0;
+    for (int w = 0; w < L2_WAYS; w++) begin
+      if (i_hit[w]) hit_way = hit_way | L2_WAY_W'(w);
+    end
+    match_idx = '0;
+    for (int m = 0; m < L2_MSHRS; m++) begin
+      if (i_match[m]) match_idx = match_idx | L2_MSHR_W'(m);
+    end
+  end
+
+  always_comb begin
+    tag_entry_t                  entry;
+    tag_entry_t                  fresh;
+    logic       [NUM_SECTOR-1:0] need;
+    logic       [NUM_SECTOR-1:0] bad;
+    logic       [NUM_SECTOR-1:0] missing;
+    logic       [NUM_SECTOR-1:0] rest;
+    logic       [NUM_SECTOR-1:0] victim_dirty;
+
+    o_act            = '0;
+    o_row            = i_row;
+    o_lru            = i_lru;
+    o_act.qact       = QACT_NONE;
+    o_act.park       = PARK_QUOTA;
+    o_act.way        = hit_way;
+    o_act.victim     = i_victim;
+    o_act.victim_tag = i_row[i_victim].tag;
+    o_act.access_op  = BANK_READ;
+    o_act.drsp_kind  = XRSP_DATA;
+    o_act.mcmd.kind  = MCMD_POP;
+    o_act.mcmd.mshr  = i_op.mshr;
+    o_act.mcmd.line  = i_op.hdr.line;
+    o_act.mcmd.part  = i_op.hdr.part;
+    o_act.mcmd.done  = i_op.mdone;
+
+    entry            = '0;
+    fresh            = '0;
+    fresh.tag        = i_tag;
+    fresh.hc         = i_op.hdr.hc;
+    fresh.lv         = 1'b1;
+    need             = '0;
+    bad              = '0;
+    missing          = '0;
+    rest             = '0;
+    victim_dirty     = i_row[i_victim].lv ? i_row[i_victim].dirty : '0;
+
+    if ((i_op.src == OPSRC_QUEUE) && (i_op.hdr.kind == XREQ_TOKEN)) begin
+      // Tokens
+      o_act.qact = QACT_POP;
+      if (i_op.hdr.token == TOKEN_SYS_ACQ) begin
+        o_act.drsp      = 1'b1;
+        o_act.drsp_kind = XRSP_TOKEN;
+      end else begin
+        o_act.drain = 1'b1;
+      end
+
+    end else if (ecc_bad) begin
+      // Scrub the row and run again
+      for (int w = 0; w < L2_WAYS; w++) begin
+        if (i_uncorr[w]) o_row[w] = '0;
+      end
+      o_act.row_write  = 1'b1;
+      o_act.tag_corr   = i_corr_any;
+      o_act.tag_uncorr = (i_uncorr != '0);
+      o_act.mcmd_valid = (i_op.src != OPSRC_QUEUE);
+      if (i_op.src == OPSRC_QUEUE) o_act.qact = QACT_REWIND;
+      else if (i_op.src == OPSRC_REPLAY) o_act.mcmd.kind = MCMD_AGAIN;
+      else o_act.mcmd.kind = MCMD_RECHECK;
+
+    end else if (i_op.src == OPSRC_COMPLETE) begin
+      // Fill completion
+      entry            = i_row[i_op.mway];
+      entry.tag        = i_tag;
+      entry.lv         = 1'b1;
+      entry.pend       = 1'b1;
+      entry.valid      = entry.valid | (i_op.marrived & ~i_op.merr);
+      o_row[i_op.mway] = entry;
+      o_act.row_write  = 1'b1;
+      o_act.mcmd_valid = 1'b1;
+      o_act.mcmd.kind  = MCMD_COMPLETE;
+
+    end else if (i_op.src == OPSRC_REPLAY) begin
+      // Target replay on the pinned way
+      entry            = i_row[i_op.mway];
+      entry.tag        = i_tag;
+      entry.lv         = 1'b1;
+      entry.pend       = 1'b1;
+      o_act.way        = i_op.mway;
+      o_act.mcmd_valid = 1'b1;
+      o_act.lru_write  = 1'b1;
+      o_lru            = lru_touch(i_lru, i_op.mway);
+      unique case (i_op.hdr.kind)
+        XREQ_LOAD: begin
+          need    = sect & ~i_op.mdone;
+          bad     = need & i_op.merr;
+          missing = need & ~entry.valid & ~i_op.merr;
+          if (missing != '0) begin
+            o_act.mcmd.kind  = MCMD_REARM;
+            o_act.mcmd.fetch = missing;
+            o_act.mcmd.dirty = missing & entry.dirty;
+            o_act.mcmd.way   = i_op.mway;
+          end else begin
+            o_act.access = need & ~bad;
+            o_act.sector_valid = '1;
+            if (bad != '0) begin
+              o_act.drsp        = 1'b1;
+              o_act.drsp_sector = sector_idx(bad);
+              rest              = bad & ~lowest_bit(bad);
+            end
+            if (rest != '0) begin
+              o_act.mcmd.kind = MCMD_AGAIN;
+              o_act.mcmd.done = i_op.mdone | (need & ~rest);
+            end else begin
+              o_act.mcmd.kind = MCMD_POP;
+            end
+          end
+        end
+        XREQ_STORE: begin
+          o_act.access       = sect;
+          o_act.access_op    = BANK_WRITE;
+          o_act.dirty_valid  = entry.dirty;
+          o_act.sector_valid = entry.valid | entry.dirty;
+          entry.dirty[s]     = 1'b1;
+          entry.valid[s]     = entry.valid[s] || full_store;
+          o_act.mcmd.kind    = MCMD_POP;
+        end
+        default: begin
+          if (i_op.merr[s]) begin
+            o_act.drsp        = 1'b1;
+            o_act.drsp_kind   = XRSP_ATOMIC;
+            o_act.drsp_sector = s;
+            o_act.mcmd.kind   = MCMD_POP;
+          end else if (entry.valid[s]) begin
+            o_act.access       = sect;
+            o_act.access_op    = BANK_ATOMIC;
+            o_act.dirty_valid  = entry.dirty;
+            o_act.sector_valid = entry.valid | entry.dirty;
+            entry.dirty[s]     = 1'b1;
+            o_act.mcmd.kind    = MCMD_POP;
+          end else begin
+            o_act.mcmd.kind  = MCMD_REARM;
+            o_act.mcmd.fetch = sect;
+            o_act.mcmd.dirty = sect & entry.dirty;
+            o_act.mcmd.way   = i_op.mway;
+          end
+        end
+      endcase
+      if (o_act.mcmd.kind == MCMD_POP) begin
+        o_act.done = 1'b1;
+        if (i_last) entry.pend = 1'b0;
+      end
+      o_row[i_op.mway] = entry;
+      o_act.row_write  = 1'b1;
+
+    end else if (match_any) begin
+      // Line has a fill outstanding: wait behind it
+      if (!i_tgt_free) begin
+        o_act.qact = QACT_PARK;
+        o_act.park = PARK_POOL;
+      end else begin
+        o_act.qact       = QACT_POP;
+        o_act.miss       = 1'b1;
+        o_act.mcmd_valid = 1'b1;
+        o_act.mcmd.kind  = MCMD_JOIN;
+        o_act.mcmd.mshr  = match_idx;
+      end
+
+    end else if (hit_any) begin
+      // Line present
+      entry           = i_row[hit_way];
+      o_act.lru_write = 1'b1;
+      o_lru           = lru_touch(i_lru, hit_way);
+      unique case (i_op.hdr.kind)
+        XREQ_LOAD: missing = sect & ~entry.valid;
+        XREQ_ATOMIC: missing = sect & ~entry.valid;
+        default: missing = '0;
+      endcase
+      if (missing == '0) begin
+        o_act.qact = QACT_POP;
+        o_act.hit = 1'b1;
+        o_act.done = 1'b1;
+        o_act.access = sect;
+        o_act.sector_valid = '1;
+        if (i_op.hdr.kind == XREQ_STORE) begin
+          o_act.access_op   = BANK_WRITE;
+          o_act.dirty_valid = entry.dirty;
+          o_act.sector_valid = entry.valid | entry.dirty;
+          entry.dirty[s]    = 1'b1;
+          entry.valid[s]    = entry.valid[s] || full_store;
+          o_act.row_write   = 1'b1;
+        end else if (i_op.hdr.kind == XREQ_ATOMIC) begin
+          o_act.access_op   = BANK_ATOMIC;
+          o_act.dirty_valid = entry.dirty;
+          o_act.sector_valid = entry.valid | entry.dirty;
+          entry.dirty[s]    = 1'b1;
+          o_act.row_write   = 1'b1;
+        end
+      end else if (!i_quota_ok) begin
+        o_act.qact = QACT_PARK;
+        o_act.park = PARK_QUOTA;
+        o_act.lru_write = 1'b0;
+      end else if (!i_mshr_free) begin
+        o_act.qact = QACT_PARK;
+        o_act.park = PARK_MSHR;
+        o_act.lru_write = 1'b0;
+      end else if (!i_tgt_free) begin
+        o_act.qact = QACT_PARK;
+        o_act.park = PARK_POOL;
+        o_act.lru_write = 1'b0;
+      end else begin
+        o_act.qact       = QACT_POP;
+        o_act.miss       = 1'b1;
+        o_act.mcmd_valid = 1'b1;
+        o_act.mcmd.kind  = MCMD_ALLOC;
+        o_act.mcmd.way   = hit_way;
+        o_act.mcmd.fetch = missing;
+        o_act.mcmd.dirty = missing & entry.dirty;
+        entry.pend       = 1'b1;
+        o_act.row_write  = 1'b1;
+      end
+      o_row[hit_way] = entry;
+
+    end else begin
+      // Line absent: allocate a way
+      o_act.way = i_victim;
+      if (i_pw_hit) begin
+        o_act.qact = QACT_PARK;
+        o_act.park = PARK_PW;
+      end else if (!i_victim_valid) begin
+        o_act.qact = QACT_PARK;
+        o_act.park = PARK_NOWAY;
+      end else if ((victim_dirty != '0) && !i_wbb_free) begin
+        o_act.qact = QACT_PARK;
+        o_act.park = PARK_WBB;
+      end else if ((i_op.hdr.kind != XREQ_STORE) && !i_quota_ok) begin
+        o_act.qact = QACT_PARK;
+        o_act.park = PARK_QUOTA;
+      end else if ((i_op.hdr.kind != XREQ_STORE) && !i_mshr_free) begin
+        o_act.qact = QACT_PARK;
+        o_act.park = PARK_MSHR;
+      end else if ((i_op.hdr.kind != XREQ_STORE) && !i_tgt_free) begin
+        o_act.qact = QACT_PARK;
+        o_act.park = PARK_POOL;
+      end else begin
+        o_act.fresh     = 1'b1;
+        o_act.evict     = victim_dirty;
+        o_act.wb_alloc  = (victim_dirty != '0);
+        o_act.row_write = 1'b1;
+        o_act.lru_write = 1'b1;
+        o_lru           = lru_touch(i_lru, i_victim);
+        entry           = fresh;
+        if (i_op.hdr.kind == XREQ_STORE) begin
+          if (victim_dirty[s]) begin
+            // The eviction holds this bank in this cycle, so the write goes
+            // round once more and then hits the new line
+            o_act.qact = QACT_REWIND;
+          end else begin
+            o_act.qact      = QACT_POP;
+            o_act.miss      = 1'b1;
+            o_act.done      = 1'b1;
+            o_act.access    = sect;
+            o_act.access_op = BANK_WRITE;
+            entry.dirty[s]  = 1'b1;
+            entry.valid[s]  = full_store;
+          end
+        end else begin
+          o_act.qact       = QACT_POP;
+          o_act.miss       = 1'b1;
+          o_act.mcmd_valid = 1'b1;
+          o_act.mcmd.kind  = MCMD_ALLOC;
+          o_act.mcmd.way   = i_victim;
+          o_act.mcmd.fetch = sect;
+          entry.pend       = 1'b1;
+        end
+        o_row[i_victim] = entry;
+      end
+    end
+  end
+
+endmodule
