@@ -5,11 +5,11 @@
 // =============================================================================
 
 // The package holds constants shared by all units, and every unit uses only some
-lint_off -rule UNUSEDPARAM -file "*/rtl/common/pbl_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/common/pbl_pkg.sv"
 
 // Outputs that nothing reads yet are connected by name with an empty reference
 lint_off -rule PINCONNECTEMPTY
 
 // The system-port bridges are not built, so their top-level inputs are unread
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/pbl_top_d.sv" -match "*i_host_*"
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/pbl_top_i.sv" -match "*i_sys_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/pbl_top_d.sv" -match "*i_host_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/pbl_top_i.sv" -match "*i_sys_*"

@@ -69,7 +69,7 @@ module pbl_fifo #(
   a_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> !o_empty);
   a_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CNT_W'(DEPTH));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) <= DEPTH);
 `endif
 
 endmodule

@@ -17,7 +17,11 @@ module pbl_secded_dec #(
 
   localparam int HAM_W = CHK_W - 1;
 
+  // The recomputed overall parity is not needed, because the received word's
+  // parity is taken over data and check bits directly
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [ CHK_W-1:0] recomputed;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [ HAM_W-1:0] position;
   logic              parity_err;
   logic [DATA_W-1:0] flip;

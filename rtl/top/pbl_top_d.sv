@@ -109,21 +109,15 @@ module pbl_top_d
 
   localparam variant_e VARIANT = VARIANT_D;
 
-  logic                       host_req_valid;
-  xreq_flit_t                 host_req;
-  logic                       host_req_credit;
-  logic                       host_rsp_valid;
-  xrsp_flit_t                 host_rsp;
-  logic                       host_rsp_ready;
 
   // ---------------------------------------------------------------------------
   // Memory port channels
   // ---------------------------------------------------------------------------
-  mem_ax_t    [NUM_SLICE-1:0] mem_aw;
-  mem_w_t     [NUM_SLICE-1:0] mem_w;
-  mem_b_t     [NUM_SLICE-1:0] mem_b;
-  mem_ax_t    [NUM_SLICE-1:0] mem_ar;
-  mem_r_t     [NUM_SLICE-1:0] mem_r;
+  mem_ax_t [NUM_SLICE-1:0] mem_aw;
+  mem_w_t  [NUM_SLICE-1:0] mem_w;
+  mem_b_t  [NUM_SLICE-1:0] mem_b;
+  mem_ax_t [NUM_SLICE-1:0] mem_ar;
+  mem_r_t  [NUM_SLICE-1:0] mem_r;
 
   for (genvar slice = 0; slice < NUM_SLICE; slice++) begin : g_mem
     assign o_mem_awid[slice]    = mem_aw[slice].id;
@@ -186,12 +180,12 @@ module pbl_top_d
       .i_mem_rvalid     (i_mem_rvalid),
       .i_mem_r          (mem_r),
       .o_mem_rready     (o_mem_rready),
-      .i_host_req_valid (host_req_valid),
-      .i_host_req       (host_req),
-      .o_host_req_credit(host_req_credit),
-      .o_host_rsp_valid (host_rsp_valid),
-      .o_host_rsp       (host_rsp),
-      .i_host_rsp_ready (host_rsp_ready),
+      .i_host_req_valid (1'b0),
+      .i_host_req       ('0),
+      .o_host_req_credit(),
+      .o_host_rsp_valid (),
+      .o_host_rsp       (),
+      .i_host_rsp_ready (1'b1),
       .i_apb_psel       (i_apb_psel),
       .i_apb_penable    (i_apb_penable),
       .i_apb_pwrite     (i_apb_pwrite),
@@ -222,7 +216,4 @@ module pbl_top_d
   assign o_host_rdata   = '0;
   assign o_host_rresp   = AXI_RESP_OKAY;
   assign o_host_rlast   = 1'b0;
-  assign host_req_valid = 1'b0;
-  assign host_req       = '0;
-  assign host_rsp_ready = 1'b1;
 endmodule
