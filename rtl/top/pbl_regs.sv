@@ -116,7 +116,7 @@ module pbl_regs
     rdata         = '0;
     addr_hit      = 1'b1;
     addr_writable = 1'b0;
-    unique case (i_apb_paddr) inside
+    case (i_apb_paddr) inside
       ADDR_ID:          rdata = ID_VALUE;
       ADDR_BUILD: begin
         rdata[7:0]   = 8'(NUM_SM);
@@ -276,7 +276,7 @@ module pbl_regs
     end else begin
       ready_r <= 1'b1;
       if (wr_access && addr_hit && addr_writable) begin
-        unique case (i_apb_paddr) inside
+        case (i_apb_paddr) inside
           ADDR_IRQ_ENABLE:
           irq_enable_r <= NUM_IRQ'(wdata_merged) | (irq_enable_r & ~NUM_IRQ'(wmask));
           ADDR_HOST_PART: begin
