@@ -21,7 +21,7 @@ lint: $(addprefix lint-,$(BUILDS))
 
 lint-%:
 	verilator --lint-only -Wall rtl/lint.vlt -f rtl/pbl_$*.f --top-module $(call top_of,$*)
-	slang -f rtl/pbl_$*.f --top $(call top_of,$*) --error-limit=50
+	slang -f rtl/pbl_$*.f --top $(call top_of,$*) --error-limit=50 -Werror
 
 # -----------------------------------------------------------------------------
 # Elaboration: latches, loops, undriven and multiply driven nets
