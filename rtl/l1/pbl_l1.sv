@@ -419,8 +419,9 @@ module pbl_l1
       .o_fire_counted(rsp_fire_counted)
   );
 
-  // Fills, acks, atomic results and token answers all land in reserved space.
-  assign o_xrsp_ready = 1'b1;
+  // Fills, acks, atomic results and token answers all land in reserved space,
+  // so the port is ready whenever the L1 is out of reset.
+  assign o_xrsp_ready = o_init_done;
 
   // ---------------------------------------------------------------------------
   // Quiesce

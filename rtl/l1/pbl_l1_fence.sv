@@ -125,8 +125,13 @@ module pbl_l1_fence
         cond_met[warp] = load_zero[warp] && ((gen_wait_r[warp] & gen_busy) == '0);
       end
       bump_eligible[warp] = (fstate_r[warp] == F_BUMP) ||
+          ((fstate_r[warp] == F_TOKWAIT) && (tok_cnt_r[warp] == '0)) ||
           ((fstate_r[warp] == F_WAIT) && is_gpu_acq[warp] && cond_met[warp]);
-      done_req[warp] = (fstate_r[warp] == F_DONE);
+      // A fence can answer in the cycle its condition is met or its bump is made,
+      // because the epoch register changes on the same edge as the response.
+      done_req[warp] = (fstate_r[warp] == F_DONE) || (bump_eligible[warp] && bump) ||
+          ((fstate_r[warp] == F_WAIT) && cond_met[warp] && !is_gpu_acq[warp] &&
+           !is_sys_token[warp]);
       tok_req[warp] = (fstate_r[warp] == F_TOKEN);
       o_fence_busy[warp] = (fstate_r[warp] != F_IDLE);
     end
@@ -179,34 +184,37 @@ module pbl_l1_fence
       phase_r <= '0;
     end else begin
       for (int warp = 0; warp < NUM_WARP; warp++) begin
-        case (fstate_r[warp])
-          F_WAIT: begin
-            if (cond_met[warp]) begin
-              if (is_gpu_acq[warp]) begin
-                fstate_r[warp] <= bump ? F_DONE : F_BUMP;
-              end else if (is_sys_token[warp]) begin
-                fstate_r[warp] <= F_TOKEN;
-              end else begin
-                fstate_r[warp] <= F_DONE;
+        if (done_grant[warp] && i_rsp_grant) begin
+          fstate_r[warp] <= F_IDLE;
+        end else begin
+          case (fstate_r[warp])
+            F_WAIT: begin
+              if (cond_met[warp]) begin
+                if (is_gpu_acq[warp]) begin
+                  fstate_r[warp] <= bump ? F_DONE : F_BUMP;
+                end else if (is_sys_token[warp]) begin
+                  fstate_r[warp] <= F_TOKEN;
+                end else begin
+                  fstate_r[warp] <= F_DONE;
+                end
               end
             end
-          end
-          F_BUMP: begin
-            if (bump) fstate_r[warp] <= F_DONE;
-          end
-          F_TOKEN: begin
-            if (tok_grant[warp] && i_tok_ready) fstate_r[warp] <= F_TOKWAIT;
-          end
-          F_TOKWAIT: begin
-            if (tok_cnt_r[warp] == '0) fstate_r[warp] <= F_BUMP;
-          end
-          F_DONE: begin
-            if (done_grant[warp] && i_rsp_grant) fstate_r[warp] <= F_IDLE;
-          end
-          default: begin
-            if (i_acc_fence && (i_acc_warp == WARP_W'(warp))) fstate_r[warp] <= F_WAIT;
-          end
-        endcase
+            F_BUMP: begin
+              if (bump) fstate_r[warp] <= F_DONE;
+            end
+            F_TOKEN: begin
+              if (tok_grant[warp] && i_tok_ready) fstate_r[warp] <= F_TOKWAIT;
+            end
+            F_TOKWAIT: begin
+              if (tok_cnt_r[warp] == '0) fstate_r[warp] <= bump ? F_DONE : F_BUMP;
+            end
+            F_IDLE: begin
+              if (i_acc_fence && (i_acc_warp == WARP_W'(warp))) fstate_r[warp] <= F_WAIT;
+            end
+            default: begin
+            end
+          endcase
+        end
       end
       if (i_acc_fence) phase_r[i_acc_warp] <= !phase_r[i_acc_warp];
     end

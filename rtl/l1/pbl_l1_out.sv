@@ -87,6 +87,7 @@ module pbl_l1_out
   logic       [    CREDIT_W-1:0] credit_count;
   logic                          send;
   logic                          pop;
+  logic                          head_from_push;
   logic       [      QPTR_W-1:0] q_rd_inc;
   logic       [      SLOT_W-1:0] slot_raddr;
   logic       [ SLOT_DATA_W-1:0] slot_rdata;
@@ -125,11 +126,23 @@ module pbl_l1_out
     end
   end
 
-  assign cur_onehot = NUM_SECTOR'(1) << cur_sector;
-  assign last_flit  = (head.kind != XREQ_STORE) || ((remaining & ~cur_onehot) == '0);
-  assign send       = head_valid && credit_avail && (!needs_data || data_ok_r);
-  assign pop        = send && last_flit;
-  assign slot_raddr = pop ? q_r[q_rd_inc].slot : head.slot;
+  assign cur_onehot     = NUM_SECTOR'(1) << cur_sector;
+  assign last_flit      = (head.kind != XREQ_STORE) || ((remaining & ~cur_onehot) == '0);
+  assign send           = head_valid && credit_avail && (!needs_data || data_ok_r);
+  assign pop            = send && last_flit;
+  assign head_from_push = (q_cnt_r == '0) || (pop && (q_cnt_r == QCNT_W'(1)));
+
+  // Read the slot of the entry that will be the head next cycle, including one
+  // pushed into an empty queue, so a store leaves without a bubble.
+  always_comb begin
+    if (head_from_push) begin
+      slot_raddr = q_push_entry.slot;
+    end else if (pop) begin
+      slot_raddr = q_r[q_rd_inc].slot;
+    end else begin
+      slot_raddr = head.slot;
+    end
+  end
 
   pbl_credit #(
       .MAX_CREDIT(XBAR_IN_DEPTH)
@@ -199,7 +212,7 @@ module pbl_l1_out
       end else if (send) begin
         sent_r <= sent_r | cur_onehot;
       end
-      data_ok_r <= pop ? (q_cnt_r >= QCNT_W'(2)) : head_valid;
+      data_ok_r <= head_from_push ? q_push : (pop ? (q_cnt_r >= QCNT_W'(2)) : head_valid);
 
       if (i_slot_alloc) slot_wr_r <= slot_wr_r + 1'b1;
       slot_cnt_r   <= slot_cnt_r + SLOT_CNT_W'(i_slot_alloc) - SLOT_CNT_W'(pop && needs_data);

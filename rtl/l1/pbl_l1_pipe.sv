@@ -670,10 +670,12 @@ module pbl_l1_pipe
   a_no_carve_victim :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (p3_valid_r && p3_installs) |-> ({1'b0, p3_way_r} >= carve_ways));
-  a_rsp_hold :
+  a_p4_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_rsp_valid && !i_rsp_grant) |=> (o_rsp_valid && $stable(
-      o_rsp.rsp.tag
+      (p4_needs_rsp && !adv) |=> (p4_needs_rsp && $stable(
+      p4_tag_r
+  ) && $stable(
+      p4_warp_r
   )));
   a_one_hit_way :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p2_valid_r |-> $onehot0(p2_match));

@@ -1,0 +1,456 @@
+==========================
+L1 Data Cache (``pbl_l1``)
+==========================
+
+Each SM has one L1 data cache of 128 KiB, organised as 128 sets of 8 ways with
+128 B lines of four 32 B sectors. Stores write through to L2 and never
+allocate, acquires invalidate the cache by bumping a 3-bit epoch, and misses
+are tracked by 32 line MSHRs that merge up to 8 warp requests each. Ways 0 to
+N-1 can be given to the shared-memory port as a plain SRAM. ``pbl_l1`` is a
+wrapper around the units below, which are compiled in the order given.
+
+.. list-table:: Modules and file order
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``pbl_l1_pkg.sv``
+     - Internal sizes, pipeline operation, MSHR target and outbound entry types
+   * - ``pbl_l1_data.sv``
+     - Way banks of the data array and the shared-memory port
+   * - ``pbl_l1_mshr.sv``
+     - MSHR entries and lookup, target lists, fill buffers, answer engine
+   * - ``pbl_l1_out.sv``
+     - Outbound flit queue, store data slots, credits, store and atomic tables
+   * - ``pbl_l1_fence.sv``
+     - Per-warp counts, fence table, write generations, epoch and scrub
+   * - ``pbl_l1_rsp.sv``
+     - Response select and output register toward the SM
+   * - ``pbl_l1_pipe.sv``
+     - Request select, tag pipeline P0 to P4, tag RAM and line-state flops
+   * - ``pbl_l1.sv``
+     - Wrapper, crossbar response routing and quiesce handshake
+
+``pbl_l1_pkg.sv`` must follow ``pbl_pkg.sv``. The units use ``pbl_fifo``,
+``pbl_rr_arb``, ``pbl_credit``, ``pbl_sram_sp`` and ``pbl_sram_2p``.
+
+1. Parameters and sizes
+=======================
+
+The wrapper has two parameters. ``VARIANT`` selects how a SYS-scope acquire is
+performed (section 6) and ``NUM_SLICE`` is the number of token answers that
+such an acquire waits for.
+
+The table gives the fixed sizes that bound what the L1 holds at once.
+
+.. list-table:: Sizes
+   :header-rows: 1
+
+   * - Resource
+     - Size
+     - Effect when exhausted
+   * - MSHRs
+     - 32 lines
+     - Loads wait at the port
+   * - Warp requests merged per MSHR
+     - 8
+     - The next load allocates another MSHR
+   * - Store data slots (stores and atomics between acceptance and send)
+     - 8
+     - Stores and atomics wait at the port
+   * - Store table (stores awaiting L2 acknowledgement)
+     - 16
+     - Stores wait at the port
+   * - Atomic table (atomics awaiting their result)
+     - 8
+     - Atomics wait at the port
+   * - Outbound flit queue
+     - 8 requests
+     - The pipeline stalls
+   * - Crossbar credits
+     - ``XBAR_IN_DEPTH`` (8) at reset
+     - No flit is sent
+   * - Write generations
+     - 4
+     - A GPU or SYS release waits at the port
+   * - Fences in progress per warp
+     - 1
+     - A second fence of that warp waits at the port
+
+2. Ports
+========
+
+The port list is fixed by ``pbl_l1.sv``. The table describes the behaviour seen
+at each group of ports.
+
+.. list-table:: Port behaviour
+   :header-rows: 1
+
+   * - Ports
+     - Behaviour
+   * - ``i_sm_req_valid``, ``i_sm_req``, ``o_sm_req_ready``
+     - One request is accepted per cycle. ``o_sm_req_ready`` is low until
+       ``o_init_done``. It depends combinationally on ``i_sm_req`` (``op``,
+       ``warp``, ``scope``, ``fence``) and on ``i_sm_rsp_ready``, because
+       admission checks the resources of the presented request and the
+       pipeline stalls behind an unaccepted response. The SM must hold a
+       request stable while it is not accepted.
+   * - ``o_sm_rsp_valid``, ``o_sm_rsp``, ``i_sm_rsp_ready``
+     - Driven from a register. A response is held stable until accepted.
+   * - ``o_xreq_valid``, ``o_xreq``, ``i_xreq_credit``
+     - At most one flit per cycle, each using one credit. ``src``, ``part``
+       and ``bucket`` are sent as zero for the crossbar to fill in.
+   * - ``i_xrsp_valid``, ``i_xrsp``, ``o_xrsp_ready``
+     - ``o_xrsp_ready`` equals ``o_init_done``. Every response flit lands in
+       space reserved when its request was issued, so it is never lowered
+       after the init walk.
+   * - ``i_smem_*``, ``o_smem_rdata``
+     - Shared-memory port (section 8).
+   * - ``i_carveout``, ``i_quiesce_req``, ``o_sm_idle_req``, ``i_sm_idle_ack``,
+       ``o_quiesced``
+     - Carveout and quiesce handshake (section 8).
+   * - ``o_init_done``
+     - Rises 128 cycles after ``i_rst_n`` rises and stays high until the next
+       reset.
+
+3. Pipeline
+===========
+
+Requests and fill installs share one five-stage pipeline. The stages move
+together: when any stage cannot move, the whole pipeline holds.
+
+.. list-table:: Pipeline stages
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - P0
+     - Select an install (priority) or the SM request; check admission,
+       classify malformed requests, allocate a store slot and a store or
+       atomic table entry, write store data into the slot RAM
+   * - P1
+     - Tag RAM read of the set (one RAM per way)
+   * - P2
+     - Tag compare with line-valid and epoch check, MSHR lookup, victim choice,
+       store slot read, fill buffer read for an install
+   * - P3
+     - Data bank read of the hit way, or store update, or install write; MSHR
+       allocate, merge or close; tag write; enqueue of the outbound request.
+       P3 is the L1 ordering point.
+   * - P4
+     - Hit or malformed response into the response register
+
+P2 takes the state of its set from the newest of three sources: the tag write
+and line-state change made by the operation in P3 in the same cycle, the tag
+write retired in the previous pipeline step, and the tag RAM. The MSHR lookup in
+P2 also treats an allocation being made in P3 for the same line as already
+present. P3 checks again that an MSHR chosen for a merge is still open, not yet
+filled and not full, and otherwise allocates a new one.
+
+P0 admits a load only while the number of free MSHRs exceeds the number of
+loads in P1 to P3, so an allocation in P3 never waits. Installs take P0 ahead of
+SM requests and never wait for an MSHR.
+
+The table gives the latencies at the ports when nothing stalls. Cycle 0 is the
+cycle in which the request is accepted.
+
+.. list-table:: Latencies
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+   * - Hit or malformed response valid
+     - 5
+   * - First outbound flit of a miss, store or atomic (``o_xreq_valid``)
+     - 5
+   * - Answer to the first waiting load, counted from the handshake of the
+       last fill flit
+     - 3, then one further waiting load per cycle
+   * - Atomic response, counted from the handshake of the ATOMIC flit
+     - 2
+   * - Store response, counted from the handshake of the last ACK flit
+     - 2
+
+4. State
+========
+
+The table lists the state that a verifier may need to reason about.
+
+.. list-table:: L1 state
+   :header-rows: 1
+
+   * - State
+     - Held in
+     - Reset
+   * - Tag and 4 sector-valid bits per line
+     - 8 tag RAMs (one per way) of 128 x 30 bits
+     - Cleared by the 128-cycle init walk
+   * - Line-valid bit and 3-bit epoch per line
+     - Flops (1,024 lines)
+     - Line-valid cleared
+   * - Line data
+     - 32 SRAMs, 4 sector columns per way, 128 x 256 bits, byte write enables
+     - Not reset
+   * - Current epoch
+     - Flops
+     - 0
+   * - MSHRs
+     - Flops (line, requested, arrived and error sector masks, open and
+       complete bits, merge count); target lists and fill buffers in SRAM
+     - All free
+
+A sector hits when its valid bit and the line-valid bit are set, the line's
+epoch equals the current epoch, and the way is outside the carveout.
+
+5. Requests
+===========
+
+5.1 Loads
+---------
+
+A CTA-scope load hits when every requested sector hits; it is answered from the
+data array. Otherwise it merges into the open MSHR of the line if that MSHR
+requested every sector the load needs, has not received all its fill data and
+has fewer than 8 waiting requests. Otherwise it allocates an MSHR, which closes
+every other MSHR of the line and sends one LOAD flit for the load's sectors.
+
+A GPU- or SYS-scope load never hits and never merges. It clears the valid bits
+of the sectors it requests in the L1, allocates an MSHR (closing older MSHRs of
+the line) and sends a LOAD flit with its scope and ``hc``. Later CTA-scope loads
+may merge into that MSHR.
+
+Every waiting request of an MSHR is answered from its fill buffer, whether the
+MSHR is open or not. The response holds the requested sectors and zero
+elsewhere, with ``ERR_DATA`` if any requested sector arrived with an error.
+
+5.2 Stores
+----------
+
+A store sends one STORE flit per sector that has any byte enabled, with that
+sector's byte mask and data. In P3 it writes its enabled bytes into those
+sectors of the line that are valid in the L1 (update-if-hit) and closes every
+MSHR of the line. A store never allocates a line or changes sector-valid
+bits. The response is sent once every STORE flit has been acknowledged.
+
+5.3 Atomics
+-----------
+
+An atomic sends one ATOMIC flit (sector one-hot, ``byte_mask`` the bytes of the
+word, operand in ``data[63:0]``, compare in ``data[127:64]``). In P3 it clears
+the valid bit of the touched sector and closes every MSHR of the line. The
+response carries the old value from the ATOMIC response flit, zero-extended for
+32-bit operations.
+
+5.4 Malformed requests
+----------------------
+
+A request is answered with ``ERR_MALFORMED`` in the hit path, with no flit and
+no state change, when any of the following holds:
+
+* ``scope`` is 3.
+* A load has an empty ``sector_mask``.
+* A store has an empty ``byte_mask``.
+* An atomic is not aligned to its size, has ``amo_64`` set with
+  ``AMO_FADD32`` or ``AMO_FADD16X2``, or has an ``amo_op`` above
+  ``AMO_FADD16X2``.
+
+A malformed request of any kind counts as an earlier load of its warp for the
+fence rules.
+
+6. MSHR rules
+=============
+
+An MSHR is allocated in P3 and reserves its fill buffer at once. Fill flits
+(``XRSP_DATA``) are written into the buffer and mark their sector arrived and,
+if ``err`` is not ``ERR_NONE``, in error. When every requested sector has
+arrived the MSHR is complete. It is then queued twice: to the answer engine,
+which answers its waiting requests one per cycle in merge order, and to P0 as
+an install.
+
+The install passes through the pipeline and writes the line only if the MSHR is
+still open when the install reaches P3. It installs the requested sectors that
+arrived without error, into the way that already holds the line at the current
+epoch or else into a victim chosen in P2 (the lowest-numbered invalid way
+outside the carveout, or a round-robin way outside the carveout). The line is
+stamped with the current epoch. An MSHR is freed when all its requests are
+answered and its install has left P3.
+
+An MSHR is closed, so that nothing merges into it and its fill is not
+installed, by any of the following:
+
+* A store or atomic to the line reaching P3.
+* A new MSHR allocated for the line.
+* An epoch bump, which closes every MSHR. An MSHR allocated in the cycle of a
+  bump starts closed.
+
+Because an MSHR stays visible to lookups until its install has left P3, a store
+or atomic in P2 that meets an install of its line in P3 sees the installed
+sectors as valid, and updates or invalidates them in the next cycle.
+
+7. Fences, epoch and scrub
+==========================
+
+7.1 Fence completion
+--------------------
+
+A fence is taken by the fence engine at acceptance and does not occupy the
+pipeline. Each warp has two phases of counters, and a fence flips its warp to
+the other phase, so the fence waits only for requests accepted before it.
+
+.. list-table:: Per-warp and SM-wide counts
+   :header-rows: 1
+
+   * - Count
+     - Incremented
+     - Decremented
+   * - Loads and atomics of the warp, per phase
+     - Load, atomic or malformed request accepted
+     - Its response accepted by the SM
+   * - Stores of the warp not past P3, per phase
+     - Store accepted
+     - Store leaves P3
+   * - Stores of the SM per write generation
+     - Store accepted, in the current generation
+     - Every STORE flit of the store acknowledged
+
+A GPU or SYS release records the generations that hold stores when it is
+accepted and closes the current generation, so it waits for every store of the
+SM accepted before it and for none accepted after it. The completion rules are
+those of the interface specification (Memory model, Fences). The table gives
+the latency of each fence response when the response port is free.
+
+.. list-table:: Fence response latency
+   :header-rows: 1
+
+   * - Fence
+     - Response valid, in cycles after the later of acceptance and the
+       handshake of the last event it waits for
+   * - CTA acquire, CTA release
+     - 2
+   * - GPU acquire, SYS acquire in D
+     - 2, or 3 when a bump was made in the previous cycle
+   * - SYS acquire in I
+     - 2 after the handshake of the last token answer
+   * - GPU and SYS release
+     - 2 after the handshake of the last acknowledgement
+
+A fence answers in the cycle after its bump is made, so the epoch has changed by
+the time the SM sees the response. Fences that become ready together share the
+response port one per cycle, which can add a cycle for each fence ahead.
+
+Fence responses take priority over every other response, followed by atomic
+results, store responses, MSHR answers and hits.
+
+In variant I a SYS-scope acquire, once its loads and atomics are answered, sends
+one TOKEN flit (``token = TOKEN_SYS_ACQ``, ``scope = SYS``). The crossbar copies
+it to every slice, and the acquire waits for ``NUM_SLICE`` TOKEN responses with
+its transaction id before it bumps the epoch.
+
+7.2 Epoch and scrub
+-------------------
+
+A bump adds one to the current epoch, which invalidates every line at once and
+closes every open MSHR. Acquires that are ready in the same cycle share one
+bump, and bumps are at least 2 cycles apart.
+
+The scrub visits one group of 16 sets every cycle, in a fixed walk of 8 cycles
+that runs from reset and never restarts, and clears line-valid for every line of
+the group whose epoch differs from the current one. An epoch value may become
+current again only after all 8 groups have been visited while it was not
+current. A bump needs the next value to be free, and with 8 values and 2 cycles
+between bumps it always is.
+
+7.3 Ordering
+------------
+
+The L1 orders a fence only after requests accepted before it. It does not hold
+back a warp's requests accepted after an unanswered fence, so the SM must wait
+for the fence response before it issues requests that must follow the fence.
+Apart from fences, responses of one warp may return in any order: a hit can
+overtake a miss, and store, atomic and load responses are independent.
+
+Requests of one SM leave in P3 order, which is acceptance order, and the
+crossbar keeps that order per slice, so stores, atomics and loads of one SM to
+one line reach L2 in acceptance order. A load accepted after a store of the
+same SM to the same bytes returns that store's value or a later one, whichever
+warp made the store, because the store updates a hit line in P3 and closes any
+MSHR whose fill could be older.
+
+8. Shared memory, carveout and quiesce
+======================================
+
+The shared-memory port owns ways 0 to N-1 of the data array (N is twice the
+carveout code). A read returns the 128 B row on ``o_smem_rdata`` 2 cycles after
+``i_smem_en`` with ``i_smem_we`` zero, and the value is held until the next
+read. A write stores the sectors selected by ``i_smem_we``. An access to a way
+at or above N is ignored and reads as zero. The port never waits for the cache
+because the cache never reads or writes a carveout way.
+
+``o_sm_idle_req`` follows ``i_quiesce_req`` one cycle later. ``o_quiesced`` is
+registered and is high while ``i_quiesce_req``, ``o_sm_idle_req`` and
+``i_sm_idle_ack`` are high and the L1 holds nothing: no operation in the
+pipeline, MSHR, unanswered response, queued or unsent flit, store or atomic
+waiting for L2, fence in progress, and every crossbar credit returned.
+``i_carveout`` may change only while ``o_quiesced`` is high. In the cycle after
+a change the L1 clears line-valid for every way between the old and the new N,
+so lines of ways that enter or leave the carveout are lost.
+
+9. Crossbar transactions
+========================
+
+The ``txn`` field of a request flit names the table that will take its
+responses. The table lists the encoding.
+
+.. list-table:: Transaction ids
+   :header-rows: 1
+
+   * - ``txn[7:6]``
+     - Request
+     - ``txn[5:0]``
+     - Responses expected
+   * - 0
+     - LOAD
+     - MSHR index (0 to 31)
+     - One ``XRSP_DATA`` per requested sector, with ``sector`` set
+   * - 1
+     - STORE
+     - Store table index (0 to 15)
+     - One ``XRSP_ACK`` per STORE flit
+   * - 2
+     - ATOMIC
+     - Atomic table index (0 to 7)
+     - One ``XRSP_ATOMIC`` with the old value in ``data[63:0]``
+   * - 3
+     - TOKEN
+     - Warp
+     - ``NUM_SLICE`` ``XRSP_TOKEN``
+
+Response flits may arrive in any order. An ``err`` other than ``ERR_NONE`` on
+an ``XRSP_ATOMIC`` or ``XRSP_ACK`` flit makes the matching SM response carry
+``ERR_DATA``.
+
+10. Reset
+=========
+
+``i_rst_n`` resets all control state: the pipeline, MSHRs, tables, queues,
+credits (to ``XBAR_IN_DEPTH``), fence engine, epoch (0) and line-valid bits. The
+init walk then writes every tag RAM row to zero over 128 cycles, after which
+``o_init_done`` rises and requests are accepted. A request presented in the
+cycle after ``o_init_done`` rises is handled normally. ``o_xreq_valid`` and
+``o_sm_rsp_valid`` are low during reset and the init walk. The shared-memory
+contents and line data are not reset.
+
+11. Implementation notes
+========================
+
+The data-array SRAM columns are built with byte write enables, so a store that
+covers part of a sector is written in one access with no read-merge-write. The
+outbound store data is kept in a slot RAM written at acceptance, with a second
+copy read by P2 for the update-if-hit write, so each reader holds its output
+independently. The fill buffers are likewise kept twice, one copy for the
+answer engine and one for installs.
+
+Concurrent assertions at the end of each module check the handshakes, queue
+and counter bounds, that every response flit matches an outstanding request,
+that at most one MSHR per line is open, that no carveout way is installed, and
+that a bump only uses a free epoch value.
