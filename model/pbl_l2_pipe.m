@@ -1,0 +1,946 @@
+-- ============================================================================
+-- pbl_l2_pipe.m
+-- Cycle model of the L2 slice tag pipeline
+-- ============================================================================
+
+-- ============================================================================
+-- Sizes and rule switches
+-- ============================================================================
+
+const
+  NUM_SM      : 2;
+  NUM_ADDR    : 2;
+  NUM_WAY     : 2;
+  NUM_MSHR    : 2;
+  NUM_TARGET  : 3;
+  NUM_VAL     : 3;
+  QUOTA       : 1;
+  PROG_LEN    : 3;
+  NUM_PROG    : 3;
+  NUM_STAGE   : 5;
+
+  -- Each switch set to 1 restores a rule that the specification replaced.
+  T1_LOOKUP_ONLY : 0;
+  FREE_EARLY     : 0;
+  ONE_CYCLE_FWD  : 0;
+
+-- ============================================================================
+-- Types
+-- ============================================================================
+
+type
+  sm_t     : 0..NUM_SM-1;
+  part_t   : 0..NUM_SM-1;
+  addr_t   : 0..NUM_ADDR-1;
+  way_t    : 0..NUM_WAY-1;
+  mshr_t   : 0..NUM_MSHR-1;
+  val_t    : 0..NUM_VAL-1;
+  idx_t    : 0..PROG_LEN-1;
+  prog_t   : 0..NUM_PROG-1;
+  stage_t  : 0..NUM_STAGE-1;
+
+  sector_t : enum { S_INV, S_CLEAN, S_DIRTY };
+
+  way_state_t : record
+    valid    : boolean;
+    tag      : addr_t;
+    sector   : sector_t;
+    data     : val_t;
+    reserved : boolean;
+    part     : part_t;
+  end;
+
+  set_t : array [way_t] of way_state_t;
+
+  req_kind_t : enum { RQ_LD, RQ_ST };
+
+  req_t : record
+    kind : req_kind_t;
+    addr : addr_t;
+    val  : val_t;
+  end;
+
+  op_kind_t : enum { OP_REQ, OP_FILL, OP_REPLAY };
+  decide_t  : enum { D_HIT, D_JOIN, D_ALLOC_READ, D_ALLOC_WRITE, D_PARK };
+  reason_t  : enum { R_MSHR, R_POOL, R_PENDING_WRITE, R_WAY };
+
+  -- A request is named by its SM and its place in that SM's program.
+  op_t : record
+    valid    : boolean;
+    kind     : op_kind_t;
+    sm       : sm_t;
+    idx      : idx_t;
+    retry    : boolean;
+    mshr     : mshr_t;
+    t1_mshr  : boolean;
+    t1_pw    : boolean;
+    snap     : set_t;
+    decision : decide_t;
+    way      : way_t;
+    reason   : reason_t;
+  end;
+
+  target_t : record
+    sm  : sm_t;
+    idx : idx_t;
+  end;
+
+  mshr_state_t : enum { M_FREE, M_MEM, M_READY, M_FILLING, M_REPLAY };
+
+  mshr_entry_t : record
+    state     : mshr_state_t;
+    addr      : addr_t;
+    way       : way_t;
+    part      : part_t;
+    data      : val_t;
+    replaying : boolean;
+    n         : 0..NUM_TARGET;
+    t         : array [0..NUM_TARGET-1] of target_t;
+  end;
+
+  pw_t : record
+    valid     : boolean;
+    addr      : addr_t;
+    data      : val_t;
+    performed : boolean;
+  end;
+
+  retry_t : record
+    valid  : boolean;
+    busy   : boolean;
+    idx    : idx_t;
+    reason : reason_t;
+  end;
+
+  queue_t : record
+    pushed : 0..PROG_LEN;
+    popped : 0..PROG_LEN;
+    issued : 0..PROG_LEN;
+  end;
+
+  retired_t : record
+    valid : boolean;
+    set   : set_t;
+  end;
+
+-- ============================================================================
+-- State
+-- ============================================================================
+
+var
+  prog     : prog_t;
+  code     : array [sm_t] of array [idx_t] of req_t;
+  plen     : array [sm_t] of 0..PROG_LEN;
+
+  tags     : set_t;
+  mshr     : array [mshr_t] of mshr_entry_t;
+  pw       : pw_t;
+  mem      : array [addr_t] of val_t;
+  queue    : array [part_t] of queue_t;
+  retry    : array [part_t] of retry_t;
+  rr       : part_t;
+  stage    : array [stage_t] of op_t;
+  wr1      : retired_t;
+  wr2      : retired_t;
+
+  -- Ghost state
+  rank      : array [addr_t] of array [val_t] of val_t;
+  next_rank : array [addr_t] of 0..NUM_VAL;
+  acked_max : array [addr_t] of val_t;
+  answered  : array [sm_t] of array [idx_t] of boolean;
+  floor     : array [sm_t] of array [idx_t] of val_t;
+  seen_max  : array [sm_t] of array [addr_t] of val_t;
+  squashed  : boolean;
+
+-- ============================================================================
+-- Programs
+-- ============================================================================
+
+procedure put_req(s: sm_t; i: idx_t; k: req_kind_t; a: addr_t; v: val_t);
+begin
+  code[s][i].kind := k;
+  code[s][i].addr := a;
+  code[s][i].val := v;
+  plen[s] := i + 1;
+end;
+
+procedure load_program(p: prog_t);
+begin
+  undefine code;
+  for s: sm_t do
+    plen[s] := 0;
+  endfor;
+  switch p
+  case 0:
+    -- Quota full: miss, miss, then a store to the first line
+    put_req(0, 0, RQ_LD, 0, 0); put_req(0, 1, RQ_LD, 1, 0); put_req(0, 2, RQ_ST, 0, 1);
+    put_req(1, 0, RQ_LD, 0, 0); put_req(1, 1, RQ_LD, 1, 0);
+  case 1:
+    -- Both partitions miss one line; dirty eviction and its pending write
+    put_req(0, 0, RQ_ST, 0, 1); put_req(0, 1, RQ_LD, 1, 0); put_req(0, 2, RQ_LD, 0, 0);
+    put_req(1, 0, RQ_LD, 0, 0); put_req(1, 1, RQ_ST, 0, 2);
+  case 2:
+    -- Requests meet a fill and its replays
+    put_req(0, 0, RQ_LD, 0, 0); put_req(0, 1, RQ_ST, 0, 1); put_req(0, 2, RQ_LD, 0, 0);
+    put_req(1, 0, RQ_LD, 0, 0); put_req(1, 1, RQ_LD, 0, 0); put_req(1, 2, RQ_ST, 1, 1);
+  endswitch;
+end;
+
+-- ============================================================================
+-- Helpers
+-- ============================================================================
+
+function way_mask(p: part_t; w: way_t): boolean;
+begin
+  return p = w;
+end;
+
+function req_of(s: sm_t; i: idx_t): req_t;
+begin
+  return code[s][i];
+end;
+
+function op_addr(o: op_t): addr_t;
+begin
+  if o.kind = OP_REQ then
+    return code[o.sm][o.idx].addr;
+  endif;
+  return mshr[o.mshr].addr;
+end;
+
+function mshr_match(a: addr_t): boolean;
+begin
+  return exists m: mshr_t do mshr[m].state != M_FREE & mshr[m].addr = a endexists;
+end;
+
+function mshr_of(a: addr_t): mshr_t;
+var r: mshr_t;
+begin
+  r := 0;
+  for m: mshr_t do
+    if mshr[m].state != M_FREE & mshr[m].addr = a then
+      r := m;
+    endif;
+  endfor;
+  return r;
+end;
+
+function mshr_count(p: part_t): 0..NUM_MSHR;
+var c: 0..NUM_MSHR;
+begin
+  c := 0;
+  for m: mshr_t do
+    if mshr[m].state != M_FREE & mshr[m].part = p then
+      c := c + 1;
+    endif;
+  endfor;
+  return c;
+end;
+
+function mshr_free_exists(): boolean;
+begin
+  return exists m: mshr_t do mshr[m].state = M_FREE endexists;
+end;
+
+function pw_match(a: addr_t): boolean;
+begin
+  return pw.valid & pw.addr = a;
+end;
+
+function hit_way(st: set_t; a: addr_t; var w: way_t): boolean;
+var found: boolean;
+begin
+  found := false;
+  for i: way_t do
+    if st[i].valid & st[i].tag = a then
+      w := i;
+      found := true;
+    endif;
+  endfor;
+  return found;
+end;
+
+-- Victim inside the partition mask that no MSHR holds, with write-back
+-- room when it is dirty.
+function victim(st: set_t; p: part_t; var w: way_t): boolean;
+var found: boolean;
+begin
+  found := false;
+  for i: way_t do
+    if !found & way_mask(p, i) & !st[i].reserved then
+      if !(st[i].valid & st[i].sector = S_DIRTY & pw.valid) then
+        w := i;
+        found := true;
+      endif;
+    endif;
+  endfor;
+  return found;
+end;
+
+function in_flight(s: sm_t; i: idx_t): boolean;
+begin
+  return exists k: stage_t do
+    stage[k].valid & stage[k].kind = OP_REQ & stage[k].sm = s & stage[k].idx = i
+  endexists;
+end;
+
+-- ============================================================================
+-- Ghost checks
+-- ============================================================================
+
+function ranked(a: addr_t; v: val_t): boolean;
+begin
+  return !isundefined(rank[a][v]);
+end;
+
+procedure answer(s: sm_t; i: idx_t);
+begin
+  if answered[s][i] then
+    error "request answered twice";
+  endif;
+  answered[s][i] := true;
+end;
+
+procedure perform_write(s: sm_t; i: idx_t);
+var a: addr_t; v: val_t;
+begin
+  a := code[s][i].addr;
+  v := code[s][i].val;
+  assert !ranked(a, v) "write performed twice";
+  for j: idx_t do
+    if j > i & j < plen[s] then
+      if code[s][j].kind = RQ_ST & code[s][j].addr = a & ranked(a, code[s][j].val) then
+        error "same-SM writes to one address performed out of order";
+      endif;
+    endif;
+  endfor;
+  rank[a][v] := next_rank[a];
+  next_rank[a] := next_rank[a] + 1;
+end;
+
+procedure ack_write(s: sm_t; i: idx_t);
+var a: addr_t;
+begin
+  a := code[s][i].addr;
+  if rank[a][code[s][i].val] > acked_max[a] then
+    acked_max[a] := rank[a][code[s][i].val];
+  endif;
+  answer(s, i);
+end;
+
+procedure load_answer(s: sm_t; i: idx_t; v: val_t);
+var a: addr_t;
+begin
+  a := code[s][i].addr;
+  if !ranked(a, v) then
+    error "load returned a value that no write performed";
+  endif;
+  if rank[a][v] < floor[s][i] then
+    error "load returned a value older than an acknowledged write";
+  endif;
+  for j: idx_t do
+    if j < i & code[s][j].kind = RQ_ST & code[s][j].addr = a then
+      if !ranked(a, code[s][j].val) then
+        error "load overtook an earlier store of its SM";
+      elsif rank[a][v] < rank[a][code[s][j].val] then
+        error "load returned a value older than its SM's own store";
+      endif;
+    endif;
+  endfor;
+  if rank[a][v] < seen_max[s][a] then
+    error "two loads of one SM read one address out of order";
+  endif;
+  seen_max[s][a] := rank[a][v];
+  answer(s, i);
+end;
+
+-- ============================================================================
+-- T3 decision
+-- ============================================================================
+
+procedure decide(var o: op_t);
+var st: set_t; a: addr_t; w: way_t; mh: boolean; ph: boolean; p: part_t; r: req_t;
+begin
+  if o.kind != OP_REQ then
+    return;
+  endif;
+  a := op_addr(o);
+  r := code[o.sm][o.idx];
+  p := o.sm;
+
+  -- Set state from the newest of the retired writes and the T1 read
+  st := o.snap;
+  if ONE_CYCLE_FWD = 0 & wr2.valid then
+    st := wr2.set;
+  endif;
+  if wr1.valid then
+    st := wr1.set;
+  endif;
+
+  if T1_LOOKUP_ONLY = 1 then
+    mh := o.t1_mshr;
+    ph := o.t1_pw;
+  else
+    mh := mshr_match(a);
+    ph := pw_match(a);
+  endif;
+
+  undefine o.way;
+  undefine o.reason;
+  if mh & mshr_match(a) & mshr[mshr_of(a)].n >= NUM_TARGET then
+    o.decision := D_PARK;
+    o.reason := R_POOL;
+  elsif mh then
+    o.decision := D_JOIN;
+  elsif hit_way(st, a, w) then
+    o.decision := D_HIT;
+    o.way := w;
+  elsif ph then
+    o.decision := D_PARK;
+    o.reason := R_PENDING_WRITE;
+  elsif r.kind = RQ_LD then
+    if mshr_count(p) >= QUOTA | !mshr_free_exists() then
+      o.decision := D_PARK;
+      o.reason := R_MSHR;
+    elsif victim(st, p, w) then
+      o.decision := D_ALLOC_READ;
+      o.way := w;
+    else
+      o.decision := D_PARK;
+      o.reason := R_WAY;
+    endif;
+  else
+    if victim(st, p, w) then
+      o.decision := D_ALLOC_WRITE;
+      o.way := w;
+    else
+      o.decision := D_PARK;
+      o.reason := R_WAY;
+    endif;
+  endif;
+end;
+
+-- ============================================================================
+-- T4 actions
+-- ============================================================================
+
+procedure evict(w: way_t);
+begin
+  if tags[w].valid & tags[w].sector = S_DIRTY then
+    assert !pw.valid "pending-write table full at eviction";
+    pw.valid := true;
+    pw.addr := tags[w].tag;
+    pw.data := tags[w].data;
+    pw.performed := false;
+  endif;
+  undefine tags[w];
+  tags[w].valid := false;
+  tags[w].reserved := false;
+end;
+
+procedure squash_younger(p: part_t);
+begin
+  for k := 0 to NUM_STAGE-2 do
+    if stage[k].valid & stage[k].kind = OP_REQ & stage[k].sm = p & !stage[k].retry then
+      squashed := true;
+      undefine stage[k];
+      stage[k].valid := false;
+    endif;
+  endfor;
+  queue[p].issued := queue[p].popped;
+end;
+
+procedure pop_or_retire(o: op_t);
+begin
+  if o.retry then
+    undefine retry[o.sm];
+    retry[o.sm].valid := false;
+    retry[o.sm].busy := false;
+  else
+    assert queue[o.sm].popped = o.idx "queue popped out of order";
+    queue[o.sm].popped := queue[o.sm].popped + 1;
+  endif;
+end;
+
+procedure act(o: op_t; var wrote: boolean);
+var a: addr_t; r: req_t; m: mshr_t; found: boolean; tg: target_t;
+begin
+  wrote := false;
+  switch o.kind
+  case OP_FILL:
+    alias e : mshr[o.mshr] do
+      assert e.state = M_FILLING "fill for an MSHR that is not filling";
+      assert tags[e.way].valid & tags[e.way].tag = e.addr & tags[e.way].reserved "fill way lost";
+      if tags[e.way].sector != S_DIRTY then
+        tags[e.way].sector := S_CLEAN;
+        tags[e.way].data := e.data;
+      endif;
+      e.state := M_REPLAY;
+      undefine e.data;
+      wrote := true;
+    endalias;
+
+  case OP_REPLAY:
+    alias e : mshr[o.mshr] do
+      assert e.state = M_REPLAY & e.n > 0 & e.replaying "replay that the MSHR does not expect";
+      tg := e.t[0];
+      r := code[tg.sm][tg.idx];
+      assert tags[e.way].valid & tags[e.way].tag = e.addr "replay way lost";
+      if r.kind = RQ_LD then
+        load_answer(tg.sm, tg.idx, tags[e.way].data);
+      else
+        tags[e.way].sector := S_DIRTY;
+        tags[e.way].data := r.val;
+        perform_write(tg.sm, tg.idx);
+        ack_write(tg.sm, tg.idx);
+        wrote := true;
+      endif;
+      for i := 0 to NUM_TARGET-2 do
+        if i + 1 < e.n then
+          e.t[i] := e.t[i+1];
+        endif;
+      endfor;
+      e.n := e.n - 1;
+      undefine e.t[e.n];
+      e.replaying := false;
+    endalias;
+
+  case OP_REQ:
+    r := code[o.sm][o.idx];
+    a := r.addr;
+    switch o.decision
+    case D_JOIN:
+      if !mshr_match(a) then
+        error "request joined an MSHR that was freed";
+      endif;
+      m := mshr_of(a);
+      if mshr[m].n >= NUM_TARGET then
+        error "MSHR target list overflow";
+      endif;
+      mshr[m].t[mshr[m].n].sm := o.sm;
+      mshr[m].t[mshr[m].n].idx := o.idx;
+      mshr[m].n := mshr[m].n + 1;
+      pop_or_retire(o);
+    case D_HIT:
+      if !(tags[o.way].valid & tags[o.way].tag = a) then
+        error "hit on a way that no longer holds the line";
+      endif;
+      if r.kind = RQ_LD then
+        if tags[o.way].sector = S_INV then
+          error "load hit an invalid sector";
+        endif;
+        load_answer(o.sm, o.idx, tags[o.way].data);
+      else
+        tags[o.way].sector := S_DIRTY;
+        tags[o.way].data := r.val;
+        perform_write(o.sm, o.idx);
+        ack_write(o.sm, o.idx);
+        wrote := true;
+      endif;
+      pop_or_retire(o);
+    case D_ALLOC_READ:
+      found := false;
+      for i: mshr_t do
+        if !found & mshr[i].state = M_FREE then
+          m := i;
+          found := true;
+        endif;
+      endfor;
+      assert found "no free MSHR at T4";
+      evict(o.way);
+      tags[o.way].valid := true;
+      tags[o.way].tag := a;
+      tags[o.way].sector := S_INV;
+      tags[o.way].reserved := true;
+      tags[o.way].part := o.sm;
+      mshr[m].state := M_MEM;
+      mshr[m].addr := a;
+      mshr[m].way := o.way;
+      mshr[m].part := o.sm;
+      mshr[m].replaying := false;
+      mshr[m].n := 1;
+      mshr[m].t[0].sm := o.sm;
+      mshr[m].t[0].idx := o.idx;
+      wrote := true;
+      pop_or_retire(o);
+    case D_ALLOC_WRITE:
+      evict(o.way);
+      tags[o.way].valid := true;
+      tags[o.way].tag := a;
+      tags[o.way].sector := S_DIRTY;
+      tags[o.way].data := r.val;
+      tags[o.way].reserved := false;
+      tags[o.way].part := o.sm;
+      perform_write(o.sm, o.idx);
+      ack_write(o.sm, o.idx);
+      wrote := true;
+      pop_or_retire(o);
+    case D_PARK:
+      if o.retry then
+        retry[o.sm].busy := false;
+        retry[o.sm].reason := o.reason;
+      else
+        assert queue[o.sm].popped = o.idx "park out of order";
+        assert !retry[o.sm].valid "retry slot already full";
+        retry[o.sm].valid := true;
+        retry[o.sm].busy := false;
+        retry[o.sm].idx := o.idx;
+        retry[o.sm].reason := o.reason;
+        queue[o.sm].popped := queue[o.sm].popped + 1;
+        squash_younger(o.sm);
+      endif;
+    endswitch;
+  endswitch;
+end;
+
+-- ============================================================================
+-- T0 selection
+-- ============================================================================
+
+function retry_ready(p: part_t): boolean;
+var a: addr_t;
+begin
+  if !retry[p].valid | retry[p].busy then
+    return false;
+  endif;
+  a := code[p][retry[p].idx].addr;
+  switch retry[p].reason
+  case R_MSHR:
+    return mshr_count(p) < QUOTA & mshr_free_exists();
+  case R_POOL:
+    return !mshr_match(a) | mshr[mshr_of(a)].n < NUM_TARGET;
+  case R_PENDING_WRITE:
+    return !pw_match(a);
+  case R_WAY:
+    return exists w: way_t do
+      way_mask(p, w) & !tags[w].reserved & !(tags[w].valid & tags[w].sector = S_DIRTY & pw.valid)
+    endexists;
+  endswitch;
+  return false;
+end;
+
+function queue_ready(p: part_t): boolean;
+begin
+  return !retry[p].valid & queue[p].issued < queue[p].pushed;
+end;
+
+procedure new_op(var o: op_t; k: op_kind_t);
+begin
+  undefine o;
+  o.valid := true;
+  o.kind := k;
+  o.retry := false;
+end;
+
+-- Fills and replays first, then retry slots, then queues round-robin.
+procedure select_t0(var o: op_t);
+var done: boolean; p: part_t;
+begin
+  undefine o;
+  o.valid := false;
+  done := false;
+  for m: mshr_t do
+    if !done & mshr[m].state = M_READY then
+      new_op(o, OP_FILL);
+      o.mshr := m;
+      mshr[m].state := M_FILLING;
+      done := true;
+    endif;
+  endfor;
+  for m: mshr_t do
+    if !done & mshr[m].state = M_REPLAY & mshr[m].n > 0 & !mshr[m].replaying then
+      new_op(o, OP_REPLAY);
+      o.mshr := m;
+      mshr[m].replaying := true;
+      done := true;
+    endif;
+  endfor;
+  for j: part_t do
+    p := (rr + j) % NUM_SM;
+    if !done & retry_ready(p) then
+      new_op(o, OP_REQ);
+      o.sm := p;
+      o.idx := retry[p].idx;
+      o.retry := true;
+      retry[p].busy := true;
+      done := true;
+    endif;
+  endfor;
+  for j: part_t do
+    p := (rr + j) % NUM_SM;
+    if !done & queue_ready(p) then
+      new_op(o, OP_REQ);
+      o.sm := p;
+      o.idx := queue[p].issued;
+      queue[p].issued := queue[p].issued + 1;
+      rr := (p + 1) % NUM_SM;
+      done := true;
+    endif;
+  endfor;
+end;
+
+function t0_has_work(): boolean;
+begin
+  return (exists m: mshr_t do
+            mshr[m].state = M_READY
+            | (mshr[m].state = M_REPLAY & mshr[m].n > 0 & !mshr[m].replaying)
+          endexists)
+    | (exists p: part_t do retry_ready(p) | queue_ready(p) endexists);
+end;
+
+-- ============================================================================
+-- Initial state
+-- ============================================================================
+
+procedure init(p: prog_t);
+begin
+  prog := p;
+  load_program(p);
+  undefine tags;
+  for w: way_t do
+    tags[w].valid := false;
+    tags[w].reserved := false;
+  endfor;
+  undefine mshr;
+  for m: mshr_t do
+    mshr[m].state := M_FREE;
+  endfor;
+  undefine pw;
+  pw.valid := false;
+  undefine retry;
+  for s: sm_t do
+    queue[s].pushed := 0;
+    queue[s].popped := 0;
+    queue[s].issued := 0;
+    retry[s].valid := false;
+    retry[s].busy := false;
+  endfor;
+  rr := 0;
+  squashed := false;
+  undefine stage;
+  for k: stage_t do
+    stage[k].valid := false;
+  endfor;
+  undefine wr1;
+  undefine wr2;
+  wr1.valid := false;
+  wr2.valid := false;
+  undefine rank;
+  undefine floor;
+  for a: addr_t do
+    mem[a] := 0;
+    rank[a][0] := 0;
+    next_rank[a] := 1;
+    acked_max[a] := 0;
+  endfor;
+  for s: sm_t do
+    for i: idx_t do
+      answered[s][i] := false;
+    endfor;
+    for a: addr_t do
+      seen_max[s][a] := 0;
+    endfor;
+  endfor;
+end;
+
+ruleset p: prog_t do
+  startstate "program"
+    init(p);
+  endstartstate;
+endruleset;
+
+-- ============================================================================
+-- Clock
+-- ============================================================================
+
+rule "clock"
+  (exists k: stage_t do stage[k].valid endexists) | wr1.valid | wr2.valid
+  | (exists m: mshr_t do
+       mshr[m].state = M_REPLAY & mshr[m].n = 0 & !mshr[m].replaying
+     endexists)
+  | t0_has_work()
+==>
+var o: op_t; wrote: boolean; nt0: op_t; advance0: boolean; a: addr_t; keep: boolean;
+begin
+  -- T1 reads the RAM and the tables before this cycle's T4 write
+  if stage[1].valid then
+    stage[1].snap := tags;
+    a := op_addr(stage[1]);
+    stage[1].t1_mshr := mshr_match(a);
+    stage[1].t1_pw := pw_match(a);
+  endif;
+
+  -- T3 decide
+  if stage[3].valid then
+    decide(stage[3]);
+  endif;
+
+  -- T4 act
+  wrote := false;
+  if stage[4].valid then
+    act(stage[4], wrote);
+  endif;
+
+  -- MSHR free
+  for m: mshr_t do
+    if mshr[m].state = M_REPLAY & mshr[m].n = 0 & !mshr[m].replaying then
+      keep := false;
+      if FREE_EARLY = 0 then
+        for k := 3 to 4 do
+          if stage[k].valid & stage[k].kind = OP_REQ then
+            if code[stage[k].sm][stage[k].idx].addr = mshr[m].addr then
+              keep := true;
+            endif;
+          endif;
+        endfor;
+      endif;
+      if !keep then
+        tags[mshr[m].way].reserved := false;
+        undefine mshr[m];
+        mshr[m].state := M_FREE;
+        wrote := true;
+      endif;
+    endif;
+  endfor;
+
+  -- Retired-write forwarding registers
+  wr2 := wr1;
+  if wrote then
+    wr1.valid := true;
+    wr1.set := tags;
+  else
+    undefine wr1;
+    wr1.valid := false;
+  endif;
+
+  -- Shift T3..T0, holding T0 one cycle behind a same-set operation
+  stage[4] := stage[3];
+  stage[3] := stage[2];
+  stage[2] := stage[1];
+  advance0 := stage[0].valid & !stage[1].valid;
+  if advance0 then
+    stage[1] := stage[0];
+    undefine stage[0];
+    stage[0].valid := false;
+  else
+    undefine stage[1];
+    stage[1].valid := false;
+  endif;
+  if !stage[0].valid then
+    select_t0(nt0);
+    stage[0] := nt0;
+  endif;
+end;
+
+-- ============================================================================
+-- SMs and memory
+-- ============================================================================
+
+ruleset s: sm_t do
+  rule "SM pushes a request"
+    queue[s].pushed < plen[s]
+  ==>
+  var i: idx_t;
+  begin
+    i := queue[s].pushed;
+    floor[s][i] := acked_max[code[s][i].addr];
+    queue[s].pushed := queue[s].pushed + 1;
+  end;
+endruleset;
+
+ruleset m: mshr_t do
+  rule "memory returns a fill"
+    mshr[m].state = M_MEM
+  ==>
+  begin
+    assert !pw_match(mshr[m].addr) "read issued over a pending write";
+    mshr[m].data := mem[mshr[m].addr];
+    mshr[m].state := M_READY;
+  end;
+endruleset;
+
+rule "pending write reaches memory"
+  pw.valid & !pw.performed
+==>
+begin
+  mem[pw.addr] := pw.data;
+  pw.performed := true;
+end;
+
+rule "pending write B response"
+  pw.valid & pw.performed
+==>
+begin
+  undefine pw;
+  pw.valid := false;
+end;
+
+-- ============================================================================
+-- Quiescence
+-- ============================================================================
+
+rule "all requests answered"
+  (forall s: sm_t do
+     queue[s].pushed = plen[s] & queue[s].popped = plen[s] & !retry[s].valid
+     & forall i: idx_t do i >= plen[s] | answered[s][i] endforall
+   endforall)
+  & (forall k: stage_t do !stage[k].valid endforall)
+  & (forall m: mshr_t do mshr[m].state = M_FREE endforall)
+  & !pw.valid & !wr1.valid & !wr2.valid
+==>
+begin
+  init(prog);
+end;
+
+-- ============================================================================
+-- Invariants
+-- ============================================================================
+
+invariant "no two ways hold one line"
+  !(tags[0].valid & tags[1].valid & tags[0].tag = tags[1].tag);
+
+invariant "no allocation outside the partition mask"
+  forall w: way_t do !tags[w].valid | way_mask(tags[w].part, w) endforall;
+
+invariant "latest write of every address is kept"
+  forall a: addr_t do
+    forall v: val_t do
+      !(ranked(a, v) & rank[a][v] = next_rank[a] - 1)
+      | mem[a] = v
+      | (pw.valid & pw.addr = a & pw.data = v & !pw.performed)
+      | (exists w: way_t do
+           tags[w].valid & tags[w].tag = a & tags[w].sector = S_DIRTY & tags[w].data = v
+         endexists)
+    endforall
+  endforall;
+
+invariant "a reserved way belongs to a live MSHR"
+  forall w: way_t do
+    !tags[w].reserved
+    | exists m: mshr_t do mshr[m].state != M_FREE & mshr[m].way = w endexists
+  endforall;
+
+-- ============================================================================
+-- Covers
+-- ============================================================================
+
+cover "a request parks for an MSHR"
+  exists p: part_t do retry[p].valid & retry[p].reason = R_MSHR endexists;
+
+cover "a request parks behind a pending write"
+  exists p: part_t do retry[p].valid & retry[p].reason = R_PENDING_WRITE endexists;
+
+cover "a request parks for a way"
+  exists p: part_t do retry[p].valid & retry[p].reason = R_WAY endexists;
+
+cover "a target list is full"
+  exists m: mshr_t do mshr[m].state != M_FREE & mshr[m].n = NUM_TARGET endexists;
+
+cover "T3 decides on the write retired two cycles ago"
+  stage[3].valid & stage[3].kind = OP_REQ & wr2.valid & !wr1.valid;
+
+cover "a younger request of a parked queue is squashed"
+  squashed;
+
+cover "both partitions hold an MSHR"
+  mshr[0].state != M_FREE & mshr[1].state != M_FREE;
