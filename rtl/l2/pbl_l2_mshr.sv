@@ -42,7 +42,6 @@ module pbl_l2_mshr
 
   localparam int SET_W = $clog2(SLICE_SETS);
   localparam int FLIT_W = $bits(xreq_flit_t);
-  localparam int MRDQ_CNT_W = $clog2(L2_MSHRS + 1);
 
   typedef enum logic [2:0] {
     MS_IDLE     = 3'd0,
@@ -56,64 +55,62 @@ module pbl_l2_mshr
   // ---------------------------------------------------------------------------
   // Entry state
   // ---------------------------------------------------------------------------
-  mshr_state_e [  L2_MSHRS-1:0]                  state_r;
-  logic        [  L2_MSHRS-1:0][LINE_ADDR_W-1:0] line_r;
-  logic        [  L2_MSHRS-1:0][   L2_WAY_W-1:0] way_r;
-  logic        [  L2_MSHRS-1:0][     PART_W-1:0] part_r;
-  logic        [  L2_MSHRS-1:0][ NUM_SECTOR-1:0] fetch_r;
-  logic        [  L2_MSHRS-1:0][ NUM_SECTOR-1:0] dirty_r;
-  logic        [  L2_MSHRS-1:0][ NUM_SECTOR-1:0] arrived_r;
-  logic        [  L2_MSHRS-1:0][ NUM_SECTOR-1:0] err_r;
-  logic        [  L2_MSHRS-1:0][ NUM_SECTOR-1:0] done_r;
-  logic        [  L2_MSHRS-1:0][      TGT_W-1:0] head_r;
-  logic        [  L2_MSHRS-1:0][      TGT_W-1:0] tail_r;
-  logic        [  L2_MSHRS-1:0][  TGT_CNT_W-1:0] tcount_r;
-  logic        [  L2_MSHRS-1:0]                  busy;
+  mshr_state_e [ L2_MSHRS-1:0]                  state_r;
+  logic        [ L2_MSHRS-1:0][LINE_ADDR_W-1:0] line_r;
+  logic        [ L2_MSHRS-1:0][   L2_WAY_W-1:0] way_r;
+  logic        [ L2_MSHRS-1:0][     PART_W-1:0] part_r;
+  logic        [ L2_MSHRS-1:0][ NUM_SECTOR-1:0] fetch_r;
+  logic        [ L2_MSHRS-1:0][ NUM_SECTOR-1:0] dirty_r;
+  logic        [ L2_MSHRS-1:0][ NUM_SECTOR-1:0] arrived_r;
+  logic        [ L2_MSHRS-1:0][ NUM_SECTOR-1:0] err_r;
+  logic        [ L2_MSHRS-1:0][ NUM_SECTOR-1:0] done_r;
+  logic        [ L2_MSHRS-1:0][      TGT_W-1:0] head_r;
+  logic        [ L2_MSHRS-1:0][      TGT_W-1:0] tail_r;
+  logic        [ L2_MSHRS-1:0][  TGT_CNT_W-1:0] tcount_r;
+  logic        [ L2_MSHRS-1:0]                  busy;
 
   // Target pool
-  logic        [ TGT_DEPTH-1:0]                  tgt_free_r;
-  logic        [ TGT_DEPTH-1:0][      TGT_W-1:0] next_r;
-  logic        [     TGT_W-1:0]                  tgt_free_idx;
-  logic        [ TGT_CNT_W-1:0]                  tgt_free_cnt_r;
-  logic        [     TGT_W-1:0]                  tgt_raddr;
-  logic                                          tgt_ren;
-  logic        [    FLIT_W-1:0]                  tgt_rdata;
-  logic                                          tgt_wen;
+  logic        [TGT_DEPTH-1:0]                  tgt_free_r;
+  logic        [TGT_DEPTH-1:0][      TGT_W-1:0] next_r;
+  logic        [    TGT_W-1:0]                  tgt_free_idx;
+  logic        [TGT_CNT_W-1:0]                  tgt_free_cnt_r;
+  logic        [    TGT_W-1:0]                  tgt_raddr;
+  logic                                         tgt_ren;
+  logic        [   FLIT_W-1:0]                  tgt_rdata;
+  logic                                         tgt_wen;
 
   // Counts
-  logic        [   L2_MSHR_W:0]                  free_cnt_r;
-  logic        [  NUM_PART-1:0][    L2_MSHR_W:0] part_cnt_r;
+  logic        [  L2_MSHR_W:0]                  free_cnt_r;
+  logic        [ NUM_PART-1:0][    L2_MSHR_W:0] part_cnt_r;
 
   // Command decode
-  logic                                          cmd_alloc;
-  logic                                          cmd_join;
-  logic                                          cmd_pop;
-  logic                                          cmd_rearm;
-  logic                                          cmd_again;
-  logic                                          cmd_complete;
-  logic                                          cmd_recheck;
-  logic        [ L2_MSHR_W-1:0]                  cmd_idx;
-  logic                                          pop_last;
-  logic                                          free_now;
-  logic        [    PART_W-1:0]                  free_part;
+  logic                                         cmd_alloc;
+  logic                                         cmd_join;
+  logic                                         cmd_pop;
+  logic                                         cmd_rearm;
+  logic                                         cmd_again;
+  logic                                         cmd_complete;
+  logic                                         cmd_recheck;
+  logic        [L2_MSHR_W-1:0]                  cmd_idx;
+  logic                                         pop_last;
+  logic                                         free_now;
+  logic        [   PART_W-1:0]                  free_part;
 
   // Staging
-  logic                                          stage_valid_r;
-  logic        [ L2_MSHR_W-1:0]                  stage_idx_r;
-  logic        [  L2_MSHRS-1:0]                  want;
-  logic        [  L2_MSHRS-1:0]                  grant;
-  logic        [ L2_MSHR_W-1:0]                  grant_idx;
-  logic                                          grant_valid;
-  logic                                          stage_load;
+  logic                                         stage_valid_r;
+  logic        [L2_MSHR_W-1:0]                  stage_idx_r;
+  logic        [ L2_MSHRS-1:0]                  want;
+  logic        [L2_MSHR_W-1:0]                  grant_idx;
+  logic                                         grant_valid;
+  logic                                         stage_load;
 
   // Memory read queue
-  logic                                          mrdq_push;
-  logic        [ L2_MSHR_W-1:0]                  mrdq_push_idx;
-  logic        [ L2_MSHR_W-1:0]                  mrdq_head;
-  logic                                          mrdq_empty;
-  logic                                          mrdq_full;
-  logic        [MRDQ_CNT_W-1:0]                  mrdq_count;
-  logic                                          mrdq_pop;
+  logic                                         mrdq_push;
+  logic        [L2_MSHR_W-1:0]                  mrdq_push_idx;
+  logic        [L2_MSHR_W-1:0]                  mrdq_head;
+  logic                                         mrdq_empty;
+  logic                                         mrdq_full;
+  logic                                         mrdq_pop;
 
   for (genvar m = 0; m < L2_MSHRS; m++) begin : g_busy
     assign busy[m] = (state_r[m] != MS_IDLE);
@@ -302,7 +299,7 @@ module pbl_l2_mshr
       .i_rst_n    (i_rst_n),
       .i_req      (want),
       .i_advance  (stage_load),
-      .o_grant    (grant),
+      .o_grant    (),
       .o_grant_idx(grant_idx),
       .o_valid    (grant_valid)
   );
@@ -362,16 +359,18 @@ module pbl_l2_mshr
       .o_data (mrdq_head),
       .o_empty(mrdq_empty),
       .o_full (mrdq_full),
-      .o_count(mrdq_count)
+      .o_count()
   );
 
   always_comb begin
-    o_mrd_valid       = !mrdq_empty;
-    o_mrd.mshr        = mrdq_head;
-    o_mrd.line        = line_r[mrdq_head];
-    o_mrd.sector_mask = fetch_r[mrdq_head];
-    o_mrd.dirty_mask  = dirty_r[mrdq_head];
-    o_mrd.row         = {L2_SET_W_MAX'(line_r[mrdq_head][SET_W-1:0]), way_r[mrdq_head]};
+    o_mrd_valid                = !mrdq_empty;
+    o_mrd.mshr                 = mrdq_head;
+    o_mrd.line                 = line_r[mrdq_head];
+    o_mrd.sector_mask          = fetch_r[mrdq_head];
+    o_mrd.dirty_mask           = dirty_r[mrdq_head];
+    o_mrd.row                  = '0;
+    o_mrd.row[L2_WAY_W+:SET_W] = line_r[mrdq_head][SET_W-1:0];
+    o_mrd.row[L2_WAY_W-1:0]    = way_r[mrdq_head];
   end
 
   // ---------------------------------------------------------------------------

@@ -101,7 +101,10 @@ module pbl_l2_slice
   logic                                          pw_release;
   logic       [ NUM_BUCKET-1:0]                  back_bucket_busy;
   l2_evt_t                                       back_evt;
+  // The data and memory fields of the front-end record are always zero
+  // verilator lint_off UNUSEDSIGNAL
   l2_evt_t                                       tag_evt;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Status
   logic                                          done_valid;
@@ -265,8 +268,9 @@ module pbl_l2_slice
   // direct response, including time spent on an MSHR target list.
   logic [NUM_BUCKET-1:0][BUSY_CNT_W-1:0] busy_cnt_r;
 
-  function automatic logic counted(input logic valid, input xreq_hdr_t hdr, input int bucket);
-    return valid && (hdr.kind != XREQ_TOKEN) && (int'(hdr.bucket) == bucket);
+  function automatic logic counted(input logic valid, input xreq_kind_e kind,
+                                   input logic [BUCKET_W-1:0] bucket, input int index);
+    return valid && (kind != XREQ_TOKEN) && (int'(bucket) == index);
   endfunction
 
   always_ff @(posedge i_clk) begin
@@ -274,9 +278,10 @@ module pbl_l2_slice
       busy_cnt_r <= '0;
     end else begin
       for (int b = 0; b < NUM_BUCKET; b++) begin
-        busy_cnt_r[b] <= busy_cnt_r[b] + BUSY_CNT_W'(counted(i_req_valid[0], i_req_flit[0].hdr, b))
-            + BUSY_CNT_W'(counted(i_req_valid[1], i_req_flit[1].hdr, b)) -
-            BUSY_CNT_W'(done_valid && (int'(done_bucket) == b));
+        busy_cnt_r[b] <= busy_cnt_r[b] + BUSY_CNT_W
+            '(counted(i_req_valid[0], i_req_flit[0].hdr.kind, i_req_flit[0].hdr.bucket, b)) +
+            BUSY_CNT_W'(counted(i_req_valid[1], i_req_flit[1].hdr.kind, i_req_flit[1].hdr.bucket,
+                                b)) - BUSY_CNT_W'(done_valid && (int'(done_bucket) == b));
       end
     end
   end

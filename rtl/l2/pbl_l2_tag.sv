@@ -51,7 +51,11 @@ module pbl_l2_tag
     input  logic       [  WBB_IDX_W-1:0]                  i_wb_alloc_idx,
     input  logic       [    WBB_IDX_W:0]                  i_wb_free_cnt,
     output logic       [            1:0][LINE_ADDR_W-1:0] o_pw_line,
+    // The T1 result is not used: T3 repeats the lookup and decides alone,
+    // because a pending write can end in between
+    // verilator lint_off UNUSEDSIGNAL
     input  logic       [            1:0]                  i_pw_hit,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic                                          i_pw_release,
     // Partition configuration
     input  logic       [   NUM_PART-1:0][    L2_WAYS-1:0] i_way_mask,
@@ -68,17 +72,36 @@ module pbl_l2_tag
 
   localparam int SET_W = $clog2(SLICE_SETS);
 
+  // Address helpers take whole line addresses and use only some bits
+  // verilator lint_off UNUSEDSIGNAL
   function automatic logic [SET_W-1:0] set_of(input logic [LINE_ADDR_W-1:0] line);
-    return line[SET_W-1:0];
+    return SET_W'(line);
   endfunction
+
+  function automatic logic [LINE_ADDR_W-1:0] line_of(input logic [TAG_W-1:0] tag,
+                                                     input logic [SET_W-1:0] set);
+    logic [TAG_W+SET_W-1:0] full;
+    full = {tag, set};
+    return full[LINE_ADDR_W-1:0];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   function automatic logic [TAG_W-1:0] tag_of(input logic [LINE_ADDR_W-1:0] line);
     return TAG_W'(line >> SET_W);
   endfunction
 
+  function automatic logic [L2_ROW_W-1:0] row_of(input logic [SET_W-1:0] set,
+                                                 input logic [L2_WAY_W-1:0] way);
+    logic [L2_ROW_W-1:0] row;
+    row                  = '0;
+    row[L2_WAY_W+:SET_W] = set;
+    row[L2_WAY_W-1:0]    = way;
+    return row;
+  endfunction
+
   // Operations that read and write a set; tokens only pass through
-  function automatic logic uses_set(input op_t op);
-    return !((op.src == OPSRC_QUEUE) && (op.hdr.kind == XREQ_TOKEN));
+  function automatic logic uses_set(input op_src_e src, input xreq_kind_e kind);
+    return !((src == OPSRC_QUEUE) && (kind == XREQ_TOKEN));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -108,7 +131,10 @@ module pbl_l2_tag
   logic     [   LRU_W-1:0] t3_lru_r;
 
   logic                    t4_valid_r;
+  // The MSHR fields are consumed by the decision in T3
+  // verilator lint_off UNUSEDSIGNAL
   op_t                     t4_op_r;
+  // verilator lint_on UNUSEDSIGNAL
   logic     [SECTOR_W-1:0] t4_data_r;
   t4_act_t                 t4_act_r;
   tag_row_t                t4_row_r;
@@ -148,8 +174,9 @@ module pbl_l2_tag
       ((t4_act_r.qact == QACT_REWIND) || (t4_act_r.qact == QACT_PARK));
   assign squash_part = t4_op_r.hdr.part;
 
-  function automatic logic squashed(input logic valid, input op_t op);
-    return valid && squash && (op.src == OPSRC_QUEUE) && (op.hdr.part == squash_part);
+  function automatic logic squashed(input logic valid, input op_src_e src,
+                                    input logic [PART_W-1:0] part);
+    return valid && squash && (src == OPSRC_QUEUE) && (part == squash_part);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -169,7 +196,7 @@ module pbl_l2_tag
   // Edge-woken reasons also look one cycle back, because the event may fall
   // between the T3 lookup and the park in T4
   function automatic logic wake_for(input park_e reason, input int part);
-    unique case (reason)
+    case (reason)
       PARK_QUOTA: return i_part_cnt[part] < (L2_MSHR_W + 1)'(i_quota[part]);
       PARK_MSHR:  return i_free_cnt != '0;
       PARK_POOL:  return i_tgt_free_cnt != '0;
@@ -216,7 +243,6 @@ module pbl_l2_tag
   logic                can_issue;
   logic                stage_set_ok;
   logic [NUM_PART-1:0] eligible;
-  logic [NUM_PART-1:0] part_grant;
   logic [  PART_W-1:0] part_idx;
   logic                part_any;
   logic                issue_mshr;
@@ -224,7 +250,8 @@ module pbl_l2_tag
   op_t                 t0_op;
 
   function automatic logic set_clear(input logic [LINE_ADDR_W-1:0] line, input logic token);
-    return token || !t1_valid_r || !uses_set(t1_op_r) || (set_of(line) != set_of(t1_op_r.hdr.line));
+    return token || !t1_valid_r || !uses_set(t1_op_r.src, t1_op_r.hdr.kind) ||
+        (set_of(line) != set_of(t1_op_r.hdr.line));
   endfunction
 
   assign can_issue = !init_busy_r && (i_bank_afull == '0) && !i_drsp_afull;
@@ -245,7 +272,7 @@ module pbl_l2_tag
       .i_rst_n    (i_rst_n),
       .i_req      (eligible),
       .i_advance  (issue_queue),
-      .o_grant    (part_grant),
+      .o_grant    (),
       .o_grant_idx(part_idx),
       .o_valid    (part_any)
   );
@@ -325,7 +352,7 @@ module pbl_l2_tag
     if (!i_rst_n) begin
       t2_valid_r <= 1'b0;
     end else begin
-      t2_valid_r <= t1_valid_r && !squashed(t1_valid_r, t1_op_r);
+      t2_valid_r <= t1_valid_r && !squashed(t1_valid_r, t1_op_r.src, t1_op_r.hdr.part);
     end
   end
 
@@ -388,7 +415,7 @@ module pbl_l2_tag
     if (!i_rst_n) begin
       t3_valid_r <= 1'b0;
     end else begin
-      t3_valid_r <= t2_valid_r && !squashed(t2_valid_r, t2_op_r);
+      t3_valid_r <= t2_valid_r && !squashed(t2_valid_r, t2_op_r.src, t2_op_r.hdr.part);
     end
   end
 
@@ -424,7 +451,7 @@ module pbl_l2_tag
 
   assign o_pw_line[1] = t3_op_r.hdr.line;
   assign o_query_mshr = t3_op_r.mshr;
-  assign t4_evict_line = LINE_ADDR_W'({t4_act_r.victim_tag, set_of(t4_op_r.hdr.line)});
+  assign t4_evict_line = line_of(t4_act_r.victim_tag, set_of(t4_op_r.hdr.line));
 
   // Resources taken by the operation now in T4 are not yet counted
   assign t4_tgt_take = t4_valid_r && t4_act_r.mcmd_valid &&
@@ -464,7 +491,7 @@ module pbl_l2_tag
     if (!i_rst_n) begin
       t4_valid_r <= 1'b0;
     end else begin
-      t4_valid_r <= t3_valid_r && !squashed(t3_valid_r, t3_op_r);
+      t4_valid_r <= t3_valid_r && !squashed(t3_valid_r, t3_op_r.src, t3_op_r.hdr.part);
     end
   end
 
@@ -481,8 +508,9 @@ module pbl_l2_tag
   // ---------------------------------------------------------------------------
   // T4 tag and LRU write
   // ---------------------------------------------------------------------------
-  logic [SET_W-1:0] t4_set;
-  logic             t4_row_write;
+  logic [  SET_W-1:0]            t4_set;
+  logic                          t4_row_write;
+  logic [L2_WAYS-1:0][ECC_W-1:0] enc_check;
 
   assign t4_set       = set_of(t4_op_r.hdr.line);
   assign t4_row_write = t4_valid_r && t4_act_r.row_write;
@@ -495,8 +523,6 @@ module pbl_l2_tag
       for (int w = 0; w < L2_WAYS; w++) ram_wdata[w*CODE_W+:CODE_W] = {enc_check[w], t4_row_r[w]};
     end
   end
-
-  logic [L2_WAYS-1:0][ECC_W-1:0] enc_check;
 
   for (genvar w = 0; w < L2_WAYS; w++) begin : g_enc
     pbl_secded_enc #(
@@ -547,7 +573,7 @@ module pbl_l2_tag
     for (int b = 0; b < NUM_SECTOR; b++) begin
       o_bank_valid[b]            = t4_valid_r && (t4_act_r.access[b] || t4_act_r.evict[b]);
       o_bank_cmd[b]              = '0;
-      o_bank_cmd[b].row          = {L2_SET_W_MAX'(t4_set), t4_act_r.way};
+      o_bank_cmd[b].row          = row_of(t4_set, t4_act_r.way);
       o_bank_cmd[b].op           = t4_act_r.access_op;
       o_bank_cmd[b].line         = t4_op_r.hdr.line;
       o_bank_cmd[b].sector_valid = t4_act_r.sector_valid[b];
@@ -558,14 +584,14 @@ module pbl_l2_tag
       o_bank_cmd[b].rsp          = rsp_base;
       o_bank_cmd[b].rsp.sector   = SECTOR_IDX_W'(b);
       o_bank_cmd[b].wdata        = t4_data_r;
-      unique case (t4_act_r.access_op)
+      case (t4_act_r.access_op)
         BANK_WRITE:  o_bank_cmd[b].rsp.kind = XRSP_ACK;
         BANK_ATOMIC: o_bank_cmd[b].rsp.kind = XRSP_ATOMIC;
         default:     o_bank_cmd[b].rsp.kind = XRSP_DATA;
       endcase
       if (t4_act_r.evict[b]) begin
         o_bank_cmd[b].op           = BANK_EVICT;
-        o_bank_cmd[b].row          = {L2_SET_W_MAX'(t4_set), t4_act_r.victim};
+        o_bank_cmd[b].row          = row_of(t4_set, t4_act_r.victim);
         o_bank_cmd[b].line         = t4_evict_line;
         o_bank_cmd[b].sector_valid = 1'b1;
         o_bank_cmd[b].dirty_valid  = 1'b1;
@@ -616,7 +642,7 @@ module pbl_l2_tag
     o_evt              = '0;
     o_evt.tag_corr     = t4_valid_r && t4_act_r.tag_corr;
     o_evt.tag_uncorr   = t4_valid_r && t4_act_r.tag_uncorr;
-    o_evt.ecc_addr     = PA_W'({LINE_ADDR_W'({t4_bad_tag_r, t4_set}), LINE_OFF_W'(0)});
+    o_evt.ecc_addr     = {line_of(t4_bad_tag_r, t4_set), LINE_OFF_W'(0)};
     o_evt.ecc_syndrome = 8'(t4_synd_r);
     o_evt.hit          = t4_valid_r && t4_act_r.hit;
     o_evt.miss         = t4_valid_r && t4_act_r.miss;
@@ -628,12 +654,12 @@ module pbl_l2_tag
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   logic t4_set_user;
-  assign t4_set_user = t4_valid_r && uses_set(t4_op_r);
+  assign t4_set_user = t4_valid_r && uses_set(t4_op_r.src, t4_op_r.hdr.kind);
 
   // Same-set rule: the operations in T3 and T4 never share a set
   a_same_set_gap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (t3_valid_r && uses_set(
-      t3_op_r
+      t3_op_r.src, t3_op_r.hdr.kind
   ) && t4_set_user) |-> (set_of(
       t3_op_r.hdr.line
   ) != t4_set));

@@ -136,7 +136,7 @@ module pbl_l2_tag_decide
       o_act.mcmd_valid = 1'b1;
       o_act.lru_write  = 1'b1;
       o_lru            = lru_touch(i_lru, i_op.mway);
-      unique case (i_op.hdr.kind)
+      case (i_op.hdr.kind)
         XREQ_LOAD: begin
           need    = sect & ~i_op.mdone;
           bad     = need & i_op.merr;
@@ -217,7 +217,7 @@ module pbl_l2_tag_decide
       entry           = i_row[hit_way];
       o_act.lru_write = 1'b1;
       o_lru           = lru_touch(i_lru, hit_way);
-      unique case (i_op.hdr.kind)
+      case (i_op.hdr.kind)
         XREQ_LOAD: missing = sect & ~entry.valid;
         XREQ_ATOMIC: missing = sect & ~entry.valid;
         default: missing = '0;
