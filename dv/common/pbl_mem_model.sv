@@ -1,0 +1,275 @@
+// =============================================================================
+// pbl_mem_model.sv
+// HBM pseudo-channel model, AXI4 256-bit slave
+// =============================================================================
+
+module pbl_mem_model
+  import pbl_pkg::*;
+  import pbl_tb_pkg::*;
+  import pbl_ref_model::*;
+#(
+    parameter int PORT = 0,
+    parameter int ID_W = MEM_ID_W
+) (
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    // Write address
+    input  logic                  i_awvalid,
+    output logic                  o_awready,
+    input  logic [      ID_W-1:0] i_awid,
+    input  logic [      PA_W-1:0] i_awaddr,
+    input  logic [           7:0] i_awlen,
+    input  logic [           2:0] i_awsize,
+    input  logic [           1:0] i_awburst,
+    // Write data
+    input  logic                  i_wvalid,
+    output logic                  o_wready,
+    input  logic [AXI_DATA_W-1:0] i_wdata,
+    input  logic [AXI_STRB_W-1:0] i_wstrb,
+    input  logic                  i_wlast,
+    // Write response
+    output logic                  o_bvalid,
+    input  logic                  i_bready,
+    output logic [      ID_W-1:0] o_bid,
+    output logic [           1:0] o_bresp,
+    // Read address
+    input  logic                  i_arvalid,
+    output logic                  o_arready,
+    input  logic [      ID_W-1:0] i_arid,
+    input  logic [      PA_W-1:0] i_araddr,
+    input  logic [           7:0] i_arlen,
+    input  logic [           2:0] i_arsize,
+    input  logic [           1:0] i_arburst,
+    // Read data
+    output logic                  o_rvalid,
+    input  logic                  i_rready,
+    output logic [      ID_W-1:0] o_rid,
+    output logic [AXI_DATA_W-1:0] o_rdata,
+    output logic [           1:0] o_rresp,
+    output logic                  o_rlast
+);
+
+  // ---------------------------------------------------------------------------
+  // Outstanding transactions
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    logic [ID_W-1:0] id;
+    longint          addr;
+    int              len;
+    logic [1:0]      burst;
+    longint          due;
+    logic [1:0]      resp;
+  } txn_t;
+
+  txn_t                           aw_q         [$];
+  txn_t                           b_q          [$];
+  txn_t                           ar_q         [$];
+  int                             w_beat;
+  int                             r_index = -1;
+  int                             r_beat;
+  logic                           rst_d_n;
+  logic                           aw_held;
+  logic                           w_held;
+  logic                           ar_held;
+  logic [         ID_W+PA_W+12:0] aw_last;
+  logic [AXI_DATA_W+AXI_STRB_W:0] w_last;
+  logic [         ID_W+PA_W+12:0] ar_last;
+
+  initial begin
+    o_awready = 1'b0;
+    o_wready  = 1'b0;
+    o_bvalid  = 1'b0;
+    o_bid     = '0;
+    o_bresp   = '0;
+    o_arready = 1'b0;
+    o_rvalid  = 1'b0;
+    o_rid     = '0;
+    o_rdata   = '0;
+    o_rresp   = '0;
+    o_rlast   = 1'b0;
+  end
+
+  function automatic longint latency();
+    if (mem_fixed_lat) return longint'(mem_lat);
+    return longint'($urandom_range(mem_lat_max, mem_lat_min));
+  endfunction
+
+  function automatic longint beat_addr(txn_t txn, int beat);
+    longint start;
+    longint wrap_bytes;
+    start = txn.addr & ~longint'(AXI_STRB_W - 1);
+    case (txn.burst)
+      AXI_BURST_FIXED: return start;
+      AXI_BURST_WRAP: begin
+        wrap_bytes = longint'(txn.len + 1) * AXI_STRB_W;
+        return (start & ~(wrap_bytes - 1)) | ((start + beat * AXI_STRB_W) & (wrap_bytes - 1));
+      end
+      default: return start + beat * AXI_STRB_W;
+    endcase
+  endfunction
+
+  // Bursts from the slices are INCR, whole 32 B beats and inside one line
+  function automatic void check_burst(string channel, longint addr, int len, logic [2:0] size,
+                                      logic [1:0] burst);
+    if (size != AXI_SIZE_32B || burst != AXI_BURST_INCR || addr[4:0] != 5'd0 ||
+        int'(addr[6:5]) + len > NUM_SECTOR - 1)
+      tb_error($sformatf(
+               "port %0d %s burst addr 0x%010x len %0d size %0d burst %0d is malformed",
+               PORT,
+               channel,
+               addr,
+               len,
+               size,
+               burst
+               ));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Channels
+  // ---------------------------------------------------------------------------
+  always @(posedge i_clk) begin
+    rst_d_n <= i_rst_n;
+    if (!i_rst_n) begin
+      // Outputs of the block must be idle from the first edge in reset
+      if (!rst_d_n && (i_awvalid || i_wvalid || i_arvalid))
+        tb_error($sformatf("port %0d memory request valid while in reset", PORT));
+      aw_q.delete();
+      b_q.delete();
+      ar_q.delete();
+      w_beat  = 0;
+      r_index = -1;
+      o_awready <= 1'b0;
+      o_wready  <= 1'b0;
+      o_arready <= 1'b0;
+      o_bvalid  <= 1'b0;
+      o_rvalid  <= 1'b0;
+      aw_held   <= 1'b0;
+      w_held    <= 1'b0;
+      ar_held   <= 1'b0;
+    end else begin
+      // Valid must hold with stable payload until the handshake
+      if (aw_held && !(i_awvalid && {i_awid, i_awaddr, i_awlen, i_awsize, i_awburst} == aw_last))
+        tb_error($sformatf("port %0d AW changed before it was accepted", PORT));
+      if (w_held && !(i_wvalid && {i_wdata, i_wstrb, i_wlast} == w_last))
+        tb_error($sformatf("port %0d W changed before it was accepted", PORT));
+      if (ar_held && !(i_arvalid && {i_arid, i_araddr, i_arlen, i_arsize, i_arburst} == ar_last))
+        tb_error($sformatf("port %0d AR changed before it was accepted", PORT));
+      aw_held <= i_awvalid && !o_awready;
+      w_held  <= i_wvalid && !o_wready;
+      ar_held <= i_arvalid && !o_arready;
+      aw_last <= {i_awid, i_awaddr, i_awlen, i_awsize, i_awburst};
+      w_last  <= {i_wdata, i_wstrb, i_wlast};
+      ar_last <= {i_arid, i_araddr, i_arlen, i_arsize, i_arburst};
+
+      // Write address
+      if (i_awvalid && o_awready) begin
+        check_burst("AW", longint'(i_awaddr), int'(i_awlen), i_awsize, i_awburst);
+        aw_q.push_back('{id: i_awid, addr: longint'(i_awaddr), len: int'(i_awlen),
+                       burst: i_awburst, due: 0, resp: mem_resp_of(longint'(i_awaddr))});
+      end
+
+      // Write data, applied to the image as it arrives
+      if (i_wvalid && o_wready) take_write_beat();
+
+      // Write response
+      if (o_bvalid && i_bready) void'(b_q.pop_front());
+      if (!(o_bvalid && !i_bready)) begin
+        if (b_q.size() != 0 && b_q[0].due <= cycle && $urandom_range(99) >= mem_stall_pct) begin
+          o_bvalid <= 1'b1;
+          o_bid    <= b_q[0].id;
+          o_bresp  <= b_q[0].resp;
+        end else begin
+          o_bvalid <= 1'b0;
+        end
+      end
+
+      // Read address
+      if (i_arvalid && o_arready) begin
+        check_burst("AR", longint'(i_araddr), int'(i_arlen), i_arsize, i_arburst);
+        ar_q.push_back('{id: i_arid, addr: longint'(i_araddr), len: int'(i_arlen),
+                       burst: i_arburst, due: cycle + latency(),
+                       resp: mem_resp_of(longint'(i_araddr))});
+        mem_rd_bursts[PORT]++;
+      end
+
+      // Read data
+      drive_read();
+
+      o_awready <= $urandom_range(99) >= mem_stall_pct;
+      o_wready  <= aw_q.size() != 0 && $urandom_range(99) >= mem_stall_pct;
+      o_arready <= $urandom_range(99) >= mem_stall_pct;
+    end
+  end
+
+  task automatic take_write_beat();
+    longint addr;
+    if (aw_q.size() == 0) begin
+      tb_error($sformatf("port %0d W beat with no write address", PORT));
+      return;
+    end
+    addr = beat_addr(aw_q[0], w_beat);
+    mem_writes.push_back('{port: PORT, addr: addr, strb: i_wstrb, data: i_wdata, when: cycle});
+    mem_wr_beats[PORT]++;
+    for (int i = 0; i < AXI_STRB_W; i++) begin
+      if (!i_wstrb[i]) continue;
+      if (!value_was_written(addr + i, i_wdata[i*8+:8]))
+        tb_error($sformatf(
+                 "port %0d wrote %02x to 0x%010x, a value no SM wrote there",
+                 PORT,
+                 i_wdata[i*8+:8],
+                 addr + i
+                 ));
+      if (aw_q[0].resp == AXI_RESP_OKAY) mem_image[addr+i] = i_wdata[i*8+:8];
+    end
+    if ((w_beat == aw_q[0].len) != i_wlast)
+      tb_error($sformatf("port %0d WLAST wrong on beat %0d of %0d", PORT, w_beat, aw_q[0].len + 1));
+    if (i_wlast || w_beat == aw_q[0].len) begin
+      txn_t txn;
+      txn     = aw_q.pop_front();
+      txn.due = cycle + latency();
+      b_q.push_back(txn);
+      w_beat = 0;
+    end else begin
+      w_beat++;
+    end
+  endtask
+
+  // Bursts of different IDs may pass each other; one ID stays in order
+  task automatic drive_read();
+    if (o_rvalid && !i_rready) return;
+    if (o_rvalid && i_rready) begin
+      mem_rd_beats[PORT]++;
+      if (r_beat == ar_q[r_index].len) begin
+        ar_q.delete(r_index);
+        r_index = -1;
+      end else begin
+        r_beat++;
+      end
+    end
+    if (r_index < 0) begin
+      bit id_busy[int];
+      foreach (ar_q[k]) begin
+        if (ar_q[k].due <= cycle && !id_busy.exists(int'(ar_q[k].id))) begin
+          r_index = k;
+          r_beat  = 0;
+          break;
+        end
+        id_busy[int'(ar_q[k].id)] = 1;
+      end
+    end
+    if (r_index >= 0 && $urandom_range(99) >= mem_stall_pct) begin
+      longint                  addr;
+      logic   [AXI_DATA_W-1:0] data;
+      addr = beat_addr(ar_q[r_index], r_beat);
+      for (int i = 0; i < AXI_STRB_W; i++) data[i*8+:8] = mem_read_byte(addr + i);
+      o_rvalid <= 1'b1;
+      o_rid    <= ar_q[r_index].id;
+      o_rdata  <= data;
+      o_rresp  <= ar_q[r_index].resp;
+      o_rlast  <= r_beat == ar_q[r_index].len;
+    end else begin
+      o_rvalid <= 1'b0;
+    end
+  endtask
+
+endmodule

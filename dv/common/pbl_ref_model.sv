@@ -1,0 +1,440 @@
+// =============================================================================
+// pbl_ref_model.sv
+// Scoped memory model: legal load values per byte
+// =============================================================================
+
+package pbl_ref_model;
+  import pbl_pkg::*;
+  import pbl_tb_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Write history
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int                    gid;
+    int                    sm;
+    longint                t_accept;
+    longint                t_ack;
+    logic [LINE_BYTES-1:0] mask;
+    logic [LINE_W-1:0]     data;
+    int                    release_idx;
+    bit                    value_open;
+  } write_t;
+
+  write_t writes[$];
+  int byte_hist[longint][$];
+  int store_write[int];
+
+  // Floor of a load for one byte, kept as the latest accept time of any
+  // write the load must not precede, overall and per SM
+  typedef struct {
+    longint any_accept;
+    longint sm_accept[MAX_SM];
+    bit     empty;
+  } floor_t;
+
+  floor_t load_floor[int][int];
+
+  // ---------------------------------------------------------------------------
+  // Happens-before state per warp (gid = sm * NUM_WARP + warp)
+  // ---------------------------------------------------------------------------
+  longint warp_vc[int][int];
+  bit warp_seen[int][int];
+  int warp_seen_rel[int][$];
+  int warp_last_rel[int];
+  longint warp_fence_accept[int];
+
+  longint rel_vc[int][int];
+  bit rel_seen[int][int];
+  scope_e rel_scope[int];
+  int rel_sm[int];
+  int num_rel;
+
+  longint loads_checked;
+  longint bytes_checked;
+  longint bytes_unique;
+
+  function automatic int gid_of(int sm, logic [WARP_W-1:0] warp);
+    return sm * NUM_WARP + int'(warp);
+  endfunction
+
+  function automatic bit scopes_meet(scope_e scope_a, int sm_a, scope_e scope_b, int sm_b);
+    if (scope_a == SCOPE_CTA || scope_b == SCOPE_CTA) return sm_a == sm_b;
+    return 1;
+  endfunction
+
+  function automatic byte unsigned write_byte(int widx, longint addr);
+    int offset;
+    offset = int'(addr & 64'h7f);
+    return writes[widx].data[offset*8+:8];
+  endfunction
+
+  // Known coherence order: acknowledged before the other was accepted, or
+  // both from one SM, which keeps same-address order
+  function automatic bit co_before_floor(int widx, floor_t floor);
+    if (floor.empty) return 0;
+    if (writes[widx].t_ack < floor.any_accept) return 1;
+    if (writes[widx].t_accept < floor.sm_accept[writes[widx].sm]) return 1;
+    return 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Floor at acceptance
+  // ---------------------------------------------------------------------------
+  function automatic floor_t floor_of(int gid, int sm, scope_e scope, longint addr, longint now);
+    floor_t floor;
+    floor.empty      = 1;
+    floor.any_accept = -1;
+    foreach (floor.sm_accept[s]) floor.sm_accept[s] = -1;
+    if (!byte_hist.exists(addr)) return floor;
+    foreach (byte_hist[addr][k]) begin
+      int     widx;
+      bit     must_see;
+      write_t wr;
+      widx = byte_hist[addr][k];
+      wr   = writes[widx];
+      if (wr.t_accept >= now) continue;
+      must_see = (wr.gid == gid);
+      if (warp_vc.exists(gid) && warp_vc[gid].exists(wr.gid) && wr.t_accept < warp_vc[gid][wr.gid])
+        must_see = 1;
+      if (warp_seen.exists(gid) && warp_seen[gid].exists(widx)) must_see = 1;
+      if (wr.t_ack < now && (scope != SCOPE_CTA || wr.sm == sm)) must_see = 1;
+      if (must_see) begin
+        floor.empty = 0;
+        if (wr.t_accept > floor.any_accept) floor.any_accept = wr.t_accept;
+        if (wr.t_accept > floor.sm_accept[wr.sm]) floor.sm_accept[wr.sm] = wr.t_accept;
+      end
+    end
+    return floor;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Legal value check for one byte
+  // ---------------------------------------------------------------------------
+  // Returns 1 when legal; the index of the only matching write goes to
+  // match_idx, or -1 when none or several match
+  function automatic bit byte_legal(longint addr, byte unsigned value, floor_t floor,
+                                    longint t_resp, output int match_idx, output string legal_text);
+    int match_count;
+    bit legal;
+    legal       = 0;
+    match_count = 0;
+    match_idx   = -1;
+    legal_text  = "";
+    if (floor.empty) begin
+      legal_text = $sformatf("init %02x", mem_default(addr));
+      if (value == mem_default(addr)) legal = 1;
+    end
+    if (byte_hist.exists(addr)) begin
+      foreach (byte_hist[addr][k]) begin
+        int widx;
+        widx = byte_hist[addr][k];
+        if (writes[widx].t_accept >= t_resp) continue;
+        if (co_before_floor(widx, floor)) continue;
+        if (writes[widx].value_open) begin
+          legal = 1;
+          legal_text = {legal_text, " any(atomic)"};
+          continue;
+        end
+        legal_text = {legal_text, $sformatf(" w%0d:%02x", widx, write_byte(widx, addr))};
+        if (write_byte(widx, addr) == value) begin
+          legal = 1;
+          match_count++;
+          match_idx = widx;
+        end
+      end
+    end
+    if (match_count != 1) match_idx = -1;
+    return legal;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Hooks called by the SM models
+  // ---------------------------------------------------------------------------
+  function automatic logic [LINE_BYTES-1:0] atomic_bytes(sm_req_t req);
+    logic [LINE_BYTES-1:0] bytes;
+    int                    first;
+    bytes = '0;
+    first = int'(req.addr[LINE_OFF_W-1:0]);
+    for (int i = 0; i < (req.amo_64 ? 8 : 4); i++) bytes[first+i] = 1'b1;
+    return bytes;
+  endfunction
+
+  function automatic int new_write(int gid, int sm, longint t_accept, longint base,
+                                   logic [LINE_BYTES-1:0] mask, logic [LINE_W-1:0] data,
+                                   bit value_open);
+    int widx;
+    int release_idx;
+    release_idx = warp_last_rel.exists(gid) ? warp_last_rel[gid] : -1;
+    writes.push_back('{gid: gid, sm: sm, t_accept: t_accept, t_ack: NEVER, mask: mask,
+                     data: data, release_idx: release_idx, value_open: value_open});
+    widx = writes.size() - 1;
+    for (int i = 0; i < LINE_BYTES; i++) begin
+      if (mask[i]) byte_hist[base+i].push_back(widx);
+    end
+    return widx;
+  endfunction
+
+  function automatic void on_accept(int id);
+    sm_req_t                  req;
+    int                       sm;
+    int                       gid;
+    longint                   base;
+    logic    [LINE_BYTES-1:0] bytes;
+    scope_e                   scope;
+    req  = ops[id].req;
+    sm   = ops[id].sm;
+    gid  = gid_of(sm, req.warp);
+    base = line_base(req.addr);
+    if (is_malformed(req)) return;
+    case (req.op)
+      SM_LOAD, SM_ATOMIC: begin
+        bytes = (req.op == SM_LOAD) ? sector_bytes(req.sector_mask) : atomic_bytes(req);
+        scope = (req.op == SM_ATOMIC) ? SCOPE_GPU : req.scope;
+        for (int i = 0; i < LINE_BYTES; i++) begin
+          if (bytes[i]) load_floor[id][i] = floor_of(gid, sm, scope, base + i, cycle);
+        end
+        if (req.op == SM_ATOMIC) store_write[id] = new_write(gid, sm, cycle, base, bytes, '0, 1);
+      end
+      SM_STORE: begin
+        store_write[id] = new_write(gid, sm, cycle, base, req.byte_mask, req.data, 0);
+      end
+      default: warp_fence_accept[gid] = cycle;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Atomic arithmetic, integer and fp32 (fp16x2 is left to the slice tests)
+  // ---------------------------------------------------------------------------
+  function automatic logic [63:0] amo_apply(amo_op_e op, bit is64, logic [63:0] old,
+                                            logic [63:0] operand, logic [63:0] compare);
+    logic [63:0] a;
+    logic [63:0] b;
+    logic [63:0] result;
+    a = is64 ? old : {32'd0, old[31:0]};
+    b = is64 ? operand : {32'd0, operand[31:0]};
+    case (op)
+      AMO_ADD: result = a + b;
+      AMO_AND: result = a & b;
+      AMO_OR: result = a | b;
+      AMO_XOR: result = a ^ b;
+      AMO_EXCH: result = b;
+      AMO_CAS: result = (a == (is64 ? compare : {32'd0, compare[31:0]})) ? b : a;
+      AMO_UMIN: result = (a < b) ? a : b;
+      AMO_UMAX: result = (a > b) ? a : b;
+      AMO_SMIN: begin
+        if (is64) result = ($signed(a) < $signed(b)) ? a : b;
+        else result = ($signed(a[31:0]) < $signed(b[31:0])) ? a : b;
+      end
+      AMO_SMAX: begin
+        if (is64) result = ($signed(a) > $signed(b)) ? a : b;
+        else result = ($signed(a[31:0]) > $signed(b[31:0])) ? a : b;
+      end
+      AMO_FADD32: result = {32'd0, f32_add(a[31:0], b[31:0])};
+      default: result = a;
+    endcase
+    return is64 ? result : {32'd0, result[31:0]};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Response check
+  // ---------------------------------------------------------------------------
+  function automatic void note_seen(int gid, int widx);
+    if (widx < 0) return;
+    if (warp_seen.exists(gid) && warp_seen[gid].exists(widx)) return;
+    warp_seen[gid][widx] = 1;
+    if (writes[widx].release_idx >= 0) warp_seen_rel[gid].push_back(widx);
+  endfunction
+
+  function automatic void check_bytes(int id, logic [LINE_BYTES-1:0] bytes, logic [LINE_W-1:0] data,
+                                      string what);
+    sm_req_t req;
+    int      gid;
+    longint  base;
+    req  = ops[id].req;
+    gid  = gid_of(ops[id].sm, req.warp);
+    base = line_base(req.addr);
+    for (int i = 0; i < LINE_BYTES; i++) begin
+      int    match_idx;
+      string legal_text;
+      if (!bytes[i]) continue;
+      bytes_checked++;
+      if (!byte_legal(
+              base + i, data[i*8+:8], load_floor[id][i], ops[id].t_resp, match_idx, legal_text
+          )) begin
+        tb_error($sformatf(
+                 "sm%0d warp %0d %s 0x%010x byte %0d returned %02x, legal {%s } (accepted %0d, answered %0d)",
+                 ops[id].sm,
+                 req.warp,
+                 what,
+                 base,
+                 i,
+                 data[i*8+:8],
+                 legal_text,
+                 ops[id].t_accept,
+                 ops[id].t_resp
+                 ));
+        return;
+      end
+      if (match_idx >= 0) bytes_unique++;
+      note_seen(gid, match_idx);
+    end
+  endfunction
+
+  function automatic void on_release_done(int gid, int sm, scope_e scope);
+    int r;
+    r = num_rel++;
+    if (warp_vc.exists(gid)) rel_vc[r] = warp_vc[gid];
+    rel_vc[r][gid] = warp_fence_accept[gid];
+    if (warp_seen.exists(gid)) rel_seen[r] = warp_seen[gid];
+    rel_scope[r]       = scope;
+    rel_sm[r]          = sm;
+    warp_last_rel[gid] = r;
+  endfunction
+
+  function automatic void on_acquire_done(int gid, int sm, scope_e scope);
+    if (!warp_seen_rel.exists(gid)) return;
+    foreach (warp_seen_rel[gid][k]) begin
+      int r;
+      r = writes[warp_seen_rel[gid][k]].release_idx;
+      if (!scopes_meet(rel_scope[r], rel_sm[r], scope, sm)) continue;
+      if (rel_vc.exists(r)) begin
+        foreach (rel_vc[r][x]) begin
+          if (!warp_vc.exists(gid) || !warp_vc[gid].exists(x) || warp_vc[gid][x] < rel_vc[r][x])
+            warp_vc[gid][x] = rel_vc[r][x];
+        end
+      end
+      if (rel_seen.exists(r)) begin
+        foreach (rel_seen[r][w]) note_seen(gid, w);
+      end
+    end
+  endfunction
+
+  function automatic void on_response(int id);
+    sm_req_t                  req;
+    sm_rsp_t                  rsp;
+    int                       sm;
+    int                       gid;
+    logic    [LINE_BYTES-1:0] bytes;
+    req = ops[id].req;
+    rsp = ops[id].rsp;
+    sm  = ops[id].sm;
+    gid = gid_of(sm, req.warp);
+
+    // Errors
+    if (is_malformed(req)) begin
+      if (rsp.err != ERR_MALFORMED)
+        tb_error($sformatf(
+                 "sm%0d warp %0d malformed op %s answered with err %0d",
+                 sm,
+                 req.warp,
+                 req.op.name(),
+                 rsp.err
+                 ));
+      return;
+    end
+    if (rsp.err == ERR_MALFORMED) begin
+      tb_error($sformatf(
+               "sm%0d warp %0d well-formed %s at 0x%010x answered ERR_MALFORMED",
+               sm,
+               req.warp,
+               req.op.name(),
+               req.addr
+               ));
+      return;
+    end
+    if (rsp.err == ERR_DATA) begin
+      if (!((req.op == SM_LOAD || req.op == SM_ATOMIC) && line_has_error(line_base(req.addr))))
+        tb_error(
+            $sformatf(
+            "sm%0d warp %0d %s at 0x%010x answered ERR_DATA", sm, req.warp, req.op.name(), req.addr
+            ));
+      if (req.op == SM_ATOMIC) writes[store_write[id]].value_open = 1;
+      load_floor.delete(id);
+      return;
+    end
+    if (rsp.err != ERR_NONE) begin
+      tb_error($sformatf("sm%0d warp %0d answered with unknown err %0d", sm, req.warp, rsp.err));
+      return;
+    end
+
+    case (req.op)
+      SM_LOAD: begin
+        bytes = sector_bytes(req.sector_mask);
+        loads_checked++;
+        for (int i = 0; i < LINE_BYTES; i++) begin
+          if (!bytes[i] && rsp.data[i*8+:8] != 8'd0) begin
+            tb_error($sformatf(
+                     "sm%0d warp %0d load 0x%010x byte %0d outside the sector mask is %02x",
+                     sm,
+                     req.warp,
+                     line_base(
+                         req.addr
+                     ),
+                     i,
+                     rsp.data[i*8+:8]
+                     ));
+            break;
+          end
+        end
+        check_bytes(id, bytes, rsp.data, "load");
+        load_floor.delete(id);
+      end
+      SM_STORE: begin
+        writes[store_write[id]].t_ack = cycle;
+        store_write.delete(id);
+      end
+      SM_ATOMIC: begin
+        logic [LINE_W-1:0] old_line;
+        logic [      63:0] old_word;
+        logic [      63:0] new_word;
+        int                first;
+        int                widx;
+        first = int'(req.addr[LINE_OFF_W-1:0]);
+        bytes = atomic_bytes(req);
+        if (!req.amo_64 && rsp.data[63:32] != 32'd0)
+          tb_error($sformatf(
+                   "sm%0d warp %0d 32-bit atomic old value not zero-extended: %016x",
+                   sm,
+                   req.warp,
+                   rsp.data[63:0]
+                   ));
+        old_line = '0;
+        old_line[first*8+:64] = rsp.data[63:0];
+        widx = store_write[id];
+
+        // The atomic's own write must not count against its read
+        writes[widx].t_accept = NEVER;
+        check_bytes(id, bytes, old_line, "atomic");
+        old_word = rsp.data[63:0];
+        new_word = amo_apply(req.amo_op, req.amo_64, old_word, req.amo_operand, req.amo_compare);
+        writes[widx].data[first*8+:64] = new_word;
+        writes[widx].t_accept = ops[id].t_accept;
+        writes[widx].t_ack = cycle;
+        writes[widx].value_open = 0;
+        store_write.delete(id);
+        load_floor.delete(id);
+      end
+      default: begin
+        if (req.fence == FENCE_REL) on_release_done(gid, sm, req.scope);
+        else on_acquire_done(gid, sm, req.scope);
+      end
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Memory-side check: every strobed byte written to memory must be a
+  // value that some SM wrote to that byte
+  // ---------------------------------------------------------------------------
+  function automatic bit value_was_written(longint addr, byte unsigned value);
+    if (!byte_hist.exists(addr)) return 0;
+    foreach (byte_hist[addr][k]) begin
+      int widx;
+      widx = byte_hist[addr][k];
+      if (writes[widx].value_open) return 1;
+      if (write_byte(widx, addr) == value) return 1;
+    end
+    return 0;
+  endfunction
+
+endpackage

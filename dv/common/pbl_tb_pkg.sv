@@ -1,0 +1,271 @@
+// =============================================================================
+// pbl_tb_pkg.sv
+// Shared testbench state, memory image and request table
+// =============================================================================
+
+package pbl_tb_pkg;
+  import pbl_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Time and errors
+  // ---------------------------------------------------------------------------
+  localparam longint NEVER = 64'h7fff_ffff_ffff_ffff;
+
+  longint cycle;
+  int error_count;
+  string first_error = "";
+
+  function automatic void tb_error(string msg);
+    if (error_count == 0) first_error = msg;
+    error_count++;
+    if (error_count <= 10) $display("[%0d] ERROR %s", cycle, msg);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Run settings
+  // ---------------------------------------------------------------------------
+  // Percentages are per cycle and per channel
+  int rsp_stall_pct = 0;
+  int req_gap_pct = 0;
+  int mem_stall_pct = 0;
+  bit mem_fixed_lat = 0;
+  int mem_lat = 300;
+  int mem_lat_min = 150;
+  int mem_lat_max = 400;
+  longint rsp_timeout = 20000;
+
+  // ---------------------------------------------------------------------------
+  // Sparse memory image shared by every memory port
+  // ---------------------------------------------------------------------------
+  byte unsigned mem_image[longint];
+
+  // Untouched bytes read as a hash of their address, so a stale or
+  // misplaced line is unlikely to look right
+  function automatic byte unsigned mem_default(longint addr);
+    logic [63:0] hash;
+    hash = 64'(addr) * 64'h9e37_79b9_7f4a_7c15;
+    return hash[63:56] ^ hash[31:24];
+  endfunction
+
+  function automatic byte unsigned mem_read_byte(longint addr);
+    if (mem_image.exists(addr)) return mem_image[addr];
+    return mem_default(addr);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Error injection ranges
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    longint     base;
+    longint     limit;
+    logic [1:0] resp;
+  } err_range_t;
+
+  err_range_t err_ranges[$];
+
+  function automatic logic [1:0] mem_resp_of(longint addr);
+    foreach (err_ranges[i]) begin
+      if (addr >= err_ranges[i].base && addr < err_ranges[i].limit) return err_ranges[i].resp;
+    end
+    return AXI_RESP_OKAY;
+  endfunction
+
+  function automatic bit line_has_error(longint line_base);
+    return mem_resp_of(line_base) != AXI_RESP_OKAY;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Memory write log and port statistics
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int                    port;
+    longint                addr;
+    logic [AXI_STRB_W-1:0] strb;
+    logic [AXI_DATA_W-1:0] data;
+    longint                when;
+  } mem_write_t;
+
+  mem_write_t mem_writes[$];
+  longint mem_rd_beats[MAX_SLICE];
+  longint mem_wr_beats[MAX_SLICE];
+  longint mem_rd_bursts[MAX_SLICE];
+
+  // ---------------------------------------------------------------------------
+  // Request table
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int      sm;
+    sm_req_t req;
+    longint  t_push;
+    longint  t_accept;
+    longint  t_resp;
+    bit      accepted;
+    bit      done;
+    bit      dropped;
+    sm_rsp_t rsp;
+  } op_rec_t;
+
+  op_rec_t ops[int];
+  int next_id;
+  int issue_q[MAX_SM][$];
+  int pending[MAX_SM][int];
+  logic [REQ_TAG_W-1:0] next_tag[MAX_SM][NUM_WARP];
+  longint sm_rsp_count[MAX_SM];
+  longint sm_rsp_bytes[MAX_SM];
+
+  // Shared-memory accesses queued for each SM model
+  typedef struct {
+    logic [NUM_SECTOR-1:0]  we;
+    logic [SMEM_ADDR_W-1:0] addr;
+    logic [LINE_W-1:0]      data;
+  } smem_op_t;
+
+  smem_op_t smem_q[MAX_SM][$];
+  int smem_ways[MAX_SM];
+  longint smem_checks;
+
+  function automatic int tag_key(logic [WARP_W-1:0] warp, logic [REQ_TAG_W-1:0] tag);
+    return int'(warp) * 256 + int'(tag);
+  endfunction
+
+  // Queue a request and give it a free tag of its warp
+  function automatic int push_req(int sm, sm_req_t req);
+    int id;
+    int key;
+    logic [REQ_TAG_W-1:0] tag;
+    tag = next_tag[sm][req.warp];
+    for (int tries = 0; tries < 256; tries++) begin
+      if (!pending[sm].exists(tag_key(req.warp, tag))) break;
+      tag++;
+    end
+    key = tag_key(req.warp, tag);
+    if (pending[sm].exists(key)) begin
+      tb_error($sformatf("sm%0d warp %0d has no free tag", sm, req.warp));
+      return -1;
+    end
+    next_tag[sm][req.warp] = tag + 1;
+    req.tag = tag;
+    id = next_id++;
+    ops[id] = '{
+        sm: sm,
+        req: req,
+        t_push: cycle,
+        t_accept: NEVER,
+        t_resp: NEVER,
+        accepted: 0,
+        done: 0,
+        dropped: 0,
+        rsp: '0
+    };
+    pending[sm][key] = id;
+    issue_q[sm].push_back(id);
+    return id;
+  endfunction
+
+  function automatic int outstanding(int sm);
+    return pending[sm].num();
+  endfunction
+
+  // A reset drops every request of the SM, answered or not
+  function automatic void drop_all(int sm);
+    foreach (pending[sm][key]) begin
+      ops[pending[sm][key]].dropped = 1;
+      ops[pending[sm][key]].done    = 1;
+    end
+    pending[sm].delete();
+    issue_q[sm].delete();
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Request checks shared by the model and the tests
+  // ---------------------------------------------------------------------------
+  function automatic bit is_malformed(sm_req_t req);
+    if (req.scope == scope_e'(2'd3)) return 1;
+    case (req.op)
+      SM_LOAD:  return req.sector_mask == '0;
+      SM_STORE: return req.byte_mask == '0;
+      SM_ATOMIC: begin
+        if (req.amo_op > AMO_FADD16X2) return 1;
+        if (req.amo_64 && (req.amo_op == AMO_FADD32 || req.amo_op == AMO_FADD16X2)) return 1;
+        if (req.amo_64 && req.addr[2:0] != 3'd0) return 1;
+        if (!req.amo_64 && req.addr[1:0] != 2'd0) return 1;
+        return 0;
+      end
+      default:  return 0;
+    endcase
+  endfunction
+
+  function automatic longint line_base(logic [PA_W-1:0] addr);
+    return longint'({addr[PA_W-1:LINE_OFF_W], 7'd0});
+  endfunction
+
+  // Bytes a load covers: every byte of each requested sector
+  function automatic logic [LINE_BYTES-1:0] sector_bytes(logic [NUM_SECTOR-1:0] sector_mask);
+    logic [LINE_BYTES-1:0] bytes;
+    for (int sector = 0; sector < NUM_SECTOR; sector++) begin
+      bytes[sector*SECTOR_BYTES+:SECTOR_BYTES] = {SECTOR_BYTES{sector_mask[sector]}};
+    end
+    return bytes;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // fp32 through real, which holds every fp32 exactly; one rounding of an
+  // exact-in-double sum to fp32 is correctly rounded
+  // ---------------------------------------------------------------------------
+  function automatic real pow2(int exponent);
+    real value;
+    value = 1.0;
+    for (int i = 0; i < exponent; i++) value = value * 2.0;
+    for (int i = 0; i < -exponent; i++) value = value / 2.0;
+    return value;
+  endfunction
+
+  function automatic real f32_to_real(logic [31:0] bits);
+    real magnitude;
+    if (bits[30:23] == 8'hff) return $bitstoreal({bits[31], 11'h7ff, bits[22:0] != 0, 51'd0});
+    if (bits[30:23] == 8'd0) magnitude = real'(bits[22:0]) * pow2(-149);
+    else magnitude = real'({1'b1, bits[22:0]}) * pow2(int'(bits[30:23]) - 150);
+    return bits[31] ? -magnitude : magnitude;
+  endfunction
+
+  function automatic logic [31:0] real_to_f32(real value);
+    logic [63:0] bits;
+    logic [52:0] mantissa;
+    logic [52:0] keep;
+    logic [52:0] rest;
+    logic [52:0] half;
+    int          exponent;
+    int          shift;
+    bits = $realtobits(value);
+    if (bits[62:52] == 11'h7ff) return {bits[63], 8'hff, bits[51:0] != 0, 22'd0};
+    if (bits[62:52] == 11'd0) return {bits[63], 31'd0};
+    mantissa = {1'b1, bits[51:0]};
+    exponent = int'(bits[62:52]) - 1023 + 127;
+    shift    = (exponent <= 0) ? 30 - exponent : 29;
+    if (shift > 53) return {bits[63], 31'd0};
+    keep = mantissa >> shift;
+    rest = mantissa & ((53'd1 << shift) - 1);
+    half = 53'd1 << (shift - 1);
+    if (rest > half || (rest == half && keep[0])) keep++;
+
+    // Subnormal results carry into the exponent field by themselves
+    if (exponent <= 0) return {bits[63], keep[30:0]};
+    if (keep[24]) begin
+      keep = keep >> 1;
+      exponent++;
+    end
+    if (exponent >= 255) return {bits[63], 8'hff, 23'd0};
+    return {bits[63], 8'(exponent), keep[22:0]};
+  endfunction
+
+  function automatic logic [31:0] f32_add(logic [31:0] a, logic [31:0] b);
+    return real_to_f32(f32_to_real(a) + f32_to_real(b));
+  endfunction
+
+  function automatic int slice_of_line(longint line_base_addr, int num_slice);
+    logic [LINE_ADDR_W-1:0] line;
+    line = LINE_ADDR_W'(line_base_addr >> LINE_OFF_W);
+    return int'(bucket_of(line)) % num_slice;
+  endfunction
+
+endpackage

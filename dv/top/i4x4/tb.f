@@ -1,0 +1,15 @@
+// Variant I, 4 SM x 4 slice, 64 sets per slice
+-f rtl/pbl_rtl.f
+dv/top/waivers.vlt
+dv/common/pbl_tb_pkg.sv
+dv/common/pbl_ref_model.sv
+dv/common/pbl_sm_bfm.sv
+dv/common/pbl_mem_model.sv
+dv/common/pbl_apb_bfm.sv
+dv/top/tb.sv
++incdir+dv/top
+-GNUM_SM=4
+-GNUM_SLICE=4
+-GSLICE_SETS=64
+-GVARIANT=1
+--top-module tb

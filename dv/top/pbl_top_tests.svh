@@ -1,0 +1,1309 @@
+// =============================================================================
+// pbl_top_tests.svh
+// Top-level test programs, included in module tb
+// =============================================================================
+
+// ===========================================================================
+// Run control
+// ===========================================================================
+string  test_name = "none";
+int     seed = 1;
+longint max_cycles = 400000;
+bit     finished;
+longint next_line_addr = 64'h00_0010_0000;
+
+// Self-test runs inject a fault and pass only if the checkers report it
+string  expect_error = "";
+
+function automatic bit contains(string text, string part);
+  for (int i = 0; i + part.len() <= text.len(); i++) begin
+    if (text.substr(i, i + part.len() - 1) == part) return 1;
+  end
+  return 0;
+endfunction
+
+task automatic finish_test(string fail_reason = "");
+  if (finished) return;
+  finished = 1;
+  if (fail_reason != "" && error_count == 0) tb_error(fail_reason);
+  if (expect_error != "") begin
+    if (error_count == 0) $display("TEST FAILED %s: injected fault was not detected", test_name);
+    else if (!contains(first_error, expect_error))
+      $display("TEST FAILED %s: fault reported as '%s'", test_name, first_error);
+    else $display("TEST PASSED %s", test_name);
+    $finish;
+    return;
+  end
+  for (int sm = 0; sm < NUM_SM && error_count == 0; sm++) begin
+    if (outstanding(sm) != 0)
+      tb_error($sformatf("sm%0d ends with %0d requests unanswered", sm, outstanding(sm)));
+  end
+  $display("checked %0d loads, %0d bytes (%0d matched one write), %0d writes, %0d memory writes",
+           loads_checked, bytes_checked, bytes_unique, writes.size(), mem_writes.size());
+  if (error_count == 0) $display("TEST PASSED %s", test_name);
+  else $display("TEST FAILED %s: %s", test_name, first_error);
+  $finish;
+endtask
+
+// Stop at the first error and on the cycle limit
+always @(posedge clk) begin
+  if (!finished && error_count != 0) finish_test();
+  if (!finished && cycle > max_cycles) finish_test($sformatf("watchdog: %0d cycles", max_cycles));
+end
+
+task automatic wait_cycles(int count);
+  repeat (count) @(posedge clk);
+endtask
+
+task automatic apply_reset(int length);
+  rst_n <= 1'b0;
+  wait_cycles(length);
+  for (int sm = 0; sm < NUM_SM; sm++) drop_all(sm);
+  rst_n <= 1'b1;
+endtask
+
+function automatic longint alloc_lines(int count);
+  longint base;
+  base = next_line_addr;
+  next_line_addr += longint'(count) * LINE_BYTES;
+  return base;
+endfunction
+
+function automatic logic [LINE_W-1:0] random_line();
+  logic [LINE_W-1:0] data;
+  for (int i = 0; i < LINE_W / 32; i++) data[i*32+:32] = $urandom();
+  return data;
+endfunction
+
+function automatic scope_e random_scope();
+  return scope_e'($urandom_range(2));
+endfunction
+
+// ===========================================================================
+// Request builders and blocking operations
+// ===========================================================================
+function automatic sm_req_t make_req(sm_op_e op, int warp, longint addr, scope_e scope);
+  sm_req_t req;
+  req       = '0;
+  req.op    = op;
+  req.warp  = WARP_W'(warp);
+  req.scope = scope;
+  req.addr  = PA_W'(addr);
+  return req;
+endfunction
+
+function automatic sm_req_t load_req(int warp, longint addr, logic [NUM_SECTOR-1:0] sectors,
+                                     scope_e scope);
+  sm_req_t req;
+  req             = make_req(SM_LOAD, warp, addr & ~longint'(LINE_BYTES - 1), scope);
+  req.sector_mask = sectors;
+  return req;
+endfunction
+
+function automatic sm_req_t store_req(int warp, longint addr, logic [LINE_BYTES-1:0] bytes,
+                                      logic [LINE_W-1:0] data, scope_e scope);
+  sm_req_t req;
+  req           = make_req(SM_STORE, warp, addr & ~longint'(LINE_BYTES - 1), scope);
+  req.byte_mask = bytes;
+  req.data      = data;
+  return req;
+endfunction
+
+function automatic sm_req_t atomic_req(int warp, longint addr, amo_op_e op, bit is64,
+                                       logic [63:0] operand, logic [63:0] compare, scope_e scope);
+  sm_req_t req;
+  req             = make_req(SM_ATOMIC, warp, addr, scope);
+  req.amo_op      = op;
+  req.amo_64      = is64;
+  req.amo_operand = operand;
+  req.amo_compare = compare;
+  return req;
+endfunction
+
+function automatic sm_req_t fence_req(int warp, scope_e scope, fence_e kind);
+  sm_req_t req;
+  req       = make_req(SM_FENCE, warp, 0, scope);
+  req.fence = kind;
+  return req;
+endfunction
+
+task automatic wait_done(int id);
+  while (id >= 0 && !ops[id].done) @(posedge clk);
+endtask
+
+task automatic run_op(int sm, sm_req_t req, output int id);
+  id = push_req(sm, req);
+  wait_done(id);
+endtask
+
+task automatic load(int sm, int warp, longint addr, logic [NUM_SECTOR-1:0] sectors, scope_e scope,
+                    output logic [LINE_W-1:0] data);
+  int id;
+  run_op(sm, load_req(warp, addr, sectors, scope), id);
+  data = ops[id].rsp.data;
+endtask
+
+task automatic store(int sm, int warp, longint addr, logic [LINE_BYTES-1:0] bytes,
+                     logic [LINE_W-1:0] data, scope_e scope);
+  int id;
+  run_op(sm, store_req(warp, addr, bytes, data, scope), id);
+endtask
+
+task automatic fence(int sm, int warp, scope_e scope, fence_e kind);
+  int id;
+  run_op(sm, fence_req(warp, scope, kind), id);
+endtask
+
+// Byte store: the byte lands at its line offset
+task automatic store_byte(int sm, int warp, longint addr, byte unsigned value, scope_e scope);
+  logic [LINE_BYTES-1:0] bytes;
+  logic [    LINE_W-1:0] data;
+  int                    offset;
+  offset = int'(addr & (LINE_BYTES - 1));
+  bytes = '0;
+  data = '0;
+  bytes[offset] = 1'b1;
+  data[offset*8+:8] = value;
+  store(sm, warp, addr, bytes, data, scope);
+endtask
+
+task automatic load_byte(int sm, int warp, longint addr, scope_e scope, output byte unsigned value);
+  logic [LINE_W-1:0] data;
+  int                offset;
+  offset = int'(addr & (LINE_BYTES - 1));
+  load(sm, warp, addr, 4'b1 << (offset / SECTOR_BYTES), scope, data);
+  value = data[offset*8+:8];
+endtask
+
+task automatic quiesce();
+  bit busy;
+  do begin
+    @(posedge clk);
+    busy = 0;
+    for (int sm = 0; sm < NUM_SM; sm++) busy |= outstanding(sm) != 0;
+  end while (busy);
+endtask
+
+// ===========================================================================
+// Directed load, store and fence sequences
+// ===========================================================================
+task automatic test_directed();
+  longint              base;
+  logic   [LINE_W-1:0] data;
+  logic   [LINE_W-1:0] rdata;
+  int                  other;
+  base  = alloc_lines(16);
+  other = NUM_SM - 1;
+
+  // Read own writes at each scope, full line then partial
+  for (int scope = 0; scope < 3; scope++) begin
+    longint addr;
+    addr = base + scope * LINE_BYTES;
+    data = random_line();
+    load(0, 0, addr, 4'hf, scope_e'(scope), rdata);
+    store(0, 0, addr, '1, data, scope_e'(scope));
+    load(0, 0, addr, 4'hf, scope_e'(scope), rdata);
+    store(0, 0, addr, {16{8'h0f}}, random_line(), scope_e'(scope));
+    load(0, 0, addr, 4'b0101, scope_e'(scope), rdata);
+    load(0, 1, addr, 4'b1010, SCOPE_CTA, rdata);
+  end
+
+  // Partial-sector write, then a read miss that merges with it
+  store(0, 2, base + 4 * LINE_BYTES, 128'h0000_0000_0000_0000_0000_0000_00ff_f00f, random_line(),
+        SCOPE_GPU);
+  load(other, 3, base + 4 * LINE_BYTES, 4'hf, SCOPE_GPU, rdata);
+  load(0, 2, base + 4 * LINE_BYTES, 4'h1, SCOPE_CTA, rdata);
+
+  // Release and acquire at each scope pair between two warps
+  for (int rel = 0; rel < 3; rel++) begin
+    for (int acq = 0; acq < 3; acq++) begin
+      longint addr;
+      addr = base + (5 + (rel * 3 + acq) % 8) * LINE_BYTES;
+      store(0, 4, addr, '1, random_line(), scope_e'(rel));
+      fence(0, 4, scope_e'(rel), FENCE_REL);
+      store_byte(0, 4, addr + 64, 8'h5a, scope_e'(rel));
+      fence(other, 5, scope_e'(acq), FENCE_ACQ);
+      load(other, 5, addr, 4'hf, scope_e'(acq), rdata);
+    end
+  end
+
+  // Sector subsets of one line from every SM
+  for (int sm = 0; sm < NUM_SM; sm++) begin
+    for (int sectors = 1; sectors < 16; sectors++)
+    load(sm, 6, base + 13 * LINE_BYTES, NUM_SECTOR'(sectors), random_scope(), rdata);
+  end
+  quiesce();
+endtask
+
+// ===========================================================================
+// Malformed requests
+// ===========================================================================
+task automatic test_malformed();
+  longint               base;
+  int                   id;
+  logic    [LINE_W-1:0] rdata;
+  sm_req_t              req;
+  base = alloc_lines(2);
+  run_op(0, load_req(0, base, 4'h0, SCOPE_GPU), id);
+  run_op(0, store_req(0, base, '0, random_line(), SCOPE_GPU), id);
+  run_op(0, atomic_req(0, base + 2, AMO_ADD, 0, 1, 0, SCOPE_GPU), id);
+  run_op(0, atomic_req(0, base + 4, AMO_ADD, 1, 1, 0, SCOPE_GPU), id);
+  run_op(0, atomic_req(0, base + 8, AMO_FADD32, 1, 1, 0, SCOPE_GPU), id);
+  req = load_req(0, base, 4'hf, SCOPE_GPU);
+  req.scope = scope_e'(2'd3);
+  run_op(0, req, id);
+
+  // A well-formed request right behind still works
+  load(0, 0, base, 4'hf, SCOPE_GPU, rdata);
+  quiesce();
+endtask
+
+// ===========================================================================
+// Atomics
+// ===========================================================================
+task automatic test_atomic();
+  longint         base;
+  int             id;
+  logic    [63:0] expect_word;
+  logic    [63:0] operand;
+  logic    [63:0] compare;
+  amo_op_e        op;
+  base = alloc_lines(4);
+
+  // Every integer op at both widths from one warp, checked step by step
+  for (int width = 0; width < 2; width++) begin
+    longint addr;
+    addr = base + 8 * width;
+    expect_word = 0;
+    for (int k = 0; k < 8; k++) expect_word[k*8+:8] = mem_default(addr + k);
+    if (width == 0) expect_word[63:32] = 0;
+    for (int step = 0; step < 40; step++) begin
+      op      = amo_op_e'($urandom_range(int'(AMO_CAS)));
+      operand = {$urandom(), $urandom()};
+      compare = ($urandom_range(1) == 1) ? expect_word : {$urandom(), $urandom()};
+      run_op(0, atomic_req(0, addr, op, width == 1, operand, compare, SCOPE_GPU), id);
+      if (ops[id].rsp.err == ERR_NONE && ops[id].rsp.data[63:0] != expect_word)
+        tb_error($sformatf(
+                 "%s (%0d-bit) returned %016x, expected %016x",
+                 op.name(),
+                 width ? 64 : 32,
+                 ops[id].rsp.data[63:0],
+                 expect_word
+                 ));
+      expect_word = amo_apply(op, width == 1, expect_word, operand, compare);
+    end
+  end
+
+  // fp32 add on exactly representable values
+  begin
+    longint addr;
+    logic [31:0] start;
+    addr  = base + LINE_BYTES;
+    start = 32'h3fc0_0000;
+    run_op(0, atomic_req(0, addr, AMO_EXCH, 0, {32'd0, start}, 0, SCOPE_GPU), id);
+    run_op(0, atomic_req(0, addr, AMO_FADD32, 0, {32'd0, 32'h4010_0000}, 0, SCOPE_GPU), id);
+    if (ops[id].rsp.data[31:0] != start)
+      tb_error($sformatf("FADD32 returned %08x, expected %08x", ops[id].rsp.data[31:0], start));
+    run_op(0, atomic_req(0, addr, AMO_ADD, 0, 0, 0, SCOPE_GPU), id);
+    if (ops[id].rsp.data[31:0] != 32'h4070_0000)
+      tb_error($sformatf("FADD32 1.5 + 2.25 left %08x", ops[id].rsp.data[31:0]));
+  end
+
+  test_atomic_stream(base + 2 * LINE_BYTES);
+  quiesce();
+endtask
+
+// Adds with distinct operands from every SM and several warps; the old
+// values must chain into one order that covers every add exactly once
+task automatic test_atomic_stream(longint addr);
+  int          ids        [$];
+  logic [63:0] start;
+  logic [63:0] value;
+  logic [63:0] final_word;
+  int          id;
+  start = 0;
+  for (int k = 0; k < 8; k++) start[k*8+:8] = mem_default(addr + k);
+  for (int round = 0; round < 8; round++) begin
+    for (int sm = 0; sm < NUM_SM; sm++) begin
+      for (int warp = 0; warp < 4; warp++) begin
+        logic [63:0] operand;
+        operand = 64'(ids.size() * 2 + 1) << 8 | 64'($urandom_range(255));
+        ids.push_back(push_req(sm, atomic_req(8 + warp, addr, AMO_ADD, 1, operand, 0, SCOPE_GPU)));
+      end
+    end
+  end
+  foreach (ids[k]) wait_done(ids[k]);
+  value = start;
+  while (ids.size() != 0) begin
+    int found;
+    found = -1;
+    foreach (ids[k]) begin
+      if (ops[ids[k]].rsp.data[63:0] == value) begin
+        if (found >= 0) tb_error($sformatf("two atomics both read %016x", value));
+        found = k;
+      end
+    end
+    if (found < 0) begin
+      tb_error($sformatf("atomic add chain broken at %016x with %0d adds left", value, ids.size()));
+      return;
+    end
+    value = value + ops[ids[found]].req.amo_operand;
+    ids.delete(found);
+  end
+  run_op(0, atomic_req(0, addr, AMO_ADD, 1, 0, 0, SCOPE_GPU), id);
+  final_word = ops[id].rsp.data[63:0];
+  if (final_word != value)
+    tb_error($sformatf("atomic add stream left %016x, expected %016x", final_word, value));
+  $display("atomic stream: %0d adds from %0d SMs chained to %016x", NUM_SM * 32, NUM_SM, value);
+endtask
+
+// ===========================================================================
+// Random traffic
+// ===========================================================================
+longint rand_lines[$];
+
+function automatic logic [LINE_BYTES-1:0] random_byte_mask();
+  logic [LINE_BYTES-1:0] bytes;
+  int                    sector;
+  case ($urandom_range(
+      3
+  ))
+    0: bytes = '1;
+    1: begin
+      sector = $urandom_range(NUM_SECTOR - 1);
+      bytes = '0;
+      bytes[sector*SECTOR_BYTES+:SECTOR_BYTES] = '1;
+    end
+    2: begin
+      bytes = '0;
+      for (int i = 0; i < 4; i++) bytes[$urandom_range(LINE_BYTES-1)] = 1'b1;
+    end
+    default: begin
+      for (int i = 0; i < 4; i++) bytes[i*32+:32] = $urandom();
+    end
+  endcase
+  if (bytes == '0) bytes[0] = 1'b1;
+  return bytes;
+endfunction
+
+task automatic random_worker(int sm, int warp, int count, int depth, int fence_pct);
+  int live[$];
+  for (int k = 0; k < count; k++) begin
+    longint addr;
+    int     pick;
+    addr = rand_lines[$urandom_range(rand_lines.size()-1)];
+    pick = $urandom_range(99);
+    if (pick < fence_pct) begin
+      int id;
+      foreach (live[j]) wait_done(live[j]);
+      live.delete();
+      run_op(sm, fence_req(warp, random_scope(), fence_e'($urandom_range(1))), id);
+      continue;
+    end
+    while (live.size() >= depth) begin
+      wait_done(live[0]);
+      void'(live.pop_front());
+    end
+    if (pick < 55)
+      live.push_back(push_req(
+                     sm, load_req(warp, addr, NUM_SECTOR'($urandom_range(15, 1)), random_scope())));
+    else
+      live.push_back(push_req(
+                     sm, store_req(warp, addr, random_byte_mask(), random_line(), random_scope())));
+    if ($urandom_range(3) == 0) wait_cycles($urandom_range(4));
+  end
+  foreach (live[j]) wait_done(live[j]);
+endtask
+
+// Every touched line read back at GPU scope after traffic stops, which
+// also catches dirty bytes lost on eviction
+task automatic read_back();
+  logic [LINE_W-1:0] rdata;
+  foreach (rand_lines[k]) load(k % NUM_SM, 63, rand_lines[k], 4'hf, SCOPE_GPU, rdata);
+endtask
+
+task automatic test_random(int num_lines, bit conflict, int count, int warps, int fence_pct);
+  longint base;
+  rand_lines.delete();
+  if (conflict) begin
+    // One L2 set index for every line, so each slice evicts constantly
+    base = alloc_lines(num_lines * SLICE_SETS);
+    for (int k = 0; k < num_lines; k++)
+    rand_lines.push_back(base + longint'(k) * SLICE_SETS * LINE_BYTES);
+  end else begin
+    base = alloc_lines(num_lines);
+    for (int k = 0; k < num_lines; k++) rand_lines.push_back(base + longint'(k) * LINE_BYTES);
+  end
+  for (int sm = 0; sm < NUM_SM; sm++) begin
+    for (int warp = 0; warp < warps; warp++) begin
+      fork
+        automatic int fork_sm = sm;
+        automatic int fork_warp = warp;
+        random_worker(fork_sm, fork_warp, count, 4, fence_pct);
+      join_none
+    end
+  end
+  wait fork;
+  quiesce();
+  read_back();
+  quiesce();
+endtask
+
+// ===========================================================================
+// Reset in mid-traffic, then a request in the first cycle after reset
+// ===========================================================================
+task automatic test_reset_mid();
+  int                  first_ids [$];
+  longint              reset_end;
+  logic   [LINE_W-1:0] rdata;
+  longint              base;
+  rand_lines.delete();
+  base = alloc_lines(8);
+  for (int k = 0; k < 8; k++) rand_lines.push_back(base + k * LINE_BYTES);
+  for (int sm = 0; sm < NUM_SM; sm++) begin
+    fork
+      automatic int fork_sm = sm;
+      random_worker(fork_sm, 0, 1000, 4, 0);
+    join_none
+  end
+  wait_cycles(400 + $urandom_range(400));
+  rst_n <= 1'b0;
+  wait_cycles(2);
+  disable fork;
+  wait_cycles(8);
+  for (int sm = 0; sm < NUM_SM; sm++) drop_all(sm);
+
+  // Lines written before the reset lost their dirty bytes with it, so
+  // the rest of the test uses fresh lines
+  base = alloc_lines(8);
+  for (int sm = 0; sm < NUM_SM; sm++) begin
+    first_ids.push_back(push_req(sm, load_req(1, base + sm % 8 * LINE_BYTES, 4'hf, SCOPE_GPU)));
+    void'(push_req(sm, store_req(1, base + sm % 8 * LINE_BYTES, '1, random_line(), SCOPE_GPU)));
+  end
+  @(negedge clk);
+  rst_n <= 1'b1;
+  reset_end = cycle;
+  foreach (first_ids[k]) wait_done(first_ids[k]);
+  foreach (first_ids[k]) begin
+    if (ops[first_ids[k]].dropped) tb_error("first request after reset was lost");
+    $display("sm%0d: first request accepted %0d cycles after reset ended", ops[first_ids[k]].sm,
+             ops[first_ids[k]].t_accept - reset_end);
+  end
+  rand_lines.delete();
+  for (int k = 0; k < 8; k++) rand_lines.push_back(base + k * LINE_BYTES);
+  for (int sm = 0; sm < NUM_SM; sm++) begin
+    fork
+      automatic int fork_sm = sm;
+      random_worker(fork_sm, 2, 200, 4, 5);
+    join_none
+  end
+  wait fork;
+  quiesce();
+  read_back();
+  quiesce();
+endtask
+
+// ===========================================================================
+// Litmus tests
+// ===========================================================================
+int litmus_hist[string] [string];
+int litmus_bad [string];
+
+function automatic bit covers(scope_e scope, int sms[$]);
+  if (scope != SCOPE_CTA) return 1;
+  foreach (sms[k]) if (sms[k] != sms[0]) return 0;
+  return 1;
+endfunction
+
+function automatic string scope_text(scope_e scope);
+  case (scope)
+    SCOPE_CTA: return "cta";
+    SCOPE_GPU: return "gpu";
+    default:   return "sys";
+  endcase
+endfunction
+
+function automatic byte unsigned new_value(longint addr);
+  return ~mem_default(addr);
+endfunction
+
+// Pick each thread's SM: all on SM 0, or spread over distinct SMs
+function automatic void place(int threads, bit spread, ref int sms[$]);
+  int first;
+  sms.delete();
+  first = $urandom_range(NUM_SM - 1);
+  for (int t = 0; t < threads; t++) sms.push_back(spread ? (first + t) % NUM_SM : first);
+endfunction
+
+task automatic record(string key, string outcome, bit forbidden);
+  if (!litmus_hist.exists(key) || !litmus_hist[key].exists(outcome)) litmus_hist[key][outcome] = 0;
+  litmus_hist[key][outcome]++;
+  if (forbidden) begin
+    litmus_bad[key]++;
+    tb_error($sformatf("litmus %s: forbidden outcome %s", key, outcome));
+  end
+endtask
+
+task automatic warm(int sm, int warp, longint addr);
+  byte unsigned value;
+  if ($urandom_range(1) == 1) load_byte(sm, warp, addr, SCOPE_CTA, value);
+endtask
+
+// MP: st x; rel; st y  ||  ld y; acq; ld x.  Forbidden 1,0 when both
+// fences cover both threads
+task automatic litmus_mp_one(scope_e rel, scope_e acq, bit spread, int warp_base);
+  int           sms [$];
+  longint       x;
+  longint       y;
+  byte unsigned r1;
+  byte unsigned r2;
+  string        key;
+  place(2, spread, sms);
+  x = alloc_lines(1) + $urandom_range(LINE_BYTES - 1);
+  y = alloc_lines(1) + $urandom_range(LINE_BYTES - 1);
+  key = $sformatf(
+      "MP rel=%s acq=%s %s",
+      scope_text(
+          rel
+      ),
+      scope_text(
+          acq
+      ),
+      sms[0] == sms[1] ? "same-SM" : "two-SM"
+  );
+  fork
+    begin
+      warm(sms[0], warp_base, x);
+      wait_cycles($urandom_range(20));
+      store_byte(sms[0], warp_base, x, new_value(x), rel);
+      fence(sms[0], warp_base, rel, FENCE_REL);
+      store_byte(sms[0], warp_base, y, new_value(y), rel);
+    end
+    begin
+      warm(sms[1], warp_base + 1, x);
+      warm(sms[1], warp_base + 1, y);
+      wait_cycles($urandom_range(60));
+      load_byte(sms[1], warp_base + 1, y, acq, r1);
+      fence(sms[1], warp_base + 1, acq, FENCE_ACQ);
+      load_byte(sms[1], warp_base + 1, x, acq, r2);
+    end
+  join
+  record(key, $sformatf("%0d%0d", r1 == new_value(y), r2 == new_value(x)), r1 == new_value(y
+         ) && r2 != new_value(x) && covers(rel, sms) && covers(acq, sms));
+endtask
+
+// SB: st x; rel; acq; ld y  ||  st y; rel; acq; ld x.  Forbidden 0,0 when
+// both fence pairs cover both threads
+task automatic litmus_sb_one(scope_e scope_0, scope_e scope_1, bit spread, int warp_base);
+  int           sms [$];
+  longint       x;
+  longint       y;
+  byte unsigned r0;
+  byte unsigned r1;
+  string        key;
+  place(2, spread, sms);
+  x = alloc_lines(1) + $urandom_range(LINE_BYTES - 1);
+  y = alloc_lines(1) + $urandom_range(LINE_BYTES - 1);
+  key = $sformatf(
+      "SB t0=%s t1=%s %s",
+      scope_text(
+          scope_0
+      ),
+      scope_text(
+          scope_1
+      ),
+      sms[0] == sms[1] ? "same-SM" : "two-SM"
+  );
+  fork
+    begin
+      warm(sms[0], warp_base, y);
+      wait_cycles($urandom_range(20));
+      store_byte(sms[0], warp_base, x, new_value(x), scope_0);
+      fence(sms[0], warp_base, scope_0, FENCE_REL);
+      fence(sms[0], warp_base, scope_0, FENCE_ACQ);
+      load_byte(sms[0], warp_base, y, scope_0, r0);
+    end
+    begin
+      warm(sms[1], warp_base + 1, x);
+      wait_cycles($urandom_range(20));
+      store_byte(sms[1], warp_base + 1, y, new_value(y), scope_1);
+      fence(sms[1], warp_base + 1, scope_1, FENCE_REL);
+      fence(sms[1], warp_base + 1, scope_1, FENCE_ACQ);
+      load_byte(sms[1], warp_base + 1, x, scope_1, r1);
+    end
+  join
+  record(key, $sformatf("%0d%0d", r0 == new_value(y), r1 == new_value(x)), r0 != new_value(y
+         ) && r1 != new_value(x) && covers(scope_0, sms) && covers(scope_1, sms));
+endtask
+
+// WRC: st x  ||  ld x; rel; st y  ||  ld y; acq; ld x.  Forbidden 1,1,0
+// when the release and acquire cover threads 1 and 2
+task automatic litmus_wrc_one(scope_e rel, scope_e acq, bit spread, int warp_base);
+  int           sms [$];
+  int           pair[$];
+  longint       x;
+  longint       y;
+  byte unsigned r1;
+  byte unsigned r2;
+  byte unsigned r3;
+  string        key;
+  place(3, spread, sms);
+  pair = '{sms[1], sms[2]};
+  x = alloc_lines(1) + $urandom_range(LINE_BYTES - 1);
+  y = alloc_lines(1) + $urandom_range(LINE_BYTES - 1);
+  key = $sformatf("WRC rel=%s acq=%s %s", scope_text(rel), scope_text(acq),
+                  spread ? "spread" : "same-SM");
+  fork
+    begin
+      wait_cycles($urandom_range(20));
+      store_byte(sms[0], warp_base, x, new_value(x), SCOPE_GPU);
+    end
+    begin
+      warm(sms[1], warp_base + 1, x);
+      wait_cycles($urandom_range(40));
+      load_byte(sms[1], warp_base + 1, x, rel, r1);
+      fence(sms[1], warp_base + 1, rel, FENCE_REL);
+      store_byte(sms[1], warp_base + 1, y, new_value(y), rel);
+    end
+    begin
+      warm(sms[2], warp_base + 2, x);
+      wait_cycles($urandom_range(80));
+      load_byte(sms[2], warp_base + 2, y, acq, r2);
+      fence(sms[2], warp_base + 2, acq, FENCE_ACQ);
+      load_byte(sms[2], warp_base + 2, x, acq, r3);
+    end
+  join
+  record(key, $sformatf("%0d%0d%0d", r1 == new_value(x), r2 == new_value(y), r3 == new_value(x)),
+         r1 == new_value(x) && r2 == new_value(y) && r3 != new_value(x) && covers(rel, pair
+         ) && covers(acq, pair));
+endtask
+
+// IRIW: st x || st y || ld x; acq; ld y || ld y; acq; ld x.  Loads use
+// the acquire's scope.  Forbidden 1,0,1,0 when both acquires cover all
+// four threads
+task automatic litmus_iriw_one(scope_e acq_2, scope_e acq_3, bit spread, int warp_base);
+  int           sms [$];
+  longint       x;
+  longint       y;
+  byte unsigned r   [4];
+  string        key;
+  place(4, spread, sms);
+  x = alloc_lines(1) + $urandom_range(LINE_BYTES - 1);
+  y = alloc_lines(1) + $urandom_range(LINE_BYTES - 1);
+  key = $sformatf("IRIW t2=%s t3=%s %s", scope_text(acq_2), scope_text(acq_3),
+                  spread ? "spread" : "same-SM");
+  fork
+    begin
+      wait_cycles($urandom_range(30));
+      store_byte(sms[0], warp_base, x, new_value(x), SCOPE_GPU);
+    end
+    begin
+      wait_cycles($urandom_range(30));
+      store_byte(sms[1], warp_base + 1, y, new_value(y), SCOPE_GPU);
+    end
+    begin
+      warm(sms[2], warp_base + 2, y);
+      wait_cycles($urandom_range(30));
+      load_byte(sms[2], warp_base + 2, x, acq_2, r[0]);
+      fence(sms[2], warp_base + 2, acq_2, FENCE_ACQ);
+      load_byte(sms[2], warp_base + 2, y, acq_2, r[1]);
+    end
+    begin
+      warm(sms[3], warp_base + 3, x);
+      wait_cycles($urandom_range(30));
+      load_byte(sms[3], warp_base + 3, y, acq_3, r[2]);
+      fence(sms[3], warp_base + 3, acq_3, FENCE_ACQ);
+      load_byte(sms[3], warp_base + 3, x, acq_3, r[3]);
+    end
+  join
+  record(key, $sformatf(
+         "%0d%0d%0d%0d",
+         r[0] == new_value(
+             x
+         ),
+         r[1] == new_value(
+             y
+         ),
+         r[2] == new_value(
+             y
+         ),
+         r[3] == new_value(
+             x
+         )
+         ), r[0] == new_value(x) && r[1] != new_value(y) && r[2] == new_value(y
+         ) && r[3] != new_value(x) && covers(acq_2, sms) && covers(acq_3, sms));
+endtask
+
+// CoRR: st x  ||  ld x; ld x.  Forbidden 1,0 at every scope pair
+task automatic litmus_corr_one(scope_e first, scope_e second, bit spread, int warp_base);
+  int           sms [$];
+  longint       x;
+  byte unsigned r1;
+  byte unsigned r2;
+  string        key;
+  place(2, spread, sms);
+  x = alloc_lines(1) + $urandom_range(LINE_BYTES - 1);
+  key = $sformatf(
+      "CoRR ld1=%s ld2=%s %s",
+      scope_text(
+          first
+      ),
+      scope_text(
+          second
+      ),
+      sms[0] == sms[1] ? "same-SM" : "two-SM"
+  );
+  fork
+    begin
+      wait_cycles($urandom_range(30));
+      store_byte(sms[0], warp_base, x, new_value(x), SCOPE_GPU);
+    end
+    begin
+      warm(sms[1], warp_base + 1, x);
+      wait_cycles($urandom_range(30));
+      load_byte(sms[1], warp_base + 1, x, first, r1);
+      load_byte(sms[1], warp_base + 1, x, second, r2);
+    end
+  join
+  record(key, $sformatf("%0d%0d", r1 == new_value(x), r2 == new_value(x)), r1 == new_value(x
+         ) && r2 != new_value(x));
+endtask
+
+// Each round runs all nine scope pairs at once, on separate warps
+task automatic test_litmus(string name, int rounds);
+  int threads;
+  threads = (name == "iriw") ? 4 : (name == "wrc") ? 3 : 2;
+  for (int round = 0; round < rounds; round++) begin
+    for (int spread = 0; spread < (NUM_SM > 1 ? 2 : 1); spread++) begin
+      for (int pair = 0; pair < 9; pair++) begin
+        fork
+          automatic scope_e fork_a = scope_e'(pair / 3);
+          automatic scope_e fork_b = scope_e'(pair % 3);
+          automatic int     fork_warp = pair * threads;
+          automatic bit     fork_spread = spread[0];
+          begin
+            case (name)
+              "mp":    litmus_mp_one(fork_a, fork_b, fork_spread, fork_warp);
+              "sb":    litmus_sb_one(fork_a, fork_b, fork_spread, fork_warp);
+              "wrc":   litmus_wrc_one(fork_a, fork_b, fork_spread, fork_warp);
+              "iriw":  litmus_iriw_one(fork_a, fork_b, fork_spread, fork_warp);
+              default: litmus_corr_one(fork_a, fork_b, fork_spread, fork_warp);
+            endcase
+          end
+        join_none
+      end
+      wait fork;
+    end
+  end
+  quiesce();
+  foreach (litmus_hist[key]) begin
+    string line;
+    line = $sformatf("  %-28s", key);
+    foreach (litmus_hist[key][outcome])
+    line = {line, $sformatf(" %s:%0d", outcome, litmus_hist[key][outcome])};
+    $display("%s", line);
+  end
+endtask
+
+// ===========================================================================
+// Second-review cases at the top level
+// ===========================================================================
+// A GPU-scope poll accepted after the flag store's acknowledge must see it
+task automatic test_poll_flag();
+  longint       flag;
+  int           writer;
+  int           reader;
+  int           store_id;
+  int           late_polls;
+  int           worst;
+  byte unsigned value;
+  worst = 0;
+  for (int round = 0; round < 20; round++) begin
+    flag = alloc_lines(1) + $urandom_range(LINE_BYTES - 1);
+    writer = $urandom_range(NUM_SM - 1);
+    reader = (writer + 1) % NUM_SM;
+    late_polls = 0;
+    fork
+      begin
+        wait_cycles($urandom_range(200, 50));
+        store_id = push_req(
+            writer,
+            store_req(
+                0,
+                flag,
+                128'd1 << (flag % LINE_BYTES),
+                LINE_W'(new_value(
+                    flag
+                )) << (8 * (flag % LINE_BYTES)),
+                SCOPE_GPU)
+        );
+        wait_done(store_id);
+      end
+      begin
+        int poll_id;
+        store_id = -1;
+        do begin
+          run_op(reader, load_req(1, flag, 4'b1 << (flag % LINE_BYTES / SECTOR_BYTES), SCOPE_GPU),
+                 poll_id);
+          value = ops[poll_id].rsp.data[(flag%LINE_BYTES)*8+:8];
+          if (store_id >= 0 && ops[store_id].done && ops[poll_id].t_accept > ops[store_id].t_resp)
+            late_polls++;
+        end while (value != new_value(
+            flag
+        ) && late_polls < 4);
+      end
+    join
+    if (late_polls > 1)
+      tb_error($sformatf(
+               "GPU poll needed %0d polls after the flag store was acknowledged", late_polls));
+    if (late_polls > worst) worst = late_polls;
+  end
+  $display("poll flag: at most %0d poll(s) accepted after the store acknowledge", worst);
+  quiesce();
+endtask
+
+bit storm_stop;
+bit interleave_stop;
+
+// 16 warps issue GPU acquires back to back while other warps keep hits
+// flowing; every acquire must be done within 4 cycles
+task automatic test_acq_storm();
+  longint hot;
+  int     worst;
+  int     histogram[int];
+  hot = alloc_lines(1);
+  store(0, 40, hot, '1, random_line(), SCOPE_CTA);
+  storm_stop = 0;
+  fork
+    for (int warp = 48; warp < 56; warp++) begin
+      fork
+        automatic int fork_warp = warp;
+        while (!storm_stop) begin
+          logic [LINE_W-1:0] rdata;
+          load(0, fork_warp, hot, 4'hf, SCOPE_CTA, rdata);
+        end
+      join_none
+    end
+  join_none
+  worst = 0;
+  for (int round = 0; round < 20; round++) begin
+    int ids[$];
+    wait_cycles($urandom_range(20, 5));
+    for (int warp = 0; warp < 16; warp++)
+    ids.push_back(push_req(0, fence_req(warp, SCOPE_GPU, FENCE_ACQ)));
+    foreach (ids[k]) begin
+      longint latency;
+      wait_done(ids[k]);
+      latency = ops[ids[k]].t_resp - ops[ids[k]].t_accept;
+      if (!histogram.exists(int'(latency))) histogram[int'(latency)] = 0;
+      histogram[int'(latency)]++;
+      if (latency > worst) worst = int'(latency);
+    end
+  end
+  storm_stop = 1;
+  wait fork;
+  quiesce();
+  foreach (histogram[latency]) $display("  acquire latency %0d: %0d", latency, histogram[latency]);
+  $display("acquire storm: worst %0d cycles (target 4)", worst);
+  if (worst > 4) tb_error($sformatf("acquire storm: an acquire took %0d cycles, target 4", worst));
+endtask
+
+// MP where the acquirer's other warps keep loading x in between
+task automatic test_mp_interleave();
+  for (int round = 0; round < 30; round++) begin
+    longint       x;
+    longint       y;
+    int           writer;
+    int           reader;
+    byte unsigned flag;
+    byte unsigned data;
+    x = alloc_lines(1) + $urandom_range(LINE_BYTES - 1);
+    y = alloc_lines(1) + $urandom_range(LINE_BYTES - 1);
+    writer = $urandom_range(NUM_SM - 1);
+    reader = (writer + 1) % NUM_SM;
+    interleave_stop = 0;
+    fork
+      begin
+        wait_cycles($urandom_range(100, 10));
+        store_byte(writer, 0, x, new_value(x), SCOPE_GPU);
+        fence(writer, 0, SCOPE_GPU, FENCE_REL);
+        store_byte(writer, 0, y, new_value(y), SCOPE_GPU);
+      end
+      for (int warp = 2; warp < 6; warp++) begin
+        fork
+          automatic int fork_warp = warp;
+          while (!interleave_stop) begin
+            byte unsigned other;
+            load_byte(reader, fork_warp, x, scope_e'(fork_warp % 2 ? SCOPE_CTA : SCOPE_GPU), other);
+          end
+        join_none
+      end
+      begin
+        do load_byte(reader, 1, y, SCOPE_GPU, flag); while (flag != new_value(y));
+        fence(reader, 1, SCOPE_GPU, FENCE_ACQ);
+        load_byte(reader, 1, x, SCOPE_CTA, data);
+        if (data != new_value(x))
+          tb_error($sformatf("MP with interleaved loads: x read %02x after the flag", data));
+        interleave_stop = 1;
+      end
+    join
+    wait fork;
+  end
+  quiesce();
+endtask
+
+// ===========================================================================
+// Memory errors
+// ===========================================================================
+task automatic test_mem_err();
+  longint              base;
+  int                  id;
+  logic   [LINE_W-1:0] rdata;
+  base = alloc_lines(8);
+  err_ranges.push_back('{base: base, limit: base + 2 * LINE_BYTES, resp: AXI_RESP_SLVERR});
+  err_ranges.push_back('{base: base + 2 * LINE_BYTES, limit: base + 4 * LINE_BYTES,
+                       resp: AXI_RESP_DECERR});
+  for (int k = 0; k < 4; k++) begin
+    run_op(0, load_req(0, base + k * LINE_BYTES, 4'hf, SCOPE_GPU), id);
+    if (ops[id].rsp.err != ERR_DATA)
+      tb_error($sformatf("load of a line whose memory read fails answered err %0d", ops[id].rsp.err
+               ));
+  end
+  for (int k = 4; k < 8; k++) load(0, 0, base + k * LINE_BYTES, 4'hf, SCOPE_GPU, rdata);
+  quiesce();
+
+  // Log and interrupt
+  begin
+    logic [APB_DATA_W-1:0] data;
+    expect_reg(REG_IRQ_STATUS, 32'h4, 32'h4);
+    expect_reg(REG_MEM_INFO, 32'h1, 32'h3);
+    u_apb.read(REG_MEM_ADDR_LO, data);
+    if (longint'(data) < (base & 64'hffff_ffff) ||
+          longint'(data) >= ((base + 4 * LINE_BYTES) & 64'hffff_ffff))
+      tb_error($sformatf("MEM_ADDR_LO %08x is outside the failing lines", data));
+    if (irq !== 1'b0) tb_error("o_irq set while its enable is clear");
+    u_apb.write(REG_IRQ_ENABLE, 32'h4);
+    wait_cycles(1);
+    if (irq !== 1'b1) tb_error("o_irq low with a memory read error enabled");
+    u_apb.write(REG_IRQ_STATUS, 32'h4);
+    wait_cycles(1);
+    if (irq !== 1'b0) tb_error("o_irq still high after IRQ_STATUS was cleared");
+  end
+endtask
+
+// ===========================================================================
+// Measurements
+// ===========================================================================
+bit feed_stop;
+
+task automatic feed_loads(int sm, longint lines[$], bit sequential, int depth);
+  int index;
+  int warp;
+  index = 0;
+  warp  = 0;
+  while (!feed_stop) begin
+    if (outstanding(sm) < depth && (!sequential || index < lines.size())) begin
+      longint addr;
+      if (sequential) begin
+        addr = lines[index];
+        index++;
+      end else begin
+        addr = lines[$urandom_range(lines.size()-1)];
+      end
+      void'(push_req(sm, load_req(warp, addr, 4'hf, SCOPE_GPU)));
+      warp = (warp + 1) % 32;
+    end
+    @(posedge clk);
+  end
+endtask
+
+// All SMs read random whole lines of an L2-resident set
+task automatic test_hit_bw();
+  longint lines[$];
+  longint base;
+  longint bytes_start;
+  longint bytes_end;
+  longint window_start;
+  real    fraction;
+  base = alloc_lines(NUM_SLICE * 64);
+  for (int k = 0; k < NUM_SLICE * 64; k++) lines.push_back(base + k * LINE_BYTES);
+  rsp_stall_pct = 0;
+  req_gap_pct = 0;
+  mem_stall_pct = 0;
+
+  // Warm-up pass puts every line in L2
+  feed_stop = 0;
+  foreach (lines[k]) void'(push_req(k % NUM_SM, load_req(k % 32, lines[k], 4'hf, SCOPE_GPU)));
+  quiesce();
+
+  for (int sm = 0; sm < NUM_SM; sm++) begin
+    fork
+      automatic int fork_sm = sm;
+      feed_loads(fork_sm, lines, 0, 48);
+    join_none
+  end
+  wait_cycles(1000);
+  bytes_start = 0;
+  for (int sm = 0; sm < NUM_SM; sm++) bytes_start += sm_rsp_bytes[sm];
+  window_start = cycle;
+  wait_cycles(4000);
+  bytes_end = 0;
+  for (int sm = 0; sm < NUM_SM; sm++) bytes_end += sm_rsp_bytes[sm];
+  fraction = real'(bytes_end - bytes_start) / real'((cycle - window_start) * NUM_SM * SECTOR_BYTES);
+  feed_stop = 1;
+  wait fork;
+  quiesce();
+  $display("L2 hit bandwidth: %0.1f%% of %0d x 32 B/clk (target 85%%)", fraction * 100.0, NUM_SM);
+  if (fraction < 0.85)
+    tb_error($sformatf("L2 hit bandwidth %0.1f%% is below the 85%% target", fraction * 100.0));
+endtask
+
+// Streaming misses into slice 0 from up to four SMs at 300 cycles
+task automatic test_miss_bw();
+  longint lines        [$];
+  longint beats_start;
+  longint window_start;
+  real    fraction;
+  int     feeders;
+  mem_fixed_lat = 1;
+  mem_lat       = 300;
+  rsp_stall_pct = 0;
+  req_gap_pct   = 0;
+  mem_stall_pct = 0;
+  feeders       = NUM_SM < 4 ? NUM_SM : 4;
+  while (lines.size() < 6000) begin
+    longint addr;
+    addr = alloc_lines(1);
+    if (slice_of_line(addr, NUM_SLICE) == 0) lines.push_back(addr);
+  end
+  feed_stop = 0;
+  for (int sm = 0; sm < feeders; sm++) begin
+    fork
+      automatic int     fork_sm = sm;
+      automatic longint fork_lines   [$];
+      begin
+        for (int k = fork_sm; k < lines.size(); k += feeders) fork_lines.push_back(lines[k]);
+        feed_loads(fork_sm, fork_lines, 1, 64);
+      end
+    join_none
+  end
+  wait_cycles(2000);
+  beats_start  = mem_rd_beats[0];
+  window_start = cycle;
+  wait_cycles(6000);
+  fraction  = real'(mem_rd_beats[0] - beats_start) / real'(cycle - window_start);
+  feed_stop = 1;
+  wait fork;
+  quiesce();
+  $display("miss path: %0.1f%% of one memory port's 32 B/clk from %0d SM(s) (target 80%%)",
+           fraction * 100.0, feeders);
+  if (fraction < 0.80)
+    tb_error($sformatf("miss path %0.1f%% is below the 80%% target", fraction * 100.0));
+endtask
+
+// Acquire latency counts from the later of acceptance and the answer to
+// the warp's last earlier load
+task automatic test_acq_latency();
+  int worst;
+  worst = 0;
+  rsp_stall_pct = 0;
+  for (int round = 0; round < 40; round++) begin
+    int     sm;
+    int     load_id;
+    int     fence_id;
+    longint start;
+    longint latency;
+    longint addr;
+    sm = $urandom_range(NUM_SM - 1);
+    addr = alloc_lines(1);
+    load_id = push_req(sm, load_req(round % 16, addr, 4'hf, SCOPE_CTA));
+    if (round % 2 == 0) wait_done(load_id);
+    fence_id =
+        push_req(sm, fence_req(round % 16, round % 4 == 3 ? SCOPE_SYS : SCOPE_GPU, FENCE_ACQ));
+    wait_done(load_id);
+    wait_done(fence_id);
+    start = ops[fence_id].t_accept > ops[load_id].t_resp ? ops[fence_id].t_accept
+                                                            : ops[load_id].t_resp;
+    latency = ops[fence_id].t_resp - start;
+    if (latency > worst) worst = int'(latency);
+  end
+  quiesce();
+  $display("acquire latency: worst %0d cycles (target 4)", worst);
+  if (worst > 4) tb_error($sformatf("acquire latency %0d cycles, target 4", worst));
+endtask
+
+// Release latency counts from the last acknowledge of an older store of
+// the SM, as seen at the SM port
+task automatic test_rel_latency();
+  int worst;
+  worst = 0;
+  rsp_stall_pct = 0;
+  for (int round = 0; round < 30; round++) begin
+    int     sm;
+    int     store_ids[$];
+    int     fence_id;
+    longint last_ack;
+    longint latency;
+    sm = $urandom_range(NUM_SM - 1);
+    for (int k = 0; k < 1 + round % 4; k++) begin
+      store_ids.push_back(
+          push_req(sm, store_req(k, alloc_lines(1), random_byte_mask(), random_line(), SCOPE_GPU)));
+    end
+    fence_id =
+        push_req(sm, fence_req(round % 16, round % 3 == 2 ? SCOPE_SYS : SCOPE_GPU, FENCE_REL));
+    wait_done(fence_id);
+    foreach (store_ids[k]) wait_done(store_ids[k]);
+    last_ack = 0;
+    foreach (store_ids[k])
+    if (ops[store_ids[k]].t_resp > last_ack) last_ack = ops[store_ids[k]].t_resp;
+    latency = ops[fence_id].t_resp - last_ack;
+    if (latency > worst) worst = int'(latency);
+  end
+  quiesce();
+  $display("release latency after the last store acknowledge: worst %0d cycles (target 10)", worst);
+  if (worst > 10) tb_error($sformatf("release latency %0d cycles, target 10", worst));
+endtask
+
+// ===========================================================================
+// Registers
+// ===========================================================================
+localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
+localparam logic [APB_ADDR_W-1:0] REG_BUILD = 12'h004;
+localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h008;
+localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h010;
+localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h014;
+localparam logic [APB_ADDR_W-1:0] REG_CARVEOUT = 12'h024;
+localparam logic [APB_ADDR_W-1:0] REG_WAY_MASK = 12'h040;
+localparam logic [APB_ADDR_W-1:0] REG_QUOTA = 12'h060;
+localparam logic [APB_ADDR_W-1:0] REG_BUCKET = 12'h080;
+localparam logic [APB_ADDR_W-1:0] REG_MEM_ADDR_LO = 12'h110;
+localparam logic [APB_ADDR_W-1:0] REG_MEM_INFO = 12'h118;
+localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h5042_4c32;
+
+task automatic expect_reg(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] value,
+                          logic [APB_DATA_W-1:0] mask = '1);
+  logic [APB_DATA_W-1:0] data;
+  u_apb.read(addr, data);
+  if ((data & mask) != (value & mask))
+    tb_error($sformatf(
+             "register 0x%03x reads %08x, expected %08x under mask %08x", addr, data, value, mask));
+endtask
+
+task automatic wait_ports_open();
+  while (!ports_open) @(posedge clk);
+endtask
+
+task automatic test_regs();
+  logic [APB_DATA_W-1:0] data;
+  wait_ports_open();
+  expect_reg(REG_ID, ID_VALUE);
+  expect_reg(REG_BUILD, {VARIANT[0], 3'd0, 12'(SLICE_SETS), 8'(NUM_SLICE), 8'(NUM_SM)});
+  expect_reg(REG_STATUS, 32'd1, 32'd1);
+  expect_reg(REG_WAY_MASK, 32'hffff, 32'hffff);
+  expect_reg(REG_QUOTA, 32'd96, 32'h7f);
+  for (int r = 0; r < 8; r++) begin
+    logic [APB_DATA_W-1:0] expected;
+    for (int k = 0; k < 8; k++) expected[4*k+:4] = 4'((8 * r + k) % NUM_SLICE);
+    expect_reg(REG_BUCKET + 4 * r, expected);
+  end
+
+  // Unmapped and read-only addresses answer PSLVERR and change nothing
+  u_apb.read(12'hffc, data, 1);
+  u_apb.write(12'hffc, 32'hdead_beef, 1);
+  u_apb.write(REG_ID, 32'h0, 1);
+  expect_reg(REG_ID, ID_VALUE);
+  u_apb.write(REG_IRQ_ENABLE, 32'h5);
+  expect_reg(REG_IRQ_ENABLE, 32'h5, 32'hf);
+  u_apb.write(REG_IRQ_ENABLE, 32'h0);
+  if (irq !== 1'b0) tb_error("o_irq set with no interrupt pending");
+endtask
+
+// ===========================================================================
+// Shared memory beside cache traffic
+// ===========================================================================
+task automatic test_smem();
+  logic   [APB_DATA_W-1:0] codes;
+  longint                  base;
+  wait_ports_open();
+  codes = '0;
+  for (int sm = 0; sm < NUM_SM; sm++) begin
+    codes[2*sm+:2] = 2'($urandom_range(3));
+    smem_ways[sm]  = 2 * int'(codes[2*sm+:2]);
+  end
+  u_apb.write(REG_CARVEOUT, codes);
+  wait_cycles(4);
+
+  rand_lines.delete();
+  base = alloc_lines(8);
+  for (int k = 0; k < 8; k++) rand_lines.push_back(base + k * LINE_BYTES);
+  for (int sm = 0; sm < NUM_SM; sm++) begin
+    fork
+      automatic int fork_sm = sm;
+      random_worker(fork_sm, 0, 150, 4, 0);
+    join_none
+  end
+  for (int k = 0; k < 600; k++) begin
+    for (int sm = 0; sm < NUM_SM; sm++) begin
+      smem_op_t op;
+      op.addr = SMEM_ADDR_W'($urandom_range(2 ** SMEM_ADDR_W - 1));
+      if ($urandom_range(3) != 0) op.addr[SMEM_ADDR_W-1-:L1_WAY_W] = L1_WAY_W'($urandom_range(5));
+      if ($urandom_range(1) == 0) op.addr[L1_SET_W-1:0] = L1_SET_W'($urandom_range(3));
+      op.we   = ($urandom_range(1) == 0) ? '0 : NUM_SECTOR'($urandom_range(15, 1));
+      op.data = random_line();
+      smem_q[sm].push_back(op);
+    end
+    if ($urandom_range(3) == 0) wait_cycles(1);
+  end
+  wait fork;
+  while (smem_q[0].size() != 0) wait_cycles(1);
+  wait_cycles(8);
+  quiesce();
+  $display("shared memory: %0d reads checked, carveout codes %08x", smem_checks, codes);
+endtask
+
+// ===========================================================================
+// Main
+// ===========================================================================
+initial begin
+  void'($value$plusargs("test=%s", test_name));
+  void'($value$plusargs("seed=%d", seed));
+  void'($value$plusargs("max_cycles=%d", max_cycles));
+  void'($value$plusargs("expect_error=%s", expect_error));
+  void'($value$plusargs("rsp_timeout=%d", rsp_timeout));
+  void'($value$plusargs("rsp_stall=%d", rsp_stall_pct));
+  void'($value$plusargs("req_gap=%d", req_gap_pct));
+  void'($value$plusargs("mem_stall=%d", mem_stall_pct));
+  if ($test$plusargs("mem_fixed")) mem_fixed_lat = 1;
+  void'($urandom(seed));
+  $display("test %s seed %0d: %0d SM x %0d slice, %0d sets, variant %s", test_name, seed, NUM_SM,
+           NUM_SLICE, SLICE_SETS, VARIANT ? "I" : "D");
+
+  apply_reset(10);
+  case (test_name)
+    "directed":                                  test_directed();
+    "malformed":                                 test_malformed();
+    "atomic":                                    test_atomic();
+    "rand_small":                                test_random(4, 0, 150, 4, 3);
+    "rand_large":                                test_random(48, 1, 150, 4, 3);
+    "rand_bp":                                   test_random(8, 0, 120, 4, 5);
+    "reset_mid":                                 test_reset_mid();
+    "litmus_mp":                                 test_litmus("mp", 6);
+    "litmus_sb":                                 test_litmus("sb", 6);
+    "litmus_wrc":                                test_litmus("wrc", 6);
+    "litmus_iriw":                               test_litmus("iriw", 6);
+    "litmus_corr":                               test_litmus("corr", 6);
+    "poll_flag":                                 test_poll_flag();
+    "acq_storm":                                 test_acq_storm();
+    "mp_interleave":                             test_mp_interleave();
+    "mem_err":                                   test_mem_err();
+    "hit_bw", "hit_bw_long":                     test_hit_bw();
+    "miss_bw", "miss_bw_long":                   test_miss_bw();
+    "acq_latency":                               test_acq_latency();
+    "rel_latency":                               test_rel_latency();
+    "smem":                                      test_smem();
+    "regs":                                      test_regs();
+    "detect_stale", "detect_dup", "detect_drop": test_random(4, 0, 150, 4, 3);
+    default:                                     tb_error($sformatf("unknown test %s", test_name));
+  endcase
+  finish_test();
+end

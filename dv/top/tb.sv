@@ -1,0 +1,476 @@
+// =============================================================================
+// tb.sv
+// Top-level testbench: memory model, litmus and targets
+// =============================================================================
+
+module tb
+  import pbl_pkg::*;
+  import pbl_tb_pkg::*;
+  import pbl_ref_model::*;
+#(
+    parameter int NUM_SM     = 1,
+    parameter int NUM_SLICE  = 1,
+    parameter int SLICE_SETS = 64,
+    parameter int VARIANT    = 0
+);
+
+  // ===========================================================================
+  // Clock, reset and time
+  // ===========================================================================
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+  always @(negedge clk) cycle++;
+
+  // ===========================================================================
+  // Block ports
+  // ===========================================================================
+  logic    [      NUM_SM-1:0]                  sm_req_valid;
+  sm_req_t [      NUM_SM-1:0]                  sm_req;
+  logic    [      NUM_SM-1:0]                  sm_req_ready;
+  logic    [      NUM_SM-1:0]                  sm_rsp_valid;
+  sm_rsp_t [      NUM_SM-1:0]                  sm_rsp;
+  logic    [      NUM_SM-1:0]                  sm_rsp_ready;
+  logic    [      NUM_SM-1:0]                  smem_en;
+  logic    [      NUM_SM-1:0][ NUM_SECTOR-1:0] smem_we;
+  logic    [      NUM_SM-1:0][SMEM_ADDR_W-1:0] smem_addr;
+  logic    [      NUM_SM-1:0][     LINE_W-1:0] smem_wdata;
+  logic    [      NUM_SM-1:0][     LINE_W-1:0] smem_rdata;
+  logic    [      NUM_SM-1:0]                  sm_idle_req;
+  logic    [      NUM_SM-1:0]                  sm_idle_ack;
+
+  logic    [   NUM_SLICE-1:0]                  mem_awvalid;
+  logic    [   NUM_SLICE-1:0]                  mem_awready;
+  logic    [   NUM_SLICE-1:0][   MEM_ID_W-1:0] mem_awid;
+  logic    [   NUM_SLICE-1:0][       PA_W-1:0] mem_awaddr;
+  logic    [   NUM_SLICE-1:0][            7:0] mem_awlen;
+  logic    [   NUM_SLICE-1:0][            2:0] mem_awsize;
+  logic    [   NUM_SLICE-1:0][            1:0] mem_awburst;
+  logic    [   NUM_SLICE-1:0]                  mem_wvalid;
+  logic    [   NUM_SLICE-1:0]                  mem_wready;
+  logic    [   NUM_SLICE-1:0][ AXI_DATA_W-1:0] mem_wdata;
+  logic    [   NUM_SLICE-1:0][ AXI_STRB_W-1:0] mem_wstrb;
+  logic    [   NUM_SLICE-1:0]                  mem_wlast;
+  logic    [   NUM_SLICE-1:0]                  mem_bvalid;
+  logic    [   NUM_SLICE-1:0]                  mem_bready;
+  logic    [   NUM_SLICE-1:0][   MEM_ID_W-1:0] mem_bid;
+  logic    [   NUM_SLICE-1:0][            1:0] mem_bresp;
+  logic    [   NUM_SLICE-1:0]                  mem_arvalid;
+  logic    [   NUM_SLICE-1:0]                  mem_arready;
+  logic    [   NUM_SLICE-1:0][   MEM_ID_W-1:0] mem_arid;
+  logic    [   NUM_SLICE-1:0][       PA_W-1:0] mem_araddr;
+  logic    [   NUM_SLICE-1:0][            7:0] mem_arlen;
+  logic    [   NUM_SLICE-1:0][            2:0] mem_arsize;
+  logic    [   NUM_SLICE-1:0][            1:0] mem_arburst;
+  logic    [   NUM_SLICE-1:0]                  mem_rvalid;
+  logic    [   NUM_SLICE-1:0]                  mem_rready;
+  logic    [   NUM_SLICE-1:0][   MEM_ID_W-1:0] mem_rid;
+  logic    [   NUM_SLICE-1:0][ AXI_DATA_W-1:0] mem_rdata;
+  logic    [   NUM_SLICE-1:0][            1:0] mem_rresp;
+  logic    [   NUM_SLICE-1:0]                  mem_rlast;
+
+  logic                                        apb_psel;
+  logic                                        apb_penable;
+  logic                                        apb_pwrite;
+  logic    [  APB_ADDR_W-1:0]                  apb_paddr;
+  logic    [  APB_DATA_W-1:0]                  apb_pwdata;
+  logic    [APB_DATA_W/8-1:0]                  apb_pstrb;
+  logic    [             2:0]                  apb_pprot;
+  logic    [  APB_DATA_W-1:0]                  apb_prdata;
+  logic                                        apb_pready;
+  logic                                        apb_pslverr;
+  logic                                        irq;
+
+  // ===========================================================================
+  // Reset-time port checks
+  // ===========================================================================
+  logic                                        ports_open;
+  logic                                        rst_seen;
+  logic                                        reset_armed = 1'b0;
+
+  always @(posedge clk) begin
+    rst_seen <= !rst_n;
+    if (!rst_n) reset_armed <= 1'b1;
+    if (!rst_n) ports_open <= 1'b0;
+    else if (sm_req_ready != '0) ports_open <= 1'b1;
+    if (!rst_n && rst_seen && apb_pready) tb_error("APB PREADY high while in reset");
+  end
+
+  // ===========================================================================
+  // Block under test
+  // ===========================================================================
+  if (VARIANT == 0) begin : g_variant_d
+    // The host port is offered a transfer until the first SM port opens,
+    // and must not take it
+    logic host_probe;
+    logic host_awready;
+    logic host_wready;
+    logic host_arready;
+
+    assign host_probe = !ports_open;
+
+    always @(posedge clk) begin
+      if (host_probe && reset_armed && (host_awready || host_wready || host_arready))
+        tb_error("host port accepted a transfer before reset and init ended");
+    end
+
+    pbl_top_d #(
+        .NUM_SM    (NUM_SM),
+        .NUM_SLICE (NUM_SLICE),
+        .SLICE_SETS(SLICE_SETS)
+    ) u_dut (
+        .i_clk         (clk),
+        .i_rst_n       (rst_n),
+        .i_sm_req_valid(sm_req_valid),
+        .i_sm_req      (sm_req),
+        .o_sm_req_ready(sm_req_ready),
+        .o_sm_rsp_valid(sm_rsp_valid),
+        .o_sm_rsp      (sm_rsp),
+        .i_sm_rsp_ready(sm_rsp_ready),
+        .i_smem_en     (smem_en),
+        .i_smem_we     (smem_we),
+        .i_smem_addr   (smem_addr),
+        .i_smem_wdata  (smem_wdata),
+        .o_smem_rdata  (smem_rdata),
+        .o_sm_idle_req (sm_idle_req),
+        .i_sm_idle_ack (sm_idle_ack),
+        .o_mem_awvalid (mem_awvalid),
+        .i_mem_awready (mem_awready),
+        .o_mem_awid    (mem_awid),
+        .o_mem_awaddr  (mem_awaddr),
+        .o_mem_awlen   (mem_awlen),
+        .o_mem_awsize  (mem_awsize),
+        .o_mem_awburst (mem_awburst),
+        .o_mem_wvalid  (mem_wvalid),
+        .i_mem_wready  (mem_wready),
+        .o_mem_wdata   (mem_wdata),
+        .o_mem_wstrb   (mem_wstrb),
+        .o_mem_wlast   (mem_wlast),
+        .i_mem_bvalid  (mem_bvalid),
+        .o_mem_bready  (mem_bready),
+        .i_mem_bid     (mem_bid),
+        .i_mem_bresp   (mem_bresp),
+        .o_mem_arvalid (mem_arvalid),
+        .i_mem_arready (mem_arready),
+        .o_mem_arid    (mem_arid),
+        .o_mem_araddr  (mem_araddr),
+        .o_mem_arlen   (mem_arlen),
+        .o_mem_arsize  (mem_arsize),
+        .o_mem_arburst (mem_arburst),
+        .i_mem_rvalid  (mem_rvalid),
+        .o_mem_rready  (mem_rready),
+        .i_mem_rid     (mem_rid),
+        .i_mem_rdata   (mem_rdata),
+        .i_mem_rresp   (mem_rresp),
+        .i_mem_rlast   (mem_rlast),
+        .i_host_awvalid(host_probe),
+        .o_host_awready(host_awready),
+        .i_host_awid   ('0),
+        .i_host_awaddr ('0),
+        .i_host_awlen  ('0),
+        .i_host_awsize ('0),
+        .i_host_awburst('0),
+        .i_host_awlock (1'b0),
+        .i_host_awcache('0),
+        .i_host_awprot ('0),
+        .i_host_wvalid (host_probe),
+        .o_host_wready (host_wready),
+        .i_host_wdata  ('0),
+        .i_host_wstrb  ('0),
+        .i_host_wlast  (1'b0),
+        .o_host_bvalid (),
+        .i_host_bready (1'b1),
+        .o_host_bid    (),
+        .o_host_bresp  (),
+        .i_host_arvalid(host_probe),
+        .o_host_arready(host_arready),
+        .i_host_arid   ('0),
+        .i_host_araddr ('0),
+        .i_host_arlen  ('0),
+        .i_host_arsize ('0),
+        .i_host_arburst('0),
+        .i_host_arlock (1'b0),
+        .i_host_arcache('0),
+        .i_host_arprot ('0),
+        .o_host_rvalid (),
+        .i_host_rready (1'b1),
+        .o_host_rid    (),
+        .o_host_rdata  (),
+        .o_host_rresp  (),
+        .o_host_rlast  (),
+        .i_apb_psel    (apb_psel),
+        .i_apb_penable (apb_penable),
+        .i_apb_pwrite  (apb_pwrite),
+        .i_apb_paddr   (apb_paddr),
+        .i_apb_pwdata  (apb_pwdata),
+        .i_apb_pstrb   (apb_pstrb),
+        .i_apb_pprot   (apb_pprot),
+        .o_apb_prdata  (apb_prdata),
+        .o_apb_pready  (apb_pready),
+        .o_apb_pslverr (apb_pslverr),
+        .o_irq         (irq)
+    );
+  end else begin : g_variant_i
+    logic                  sys_awvalid;
+    logic                  sys_awready;
+    logic [  SYS_ID_W-1:0] sys_awid;
+    logic [      PA_W-1:0] sys_awaddr;
+    logic [           7:0] sys_awlen;
+    logic [           2:0] sys_awsize;
+    logic [           1:0] sys_awburst;
+    logic [           5:0] sys_awatop;
+    logic                  sys_wvalid;
+    logic                  sys_wready;
+    logic [AXI_DATA_W-1:0] sys_wdata;
+    logic [AXI_STRB_W-1:0] sys_wstrb;
+    logic                  sys_wlast;
+    logic                  sys_bvalid;
+    logic                  sys_bready;
+    logic [  SYS_ID_W-1:0] sys_bid;
+    logic [           1:0] sys_bresp;
+    logic                  sys_arvalid;
+    logic                  sys_arready;
+    logic [  SYS_ID_W-1:0] sys_arid;
+    logic [      PA_W-1:0] sys_araddr;
+    logic [           7:0] sys_arlen;
+    logic [           2:0] sys_arsize;
+    logic [           1:0] sys_arburst;
+    logic                  sys_rvalid;
+    logic                  sys_rready;
+    logic [  SYS_ID_W-1:0] sys_rid;
+    logic [AXI_DATA_W-1:0] sys_rdata;
+    logic [           1:0] sys_rresp;
+    logic                  sys_rlast;
+
+    pbl_top_i #(
+        .NUM_SM    (NUM_SM),
+        .NUM_SLICE (NUM_SLICE),
+        .SLICE_SETS(SLICE_SETS)
+    ) u_dut (
+        .i_clk         (clk),
+        .i_rst_n       (rst_n),
+        .i_sm_req_valid(sm_req_valid),
+        .i_sm_req      (sm_req),
+        .o_sm_req_ready(sm_req_ready),
+        .o_sm_rsp_valid(sm_rsp_valid),
+        .o_sm_rsp      (sm_rsp),
+        .i_sm_rsp_ready(sm_rsp_ready),
+        .i_smem_en     (smem_en),
+        .i_smem_we     (smem_we),
+        .i_smem_addr   (smem_addr),
+        .i_smem_wdata  (smem_wdata),
+        .o_smem_rdata  (smem_rdata),
+        .o_sm_idle_req (sm_idle_req),
+        .i_sm_idle_ack (sm_idle_ack),
+        .o_mem_awvalid (mem_awvalid),
+        .i_mem_awready (mem_awready),
+        .o_mem_awid    (mem_awid),
+        .o_mem_awaddr  (mem_awaddr),
+        .o_mem_awlen   (mem_awlen),
+        .o_mem_awsize  (mem_awsize),
+        .o_mem_awburst (mem_awburst),
+        .o_mem_wvalid  (mem_wvalid),
+        .i_mem_wready  (mem_wready),
+        .o_mem_wdata   (mem_wdata),
+        .o_mem_wstrb   (mem_wstrb),
+        .o_mem_wlast   (mem_wlast),
+        .i_mem_bvalid  (mem_bvalid),
+        .o_mem_bready  (mem_bready),
+        .i_mem_bid     (mem_bid),
+        .i_mem_bresp   (mem_bresp),
+        .o_mem_arvalid (mem_arvalid),
+        .i_mem_arready (mem_arready),
+        .o_mem_arid    (mem_arid),
+        .o_mem_araddr  (mem_araddr),
+        .o_mem_arlen   (mem_arlen),
+        .o_mem_arsize  (mem_arsize),
+        .o_mem_arburst (mem_arburst),
+        .i_mem_rvalid  (mem_rvalid),
+        .o_mem_rready  (mem_rready),
+        .i_mem_rid     (mem_rid),
+        .i_mem_rdata   (mem_rdata),
+        .i_mem_rresp   (mem_rresp),
+        .i_mem_rlast   (mem_rlast),
+        .o_sys_awvalid (sys_awvalid),
+        .i_sys_awready (sys_awready),
+        .o_sys_awid    (sys_awid),
+        .o_sys_awaddr  (sys_awaddr),
+        .o_sys_awlen   (sys_awlen),
+        .o_sys_awsize  (sys_awsize),
+        .o_sys_awburst (sys_awburst),
+        .o_sys_awlock  (),
+        .o_sys_awcache (),
+        .o_sys_awprot  (),
+        .o_sys_awsnoop (),
+        .o_sys_awdomain(),
+        .o_sys_awatop  (sys_awatop),
+        .o_sys_wvalid  (sys_wvalid),
+        .i_sys_wready  (sys_wready),
+        .o_sys_wdata   (sys_wdata),
+        .o_sys_wstrb   (sys_wstrb),
+        .o_sys_wlast   (sys_wlast),
+        .i_sys_bvalid  (sys_bvalid),
+        .o_sys_bready  (sys_bready),
+        .i_sys_bid     (sys_bid),
+        .i_sys_bresp   (sys_bresp),
+        .o_sys_arvalid (sys_arvalid),
+        .i_sys_arready (sys_arready),
+        .o_sys_arid    (sys_arid),
+        .o_sys_araddr  (sys_araddr),
+        .o_sys_arlen   (sys_arlen),
+        .o_sys_arsize  (sys_arsize),
+        .o_sys_arburst (sys_arburst),
+        .o_sys_arlock  (),
+        .o_sys_arcache (),
+        .o_sys_arprot  (),
+        .o_sys_arsnoop (),
+        .o_sys_ardomain(),
+        .i_sys_rvalid  (sys_rvalid),
+        .o_sys_rready  (sys_rready),
+        .i_sys_rid     (sys_rid),
+        .i_sys_rdata   (sys_rdata),
+        .i_sys_rresp   (sys_rresp),
+        .i_sys_rlast   (sys_rlast),
+        .i_apb_psel    (apb_psel),
+        .i_apb_penable (apb_penable),
+        .i_apb_pwrite  (apb_pwrite),
+        .i_apb_paddr   (apb_paddr),
+        .i_apb_pwdata  (apb_pwdata),
+        .i_apb_pstrb   (apb_pstrb),
+        .i_apb_pprot   (apb_pprot),
+        .o_apb_prdata  (apb_prdata),
+        .o_apb_pready  (apb_pready),
+        .o_apb_pslverr (apb_pslverr),
+        .o_irq         (irq)
+    );
+
+    // Host memory behind the coherent fabric shares the one image; AXI5
+    // atomics are not modelled, so any that leave are reported
+    always @(posedge clk) begin
+      if (rst_n && sys_awvalid && sys_awready && sys_awatop != 6'd0)
+        tb_error($sformatf("system port atomic (AWATOP %02x) is not modelled", sys_awatop));
+    end
+
+    pbl_mem_model #(
+        .PORT(MAX_SLICE - 1),
+        .ID_W(SYS_ID_W)
+    ) u_host_mem (
+        .i_clk    (clk),
+        .i_rst_n  (rst_n),
+        .i_awvalid(sys_awvalid),
+        .o_awready(sys_awready),
+        .i_awid   (sys_awid),
+        .i_awaddr (sys_awaddr),
+        .i_awlen  (sys_awlen),
+        .i_awsize (sys_awsize),
+        .i_awburst(sys_awburst),
+        .i_wvalid (sys_wvalid),
+        .o_wready (sys_wready),
+        .i_wdata  (sys_wdata),
+        .i_wstrb  (sys_wstrb),
+        .i_wlast  (sys_wlast),
+        .o_bvalid (sys_bvalid),
+        .i_bready (sys_bready),
+        .o_bid    (sys_bid),
+        .o_bresp  (sys_bresp),
+        .i_arvalid(sys_arvalid),
+        .o_arready(sys_arready),
+        .i_arid   (sys_arid),
+        .i_araddr (sys_araddr),
+        .i_arlen  (sys_arlen),
+        .i_arsize (sys_arsize),
+        .i_arburst(sys_arburst),
+        .o_rvalid (sys_rvalid),
+        .i_rready (sys_rready),
+        .o_rid    (sys_rid),
+        .o_rdata  (sys_rdata),
+        .o_rresp  (sys_rresp),
+        .o_rlast  (sys_rlast)
+    );
+  end
+
+  // ===========================================================================
+  // Models
+  // ===========================================================================
+  for (genvar sm = 0; sm < NUM_SM; sm++) begin : g_sm
+    pbl_sm_bfm #(
+        .SM_ID(sm)
+    ) u_sm (
+        .i_clk       (clk),
+        .i_rst_n     (rst_n),
+        .o_req_valid (sm_req_valid[sm]),
+        .o_req       (sm_req[sm]),
+        .i_req_ready (sm_req_ready[sm]),
+        .i_rsp_valid (sm_rsp_valid[sm]),
+        .i_rsp       (sm_rsp[sm]),
+        .o_rsp_ready (sm_rsp_ready[sm]),
+        .o_smem_en   (smem_en[sm]),
+        .o_smem_we   (smem_we[sm]),
+        .o_smem_addr (smem_addr[sm]),
+        .o_smem_wdata(smem_wdata[sm]),
+        .i_smem_rdata(smem_rdata[sm]),
+        .i_idle_req  (sm_idle_req[sm]),
+        .o_idle_ack  (sm_idle_ack[sm])
+    );
+  end
+
+  for (genvar port = 0; port < NUM_SLICE; port++) begin : g_mem
+    pbl_mem_model #(
+        .PORT(port)
+    ) u_mem (
+        .i_clk    (clk),
+        .i_rst_n  (rst_n),
+        .i_awvalid(mem_awvalid[port]),
+        .o_awready(mem_awready[port]),
+        .i_awid   (mem_awid[port]),
+        .i_awaddr (mem_awaddr[port]),
+        .i_awlen  (mem_awlen[port]),
+        .i_awsize (mem_awsize[port]),
+        .i_awburst(mem_awburst[port]),
+        .i_wvalid (mem_wvalid[port]),
+        .o_wready (mem_wready[port]),
+        .i_wdata  (mem_wdata[port]),
+        .i_wstrb  (mem_wstrb[port]),
+        .i_wlast  (mem_wlast[port]),
+        .o_bvalid (mem_bvalid[port]),
+        .i_bready (mem_bready[port]),
+        .o_bid    (mem_bid[port]),
+        .o_bresp  (mem_bresp[port]),
+        .i_arvalid(mem_arvalid[port]),
+        .o_arready(mem_arready[port]),
+        .i_arid   (mem_arid[port]),
+        .i_araddr (mem_araddr[port]),
+        .i_arlen  (mem_arlen[port]),
+        .i_arsize (mem_arsize[port]),
+        .i_arburst(mem_arburst[port]),
+        .o_rvalid (mem_rvalid[port]),
+        .i_rready (mem_rready[port]),
+        .o_rid    (mem_rid[port]),
+        .o_rdata  (mem_rdata[port]),
+        .o_rresp  (mem_rresp[port]),
+        .o_rlast  (mem_rlast[port])
+    );
+  end
+
+  pbl_apb_bfm u_apb (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .o_psel   (apb_psel),
+      .o_penable(apb_penable),
+      .o_pwrite (apb_pwrite),
+      .o_paddr  (apb_paddr),
+      .o_pwdata (apb_pwdata),
+      .o_pstrb  (apb_pstrb),
+      .o_pprot  (apb_pprot),
+      .i_prdata (apb_prdata),
+      .i_pready (apb_pready),
+      .i_pslverr(apb_pslverr)
+  );
+
+  // ===========================================================================
+  // Test scenarios
+  // ===========================================================================
+  `include "pbl_top_tests.svh"
+
+endmodule
