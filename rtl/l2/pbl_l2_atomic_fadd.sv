@@ -1,0 +1,216 @@
+// =============================================================================
+// pbl_l2_atomic_fadd.sv
+// Three-stage IEEE 754 binary adder, nearest even
+// =============================================================================
+
+module pbl_l2_atomic_fadd #(
+    parameter int EXP_W = 8,
+    parameter int MAN_W = 23,
+    parameter int FP_W  = 1 + EXP_W + MAN_W
+) (
+    input  logic            i_clk,
+    input  logic            i_rst_n,
+    input  logic            i_valid,
+    input  logic [FP_W-1:0] i_a,
+    input  logic [FP_W-1:0] i_b,
+    output logic            o_valid,
+    output logic [FP_W-1:0] o_sum
+);
+
+  localparam int PREC = MAN_W + 1;
+  localparam int EXT_W = PREC + 3;
+  localparam int SUM_W = EXT_W + 1;
+  localparam int LZC_W = $clog2(EXT_W + 1);
+  localparam int CMP_W = ((EXP_W > LZC_W) ? EXP_W : LZC_W) + 1;
+  localparam int SHIFT_W = $clog2(EXT_W + 1);
+
+  localparam logic [FP_W-1:0] QNAN = {1'b0, {EXP_W{1'b1}}, 1'b1, {(MAN_W - 1) {1'b0}}};
+  localparam logic [EXP_W-1:0] EXP_MAX = {EXP_W{1'b1}};
+
+  // ===========================================================================
+  // Stage 1: classify, swap and align
+  // ===========================================================================
+  logic               a_sign;
+  logic               b_sign;
+  logic [  EXP_W-1:0] a_exp;
+  logic [  EXP_W-1:0] b_exp;
+  logic [  MAN_W-1:0] a_man;
+  logic [  MAN_W-1:0] b_man;
+  logic               a_nan;
+  logic               b_nan;
+  logic               a_inf;
+  logic               b_inf;
+  logic               swap;
+  logic [   FP_W-1:0] larger;
+  logic [   FP_W-2:0] smaller;
+  logic [  EXP_W-1:0] big_exp;
+  logic [  EXP_W-1:0] small_exp;
+  logic [  EXP_W-1:0] exp_diff;
+  logic [SHIFT_W-1:0] shift_amt;
+  logic [   PREC-1:0] small_sig;
+  logic [2*EXT_W-1:0] small_wide;
+  logic [  EXT_W-1:0] small_aligned;
+
+  assign a_sign = i_a[FP_W-1];
+  assign b_sign = i_b[FP_W-1];
+  assign a_exp = i_a[FP_W-2-:EXP_W];
+  assign b_exp = i_b[FP_W-2-:EXP_W];
+  assign a_man = i_a[MAN_W-1:0];
+  assign b_man = i_b[MAN_W-1:0];
+  assign a_nan = (a_exp == EXP_MAX) && (a_man != '0);
+  assign b_nan = (b_exp == EXP_MAX) && (b_man != '0);
+  assign a_inf = (a_exp == EXP_MAX) && (a_man == '0);
+  assign b_inf = (b_exp == EXP_MAX) && (b_man == '0);
+
+  assign swap = i_b[FP_W-2:0] > i_a[FP_W-2:0];
+  assign larger = swap ? i_b : i_a;
+  assign smaller = swap ? i_a[FP_W-2:0] : i_b[FP_W-2:0];
+  assign big_exp = (larger[FP_W-2-:EXP_W] == '0) ? EXP_W'(1) : larger[FP_W-2-:EXP_W];
+  assign small_exp = (smaller[FP_W-2-:EXP_W] == '0) ? EXP_W'(1) : smaller[FP_W-2-:EXP_W];
+  assign exp_diff = big_exp - small_exp;
+  assign shift_amt = (exp_diff > EXP_W'(EXT_W)) ? SHIFT_W'(EXT_W) : SHIFT_W'(exp_diff);
+  assign small_sig = {smaller[FP_W-2-:EXP_W] != '0, smaller[MAN_W-1:0]};
+
+  // Bits shifted out of the smaller operand collapse into the sticky bit
+  assign small_wide = {small_sig, 3'b000, {EXT_W{1'b0}}} >> shift_amt;
+  assign small_aligned = {
+    small_wide[2*EXT_W-1:EXT_W+1], small_wide[EXT_W] | (|small_wide[EXT_W-1:0])
+  };
+
+  logic             s1_nan_r;
+  logic             s1_inf_r;
+  logic             s1_inf_sign_r;
+  logic             s1_sign_r;
+  logic             s1_sub_r;
+  logic [EXP_W-1:0] s1_exp_r;
+  logic [EXT_W-1:0] s1_big_r;
+  logic [EXT_W-1:0] s1_small_r;
+
+  always_ff @(posedge i_clk) begin
+    s1_nan_r      <= a_nan || b_nan || (a_inf && b_inf && (a_sign != b_sign));
+    s1_inf_r      <= a_inf || b_inf;
+    s1_inf_sign_r <= a_inf ? a_sign : b_sign;
+    s1_sign_r     <= larger[FP_W-1];
+    s1_sub_r      <= a_sign ^ b_sign;
+    s1_exp_r      <= big_exp;
+    s1_big_r      <= {larger[FP_W-2-:EXP_W] != '0, larger[MAN_W-1:0], 3'b000};
+    s1_small_r    <= small_aligned;
+  end
+
+  // ===========================================================================
+  // Stage 2: add and count leading zeros
+  // ===========================================================================
+  logic [SUM_W-1:0] sum;
+  logic [LZC_W-1:0] lead_zeros;
+
+  assign sum = s1_sub_r ? ({1'b0, s1_big_r} - {1'b0, s1_small_r})
+                        : ({1'b0, s1_big_r} + {1'b0, s1_small_r});
+
+  always_comb begin
+    lead_zeros = LZC_W'(EXT_W);
+    for (int bit_idx = 0; bit_idx < EXT_W; bit_idx++) begin
+      if (sum[bit_idx]) lead_zeros = LZC_W'(EXT_W - 1 - bit_idx);
+    end
+  end
+
+  logic             s2_nan_r;
+  logic             s2_inf_r;
+  logic             s2_inf_sign_r;
+  logic             s2_sign_r;
+  logic             s2_zero_r;
+  logic [EXP_W-1:0] s2_exp_r;
+  logic [SUM_W-1:0] s2_sum_r;
+  logic [LZC_W-1:0] s2_lz_r;
+
+  always_ff @(posedge i_clk) begin
+    s2_nan_r      <= s1_nan_r;
+    s2_inf_r      <= s1_inf_r;
+    s2_inf_sign_r <= s1_inf_sign_r;
+    s2_sign_r     <= s1_sign_r;
+    s2_zero_r     <= (sum == '0) && s1_sub_r;
+    s2_exp_r      <= s1_exp_r;
+    s2_sum_r      <= sum;
+    s2_lz_r       <= lead_zeros;
+  end
+
+  // ===========================================================================
+  // Stage 3: normalize, round and pack
+  // ===========================================================================
+  logic [CMP_W-1:0] norm_shift;
+  logic [EXT_W-1:0] norm;
+  logic [CMP_W-1:0] norm_exp;
+  logic [ PREC-1:0] mant;
+  logic             round_up;
+  logic [   PREC:0] mant_rounded;
+  logic [ PREC-1:0] mant_final;
+  logic [CMP_W-1:0] exp_final;
+  logic             overflow;
+  logic [ FP_W-1:0] packed_sum;
+
+  // A result below the normal range stops shifting at exponent 1 and becomes
+  // denormal, which the missing hidden bit encodes as exponent 0.
+  always_comb begin
+    if (s2_sum_r[EXT_W]) begin
+      norm_shift = '0;
+      norm       = {s2_sum_r[EXT_W:2], s2_sum_r[1] | s2_sum_r[0]};
+      norm_exp   = CMP_W'(s2_exp_r) + 1'b1;
+    end else begin
+      norm_shift = (CMP_W'(s2_lz_r) < CMP_W'(s2_exp_r)) ? CMP_W'(s2_lz_r) : CMP_W'(s2_exp_r) - 1'b1;
+      norm = s2_sum_r[EXT_W-1:0] << norm_shift;
+      norm_exp = CMP_W'(s2_exp_r) - norm_shift;
+    end
+  end
+
+  assign mant         = norm[EXT_W-1:3];
+  assign round_up     = norm[2] && (norm[1] || norm[0] || mant[0]);
+  assign mant_rounded = {1'b0, mant} + (PREC + 1)'(round_up);
+  assign mant_final   = mant_rounded[PREC] ? mant_rounded[PREC:1] : mant_rounded[PREC-1:0];
+  assign exp_final    = mant_rounded[PREC] ? norm_exp + 1'b1 : norm_exp;
+  assign overflow     = exp_final >= CMP_W'(EXP_MAX);
+
+  always_comb begin
+    if (s2_nan_r) begin
+      packed_sum = QNAN;
+    end else if (s2_inf_r || overflow) begin
+      packed_sum = {(s2_inf_r ? s2_inf_sign_r : s2_sign_r), EXP_MAX, {MAN_W{1'b0}}};
+    end else if (s2_zero_r) begin
+      packed_sum = '0;
+    end else begin
+      packed_sum = {
+        s2_sign_r,
+        (mant_final[PREC-1] ? exp_final[EXP_W-1:0] : {EXP_W{1'b0}}),
+        mant_final[MAN_W-1:0]
+      };
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_sum <= packed_sum;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Valid pipe
+  // ---------------------------------------------------------------------------
+  logic [2:0] valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[1:0], i_valid};
+    end
+  end
+
+  assign o_valid = valid_r[2];
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // Every NaN leaving the adder is the canonical quiet NaN
+  a_canonical_nan :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_valid && (o_sum[FP_W-2-:EXP_W] == EXP_MAX) && (o_sum[MAN_W-1:0] != '0)) |-> (o_sum == QNAN));
+`endif
+
+endmodule

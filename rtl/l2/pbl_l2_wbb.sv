@@ -1,0 +1,261 @@
+// =============================================================================
+// pbl_l2_wbb.sv
+// Write-back buffer and pending-write table
+// =============================================================================
+
+module pbl_l2_wbb
+  import pbl_pkg::*;
+  import pbl_l2_data_pkg::*;
+(
+    input  logic                                            i_clk,
+    input  logic                                            i_rst_n,
+    // Allocation from T4
+    input  logic                                            i_alloc_valid,
+    input  wb_alloc_t                                       i_alloc,
+    output logic        [   WBB_IDX_W-1:0]                  o_alloc_idx,
+    output logic        [     WBB_IDX_W:0]                  o_free_cnt,
+    // Eviction data from the banks
+    input  logic        [  NUM_SECTOR-1:0]                  i_evict_valid,
+    input  evict_beat_t [  NUM_SECTOR-1:0]                  i_evict,
+    // Pending-write lookups
+    input  logic        [             1:0][LINE_ADDR_W-1:0] i_pw_line,
+    output logic        [             1:0]                  o_pw_hit,
+    output logic                                            o_pw_release,
+    // Write-back requests to the memory port
+    output logic                                            o_wr_valid,
+    output wr_req_t                                         o_wr,
+    input  logic                                            i_wr_ready,
+    // Beat data reads
+    input  logic                                            i_rd_en,
+    input  logic        [SECTOR_IDX_W-1:0]                  i_rd_sector,
+    input  logic        [   WBB_IDX_W-1:0]                  i_rd_idx,
+    output logic        [    SECTOR_W-1:0]                  o_rd_data,
+    output logic        [SECTOR_BYTES-1:0]                  o_rd_mask,
+    // Last W beat accepted
+    input  logic                                            i_sent_valid,
+    input  logic        [   WBB_IDX_W-1:0]                  i_sent_idx,
+    // Write responses
+    input  logic                                            i_b_valid,
+    input  logic        [    MEM_ID_W-1:0]                  i_b_id,
+    input  logic                                            i_b_err,
+    // Status
+    output logic        [  NUM_BUCKET-1:0]                  o_bucket_busy,
+    output logic                                            o_wr_err,
+    output logic        [        PA_W-1:0]                  o_wr_err_addr
+);
+
+  localparam int PW_IDX_W = $clog2(PW_DEPTH);
+
+  // ===========================================================================
+  // Write-back entries
+  // ===========================================================================
+  logic [WBB_DEPTH-1:0]                  wb_valid_r;
+  logic [WBB_DEPTH-1:0]                  wb_queued_r;
+  logic [WBB_DEPTH-1:0][LINE_ADDR_W-1:0] wb_line_r;
+  logic [WBB_DEPTH-1:0][ NUM_SECTOR-1:0] wb_expect_r;
+  logic [WBB_DEPTH-1:0][ NUM_SECTOR-1:0] wb_arrived_r;
+  logic [WBB_DEPTH-1:0][   PW_IDX_W-1:0] wb_pw_r;
+  logic [  WBB_IDX_W:0]                  wb_free_r;
+  logic [WBB_DEPTH-1:0]                  wb_ready;
+  logic [WBB_DEPTH-1:0]                  wb_grant;
+  logic [WBB_IDX_W-1:0]                  wb_grant_idx;
+  logic                                  wb_any_ready;
+  logic                                  wr_take;
+
+  // ===========================================================================
+  // Pending writes
+  // ===========================================================================
+  logic [ PW_DEPTH-1:0]                  pw_valid_r;
+  logic [ PW_DEPTH-1:0][LINE_ADDR_W-1:0] pw_line_r;
+  logic [ PW_DEPTH-1:0][   BUCKET_W-1:0] pw_bucket_r;
+  logic [   PW_IDX_W:0]                  pw_free_r;
+  logic [ PW_IDX_W-1:0]                  pw_alloc_idx;
+  logic [ PW_IDX_W-1:0]                  b_idx;
+
+  // ---------------------------------------------------------------------------
+  // Free entry search
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    o_alloc_idx = '0;
+    for (int entry = WBB_DEPTH - 1; entry >= 0; entry--) begin
+      if (!wb_valid_r[entry]) o_alloc_idx = WBB_IDX_W'(entry);
+    end
+    pw_alloc_idx = '0;
+    for (int entry = PW_DEPTH - 1; entry >= 0; entry--) begin
+      if (!pw_valid_r[entry]) pw_alloc_idx = PW_IDX_W'(entry);
+    end
+  end
+
+  // Both tables must have room, so the smaller count is reported
+  assign o_free_cnt = (pw_free_r < (PW_IDX_W + 1)'(wb_free_r)) ? (WBB_IDX_W + 1)'(pw_free_r) : wb_free_r;
+
+  // ---------------------------------------------------------------------------
+  // Entry state
+  // ---------------------------------------------------------------------------
+  assign b_idx = i_b_id[PW_IDX_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb_valid_r   <= '0;
+      wb_queued_r  <= '0;
+      wb_arrived_r <= '0;
+      wb_free_r    <= (WBB_IDX_W + 1)'(WBB_DEPTH);
+      pw_valid_r   <= '0;
+      pw_free_r    <= (PW_IDX_W + 1)'(PW_DEPTH);
+    end else begin
+      if (wr_take) wb_queued_r <= wb_queued_r | wb_grant;
+      if (i_alloc_valid) begin
+        wb_valid_r[o_alloc_idx]   <= 1'b1;
+        wb_queued_r[o_alloc_idx]  <= 1'b0;
+        wb_arrived_r[o_alloc_idx] <= '0;
+        pw_valid_r[pw_alloc_idx]  <= 1'b1;
+      end
+      for (int bank = 0; bank < NUM_SECTOR; bank++) begin
+        if (i_evict_valid[bank]) wb_arrived_r[i_evict[bank].idx][bank] <= 1'b1;
+      end
+      if (i_sent_valid) wb_valid_r[i_sent_idx] <= 1'b0;
+      if (i_b_valid) pw_valid_r[b_idx] <= 1'b0;
+      wb_free_r <= wb_free_r - (WBB_IDX_W + 1)'(i_alloc_valid) + (WBB_IDX_W + 1)'(i_sent_valid);
+      pw_free_r <= pw_free_r - (PW_IDX_W + 1)'(i_alloc_valid) + (PW_IDX_W + 1)'(i_b_valid);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_alloc_valid) begin
+      wb_line_r[o_alloc_idx]    <= i_alloc.line;
+      wb_expect_r[o_alloc_idx]  <= i_alloc.sector_mask;
+      wb_pw_r[o_alloc_idx]      <= pw_alloc_idx;
+      pw_line_r[pw_alloc_idx]   <= i_alloc.line;
+      pw_bucket_r[pw_alloc_idx] <= i_alloc.bucket;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lookups and status
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    o_pw_hit      = '0;
+    o_bucket_busy = '0;
+    for (int entry = 0; entry < PW_DEPTH; entry++) begin
+      for (int port = 0; port < 2; port++) begin
+        if (pw_valid_r[entry] && (pw_line_r[entry] == i_pw_line[port])) o_pw_hit[port] = 1'b1;
+      end
+      if (pw_valid_r[entry]) o_bucket_busy[pw_bucket_r[entry]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_pw_release <= 1'b0;
+      o_wr_err     <= 1'b0;
+    end else begin
+      o_pw_release <= i_b_valid;
+      o_wr_err     <= i_b_valid && i_b_err;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_b_valid) o_wr_err_addr <= {pw_line_r[b_idx], LINE_OFF_W'(0)};
+  end
+
+  // ===========================================================================
+  // Complete entries to the memory port
+  // ===========================================================================
+  for (genvar entry = 0; entry < WBB_DEPTH; entry++) begin : g_ready
+    assign wb_ready[entry] = wb_valid_r[entry] && !wb_queued_r[entry]
+                          && (wb_arrived_r[entry] == wb_expect_r[entry]);
+  end
+
+  pbl_rr_arb #(
+      .N    (WBB_DEPTH),
+      .IDX_W(WBB_IDX_W)
+  ) u_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (wb_ready),
+      .i_advance  (wr_take),
+      .o_grant    (wb_grant),
+      .o_grant_idx(wb_grant_idx),
+      .o_valid    (wb_any_ready)
+  );
+
+  assign o_wr_valid       = wb_any_ready;
+  assign wr_take          = wb_any_ready && i_wr_ready;
+  assign o_wr.idx         = wb_grant_idx;
+  assign o_wr.line        = wb_line_r[wb_grant_idx];
+  assign o_wr.sector_mask = wb_expect_r[wb_grant_idx];
+  assign o_wr.id          = MEM_ID_W'(wb_pw_r[wb_grant_idx]);
+
+  // ===========================================================================
+  // Line data, one RAM per sector
+  // ===========================================================================
+  logic [  NUM_SECTOR-1:0][SECTOR_BYTES+SECTOR_W-1:0] sector_rdata;
+  logic [SECTOR_IDX_W-1:0]                            rd_sector_r;
+
+  for (genvar sector = 0; sector < NUM_SECTOR; sector++) begin : g_data
+    pbl_sram_2p #(
+        .DEPTH(WBB_DEPTH),
+        .WIDTH(SECTOR_BYTES + SECTOR_W)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_ren  (i_rd_en && (i_rd_sector == SECTOR_IDX_W'(sector))),
+        .i_raddr(i_rd_idx),
+        .o_rdata(sector_rdata[sector]),
+        .i_wen  (i_evict_valid[sector]),
+        .i_waddr(i_evict[sector].idx),
+        .i_wdata({i_evict[sector].mask, i_evict[sector].data})
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rd_en) rd_sector_r <= i_rd_sector;
+  end
+
+  assign {o_rd_mask, o_rd_data} = sector_rdata[rd_sector_r];
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_alloc_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> (o_free_cnt != '0));
+  a_alloc_sectors :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_alloc_valid |-> (i_alloc.sector_mask != '0));
+  logic alloc_dup;
+
+  always_comb begin
+    alloc_dup = 1'b0;
+    for (int entry = 0; entry < PW_DEPTH; entry++) begin
+      if (pw_valid_r[entry] && (pw_line_r[entry] == i_alloc.line)) alloc_dup = 1'b1;
+    end
+  end
+
+  // A line is never written back twice at once; T1 and T3 park on a hit
+  a_alloc_new_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> !alloc_dup);
+  a_b_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_b_valid |-> (pw_valid_r[b_idx] && (i_b_id < MEM_ID_W'(PW_DEPTH))));
+  a_sent_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_sent_valid |-> (wb_valid_r[i_sent_idx] && wb_queued_r[i_sent_idx]));
+  a_free_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(wb_free_r) == (WBB_DEPTH - $countones(
+      wb_valid_r
+  )));
+  a_pw_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(pw_free_r) == (PW_DEPTH - $countones(
+      pw_valid_r
+  )));
+  for (genvar bank = 0; bank < NUM_SECTOR; bank++) begin : g_evict_check
+    a_evict_expected :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_evict_valid[bank] |-> (wb_valid_r[i_evict[bank].idx]
+        && wb_expect_r[i_evict[bank].idx][bank] && !wb_arrived_r[i_evict[bank].idx][bank]));
+  end
+`endif
+
+endmodule
