@@ -34,7 +34,7 @@ EXPECT_coherence-no_bump_close  := load returned a value older than a write visi
 EXPECT_coherence-flip_early     := a clean L2 copy of a device line is current
 EXPECT_coherence-rel_own_only   := load returned a value older than a write visible to it
 EXPECT_l2_pipe-t1_lookup_only   := load hit an invalid sector
-EXPECT_l2_pipe-one_cycle_fwd    := hit on a way that no longer holds the line
+EXPECT_l2_pipe-one_cycle_fwd    := no two ways hold one line
 
 model_of  = $(firstword $(subst -, ,$(1)))
 switch_of = $(shell echo $(word 2,$(subst -, ,$(1))) | tr a-z A-Z)
