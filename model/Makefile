@@ -80,11 +80,11 @@ $(BUILD)/%.bin: $(BUILD)/%.c
 	$(CC) $(CFLAGS) -o $@ $< -lpthread
 
 $(BUILD)/%.pass: $(BUILD)/%.bin
-	@rc=0; /usr/bin/time -f '%e' -o $(BUILD)/$*.time timeout $(TIMEOUT) $< > $(BUILD)/$*.log 2>&1 || rc=$$?; \
+	@rc=0; start=$$(date +%s); timeout $(TIMEOUT) $< > $(BUILD)/$*.log 2>&1 || rc=$$?; \
 	if [ $$rc -eq 124 ]; then echo "$*: FAIL, over $(TIMEOUT) s"; exit 1; fi; \
 	if [ $$rc -ne 0 ] || ! grep -q 'No error found' $(BUILD)/$*.log; then \
 	  grep -A2 'error trace for\|not hit' $(BUILD)/$*.log; echo "$*: FAIL, see $(BUILD)/$*.log"; exit 1; fi; \
-	echo "$*: pass, $$(grep -o '[0-9]* states, [0-9]* rules fired' $(BUILD)/$*.log), $$(cat $(BUILD)/$*.time) s"
+	echo "$*: pass, $$(grep -o '[0-9]* states, [0-9]* rules fired' $(BUILD)/$*.log), $$(( $$(date +%s) - start )) s"
 	@touch $@
 
 $(BUILD)/%.fail: $(BUILD)/%.bin

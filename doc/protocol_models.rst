@@ -1,0 +1,641 @@
+===============
+Protocol models
+===============
+
+The coherence and ordering rules of Poblano-L2 are checked in two Murphi
+models before the L1 and L2 coherence RTL is fixed. The message model
+(``model/pbl_coherence.m``) follows requests, fills, acknowledges and tokens
+between two L1s, two L2 slices, memory, a host and the migration sequencer, and
+treats any message that its receiver does not expect as an error. The pipeline
+model (``model/pbl_l2_pipe.m``) runs one slice tag pipeline cycle by cycle with
+its MSHR, pending-write and retry tables. Both are checked with rumur, whose C
+output is compiled with ``-O2 -mcx16``, and both run from ``make model``, which
+is not part of CI. Every run is limited to 300 s.
+
+Each model carries the rules of the specification as its design. A switch
+constant per rule restores the rule that the specification replaced, and
+``make model`` also runs the model with each switch set and requires the
+counterexample to appear, so every check is shown to be able to fail.
+
+1. Message model
+================
+
+1.1 Contents
+------------
+
+The table lists what the message model holds for each unit.
+
+.. list-table:: Message model contents
+   :header-rows: 1
+
+   * - Unit
+     - Modelled state and behaviour
+   * - L1 lines
+     - One line per address with line-valid, a 2-bit epoch and one byte. A line
+       hits only when it is valid and its epoch is current.
+   * - L1 MSHRs
+     - Two per SM, each with an address, an open bit and up to two merged
+       loads. A load merges only into an open MSHR. A fill answers every merged
+       load and is installed at the current epoch only if the MSHR is still
+       open.
+   * - L1 stores
+     - Write-through, no-write-allocate and update-if-hit. A store closes every
+       MSHR of its line.
+   * - Scoped loads
+     - CTA-scope loads may hit. GPU- and SYS-scope loads drop the L1 copy,
+       close the open MSHRs of the line and read L2 through a new MSHR.
+   * - Epoch scrub
+     - Two set groups, walked continuously and never restarted. An epoch value
+       may be bumped to once every group has been visited since it was last
+       current.
+   * - Fence engine
+     - Per warp, the loads not yet answered and the writes not yet
+       acknowledged. Per SM, two write generations with counts. The fence
+       table of the Poblano-L2 architecture plan, section 4, with the SYS
+       acquire order of :doc:`spec`, section 6.
+   * - Crossbar
+     - One in-order request queue and one in-order response queue per SM and
+       slice pair, four entries each, and a hold queue of three entries per
+       input.
+   * - L2 slice
+     - One way holding one line (tag, sector state invalid, clean or dirty,
+       and one byte), one MSHR with an ordered target list of three, and one
+       write-back buffer entry that stays in the pending-write table until its
+       B response.
+   * - Memory and host
+     - One byte per address. Memory reads are sampled and delivered as two
+       steps. In variant I both addresses are hc lines and a host agent writes
+       memory directly.
+   * - Variant I hc lines
+     - A store becomes a write-through that holds the line's MSHR, updates the
+       L2 copy and is acknowledged at the B response. SYS_ACQ drops the hc
+       lines of the slice.
+   * - Migration
+     - The bucket of address 0 moves from slice 0 to slice 1: hold at every
+       input, a drain token from every input, clean-invalidate, wait until the
+       slice holds nothing of the bucket, flip the table, release the held
+       flits in order.
+
+1.2 Size
+--------
+
+The model size is given below next to the design size.
+
+.. list-table:: Message model size
+   :header-rows: 1
+
+   * - Parameter
+     - Model
+     - Design
+   * - SMs, warps per SM
+     - 2, 2
+     - 16, 64
+   * - Slices, L2 ways per slice, L2 MSHRs per slice
+     - 2, 1, 1
+     - 16, 16 x 256 sets, 96
+   * - Addresses, bytes per address, values per address
+     - 2, 1, 3
+     - 40-bit, 128 B lines
+   * - L1 MSHRs, merged loads per MSHR
+     - 2, 2
+     - 32, 8
+   * - Epoch bits, scrub set groups
+     - 2, 2
+     - 3, 8
+   * - Write generations per SM
+     - 2
+     - not fixed by the plan
+   * - Outstanding loads per warp
+     - 2
+     - not limited by the protocol
+
+The epoch is cut to two bits so that four acquires bring a value back while a
+fill is outstanding, which keeps aliasing reachable at a smaller state space.
+
+1.3 Programs
+------------
+
+Each run explores every interleaving of every program below, starting from
+each as a separate start state. Address 0 is A and address 1 is B. ``st A=1``
+writes value 1, ``ld.gpu`` is a GPU-scope load and a bare ``ld`` is CTA
+scope.
+
+.. list-table:: Message model programs
+   :header-rows: 1
+
+   * - Program
+     - Warps
+     - Covers
+   * - 0 MP, GPU scope
+     - SM0 w0: ``st A=1; rel.gpu; st B=1``. SM1 w0: ``ld.gpu B; acq.gpu; ld A``.
+       SM1 w1: ``ld A``. Both addresses start in slice 0, and A migrates.
+     - Release cumulativity, acquire racing a fill, migration
+   * - 1 WRC on one SM
+     - SM0 w0: ``st A=1``. SM0 w1: ``ld A; ld A; rel.gpu; st B=1``. SM1 w0:
+       ``ld.gpu B; acq.gpu; ld A``. B is in slice 1.
+     - A write seen by update-if-hit before L2 has it
+   * - 2 Write-back race
+     - SM0 w0: ``st A=1; st B=1; ld A``. SM1 w0: ``ld A; ld A``. SM1 w1:
+       ``ld B; ld.gpu A``. A migrates.
+     - Dirty eviction, pending write, CoRR, migration
+   * - 3 MP, CTA scope
+     - SM0 w0: ``st A=1; rel.cta; st B=1; st A=2``. SM0 w1: ``ld A; ld B;
+       acq.cta; ld A``. SM1 w0: ``ld A; ld A``.
+     - CTA scope, two writes to one address, same-SM order
+   * - 4 Epoch aliasing
+     - SM0 w0: ``st A=1; rel.gpu; st B=1``. SM1 w1: ``ld A``. SM1 w0:
+       ``ld.gpu B; acq.gpu`` four times, then ``ld A``.
+     - An MSHR outstanding across an epoch wrap
+   * - 5 Host MP, variant I
+     - Host: ``st A=1; rel; st B=1``. SM1 w0: ``ld.sys B; acq.sys; ld A``.
+       SM1 w1: ``ld A; ld A``. A and B are hc lines in different slices.
+     - SYS acquire order, hc fills
+   * - 6 GPU MP on hc lines, variant I
+     - SM0 w0: ``st A=1; rel.sys; st B=1``. SM1 w0: ``ld.sys B; acq.sys;
+       ld A``. SM1 w1: ``ld A``.
+     - Write-through acknowledged at B
+
+1.4 Properties
+--------------
+
+A ghost coherence order is kept per address. A write takes its place in the
+order when it reaches its point of coherence: the L2 line for device lines and
+memory for hc lines. Each warp keeps, per address, the set of writes that its
+loads must not be older than. The set grows with the warp's own stores, the
+values its loads return and, at an acquire, the release snapshots of the
+writes it has read, when the scopes match. Two writes that have not yet
+reached L2 are ordered by their P3 order, which is legal only for writes of
+one SM. The properties are listed in the table below.
+
+.. list-table:: Message model properties
+   :header-rows: 1
+
+   * - Property
+     - Check
+   * - No load older than a write made visible to it
+     - Every returned value is checked against the warp's set when the load
+       was issued.
+   * - CoRR and per-SM same-address order
+     - Loads of one warp to one address never go back in the order. Writes of
+       one SM to one address reach L2 in P3 order.
+   * - A line is held by at most one slice
+     - Invariant.
+   * - No dirty byte dropped
+     - Invariant: the newest write of each address is in memory, in a dirty
+       L2 line or in a write-back not yet performed. A clean L2 copy of a
+       device line holds the newest write.
+   * - Every request answered exactly once
+     - A fill for a free MSHR, an acknowledge that no store expects and a
+       token answer that no acquire expects are errors. The model restarts
+       only when every warp has finished and every queue and table is empty.
+   * - Deadlock freedom
+     - rumur stuttering deadlock detection. The restart rule is the only
+       transition out of the finished state.
+
+Eight covers must also be reached, among them a flip waiting for a write-back
+of the moving bucket, four acquires bringing the epoch back with an MSHR
+outstanding, and a SYS_ACQ token waiting for an hc fill.
+
+1.5 Left out
+------------
+
+The message model leaves out atomics and the atomic unit, partial sectors
+(one byte per address, so a sector is invalid, clean or dirty), sector masks,
+the L1 and L2 pipelines (each message is handled in one step), way
+repartitioning and partition masks, the maintenance engine, errors, ECC and
+reset. Variant D host traffic through the crossbar is not modelled. Stores to
+an hc line behind an outstanding read or write-through of that line park
+rather than join the target list. Liveness is checked only as deadlock
+freedom: starvation of the scrub or of a release is not.
+
+2. Pipeline model
+=================
+
+2.1 Contents
+------------
+
+The model advances T0 to T4 together in one clock rule. Memory responses,
+write-back progress and SM pushes into the partition queues happen between
+clocks in any order. The table lists the stage behaviour.
+
+.. list-table:: Pipeline model stages
+   :header-rows: 1
+
+   * - Stage
+     - Behaviour
+   * - T0
+     - Selects a fill, then an MSHR replay, then a ready retry slot, then the
+       partition queues round-robin. An operation waits here one cycle when
+       the operation directly ahead of it is to the same set.
+   * - T1
+     - Reads the tag RAM before this cycle's T4 write and looks up the MSHR
+       and pending-write tables.
+   * - T3
+     - Takes the set state from the newest of the T4 operation, the writes
+       retired one and two cycles earlier and the T1 read. Repeats the MSHR
+       and pending-write lookups. Decides hit, join, allocate or park.
+   * - T4
+     - Writes the tag RAM, allocates or joins an MSHR, evicts the victim into
+       the pending-write table, answers, and pops the partition queue entry.
+       A park moves the entry to the partition's retry slot and squashes the
+       younger operations of that queue in T0 to T3.
+
+T2 holds no decision in the model, because its compare and victim choice are
+repeated in T3 on the forwarded state.
+
+2.2 Size
+--------
+
+The model size is given below.
+
+.. list-table:: Pipeline model size
+   :header-rows: 1
+
+   * - Parameter
+     - Model
+     - Design
+   * - Sets, ways
+     - 1, 2
+     - 256, 16
+   * - Partitions, way mask
+     - 2, one way each
+     - 8, registers
+   * - MSHRs, quota per partition, targets per MSHR
+     - 2, 1, 3
+     - 96, register, shared pool
+   * - Pending-write entries
+     - 1
+     - 64 or more
+   * - SMs, requests per SM, addresses
+     - 2, up to 3, 2
+     - 16, unbounded, 40-bit
+
+2.3 Programs
+------------
+
+The programs below are pushed into the partition queues at any time. SM0 is in
+partition 0 and SM1 in partition 1.
+
+.. list-table:: Pipeline model programs
+   :header-rows: 1
+
+   * - Program
+     - SM0
+     - SM1
+   * - 0 Quota park and squash
+     - ``ld A; ld B; st A=1``
+     - ``ld A; ld B``
+   * - 1 Two partitions miss one line
+     - ``st A=1; ld B; ld A``
+     - ``ld A; st A=2``
+   * - 2 Requests meet a fill
+     - ``ld A; st A=1; ld A``
+     - ``ld A; ld A; st B=1``
+
+2.4 Properties
+--------------
+
+The table lists the checks of the pipeline model.
+
+.. list-table:: Pipeline model properties
+   :header-rows: 1
+
+   * - Property
+     - Check
+   * - No two ways hold one line
+     - Invariant.
+   * - No allocation outside the partition mask
+     - Invariant on every valid way. The masks are fixed in the model.
+   * - Every request answered exactly once
+     - A second answer is an error. The model restarts only when every request
+       is answered and every table is empty.
+   * - No dirty byte dropped
+     - A load never returns a value older than a write acknowledged before the
+       load entered its queue. The newest write of each address is in memory,
+       in a dirty way or in the pending-write table.
+   * - Same-SM same-address order
+     - Writes of one SM to one address are performed in program order. A load
+       never returns a value older than an earlier store or load of its SM.
+   * - Deadlock freedom
+     - rumur stuttering deadlock detection.
+
+Seven covers must also be reached, among them a park for each reason, a full
+target list, a squash of a younger request and a T3 decision that uses the
+write retired two cycles earlier.
+
+2.5 Left out
+------------
+
+The pipeline model leaves out the data banks and their queues, atomics, ECC
+and correctable-error replay, the maintenance engine, tokens and migration,
+way freezing, and more than one set. With one set the one-cycle hold at T0
+keeps T3 and T4 from holding two operations at once, so the forwarding from
+the T4 operation is never used. The L1 install-versus-store forwarding (P2
+from P3 and from the write retired last cycle) is not modelled.
+
+3. Rules decided in the models
+==============================
+
+Building the models required the rules below, which the specification must
+state.
+
+.. list-table:: Rules decided
+   :header-rows: 1
+
+   * - Subject
+     - Rule
+   * - SYS acquire in variant I
+     - The L1 sends SYS_ACQ to every slice, waits for every answer, then bumps
+       its epoch, and only then completes the acquire.
+   * - SYS_ACQ at a slice
+     - A slice answers SYS_ACQ only after every hc read it had outstanding when
+       the token arrived has filled, and it then drops its hc lines. Without
+       the wait, a fill read from the host before the host's write is given to
+       a load issued after the acquire (section 4.2).
+   * - hc write-through
+     - The write-through holds the line's MSHR and reserves its way from
+       allocation to the B response. Loads to the line join its target list
+       and are answered from the updated copy. A second store to the line
+       parks until the MSHR is freed, so one line never has two system-port
+       writes outstanding.
+   * - L2 MSHR free
+     - An MSHR is freed after the T4 of its last replay, when its target list
+       is empty and no request to its line is in T3 or T4. Its way stays
+       reserved until then and is never a victim.
+   * - T3 lookups
+     - T3 repeats the MSHR and pending-write lookups, and decides on those
+       results, never on the T1 results.
+   * - T3 forwarding
+     - The forwarded set state includes the tag write retired two cycles
+       earlier, which is the write made in the cycle of the T1 read.
+   * - Target list full
+     - A request to a line whose MSHR target list is full parks with its own
+       reason and retries when the list has room or the MSHR is freed.
+   * - Retry slot
+     - A parked request re-enters T0 when its park reason clears (MSHR free
+       under quota, target list room, pending write answered, or a victim way
+       in the mask that is neither reserved nor dirty with the pending-write
+       table full). It may park again.
+   * - Replays
+     - An MSHR has one replay in the pipeline at a time, in target order.
+   * - Write generations
+     - A GPU or SYS release closes the open generation and waits until the
+       generation it closed is empty. It can close one only when the older
+       generation is empty.
+   * - Epoch reuse
+     - An epoch value may be bumped to once every set group has been visited
+       by the scrub since the value was last current.
+   * - Drain token
+     - The old slice answers a drain token when no MSHR of the bucket is
+       outstanding. The table flips only when the slice holds no line, MSHR or
+       pending write of the bucket.
+
+The second half of the MSHR free rule (no free while a matching request is in
+T3 or T4) did not change any result. Without it the pipeline model still
+passes, because the MSHR is freed by its last replay's T4 and the one-cycle
+same-set hold keeps any request to that set out of T3 in that cycle, while a
+request further back repeats its lookup in T3. The rule is kept, because it
+costs one compare and protects any later path that frees an MSHR outside a
+replay.
+
+4. Counterexamples
+==================
+
+Each counterexample below is the shortest trace that rumur reports, with one
+thread, when the switch named restores the replaced rule.
+
+4.1 SYS acquire bumps the epoch before the tokens
+--------------------------------------------------
+
+Switch ``OLD_SYS_ACQ``, program 5. The sequence is as follows.
+
+#. SM1 w1 loads A and SM1 w0 loads B at SYS scope. Slice 0 samples A = 0 from
+   the host.
+#. The host writes A = 1, releases and writes B = 1. Slice 1 samples B = 1.
+#. Both fills complete. The L1 installs A = 0 and B = 1 at epoch 0.
+#. SM1 w0 starts its SYS acquire and bumps the epoch to 1.
+#. SM1 w1 loads A again. It misses at epoch 1, allocates an open MSHR and
+   reaches slice 0 ahead of the SYS_ACQ token.
+#. Slice 0 still holds A = 0 and returns it. The L1 installs A = 0 at epoch 1.
+#. The tokens drop the hc lines and are answered. The acquire completes.
+#. SM1 w0 loads A and hits A = 0 in the L1.
+
+Expected: A = 1, because w0 read B = 1 and acquired at SYS scope. Seen: A = 0.
+
+4.2 SYS_ACQ does not wait for hc fills
+--------------------------------------
+
+Switch ``NO_FILL_WAIT``, program 5. The sequence is as follows.
+
+#. SM1 w1 loads A, and slice 0 samples A = 0 from the host. The fill is not
+   yet delivered.
+#. The host writes A = 1, releases and writes B = 1.
+#. SM1 w0 loads B at SYS scope and reads B = 1.
+#. SM1 w0 sends SYS_ACQ. Slice 0 has no valid hc line to drop, because A is
+   still filling, and answers at once. Slice 1 answers.
+#. The epoch bumps and closes w1's MSHR. The acquire completes.
+#. SM1 w0 loads A, allocates a new MSHR and joins the target list of the
+   outstanding L2 fill.
+#. The fill completes with A = 0 and answers both loads.
+
+Expected: A = 1. Seen: A = 0.
+
+4.3 The epoch bump leaves MSHRs open
+------------------------------------
+
+Switch ``NO_BUMP_CLOSE``, program 0. The sequence is as follows.
+
+#. Bucket A migrates to slice 1 before any access to A.
+#. SM1 w1 loads A and opens an L1 MSHR. In slice 1 the load misses and
+   allocates an MSHR, and memory returns A = 0.
+#. SM0 stores A = 1, which joins the L2 target list behind the load. The fill
+   answers the load with 0, then the store writes 1 and is acknowledged.
+#. SM0 releases at GPU scope and stores B = 1.
+#. SM1 w0 reads B = 1 and acquires at GPU scope. The bump does not close w1's
+   MSHR, whose fill (A = 0) is still in the response queue.
+#. SM1 w0 loads A and merges into that MSHR.
+
+Expected: A = 1. Seen: A = 0. Epoch aliasing (program 4) is the same fault
+with four bumps between the miss and the merge.
+
+4.4 The table flips before the write-back's B response
+------------------------------------------------------
+
+Switch ``FLIP_EARLY``, program 0. The sequence is as follows.
+
+#. SM0 stores A = 1. Slice 0 allocates the line dirty and acknowledges.
+#. The migration holds bucket A and the drain tokens are answered.
+#. The clean-invalidate moves A = 1 into the write-back buffer.
+#. The table flips while the write-back has not reached memory.
+#. SM1 w1 loads A. Slice 1 misses, reads memory and installs A = 0 clean.
+
+Expected: the flip waits for the B response, so slice 1 reads A = 1. Seen: a
+clean copy A = 0 in slice 1, older than the acknowledged A = 1.
+
+4.5 A release waits only for its own warp's writes
+--------------------------------------------------
+
+Switch ``REL_OWN_ONLY``, program 1. The sequence is as follows.
+
+#. SM0 w1 loads A. The fill installs A = 0 in SM0's L1.
+#. SM0 w0 stores A = 1. The L1 line is updated and the store heads for
+   slice 0.
+#. SM0 w1 loads A again and hits A = 1.
+#. SM0 w1 releases at GPU scope. It has no writes of its own, so it completes
+   at once. It stores B = 1, which slice 1 performs.
+#. SM1 w0 reads B = 1, acquires at GPU scope and loads A from slice 0 before
+   A = 1 arrives there.
+
+Expected: A = 1 (WRC). Seen: A = 0.
+
+4.6 T3 decides on the T1 MSHR lookup
+------------------------------------
+
+Switch ``T1_LOOKUP_ONLY``, pipeline program 0. The sequence is as follows.
+
+#. SM0 ``ld A`` is in T1 in cycle 3 and misses.
+#. SM1 ``ld A`` is in T1 in cycle 5 and finds no MSHR for A.
+#. In cycle 6 SM0's load allocates an MSHR and reserves way 0 for A at T4.
+#. In cycle 7 SM1's load is in T3. The forwarded set shows way 0 tagged A and
+   the stale lookup shows no MSHR, so it decides a hit.
+#. In cycle 8 it reads way 0, whose sector is still invalid.
+
+Expected: the load joins the MSHR and is answered from the fill. Seen: a hit
+on an invalid sector.
+
+4.7 T3 forwards only the write retired last cycle
+-------------------------------------------------
+
+Switch ``ONE_CYCLE_FWD``, pipeline program 1. The sequence is as follows.
+
+#. SM0 ``st A=1`` misses, and in cycle 6 its T4 writes way 0 dirty with A.
+#. SM1 ``ld A`` is in T1 in cycle 6 and reads the RAM before that write.
+#. In cycle 8 SM1's load is in T3. No write retired in cycle 7, and the write
+   of cycle 6 is not forwarded, so it sees A missing.
+#. In cycle 9 it allocates way 1 for A and an MSHR.
+
+Expected: a hit on way 0 returning 1. Seen: A in two ways, with a fill from
+memory that would return 0.
+
+5. Directed tests
+=================
+
+Each counterexample is a directed test for the unit testbenches. The table
+gives the sequence and the expected result.
+
+.. list-table:: Directed tests from the models
+   :header-rows: 1
+
+   * - Name
+     - Sequence
+     - Expected
+   * - ``sys_acq_bump_after_tokens``
+     - Variant I, A and B hc in different slices. SM1 warp 1 loads A (fills
+       0 into L1 and L2). The host writes A = 1, releases, writes B = 1. SM1
+       warp 0 loads B at SYS scope, then SYS acquires. While the acquire is
+       open, warp 1 loads A again, timed to reach slice 0 before the SYS_ACQ
+       token. Warp 0 then loads A at CTA scope.
+     - Warp 0 reads A = 1. The epoch bumps only after both slices answer.
+   * - ``sys_acq_waits_hc_fill``
+     - Variant I. SM1 warp 1 loads A and the host port holds the ReadOnce
+       response. The host writes A = 1, releases, writes B = 1. SM1 warp 0
+       loads B at SYS scope, SYS acquires, loads A. Then the host port returns
+       the held response with 0.
+     - Warp 0 reads A = 1. Slice 0 answers SYS_ACQ only after the held fill.
+   * - ``gpu_acq_closes_mshr``
+     - SM1 warp 1 misses on A and its fill is held in the response network.
+       SM0 stores A = 1 to L2, releases at GPU scope and stores B = 1. SM1
+       warp 0 reads B = 1, acquires at GPU scope and loads A. Repeat with four
+       acquires in a row between the miss and the load.
+     - Warp 0 reads A = 1. The old fill is not installed.
+   * - ``migration_flip_waits_b``
+     - SM0 stores A = 1. The memory model holds B responses on slice 0's port.
+       Migrate A's bucket from slice 0 to slice 1. SM1 loads A as soon as the
+       hold is released.
+     - The flip waits for the B response. SM1 reads A = 1.
+   * - ``wrc_release_cumulative``
+     - SM0 warp 1 loads A (line in L1). Slice 0's input is slowed. SM0 warp 0
+       stores A = 1. Warp 1 loads A (L1 hit, 1), releases at GPU scope, stores
+       B = 1 to slice 1. SM1 reads B = 1, acquires at GPU scope, loads A.
+     - SM1 reads A = 1. Warp 1's release waits for warp 0's acknowledge.
+   * - ``l2_t3_mshr_recheck``
+     - One slice. Partition 0 loads A (miss) and partition 1 loads A two cycles
+       later, to one set.
+     - Partition 1's load joins the MSHR and returns the fill data. No hit on
+       the reserved way.
+   * - ``l2_t3_fwd_two_cycles``
+     - One slice. Partition 0 stores A = 1 to a missing line (write allocate,
+       no fill). Partition 1 loads A so that its T1 read falls in the cycle of
+       the store's T4 write.
+     - Partition 1 hits and reads 1. A is in one way only.
+
+6. Results
+==========
+
+``make model`` (``make -C model``, parallel with ``-j``) builds every run
+and checks its result. The table gives the figures of the run on an 8-core
+machine that other builds shared. Times are the verifier's own and leave out
+the C compile, which takes one to four minutes for the message model.
+
+.. list-table:: Model runs
+   :header-rows: 1
+
+   * - Run
+     - States
+     - Rules fired
+     - Time
+     - Result
+   * - ``coherence``
+     - 707,013
+     - 2,710,306
+     - 82 s
+     - no error, 8 covers hit
+   * - ``l2_pipe``
+     - 177,374
+     - 300,876
+     - 2 s
+     - no error, 7 covers hit
+   * - ``coherence-old_sys_acq``
+     - 553,996
+     - 2,025,407
+     - 94 s
+     - counterexample 4.1
+   * - ``coherence-no_fill_wait``
+     - 443,953
+     - 1,588,075
+     - 87 s
+     - counterexample 4.2
+   * - ``coherence-no_bump_close``
+     - 373,681
+     - 1,328,956
+     - 86 s
+     - counterexample 4.3
+   * - ``coherence-flip_early``
+     - 20,164
+     - 52,946
+     - 5 s
+     - counterexample 4.4
+   * - ``coherence-rel_own_only``
+     - 197,537
+     - 660,306
+     - 47 s
+     - counterexample 4.5
+   * - ``l2_pipe-t1_lookup_only``
+     - 1,565
+     - 2,366
+     - under 1 s
+     - counterexample 4.6
+   * - ``l2_pipe-one_cycle_fwd``
+     - 3,239
+     - 4,834
+     - under 1 s
+     - counterexample 4.7
+   * - ``l2_pipe-free_early`` (``make -C model info``)
+     - 177,374
+     - 300,876
+     - 13 s
+     - no error (section 3)
+
+The counterexample runs use one thread, so their times are longer than a
+full-thread run would take. No run came near the 300 s limit, so neither model
+was cut down beyond the sizes of sections 1.2 and 2.2.
