@@ -1,0 +1,8 @@
+// L2 slice testbench, reduced slice of 64 sets
+-f rtl/pbl_rtl.f
+--timescale 1ns/1ps
+-GSLICE_SETS=64
+dv/l2/tb.vlt
+dv/l2/pbl_l2_axi_mem.sv
+dv/l2/tb.sv
+--top-module tb

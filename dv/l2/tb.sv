@@ -1,0 +1,1702 @@
+// =============================================================================
+// tb.sv
+// L2 slice testbench
+// =============================================================================
+
+module tb
+  import pbl_pkg::*;
+#(
+    parameter int SLICE_SETS = 64
+);
+
+  localparam int SLICE_ID = 5;
+  localparam int SET_W = $clog2(SLICE_SETS);
+  localparam int NUM_SRC = HOST_SRC + 1;
+  localparam int TXN_COUNT = 1 << XTXN_W;
+  localparam longint NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
+  localparam int STALL_LIMIT = 20000;
+  localparam longint FLUSH_TAG = 64'h40000;
+
+  // ===========================================================================
+  // Clock, reset and slice
+  // ===========================================================================
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  logic                                      rst_n;
+  logic       [SLICE_LANES-1:0]              req_valid;
+  xreq_flit_t [SLICE_LANES-1:0]              req_flit;
+  logic       [   NUM_PART-1:0]              req_credit;
+  logic                                      rsp_valid;
+  xrsp_flit_t                                rsp_flit;
+  logic                                      rsp_ready;
+  logic                                      mem_awvalid;
+  mem_ax_t                                   mem_aw;
+  logic                                      mem_awready;
+  logic                                      mem_wvalid;
+  mem_w_t                                    mem_w;
+  logic                                      mem_wready;
+  logic                                      mem_bvalid;
+  mem_b_t                                    mem_b;
+  logic                                      mem_bready;
+  logic                                      mem_arvalid;
+  mem_ax_t                                   mem_ar;
+  logic                                      mem_arready;
+  logic                                      mem_rvalid;
+  mem_r_t                                    mem_r;
+  logic                                      mem_rready;
+  logic       [   NUM_PART-1:0][L2_WAYS-1:0] way_mask;
+  logic       [   NUM_PART-1:0][QUOTA_W-1:0] quota;
+  logic       [    L2_WAYS-1:0]              frozen_ways;
+  logic                                      init_done;
+  l2_evt_t                                   evt;
+  logic       [ NUM_BUCKET-1:0]              bucket_busy;
+  logic                                      drain_seen;
+
+  pbl_l2_slice #(
+      .VARIANT   (VARIANT_D),
+      .SLICE_SETS(SLICE_SETS),
+      .SLICE_ID  (SLICE_ID)
+  ) u_slice (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_req_valid  (req_valid),
+      .i_req_flit   (req_flit),
+      .o_req_credit (req_credit),
+      .o_rsp_valid  (rsp_valid),
+      .o_rsp_flit   (rsp_flit),
+      .i_rsp_ready  (rsp_ready),
+      .o_mem_awvalid(mem_awvalid),
+      .o_mem_aw     (mem_aw),
+      .i_mem_awready(mem_awready),
+      .o_mem_wvalid (mem_wvalid),
+      .o_mem_w      (mem_w),
+      .i_mem_wready (mem_wready),
+      .i_mem_bvalid (mem_bvalid),
+      .i_mem_b      (mem_b),
+      .o_mem_bready (mem_bready),
+      .o_mem_arvalid(mem_arvalid),
+      .o_mem_ar     (mem_ar),
+      .i_mem_arready(mem_arready),
+      .i_mem_rvalid (mem_rvalid),
+      .i_mem_r      (mem_r),
+      .o_mem_rready (mem_rready),
+      .i_way_mask   (way_mask),
+      .i_quota      (quota),
+      .i_frozen_ways(frozen_ways),
+      .o_init_done  (init_done),
+      .o_evt        (evt),
+      .o_bucket_busy(bucket_busy),
+      .o_drain_seen (drain_seen)
+  );
+
+  pbl_l2_axi_mem u_mem (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_awvalid(mem_awvalid),
+      .i_aw     (mem_aw),
+      .o_awready(mem_awready),
+      .i_wvalid (mem_wvalid),
+      .i_w      (mem_w),
+      .o_wready (mem_wready),
+      .o_bvalid (mem_bvalid),
+      .o_b      (mem_b),
+      .i_bready (mem_bready),
+      .i_arvalid(mem_arvalid),
+      .i_ar     (mem_ar),
+      .o_arready(mem_arready),
+      .o_rvalid (mem_rvalid),
+      .o_r      (mem_r),
+      .i_rready (mem_rready)
+  );
+
+  // ===========================================================================
+  // Test state
+  // ===========================================================================
+  string           test_name;
+  int              seed;
+  int              salt;
+  longint unsigned rng_state;
+  longint          cycle;
+  longint          cycle_limit;
+  longint          last_progress;
+  bit              finished;
+  int              gap_pct;
+  int              rsp_stall_pct;
+  int              src_part        [NUM_SRC];
+  bit              track_default;
+  bit              stop_traffic;
+  bit              record_sets;
+  bit              send_at_release;
+
+  // ---------------------------------------------------------------------------
+  // Driver state
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    xreq_flit_t flit;
+    int         gap;
+  } send_t;
+
+  send_t  send_q    [ NUM_SRC] [        $];
+  int     credit    [NUM_PART];
+  longint last_issue[ NUM_SRC];
+  int     next_txn  [ NUM_SRC];
+  bit     txn_busy  [ NUM_SRC] [TXN_COUNT];
+  int     rr_src;
+
+  // ---------------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    byte unsigned value;
+    int           src;
+    longint       issue;
+    longint       ack;
+  } version_t;
+
+  typedef struct {
+    int                    uid;
+    xreq_kind_e            kind;
+    int                    src;
+    longint                line;
+    logic [NUM_SECTOR-1:0] left;
+    longint                issue;
+    bit                    issued;
+    bit                    track;
+    bit                    expect_err;
+    token_e                token;
+    logic [63:0]           exp_old;
+    bit                    amo_64;
+    logic [63:0]           new_override;
+    bit                    use_override;
+  } pending_t;
+
+  version_t              history        [longint] [$];
+  int                    owner          [longint];
+  int                    seen           [longint];
+  bit                    written_any    [longint];
+  int                    wb_bytes       [longint];
+  pending_t              pending        [int];
+  longint                ack_addr       [int]     [$];
+  int                    ack_index      [int]     [$];
+  logic     [LINE_W-1:0] load_data      [int];
+  err_e                  result_err     [int];
+  logic     [      63:0] amo_old        [int];
+  longint                done_at        [int];
+  bit                    touched_set    [int];
+  int                    uid_count;
+  longint                flush_count;
+  int                    response_count;
+
+  // ===========================================================================
+  // Utilities
+  // ===========================================================================
+  function automatic void fail(string reason);
+    if (!finished) begin
+      finished = 1'b1;
+      $display("TEST FAILED %s: %s (seed %0d, cycle %0d)", test_name, reason, seed, cycle);
+    end
+    $finish;
+  endfunction
+
+  function automatic int unsigned rnd(int unsigned range);
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 7);
+    rng_state = rng_state ^ (rng_state << 17);
+    return (range == 0) ? 0 : int'(rng_state[43:12] % range);
+  endfunction
+
+  function automatic logic [63:0] rnd64();
+    return {rnd(32'hFFFF_FFFF), rnd(32'hFFFF_FFFF)} ^ {rnd(2), 31'd0, rnd(2), 31'd0};
+  endfunction
+
+  function automatic logic [SECTOR_W-1:0] rnd_sector();
+    logic [SECTOR_W-1:0] value;
+    for (int idx = 0; idx < SECTOR_W / 64; idx++) value[64*idx+:64] = rnd64();
+    return value;
+  endfunction
+
+  function automatic longint make_line(longint tag, int set);
+    return (tag << SET_W) | longint'(set % SLICE_SETS);
+  endfunction
+
+  function automatic int set_of(longint line);
+    return int'(line % SLICE_SETS);
+  endfunction
+
+  function automatic int popcount16(logic [L2_WAYS-1:0] value);
+    int count;
+    count = 0;
+    for (int idx = 0; idx < L2_WAYS; idx++) count += int'(value[idx]);
+    return count;
+  endfunction
+
+  function automatic byte unsigned latest_byte(longint addr);
+    if (history.exists(addr)) return history[addr][history[addr].size()-1].value;
+    return u_mem.peek(addr);
+  endfunction
+
+  // ===========================================================================
+  // Atomic reference
+  // ===========================================================================
+  function automatic logic [63:0] amo_ref(amo_op_e op, bit is_64, logic [63:0] old,
+                                          logic [63:0] operand, logic [63:0] compare);
+    logic [63:0] result;
+    if (is_64) begin
+      case (op)
+        AMO_ADD:  result = old + operand;
+        AMO_SMIN: result = ($signed(old) < $signed(operand)) ? old : operand;
+        AMO_SMAX: result = ($signed(old) > $signed(operand)) ? old : operand;
+        AMO_UMIN: result = (old < operand) ? old : operand;
+        AMO_UMAX: result = (old > operand) ? old : operand;
+        AMO_AND:  result = old & operand;
+        AMO_OR:   result = old | operand;
+        AMO_XOR:  result = old ^ operand;
+        AMO_EXCH: result = operand;
+        AMO_CAS:  result = (old == compare) ? operand : old;
+        default:  result = old;
+      endcase
+    end else begin
+      logic [31:0] low_old;
+      logic [31:0] low_operand;
+      logic [31:0] low_result;
+      low_old = old[31:0];
+      low_operand = operand[31:0];
+      case (op)
+        AMO_ADD:  low_result = low_old + low_operand;
+        AMO_SMIN: low_result = ($signed(low_old) < $signed(low_operand)) ? low_old : low_operand;
+        AMO_SMAX: low_result = ($signed(low_old) > $signed(low_operand)) ? low_old : low_operand;
+        AMO_UMIN: low_result = (low_old < low_operand) ? low_old : low_operand;
+        AMO_UMAX: low_result = (low_old > low_operand) ? low_old : low_operand;
+        AMO_AND:  low_result = low_old & low_operand;
+        AMO_OR:   low_result = low_old | low_operand;
+        AMO_XOR:  low_result = low_old ^ low_operand;
+        AMO_EXCH: low_result = low_operand;
+        AMO_CAS:  low_result = (low_old == compare[31:0]) ? low_operand : low_old;
+        default:  low_result = low_old;
+      endcase
+      result = {32'd0, low_result};
+    end
+    return result;
+  endfunction
+
+  // ===========================================================================
+  // Reference model updates
+  // ===========================================================================
+  function automatic int add_version(int key, longint addr, byte unsigned value, int src,
+                                     longint issue);
+    version_t version;
+    if (!history.exists(addr)) begin
+      version.value = u_mem.peek(addr);
+      version.src   = -1;
+      version.issue = 0;
+      version.ack   = 0;
+      history[addr].push_back(version);
+    end
+    if (owner.exists(addr) && owner[addr] != src)
+      fail($sformatf(
+           "testbench error: byte %h written by sources %0d and %0d", addr, owner[addr], src));
+    owner[addr]   = src;
+    version.value = value;
+    version.src   = src;
+    version.issue = issue;
+    version.ack   = NEVER;
+    history[addr].push_back(version);
+    ack_addr[key].push_back(addr);
+    ack_index[key].push_back(history[addr].size() - 1);
+    return history[addr].size() - 1;
+  endfunction
+
+  // Legal value window for one byte of a load
+  function automatic void check_byte(int src, longint addr, byte unsigned got, longint issue,
+                                     longint now);
+    int     low;
+    int     high;
+    int     size;
+    longint seen_key;
+    if (!history.exists(addr)) begin
+      if (got != u_mem.peek(addr))
+        fail($sformatf(
+             "load by source %0d of byte %h returned %h, memory holds %h",
+             src,
+             addr,
+             got,
+             u_mem.peek(
+                 addr
+             )
+             ));
+      return;
+    end
+    size = history[addr].size();
+    seen_key = addr * 32 + longint'(src);
+
+    // Writer reads its own byte exactly
+    if (owner.exists(addr) && owner[addr] == src) begin
+      for (int idx = size - 1; idx >= 0; idx--) begin
+        if (history[addr][idx].issue < issue) begin
+          if (history[addr][idx].value != got)
+            fail($sformatf(
+                 "load by source %0d of byte %h returned %h, expected %h (version %0d)",
+                 src,
+                 addr,
+                 got,
+                 history[addr][idx].value,
+                 idx
+                 ));
+          seen[seen_key] = idx;
+          return;
+        end
+      end
+    end
+
+    // Other readers: acknowledged before issue up to issued before the response
+    low = 0;
+    for (int idx = size - 1; idx >= 0; idx--) begin
+      if (history[addr][idx].ack <= issue) begin
+        low = idx;
+        break;
+      end
+    end
+    if (seen.exists(seen_key) && seen[seen_key] > low) low = seen[seen_key];
+    high = 0;
+    for (int idx = size - 1; idx >= 0; idx--) begin
+      if (history[addr][idx].issue < now) begin
+        high = idx;
+        break;
+      end
+    end
+    for (int idx = low; idx <= high; idx++) begin
+      if (history[addr][idx].value == got) begin
+        seen[seen_key] = idx;
+        return;
+      end
+    end
+    fail($sformatf(
+         "load by source %0d of byte %h returned %h, legal versions %0d..%0d (%h..%h)",
+         src,
+         addr,
+         got,
+         low,
+         high,
+         history[addr][low].value,
+         history[addr][high].value
+         ));
+  endfunction
+
+  // Every byte that reaches memory must have been stored
+  function automatic void check_memory_write(longint addr, byte unsigned value);
+    bit matched;
+    if (!written_any.exists(addr))
+      fail($sformatf("write-back strobes byte %h that no store wrote", addr));
+    wb_bytes[addr] = wb_bytes.exists(addr) ? wb_bytes[addr] + 1 : 1;
+    if (!history.exists(addr)) return;
+    matched = 1'b0;
+    for (int idx = 1; idx < history[addr].size(); idx++) begin
+      if (history[addr][idx].value == value) matched = 1'b1;
+    end
+    if (!matched) fail($sformatf("write-back of byte %h carries %h, never stored", addr, value));
+  endfunction
+
+  // ===========================================================================
+  // Issue and response bookkeeping
+  // ===========================================================================
+  function automatic void note_issue(xreq_flit_t flit, longint now);
+    int     key;
+    longint base;
+    key = int'(flit.hdr.src) * TXN_COUNT + int'(flit.hdr.txn);
+    if (!pending.exists(key)) fail("testbench error: flit without a pending entry");
+    pending[key].issued = 1'b1;
+    pending[key].issue = now;
+    base = longint'(flit.hdr.line) * LINE_BYTES;
+    for (int sector = 0; sector < NUM_SECTOR; sector++) begin
+      if (flit.hdr.sector_mask[sector]) base = longint'(flit.hdr.line) * LINE_BYTES + sector * 32;
+    end
+
+    case (flit.hdr.kind)
+      XREQ_STORE: begin
+        for (int idx = 0; idx < SECTOR_BYTES; idx++) begin
+          if (flit.hdr.byte_mask[idx]) begin
+            written_any[base+idx] = 1'b1;
+            if (pending[key].track)
+              void'(add_version(key, base + idx, flit.data[8*idx+:8], int'(flit.hdr.src), now));
+          end
+        end
+      end
+      XREQ_ATOMIC: begin
+        logic [63:0] old_value;
+        logic [63:0] new_value;
+        int          first;
+        int          width;
+        first = -1;
+        width = flit.hdr.amo_64 ? 8 : 4;
+        for (int idx = SECTOR_BYTES - 1; idx >= 0; idx--) begin
+          if (flit.hdr.byte_mask[idx]) first = idx;
+        end
+        old_value = '0;
+        for (int idx = 0; idx < width; idx++) begin
+          written_any[base+first+idx] = 1'b1;
+          old_value[8*idx+:8] = latest_byte(base + first + idx);
+        end
+        pending[key].exp_old = old_value;
+        if (pending[key].track) begin
+          if (pending[key].use_override) new_value = pending[key].new_override;
+          else
+            new_value = amo_ref(
+                flit.hdr.amo_op, flit.hdr.amo_64, old_value, flit.data[63:0], flit.data[127:64]
+            );
+          for (int idx = 0; idx < width; idx++) begin
+            void'(
+                add_version(key, base + first + idx, new_value[8*idx+:8], int'(flit.hdr.src), now));
+          end
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void complete(int key, longint now);
+    done_at[pending[key].uid] = now;
+    txn_busy[pending[key].src][key%TXN_COUNT] = 1'b0;
+    pending.delete(key);
+    ack_addr.delete(key);
+    ack_index.delete(key);
+  endfunction
+
+  function automatic void check_response(xrsp_flit_t flit, longint now);
+    int       key;
+    pending_t entry;
+    key = int'(flit.hdr.dst) * TXN_COUNT + int'(flit.hdr.txn);
+    if (!pending.exists(key))
+      fail($sformatf(
+           "response kind %0d to source %0d txn %0d matches no request",
+           flit.hdr.kind,
+           flit.hdr.dst,
+           flit.hdr.txn
+           ));
+    entry = pending[key];
+    if (!entry.issued)
+      fail($sformatf("response to source %0d txn %0d before its request", flit.hdr.dst, flit.hdr.txn
+           ));
+    if (int'(flit.hdr.slice) != SLICE_ID)
+      fail($sformatf("response names slice %0d", flit.hdr.slice));
+    response_count++;
+    last_progress = now;
+
+    case (entry.kind)
+      XREQ_LOAD: begin
+        longint base;
+        if (flit.hdr.kind != XRSP_DATA)
+          fail($sformatf("load txn %0d answered with kind %0d", flit.hdr.txn, flit.hdr.kind));
+        if (!entry.left[flit.hdr.sector])
+          fail($sformatf(
+               "load of line %h got sector %0d twice or unrequested", entry.line, flit.hdr.sector));
+        pending[key].left[flit.hdr.sector] = 1'b0;
+        load_data[entry.uid][SECTOR_W*flit.hdr.sector+:SECTOR_W] = flit.data;
+        if (entry.expect_err) begin
+          if (flit.hdr.err != ERR_DATA)
+            fail($sformatf(
+                 "load of error line %h sector %0d returned err %0d",
+                 entry.line,
+                 flit.hdr.sector,
+                 flit.hdr.err
+                 ));
+          result_err[entry.uid] = ERR_DATA;
+        end else begin
+          if (flit.hdr.err != ERR_NONE)
+            fail($sformatf(
+                 "load of line %h sector %0d returned err %0d",
+                 entry.line,
+                 flit.hdr.sector,
+                 flit.hdr.err
+                 ));
+          if (entry.track) begin
+            base = entry.line * LINE_BYTES + longint'(flit.hdr.sector) * SECTOR_BYTES;
+            for (int idx = 0; idx < SECTOR_BYTES; idx++)
+            check_byte(entry.src, base + idx, flit.data[8*idx+:8], entry.issue, now);
+          end
+        end
+        if (pending[key].left == '0) complete(key, now);
+      end
+      XREQ_STORE: begin
+        if (flit.hdr.kind != XRSP_ACK)
+          fail($sformatf("store txn %0d answered with kind %0d", flit.hdr.txn, flit.hdr.kind));
+        if (flit.hdr.err != ERR_NONE) fail($sformatf("store ack with err %0d", flit.hdr.err));
+        for (int idx = 0; idx < ack_addr[key].size(); idx++)
+        history[ack_addr[key][idx]][ack_index[key][idx]].ack = now;
+        complete(key, now);
+      end
+      XREQ_ATOMIC: begin
+        logic [63:0] got;
+        if (flit.hdr.kind != XRSP_ATOMIC)
+          fail($sformatf("atomic txn %0d answered with kind %0d", flit.hdr.txn, flit.hdr.kind));
+        if (flit.hdr.err != ERR_NONE) fail($sformatf("atomic answered with err %0d", flit.hdr.err));
+        got = flit.data[63:0];
+        if (!entry.amo_64) got[63:32] = '0;
+        amo_old[entry.uid] = got;
+        if (entry.track && got != entry.exp_old)
+          fail(
+              $sformatf(
+              "atomic on line %h returned old value %h, expected %h", entry.line, got, entry.exp_old
+              ));
+        for (int idx = 0; idx < ack_addr[key].size(); idx++)
+        history[ack_addr[key][idx]][ack_index[key][idx]].ack = now;
+        complete(key, now);
+      end
+      default: begin
+        if (flit.hdr.kind != XRSP_TOKEN || flit.hdr.token != entry.token)
+          fail($sformatf(
+               "token txn %0d answered with kind %0d token %0d",
+               flit.hdr.txn,
+               flit.hdr.kind,
+               flit.hdr.token
+               ));
+        complete(key, now);
+      end
+    endcase
+  endfunction
+
+  // Open requests, oldest first, for hang reports
+  function automatic void dump_open();
+    int shown;
+    shown = 0;
+    for (int part = 0; part < NUM_PART; part++) begin
+      if (credit[part] != PARTQ_DEPTH) $display("partition %0d credits %0d", part, credit[part]);
+    end
+    $display("memory: %0d reads, %0d writes waiting for data, %0d W beats, %0d B open",
+             u_mem.read_q.size(), u_mem.aw_q.size(), u_mem.w_q.size(), u_mem.b_q.size());
+    $display("memory port: arvalid %0d awvalid %0d wvalid %0d rready %0d bready %0d", mem_arvalid,
+             mem_awvalid, mem_wvalid, mem_rready, mem_bready);
+    foreach (pending[key]) begin
+      if (shown < 12 && pending[key].issued) begin
+        $display("open: kind %0d source %0d txn %0d line %h sectors left %b issued at %0d",
+                 pending[key].kind, pending[key].src, key % TXN_COUNT, pending[key].line,
+                 pending[key].left, pending[key].issue);
+        shown++;
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Crossbar-side driver, response sink and global checks
+  // ===========================================================================
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > cycle_limit) fail($sformatf("watchdog at %0d cycles", cycle_limit));
+
+    if (rst_n) begin
+      // Credits and responses are only legal after the init walk
+      if (!init_done && req_credit != '0) fail("credit returned before the init walk ended");
+      if (!init_done && rsp_valid) fail("response before the init walk ended");
+      for (int part = 0; part < NUM_PART; part++) begin
+        if (req_credit[part]) credit[part]++;
+        if (credit[part] > PARTQ_DEPTH) fail($sformatf("partition %0d credit overflow", part));
+      end
+      if (rsp_valid && rsp_ready) check_response(rsp_flit, cycle);
+      if (pending.size() != 0 && cycle - last_progress > STALL_LIMIT) begin
+        dump_open();
+        fail($sformatf(
+             "no response for %0d cycles with %0d requests open", STALL_LIMIT, pending.size()));
+      end
+    end
+
+    // Memory model findings
+    while (u_mem.wr_event_addr.size() != 0) begin
+      check_memory_write(u_mem.wr_event_addr.pop_front(), u_mem.wr_event_data.pop_front());
+    end
+    if (u_mem.error_count != 0) fail(u_mem.error_text);
+
+    // Next request flits, at most one per source
+    req_valid <= '0;
+    if (rst_n || send_at_release) begin
+      int lanes;
+      lanes = 0;
+      for (int step = 0; step < NUM_SRC && lanes < SLICE_LANES; step++) begin
+        int    src;
+        send_t head;
+        int    part;
+        src = (rr_src + step) % NUM_SRC;
+        if (send_q[src].size() == 0) continue;
+        head = send_q[src][0];
+        part = int'(head.flit.hdr.part);
+        if (cycle + 1 - last_issue[src] < longint'(head.gap)) continue;
+        if (credit[part] == 0) continue;
+        if (head.gap != 0 && rnd(100) < gap_pct) continue;
+        credit[part]--;
+        void'(send_q[src].pop_front());
+        last_issue[src] = cycle + 1;
+        note_issue(head.flit, cycle + 1);
+        req_valid[lanes] <= 1'b1;
+        req_flit[lanes]  <= head.flit;
+        lanes++;
+      end
+      rr_src = (rr_src + 1) % NUM_SRC;
+    end
+    rsp_ready <= rnd(100) >= rsp_stall_pct;
+  end
+
+  // ===========================================================================
+  // Request tasks
+  // ===========================================================================
+  task automatic send(int src, xreq_flit_t flit, int gap, output int uid);
+    int       txn;
+    int       key;
+    pending_t entry;
+    while (txn_busy[src][next_txn[src]]) @(posedge clk);
+    txn                = next_txn[src];
+    next_txn[src]      = (txn + 1) % TXN_COUNT;
+    txn_busy[src][txn] = 1'b1;
+    flit.hdr.src       = src[SRC_W-1:0];
+    flit.hdr.part      = src_part[src][PART_W-1:0];
+    flit.hdr.bucket    = bucket_of(flit.hdr.line);
+    flit.hdr.txn       = txn[XTXN_W-1:0];
+    flit.hdr.scope     = SCOPE_GPU;
+    flit.hdr.hc        = 1'b0;
+    key                = src * TXN_COUNT + txn;
+    uid                = uid_count++;
+    entry.uid          = uid;
+    entry.kind         = flit.hdr.kind;
+    entry.src          = src;
+    entry.line         = longint'(flit.hdr.line);
+    entry.left         = (flit.hdr.kind == XREQ_LOAD) ? flit.hdr.sector_mask : '0;
+    entry.issue        = 0;
+    entry.issued       = 1'b0;
+    entry.track        = track_default;
+    entry.expect_err   = (flit.hdr.kind == XREQ_LOAD) && u_mem.err_line.exists(entry.line);
+    entry.token        = flit.hdr.token;
+    entry.exp_old      = '0;
+    entry.amo_64       = flit.hdr.amo_64;
+    entry.new_override = '0;
+    entry.use_override = 1'b0;
+    pending[key]       = entry;
+    load_data[uid]     = '0;
+    result_err[uid]    = ERR_NONE;
+    if (record_sets && flit.hdr.kind != XREQ_TOKEN) touched_set[set_of(entry.line)] = 1'b1;
+    send_q[src].push_back('{flit, gap});
+  endtask
+
+  function automatic xreq_flit_t blank_flit(xreq_kind_e kind, longint line);
+    xreq_flit_t flit;
+    flit = '0;
+    flit.hdr.kind = kind;
+    flit.hdr.line = line[LINE_ADDR_W-1:0];
+    flit.hdr.amo_op = AMO_ADD;
+    flit.hdr.token = TOKEN_SYS_ACQ;
+    return flit;
+  endfunction
+
+  task automatic load(int src, longint line, logic [NUM_SECTOR-1:0] sectors, int gap,
+                      output int uid);
+    xreq_flit_t flit;
+    flit = blank_flit(XREQ_LOAD, line);
+    flit.hdr.sector_mask = sectors;
+    send(src, flit, gap, uid);
+  endtask
+
+  task automatic store(int src, longint line, int sector, logic [SECTOR_BYTES-1:0] bytes,
+                       logic [SECTOR_W-1:0] data, int gap, output int uid);
+    xreq_flit_t flit;
+    flit = blank_flit(XREQ_STORE, line);
+    flit.hdr.sector_mask = 4'b0001 << sector;
+    flit.hdr.byte_mask = bytes;
+    flit.data = data;
+    send(src, flit, gap, uid);
+  endtask
+
+  // Store of one naturally aligned word of 4 or 8 bytes
+  task automatic store_word(int src, longint addr, int width, logic [63:0] value, int gap,
+                            output int uid);
+    logic [    SECTOR_W-1:0] data;
+    logic [SECTOR_BYTES-1:0] bytes;
+    int                      offset;
+    offset = int'(addr % SECTOR_BYTES);
+    data   = '0;
+    bytes  = '0;
+    for (int idx = 0; idx < width; idx++) begin
+      data[8*(offset+idx)+:8] = value[8*idx+:8];
+      bytes[offset+idx] = 1'b1;
+    end
+    store(src, addr / LINE_BYTES, int'((addr % LINE_BYTES) / SECTOR_BYTES), bytes, data, gap, uid);
+  endtask
+
+  task automatic atomic(int src, longint addr, amo_op_e op, bit is_64, logic [63:0] operand,
+                        logic [63:0] compare, int gap, output int uid);
+    xreq_flit_t flit;
+    int         offset;
+    offset = int'(addr % SECTOR_BYTES);
+    flit = blank_flit(XREQ_ATOMIC, addr / LINE_BYTES);
+    flit.hdr.sector_mask = 4'b0001 << ((addr % LINE_BYTES) / SECTOR_BYTES);
+    flit.hdr.byte_mask = (is_64 ? 32'hFF : 32'hF) << offset;
+    flit.hdr.amo_op = op;
+    flit.hdr.amo_64 = is_64;
+    flit.data[63:0] = operand;
+    flit.data[127:64] = compare;
+    send(src, flit, gap, uid);
+  endtask
+
+  // Atomic whose new value comes from a vector file
+  task automatic atomic_expect(int src, longint addr, amo_op_e op, logic [31:0] operand,
+                               logic [31:0] new_value, int gap, output int uid);
+    int key;
+    atomic(src, addr, op, 1'b0, {32'd0, operand}, '0, gap, uid);
+    foreach (pending[k]) begin
+      if (pending[k].uid == uid) key = k;
+    end
+    pending[key].new_override = {32'd0, new_value};
+    pending[key].use_override = 1'b1;
+  endtask
+
+  task automatic token(int src, token_e kind, output int uid);
+    xreq_flit_t flit;
+    flit = blank_flit(XREQ_TOKEN, longint'(rnd(1 << 20)));
+    flit.hdr.token = kind;
+    send(src, flit, 1, uid);
+  endtask
+
+  // ===========================================================================
+  // Waits, reset and flush
+  // ===========================================================================
+  function automatic bit queues_empty();
+    for (int src = 0; src < NUM_SRC; src++) begin
+      if (send_q[src].size() != 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic wait_all();
+    last_progress = cycle;
+    while (!(queues_empty() && pending.size() == 0)) @(posedge clk);
+  endtask
+
+  task automatic wait_done(int uid);
+    last_progress = cycle;
+    while (!done_at.exists(uid)) @(posedge clk);
+  endtask
+
+  task automatic wait_quiet();
+    int     calm;
+    longint start;
+    wait_all();
+    calm  = 0;
+    start = cycle;
+    while (calm < 40) begin
+      @(posedge clk);
+      if (cycle - start > STALL_LIMIT) begin
+        $display("bucket_busy %h, memory %s", bucket_busy, u_mem.idle() ? "idle" : "busy");
+        check_memory();
+        fail($sformatf(
+             "bucket_busy still %h %0d cycles after the last response", bucket_busy, STALL_LIMIT));
+      end
+      if (u_mem.idle() && bucket_busy == '0 && !mem_awvalid && !mem_wvalid && !mem_arvalid) calm++;
+      else calm = 0;
+    end
+  endtask
+
+  function automatic void clear_model();
+    for (int src = 0; src < NUM_SRC; src++) begin
+      send_q[src].delete();
+      last_issue[src] = -1000;
+      next_txn[src]   = 0;
+      for (int txn = 0; txn < TXN_COUNT; txn++) txn_busy[src][txn] = 1'b0;
+    end
+    for (int part = 0; part < NUM_PART; part++) credit[part] = PARTQ_DEPTH;
+    pending.delete();
+    ack_addr.delete();
+    ack_index.delete();
+    history.delete();
+    owner.delete();
+    seen.delete();
+  endfunction
+
+  task automatic do_reset(int length);
+    rst_n <= 1'b0;
+    repeat (length) @(posedge clk);
+    clear_model();
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic wait_init();
+    longint start;
+    start = cycle;
+    @(posedge clk);
+    while (!init_done) begin
+      @(posedge clk);
+      if (cycle - start > 20000) fail("init walk did not end within 20000 cycles");
+    end
+    last_progress = cycle;
+  endtask
+
+  task automatic default_config();
+    way_mask = '0;
+    quota = '0;
+    frozen_ways = '0;
+    way_mask[0] = 16'h00FF;
+    way_mask[1] = 16'hFF00;
+    quota[0] = 7'd48;
+    quota[1] = 7'd48;
+    for (int src = 0; src < NUM_SRC; src++) src_part[src] = src % 2;
+  endtask
+
+  // Evict everything written so far by loading twice the allocatable ways of every set touched
+  task automatic flush_by_eviction();
+    bit part_done[NUM_PART];
+    int uid;
+    bit sets_before;
+    sets_before = record_sets;
+    record_sets = 1'b0;
+    foreach (part_done[part]) part_done[part] = 1'b0;
+    for (int src = 0; src < 4; src++) begin
+      int part;
+      int ways;
+      part = src_part[src];
+      if (part_done[part]) continue;
+      part_done[part] = 1'b1;
+      ways = popcount16(way_mask[part] & ~frozen_ways);
+      foreach (touched_set[set]) begin
+        for (int idx = 0; idx < 2 * ways; idx++) begin
+          load(src, make_line(FLUSH_TAG + flush_count, set), 4'hF, 1, uid);
+          flush_count++;
+        end
+      end
+    end
+    wait_quiet();
+    record_sets = sets_before;
+  endtask
+
+  // Memory must hold the last acknowledged value of every stored byte
+  function automatic void check_memory();
+    int checked;
+    checked = 0;
+    foreach (history[addr]) begin
+      byte unsigned want;
+      want = history[addr][history[addr].size()-1].value;
+      if (u_mem.peek(addr) != want)
+        fail($sformatf(
+             "dirty byte dropped: memory %h holds %h, last store wrote %h",
+             addr,
+             u_mem.peek(
+                 addr
+             ),
+             want
+             ));
+      checked++;
+    end
+    $display("memory check: %0d stored bytes match", checked);
+  endfunction
+
+  function automatic int reads_of(longint line);
+    return u_mem.read_count.exists(line) ? u_mem.read_count[line] : 0;
+  endfunction
+
+  function automatic int writes_of(longint line);
+    return u_mem.write_count.exists(line) ? u_mem.write_count[line] : 0;
+  endfunction
+
+  // ===========================================================================
+  // Random traffic
+  // ===========================================================================
+  // Byte ownership: 8-byte chunk c of a line is written only by source c mod sources
+  task automatic random_traffic(int ops, int sources, longint tag_base, int tags, int sets[$],
+                                int load_pct, int store_pct, int amo_pct);
+    int uid;
+    for (int op = 0; op < ops && !stop_traffic; op++) begin
+      int     src;
+      longint line;
+      int     pick;
+      int     gap;
+      src  = int'(rnd(sources));
+      line = make_line(tag_base + longint'(rnd(tags)), sets[rnd(sets.size())]);
+      pick = int'(rnd(100));
+      gap  = (rnd(8) == 0) ? int'(rnd(20)) + 1 : 1;
+      while (send_q[src].size() > 12 && !stop_traffic) @(posedge clk);
+      if (stop_traffic) break;
+      if (pick < load_pct) begin
+        logic [NUM_SECTOR-1:0] sectors;
+        sectors = 4'(rnd(15) + 1);
+        load(src, line, sectors, gap, uid);
+      end else if (pick < load_pct + store_pct) begin
+        int flits;
+        int sector;
+        flits  = (rnd(4) == 0) ? 4 : 1;
+        sector = int'(rnd(NUM_SECTOR));
+        for (int flit = 0; flit < flits; flit++) begin
+          logic [SECTOR_BYTES-1:0] bytes;
+          bytes = '0;
+          for (int chunk = 0; chunk < 4; chunk++) begin
+            if (((sector * 4 + chunk) % sources) == src) begin
+              logic [7:0] chunk_mask;
+              chunk_mask = (rnd(3) == 0) ? 8'hFF : 8'(rnd(255) + 1);
+              bytes[8*chunk+:8] = chunk_mask;
+            end
+          end
+          store(src, line, sector, bytes, rnd_sector(), (flit == 0) ? gap : 1, uid);
+          sector = (sector + 1) % NUM_SECTOR;
+        end
+      end else if (pick < load_pct + store_pct + amo_pct) begin
+        int      chunk;
+        bit      is_64;
+        longint  addr;
+        amo_op_e op;
+        chunk = int'(rnd(16 / sources)) * sources + src;
+        is_64 = rnd(2) == 1;
+        addr  = line * LINE_BYTES + chunk * 8 + ((is_64 || rnd(2) == 0) ? 0 : 4);
+        op    = amo_op_e'(rnd(10));
+        atomic(src, addr, op, is_64, rnd64(), (rnd(2) == 0) ? {2{latest_word32(addr)}} : rnd64(),
+               gap, uid);
+      end else begin
+        token(src, TOKEN_SYS_ACQ, uid);
+      end
+    end
+  endtask
+
+  function automatic logic [31:0] latest_word32(longint addr);
+    logic [31:0] value;
+    for (int idx = 0; idx < 4; idx++) value[8*idx+:8] = latest_byte(addr + idx);
+    return value;
+  endfunction
+
+  function automatic void pick_sets(int count, ref int sets[$]);
+    sets.delete();
+    for (int idx = 0; idx < count; idx++) sets.push_back(int'(rnd(SLICE_SETS)));
+  endfunction
+
+  // ===========================================================================
+  // Directed tests
+  // ===========================================================================
+  task automatic test_hits();
+    longint lines        [$];
+    int     uid;
+    int     reads_before;
+    for (int idx = 0; idx < 16; idx++) lines.push_back(make_line(64'h100 + idx, idx % 4));
+    foreach (lines[idx]) load(idx % 4, lines[idx], 4'hF, 1, uid);
+    wait_all();
+    reads_before = u_mem.ar_log_addr.size();
+    for (int op = 0; op < 600; op++) begin
+      int     src;
+      longint line;
+      src  = int'(rnd(4));
+      line = lines[rnd(16)];
+      if (rnd(3) == 0) begin
+        int                      sector;
+        logic [SECTOR_BYTES-1:0] bytes;
+        sector = int'(rnd(NUM_SECTOR));
+        bytes  = '0;
+        for (int chunk = 0; chunk < 4; chunk++) begin
+          if (((sector * 4 + chunk) % 4) == src) bytes[8*chunk+:8] = 8'(rnd(255) + 1);
+        end
+        store(src, line, sector, bytes, rnd_sector(), 1, uid);
+      end else begin
+        load(src, line, 4'(rnd(15) + 1), 1, uid);
+      end
+    end
+    wait_all();
+    if (u_mem.ar_log_addr.size() != reads_before)
+      fail($sformatf(
+           "%0d memory reads during a hit-only phase", u_mem.ar_log_addr.size() - reads_before));
+  endtask
+
+  // Check the shape of the newest memory read of a line
+  function automatic void expect_read(longint line, int first_sector, int last_sector,
+                                      int from_index);
+    bit found;
+    found = 1'b0;
+    for (int idx = from_index; idx < u_mem.ar_log_addr.size(); idx++) begin
+      if ((u_mem.ar_log_addr[idx] >> LINE_OFF_W) == line) begin
+        if (found) fail($sformatf("line %h read twice", line));
+        found = 1'b1;
+        if (u_mem.ar_log_addr[idx] != line * LINE_BYTES + first_sector * SECTOR_BYTES ||
+            u_mem.ar_log_len[idx] != last_sector - first_sector)
+          fail($sformatf(
+               "read of line %h at %h length %0d, expected sectors %0d..%0d",
+               line,
+               u_mem.ar_log_addr[idx],
+               u_mem.ar_log_len[idx],
+               first_sector,
+               last_sector
+               ));
+      end
+    end
+    if (!found && first_sector >= 0) fail($sformatf("line %h was not read", line));
+  endfunction
+
+  task automatic test_sector_miss();
+    longint line;
+    int     uid;
+    int     mark;
+    for (int trial = 0; trial < 4; trial++) begin
+      line = make_line(64'h200 + trial, trial);
+      mark = u_mem.ar_log_addr.size();
+      load(0, line, 4'b0001 << trial, 1, uid);
+      wait_all();
+      expect_read(line, trial, trial, mark);
+      mark = u_mem.ar_log_addr.size();
+      load(1, line, 4'b1100, 1, uid);
+      wait_all();
+      if (trial < 2) expect_read(line, 2, 3, mark);
+      mark = u_mem.ar_log_addr.size();
+      load(2, line, 4'b0011, 1, uid);
+      wait_all();
+      if (trial >= 2) expect_read(line, 0, 1, mark);
+      mark = u_mem.ar_log_addr.size();
+      load(3, line, 4'b1111, 1, uid);
+      wait_all();
+      if (u_mem.ar_log_addr.size() != mark) fail("load of a complete line went to memory");
+    end
+    line = make_line(64'h210, 5);
+    mark = u_mem.ar_log_addr.size();
+    load(0, line, 4'b1010, 1, uid);
+    wait_all();
+    expect_read(line, 1, 3, mark);
+  endtask
+
+  task automatic test_line_miss();
+    int uid;
+    int mark;
+    mark = u_mem.ar_log_addr.size();
+    for (int idx = 0; idx < 24; idx++) load(idx % 4, make_line(64'h300 + idx, idx), 4'hF, 1, uid);
+    wait_all();
+    for (int idx = 0; idx < 24; idx++) expect_read(make_line(64'h300 + idx, idx), 0, 3, mark);
+  endtask
+
+  task automatic test_merge();
+    longint line_a;
+    longint line_b;
+    int     uid;
+    u_mem.read_lat_min = 300;
+    u_mem.read_lat_max = 400;
+    line_a = make_line(64'h400, 3);
+    line_b = make_line(64'h401, 3);
+    for (int idx = 0; idx < 8; idx++) load(idx % 4, line_a, 4'hF, 1, uid);
+    for (int idx = 0; idx < 8; idx++) load(idx % 4, line_b, 4'(1 << (idx % 4)), 1, uid);
+    wait_all();
+    if (reads_of(line_a) != 1)
+      fail($sformatf("eight loads to one missing line made %0d memory reads", reads_of(line_a)));
+    if (reads_of(line_b) > 4)
+      fail($sformatf("sector loads to one missing line made %0d memory reads", reads_of(line_b)));
+  endtask
+
+  task automatic test_partial_merge();
+    int     uid;
+    longint line;
+    for (int trial = 0; trial < 8; trial++) begin
+      logic [SECTOR_BYTES-1:0] bytes;
+      line  = make_line(64'h500 + trial, trial);
+      bytes = 32'(rnd(32'hFFFF_FFFF)) & ~32'hFF00_0000;
+      if (bytes == '0) bytes = 32'h0000_0F0F;
+      if (trial % 2 == 0) begin
+        // Store, then a merging read miss of the whole line
+        store(0, line, trial % 4, bytes, rnd_sector(), 1, uid);
+        load(0, line, 4'hF, 1, uid);
+        load(1, line, 4'hF, 3, uid);
+      end else begin
+        // Store while the fill of the same line is in flight
+        load(0, line, 4'hF, 1, uid);
+        store(0, line, trial % 4, bytes, rnd_sector(), 1, uid);
+        load(0, line, 4'hF, 1, uid);
+      end
+      wait_all();
+      load(0, line, 4'hF, 1, uid);
+      wait_all();
+    end
+    flush_by_eviction();
+    check_memory();
+  endtask
+
+  task automatic test_evict_partial();
+    int     uid;
+    longint dirty_line [4];
+    int     low_sector [4];
+    int     high_sector[4];
+    way_mask[0] = 16'h000F;
+    for (int idx = 0; idx < 4; idx++) begin
+      int sector_count;
+      dirty_line[idx]  = make_line(64'h600 + idx, 9);
+      low_sector[idx]  = idx % 2;
+      high_sector[idx] = (idx < 2) ? 2 + idx : low_sector[idx];
+      for (int sector = low_sector[idx]; sector <= high_sector[idx]; sector++) begin
+        // Leave a clean sector inside the burst
+        if (sector == low_sector[idx] + 1 && high_sector[idx] - low_sector[idx] >= 2) continue;
+        store(0, dirty_line[idx], sector, 32'(rnd(32'hFFFF_FFFF)) | 32'h8000_0001, rnd_sector(), 1,
+              uid);
+      end
+    end
+    wait_all();
+    for (int idx = 0; idx < 8; idx++) load(0, make_line(64'h610 + idx, 9), 4'hF, 1, uid);
+    wait_quiet();
+    for (int idx = 0; idx < 4; idx++) begin
+      bit found;
+      if (writes_of(dirty_line[idx]) != 1)
+        fail($sformatf("line %h written back %0d times", dirty_line[idx], writes_of(dirty_line[idx])
+             ));
+      found = 1'b0;
+      for (int entry = 0; entry < u_mem.aw_log_addr.size(); entry++) begin
+        if ((u_mem.aw_log_addr[entry] >> LINE_OFF_W) == dirty_line[idx]) begin
+          found = 1'b1;
+          if (u_mem.aw_log_addr[entry] != dirty_line[idx] * LINE_BYTES + low_sector[idx] * 32 ||
+              u_mem.aw_log_len[entry] != high_sector[idx] - low_sector[idx])
+            fail($sformatf(
+                 "write-back of %h at %h length %0d, expected sectors %0d..%0d",
+                 dirty_line[idx],
+                 u_mem.aw_log_addr[entry],
+                 u_mem.aw_log_len[entry],
+                 low_sector[idx],
+                 high_sector[idx]
+                 ));
+        end
+      end
+      if (!found) fail($sformatf("line %h not written back", dirty_line[idx]));
+      for (int offset = 0; offset < LINE_BYTES; offset++) begin
+        longint addr;
+        addr = dirty_line[idx] * LINE_BYTES + offset;
+        if (written_any.exists(addr) && (!wb_bytes.exists(addr) || wb_bytes[addr] != 1))
+          fail($sformatf(
+               "dirty byte %h written to memory %0d times",
+               addr,
+               wb_bytes.exists(
+                   addr
+               ) ? wb_bytes[addr] : 0
+               ));
+      end
+    end
+    check_memory();
+  endtask
+
+  task automatic test_quota();
+    longint hot       [$];
+    int     uid;
+    longint start;
+    longint hits_done;
+    int     hit_uid   [$];
+    quota[0] = 7'd4;
+    u_mem.read_lat_min = 300;
+    u_mem.read_lat_max = 400;
+    for (int idx = 0; idx < 8; idx++) hot.push_back(make_line(64'h700 + idx, idx));
+    foreach (hot[idx]) load(1, hot[idx], 4'hF, 1, uid);
+    wait_all();
+    u_mem.reads_in_flight_peak = 0;
+    start = cycle;
+    for (int idx = 0; idx < 24; idx++) load(0, make_line(64'h710 + idx, idx), 4'hF, 1, uid);
+    for (int idx = 0; idx < 64; idx++) begin
+      load(1, hot[idx%8], 4'hF, 1, uid);
+      hit_uid.push_back(uid);
+    end
+    foreach (hit_uid[idx]) wait_done(hit_uid[idx]);
+    hits_done = cycle;
+    if (pending.size() == 0) fail("partition 0 finished before the hits of partition 1");
+    if (hits_done - start > 1500)
+      fail($sformatf(
+           "partition 1 hits took %0d cycles while partition 0 was at quota", hits_done - start));
+    wait_all();
+    if (u_mem.reads_in_flight_peak > 4)
+      fail($sformatf("%0d reads in flight with a quota of 4", u_mem.reads_in_flight_peak));
+    if (cycle - start < 1500) fail("misses beyond the quota did not wait");
+  endtask
+
+  task automatic test_dr03();
+    int uid;
+    quota[0] = 7'd2;
+    u_mem.read_lat_min = 400;
+    u_mem.read_lat_max = 400;
+    gap_pct = 0;
+    for (int trial = 0; trial < 4; trial++) begin
+      longint line_p;
+      longint line_q;
+      longint line_a;
+      longint line_b;
+      line_p = make_line(64'h800 + 4 * trial, trial);
+      line_q = make_line(64'h801 + 4 * trial, trial + 8);
+      line_a = make_line(64'h802 + 4 * trial, trial + 16);
+      line_b = make_line(64'h803 + 4 * trial, trial + 24);
+      u_mem.reads_in_flight_peak = 0;
+      load(0, line_p, 4'hF, 1, uid);
+      load(0, line_q, 4'hF, 1, uid);
+      load(0, line_a, 4'hF, 1, uid);
+      load(0, line_b, 4'hF, 1, uid);
+      store(0, line_a, trial, 32'hFFFF_0000 >> trial, rnd_sector(), 1, uid);
+      load(0, line_a, 4'hF, 1, uid);
+      wait_all();
+      if (u_mem.reads_in_flight_peak > 2)
+        fail($sformatf("%0d reads in flight with a quota of 2", u_mem.reads_in_flight_peak));
+    end
+    flush_by_eviction();
+    check_memory();
+  endtask
+
+  task automatic test_case1();
+    int uid;
+    way_mask[0] = 16'h0001;
+    u_mem.b_lat_min = 300;
+    u_mem.b_lat_max = 400;
+    gap_pct = 0;
+    for (int trial = 0; trial < 9; trial++) begin
+      longint line_x;
+      longint line_y;
+      line_x = make_line(64'h900 + 2 * trial, trial);
+      line_y = make_line(64'h901 + 2 * trial, trial);
+      store(0, line_x, trial % 4, 32'h00FF_FF00 << (trial % 8), rnd_sector(), 1, uid);
+      wait_all();
+      load(0, line_y, 4'hF, 1, uid);
+      load(0, line_x, 4'hF, 1 + trial % 3, uid);
+      wait_all();
+    end
+    flush_by_eviction();
+    check_memory();
+  endtask
+
+  task automatic test_case2();
+    int uid;
+    way_mask[0] = 16'h000F;
+    gap_pct = 0;
+    for (int trial = 0; trial < 8; trial++) begin
+      longint line;
+      int     second_sector;
+      line = make_line(64'hA00 + trial, 12 + trial);
+      second_sector = (trial < 4) ? 2 : 0;
+      store(0, line, 0, 32'h0000_00FF, rnd_sector(), 1, uid);
+      store(0, line, second_sector, 32'h0000_FF00, rnd_sector(), 1 + trial % 4, uid);
+      wait_all();
+      load(0, line, 4'hF, 1, uid);
+      wait_all();
+      for (int idx = 0; idx < 8; idx++)
+      load(0, make_line(64'hA10 + 8 * trial + idx, 12 + trial), 4'hF, 1, uid);
+      wait_quiet();
+      if (writes_of(line) != 1)
+        fail($sformatf(
+             "line %h with two partial writes was written back %0d times", line, writes_of(line)));
+    end
+    check_memory();
+  endtask
+
+  task automatic test_mem_err();
+    int     uid;
+    longint line_e;
+    longint line_d;
+    int     reads_e;
+    line_e = make_line(64'hB00, 4);
+    line_d = make_line(64'hB01, 5);
+    u_mem.err_line[line_e] = AXI_RESP_SLVERR;
+    u_mem.err_line[line_d] = AXI_RESP_DECERR;
+    load(0, line_e, 4'hF, 1, uid);
+    load(1, line_e, 4'hF, 1, uid);
+    load(2, line_e, 4'b0100, 1, uid);
+    load(3, line_d, 4'b0110, 1, uid);
+    load(1, line_d, 4'b0110, 1, uid);
+    wait_all();
+    reads_e = reads_of(line_e) + reads_of(line_d);
+    if (reads_e > 5) fail($sformatf("%0d memory reads for five loads of failing lines", reads_e));
+    repeat (3000) @(posedge clk);
+    if (reads_of(line_e) + reads_of(line_d) != reads_e) fail("failing line is fetched again");
+    u_mem.err_line.delete();
+    load(0, line_e, 4'hF, 1, uid);
+    load(3, line_d, 4'hF, 1, uid);
+    wait_all();
+  endtask
+
+  // Every token copy is answered, after the earlier flits of its source
+  task automatic test_tokens(token_e kind);
+    int uid;
+    for (int round = 0; round < 8; round++) begin
+      for (int src = 0; src < 4; src++) begin
+        load(src, make_line(64'hB80 + round, round * 4 + src), 4'hF, 1, uid);
+        store(src, make_line(64'hB90 + round, round * 4 + src), src, 32'hFF << (8 * src),
+              rnd_sector(), 1, uid);
+        token(src, kind, uid);
+      end
+    end
+    wait_all();
+  endtask
+
+  // ===========================================================================
+  // Reset tests
+  // ===========================================================================
+  task automatic test_init_access();
+    int uid_during;
+    int uid_after;
+    int uid;
+    rst_n <= 1'b0;
+    repeat (8) @(posedge clk);
+    clear_model();
+    gap_pct = 0;
+
+    // One flit is offered in the first cycle out of reset, one when init ends
+    load(0, make_line(64'hC00, 0), 4'hF, 0, uid_during);
+    send_at_release = 1'b1;
+    rst_n <= 1'b1;
+    @(posedge clk);
+    send_at_release = 1'b0;
+    while (!init_done) @(posedge clk);
+    store(1, make_line(64'hC01, 1), 0, 32'hFFFF_FFFF, rnd_sector(), 0, uid_after);
+    load(1, make_line(64'hC01, 1), 4'hF, 1, uid);
+    wait_all();
+    flush_by_eviction();
+    check_memory();
+  endtask
+
+  task automatic test_reset_mid();
+    int sets[$];
+    for (int round = 0; round < 3; round++) begin
+      pick_sets(6, sets);
+      stop_traffic = 1'b0;
+      fork
+        random_traffic(100000, 4, 64'hD00 + 64 * round, 30, sets, 50, 40, 0);
+      join_none
+      repeat (1500 + rnd(2000)) @(posedge clk);
+      stop_traffic = 1'b1;
+      @(posedge clk);
+      do_reset(1 + int'(rnd(20)));
+      wait_init();
+    end
+    stop_traffic = 1'b0;
+    pick_sets(6, sets);
+    random_traffic(800, 4, 64'hE00, 30, sets, 50, 40, 0);
+    wait_all();
+    flush_by_eviction();
+    check_memory();
+  endtask
+
+  // ===========================================================================
+  // Random mixes
+  // ===========================================================================
+  // Plusargs override the mix so that a failing case can be narrowed without a rebuild
+  task automatic test_random(int ops, int tags, int set_count, int amo_pct);
+    int sets[$];
+    int load_pct;
+    int store_pct;
+    load_pct  = 45;
+    store_pct = 45 - amo_pct;
+    void'($value$plusargs("ops=%d", ops));
+    void'($value$plusargs("tags=%d", tags));
+    void'($value$plusargs("nsets=%d", set_count));
+    void'($value$plusargs("load_pct=%d", load_pct));
+    void'($value$plusargs("store_pct=%d", store_pct));
+    void'($value$plusargs("amo_pct=%d", amo_pct));
+    void'($value$plusargs("gap_pct=%d", gap_pct));
+    void'($value$plusargs("stall_pct=%d", rsp_stall_pct));
+    pick_sets(set_count, sets);
+    random_traffic(ops, 4, 64'h1000, tags, sets, load_pct, store_pct, amo_pct);
+    wait_all();
+    flush_by_eviction();
+    check_memory();
+  endtask
+
+  // ===========================================================================
+  // Atomic tests
+  // ===========================================================================
+  task automatic test_amo_fp();
+    int           file;
+    int           count;
+    string        op_name;
+    logic  [31:0] old_value;
+    logic  [31:0] operand;
+    logic  [31:0] new_value;
+    string        path;
+    int           uid;
+    string        text;
+    if (!$value$plusargs("vectors=%s", path)) path = "dv/tests/cases/amo_fp_vectors.txt";
+    file = $fopen(path, "r");
+    if (file == 0) fail($sformatf("cannot open %s", path));
+    count = 0;
+    while (!$feof(
+        file
+    )) begin
+      longint  addr;
+      amo_op_e op;
+      if ($fgets(text, file) == 0) break;
+      if (text.len() < 2 || text[0] == "#") continue;
+      if ($sscanf(text, "%s %h %h %h", op_name, old_value, operand, new_value) != 4) continue;
+      op   = (op_name == "FADD32") ? AMO_FADD32 : AMO_FADD16X2;
+      addr = make_line(64'hF00 + count / 32, count / 32) * LINE_BYTES + (count % 32) * 4;
+      store_word(0, addr, 4, {32'd0, old_value}, 1, uid);
+      atomic_expect(0, addr, op, operand, new_value, 1, uid);
+      load(0, addr / LINE_BYTES, 4'b0001 << ((addr % LINE_BYTES) / SECTOR_BYTES), 1, uid);
+      count++;
+    end
+    $fclose(file);
+    if (count < 100) fail($sformatf("only %0d vectors read from %s", count, path));
+    wait_all();
+    $display("fp vectors run: %0d", count);
+  endtask
+
+  task automatic test_amo_int();
+    logic [63:0] corner[$];
+    int          uid;
+    int          count;
+    corner = '{
+        64'd0,
+        64'd1,
+        '1,
+        64'h7FFF_FFFF_FFFF_FFFF,
+        64'h8000_0000_0000_0000,
+        64'h0000_0000_7FFF_FFFF,
+        64'h0000_0000_8000_0000,
+        64'h0000_0000_FFFF_FFFF
+    };
+    count = 0;
+    for (int op = 0; op <= int'(AMO_CAS); op++) begin
+      for (int trial = 0; trial < 16; trial++) begin
+        bit            is_64;
+        longint        addr;
+        logic   [63:0] initial_value;
+        logic   [63:0] operand;
+        logic   [63:0] compare;
+        is_64 = trial % 2 == 1;
+        addr = make_line(64'h1100 + count / 16, count / 16) * LINE_BYTES + (count % 16) * 8;
+        initial_value = (trial < 8) ? corner[trial] : rnd64();
+        operand = (trial < 8) ? corner[7-trial] : rnd64();
+        compare = (trial % 4 < 2) ? initial_value : rnd64();
+        store_word(0, addr, is_64 ? 8 : 4, initial_value, 1, uid);
+        atomic(0, addr, amo_op_e'(op), is_64, operand, compare, 1, uid);
+        load(0, addr / LINE_BYTES, 4'b0001 << ((addr % LINE_BYTES) / SECTOR_BYTES), 1, uid);
+        count++;
+      end
+    end
+    wait_all();
+  endtask
+
+  // Two sources add into one word: the returned old values must form one chain
+  task automatic check_chain(logic [63:0] start, bit is_64, int uids[$], logic [63:0] incs[$],
+                             int srcs[$], logic [63:0] final_value);
+    logic [63:0] current;
+    bit          used    [      $];
+    int          next_seq[NUM_SRC];
+    int          seq     [      $];
+    int          counter [NUM_SRC];
+    foreach (counter[idx]) counter[idx] = 0;
+    foreach (next_seq[idx]) next_seq[idx] = 0;
+    foreach (uids[idx]) begin
+      used.push_back(1'b0);
+      seq.push_back(counter[srcs[idx]]);
+      counter[srcs[idx]]++;
+    end
+    current = start;
+    for (int step = 0; step < uids.size(); step++) begin
+      int hit;
+      hit = -1;
+      foreach (uids[idx]) begin
+        if (!used[idx] && amo_old[uids[idx]] == current && seq[idx] == next_seq[srcs[idx]])
+          hit = idx;
+      end
+      if (hit < 0)
+        fail($sformatf("lost or reordered update: no atomic returned %h at step %0d", current, step
+             ));
+      used[hit] = 1'b1;
+      next_seq[srcs[hit]]++;
+      current = current + incs[hit];
+      if (!is_64) current[63:32] = '0;
+    end
+    if (final_value != current)
+      fail($sformatf("word holds %h after the chain, expected %h", final_value, current));
+  endtask
+
+  task automatic test_amo_two_source();
+    int            uids        [$];
+    logic   [63:0] incs        [$];
+    int            srcs        [$];
+    int            uid;
+    longint        addr;
+    logic   [63:0] start;
+    logic   [63:0] final_value;
+    track_default = 1'b0;
+    gap_pct = 0;
+    for (int width = 4; width <= 8; width += 4) begin
+      uids.delete();
+      incs.delete();
+      srcs.delete();
+      addr  = make_line(64'h1200 + width, width) * LINE_BYTES + 40;
+      start = '0;
+      for (int idx = 0; idx < width; idx++) start[8*idx+:8] = u_mem.peek(addr + idx);
+      for (int idx = 0; idx < 48; idx++) begin
+        for (int src = 0; src < 2; src++) begin
+          logic [63:0] inc;
+          inc = 64'(src * 1000 + idx + 1) << (width == 8 ? 33 : 0);
+          atomic(src, addr, AMO_ADD, width == 8, inc, '0, 1, uid);
+          uids.push_back(uid);
+          incs.push_back(inc);
+          srcs.push_back(src);
+        end
+      end
+      wait_all();
+      load(0, addr / LINE_BYTES, 4'b0001 << ((addr % LINE_BYTES) / SECTOR_BYTES), 1, uid);
+      wait_all();
+      final_value = '0;
+      for (int idx = 0; idx < width; idx++)
+      final_value[8*idx+:8] = load_data[uid][8*(int'(addr%LINE_BYTES)+idx)+:8];
+      check_chain(start, width == 8, uids, incs, srcs, final_value);
+    end
+  endtask
+
+  task automatic test_amo_dr08();
+    int uid;
+    gap_pct = 0;
+
+    // One source, back to back: atomic then load, atomic then store, store then atomic
+    for (int trial = 0; trial < 24; trial++) begin
+      longint  addr;
+      bit      is_64;
+      amo_op_e op;
+      is_64 = trial % 2 == 1;
+      op = amo_op_e'(trial % 10);
+      addr = make_line(64'h1300 + trial / 8, trial / 8) * LINE_BYTES + (trial % 8) * 16;
+      atomic(0, addr, op, is_64, rnd64(), rnd64(), 1, uid);
+      load(0, addr / LINE_BYTES, 4'hF, 1, uid);
+      atomic(0, addr, AMO_ADD, is_64, 64'd5, '0, 1, uid);
+      store_word(0, addr, is_64 ? 8 : 4, rnd64(), 1, uid);
+      atomic(0, addr, AMO_XOR, is_64, rnd64(), '0, 1, uid);
+      load(0, addr / LINE_BYTES, 4'hF, 1, uid);
+    end
+    wait_all();
+
+    // Two sources in the same cycle: either order is legal, nothing is lost
+    track_default = 1'b0;
+    for (int trial = 0; trial < 16; trial++) begin
+      longint        addr;
+      logic   [31:0] start;
+      logic   [31:0] stored;
+      logic   [31:0] operand;
+      logic   [31:0] final_value;
+      int            amo_uid;
+      int            load_uid;
+      addr = make_line(64'h1340 + trial, trial) * LINE_BYTES + 8 * (trial % 16);
+      for (int idx = 0; idx < 4; idx++) start[8*idx+:8] = u_mem.peek(addr + idx);
+      stored  = rnd(32'hFFFF_FFFF);
+      operand = rnd(32'hFFFF_FFFF);
+      atomic(0, addr, AMO_ADD, 1'b0, {32'd0, operand}, '0, 1, amo_uid);
+      store_word(1, addr, 4, {32'd0, stored}, 1, uid);
+      wait_all();
+      load(0, addr / LINE_BYTES, 4'hF, 1, load_uid);
+      wait_all();
+      for (int idx = 0; idx < 4; idx++)
+      final_value[8*idx+:8] = load_data[load_uid][8*(int'(addr%LINE_BYTES)+idx)+:8];
+      if (!((amo_old[amo_uid][31:0] == start && final_value == stored) ||
+            (amo_old[amo_uid][31:0] == stored && final_value == stored + operand)))
+        fail($sformatf(
+             "atomic and store on %h: old %h final %h (start %h store %h add %h)",
+             addr,
+             amo_old[amo_uid][31:0],
+             final_value,
+             start,
+             stored,
+             operand
+             ));
+    end
+  endtask
+
+  // ===========================================================================
+  // ECC injection
+  // ===========================================================================
+  task automatic test_ecc(bit double_error);
+`ifdef TB_L2_BANK_RDATA
+    int                    uid;
+    longint                line;
+    int                    corrected;
+    logic   [SECTOR_W-1:0] dummy;
+    line = make_line(64'h1400, 7);
+    load(0, line, 4'hF, 1, uid);
+    wait_all();
+    corrected = 0;
+    fork
+      begin
+        while (!finished) begin
+          @(posedge clk);
+          if (evt.data_corr) corrected++;
+        end
+      end
+    join_none
+    `TB_L2_BANK_FORCE(double_error)
+    load(0, line, 4'b0001, 1, uid);
+    wait_all();
+    `TB_L2_BANK_RELEASE
+    if (!double_error && corrected == 0) fail("single-bit error not counted as corrected");
+`else
+    fail($sformatf(
+         "no %s error injection path into the data bank SRAM is defined for this build",
+         double_error ? "double-bit" : "single-bit"
+         ));
+`endif
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "hits";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("salt=%d", salt)) salt = 0;
+    rng_state = 64'h0123_4567_89AB_CDEF ^ (longint'(seed + 7919 * salt) * 64'h9E37_79B9_7F4A_7C15);
+    u_mem.rng_state = rng_state ^ 64'h5555_AAAA_5555_AAAA;
+    cycle = 0;
+    cycle_limit = 400000;
+    last_progress = 0;
+    finished = 1'b0;
+    gap_pct = 30;
+    rsp_stall_pct = 25;
+    track_default = 1'b1;
+    stop_traffic = 1'b0;
+    record_sets = 1'b1;
+    uid_count = 0;
+    flush_count = 0;
+    response_count = 0;
+    rr_src = 0;
+    send_at_release = 1'b0;
+    rst_n = 1'b0;
+    default_config();
+    clear_model();
+    $display("test %s seed %0d sets %0d", test_name, seed, SLICE_SETS);
+
+    repeat (4) @(posedge clk);
+    if (test_name != "init_access") begin
+      do_reset(6);
+      wait_init();
+    end
+
+    case (test_name)
+      "hits":                   test_hits();
+      "sector_miss":            test_sector_miss();
+      "line_miss":              test_line_miss();
+      "merge_miss":             test_merge();
+      "partial_merge":          test_partial_merge();
+      "evict_partial":          test_evict_partial();
+      "quota_isolation":        test_quota();
+      "dr03_park_order":        test_dr03();
+      "case1_evict_reload":     test_case1();
+      "case2_one_way":          test_case2();
+      "mem_read_err":           test_mem_err();
+      "init_access":            test_init_access();
+      "reset_mid":              test_reset_mid();
+      "rand_mix", "rand_mix_b": test_random(3000, 40, 8, 0);
+      "rand_mix_amo":           test_random(3000, 40, 8, 10);
+      "rand_hot": begin
+        u_mem.ready_pct = 40;
+        u_mem.valid_pct = 50;
+        rsp_stall_pct = 50;
+        quota[0] = 7'd6;
+        test_random(2000, 24, 2, 0);
+      end
+      "rand_parts": begin
+        for (int src = 0; src < NUM_SRC; src++) src_part[src] = src % 4;
+        way_mask = '0;
+        for (int part = 0; part < 4; part++) begin
+          way_mask[part] = 16'h000F << (4 * part);
+          quota[part] = 7'd12;
+        end
+        test_random(3000, 30, 6, 0);
+      end
+      "rand_s256":              test_random(3000, 40, 24, 0);
+      "amo_fp_vectors":         test_amo_fp();
+      "amo_int_ops":            test_amo_int();
+      "amo_two_source":         test_amo_two_source();
+      "amo_dr08":               test_amo_dr08();
+      "token_sys_acq":          test_tokens(TOKEN_SYS_ACQ);
+      "token_drain":            test_tokens(TOKEN_DRAIN);
+      "ecc_single":             test_ecc(1'b0);
+      "ecc_double":             test_ecc(1'b1);
+      default:                  fail("unknown test");
+    endcase
+
+    wait_all();
+    finished = 1'b1;
+    $display("responses checked: %0d, cycles: %0d", response_count, cycle);
+    $display("TEST PASSED %s", test_name);
+    $finish;
+  end
+
+endmodule
