@@ -1,0 +1,1756 @@
+// =============================================================================
+// tb.sv
+// Self-checking L1 testbench top
+// =============================================================================
+
+module tb;
+  import pbl_pkg::*;
+  import pbl_l1_ref_pkg::*;
+
+  parameter bit BUILD_I = 1'b0;
+  parameter int NUM_SLICE = 16;
+
+  localparam variant_e VARIANT = BUILD_I ? VARIANT_I : VARIANT_D;
+  localparam int ACQ_LIMIT = 4;
+  localparam int REL_LIMIT = 10;
+  localparam int AGE_LIMIT = 20000;
+  localparam int INIT_LIMIT = 4096;
+  localparam int QUIESCE_LIMIT = 20000;
+  localparam int READY_LIMIT = 16;
+
+  // ===========================================================================
+  // Clock, reset and DUT
+  // ===========================================================================
+  logic                         clk;
+  logic                         rst_n;
+  longint                       cycle;
+
+  logic                         sm_req_valid;
+  sm_req_t                      sm_req;
+  logic                         sm_req_ready;
+  logic                         sm_rsp_valid;
+  sm_rsp_t                      sm_rsp;
+  logic                         sm_rsp_ready;
+  logic                         smem_en;
+  logic       [ NUM_SECTOR-1:0] smem_we;
+  logic       [SMEM_ADDR_W-1:0] smem_addr;
+  logic       [     LINE_W-1:0] smem_wdata;
+  logic       [     LINE_W-1:0] smem_rdata;
+  logic                         xreq_valid;
+  xreq_flit_t                   xreq;
+  logic                         xreq_credit;
+  logic                         xrsp_valid;
+  xrsp_flit_t                   xrsp;
+  logic                         xrsp_ready;
+  logic       [    CARVE_W-1:0] carveout;
+  logic                         quiesce_req;
+  logic                         sm_idle_req;
+  logic                         sm_idle_ack;
+  logic                         quiesced;
+  logic                         init_done;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  pbl_l1 #(
+      .VARIANT  (VARIANT),
+      .NUM_SLICE(NUM_SLICE)
+  ) dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_sm_req_valid(sm_req_valid),
+      .i_sm_req      (sm_req),
+      .o_sm_req_ready(sm_req_ready),
+      .o_sm_rsp_valid(sm_rsp_valid),
+      .o_sm_rsp      (sm_rsp),
+      .i_sm_rsp_ready(sm_rsp_ready),
+      .i_smem_en     (smem_en),
+      .i_smem_we     (smem_we),
+      .i_smem_addr   (smem_addr),
+      .i_smem_wdata  (smem_wdata),
+      .o_smem_rdata  (smem_rdata),
+      .o_xreq_valid  (xreq_valid),
+      .o_xreq        (xreq),
+      .i_xreq_credit (xreq_credit),
+      .i_xrsp_valid  (xrsp_valid),
+      .i_xrsp        (xrsp),
+      .o_xrsp_ready  (xrsp_ready),
+      .i_carveout    (carveout),
+      .i_quiesce_req (quiesce_req),
+      .o_sm_idle_req (sm_idle_req),
+      .i_sm_idle_ack (sm_idle_ack),
+      .o_quiesced    (quiesced),
+      .o_init_done   (init_done)
+  );
+
+  pbl_l1_xbar_bfm #(
+      .NUM_SLICE (NUM_SLICE),
+      .SYS_TOKENS(BUILD_I)
+  ) xbar (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_cycle      (cycle),
+      .i_xreq_valid (xreq_valid),
+      .i_xreq       (xreq),
+      .o_xreq_credit(xreq_credit),
+      .o_xrsp_valid (xrsp_valid),
+      .o_xrsp       (xrsp),
+      .i_xrsp_ready (xrsp_ready)
+  );
+
+  // ===========================================================================
+  // Testbench state
+  // ===========================================================================
+  mem_ref                           mem;
+  rng_t                             rng;
+  string                            kind;
+  longint unsigned                  seed;
+  longint                           max_cycles;
+
+  req_rec                           outs           [int];
+  sm_rsp_t                          done_rsp       [int];
+  longint                           done_cycle     [int];
+  sm_req_t                          drv_q          [               $];
+  sm_req_t                          cur;
+  bit                               have;
+  bit                               unacked        [int];
+
+  // per warp
+  int                               warp_out       [        NUM_WARP];
+  bit                               fence_pending  [        NUM_WARP];
+  int                               ldat_out       [        NUM_WARP];
+  longint                           last_ldat_rsp  [        NUM_WARP];
+  longint unsigned                  last_ldat_gseq [        NUM_WARP];
+  longint unsigned                  acq_gseq       [        NUM_WARP];
+  logic            [ REQ_TAG_W-1:0] tag_next       [        NUM_WARP];
+
+  // random traffic knobs
+  bit                               random_on;
+  int                               issue_pct;
+  int                               num_warps;
+  int                               warp_cap;
+  int                               load_pct;
+  int                               store_pct;
+  int                               amo_pct;
+  int                               gpu_pct;
+  int                               sys_pct;
+  int                               hc_pct;
+  int                               malformed_pct;
+  int                               ext_pct;
+  longint unsigned                  pool           [               $];
+  bit                               amo_avoid      [longint unsigned];
+  longint unsigned                  next_fresh;
+
+  // response backpressure
+  bit                               bp_on;
+  int                               bp_pct;
+  int                               bp_run;
+  longint                           last_rsp_stall;
+  bit                               rsp_held;
+  sm_rsp_t                          rsp_prev;
+
+  // reset and init
+  bit                               init_seen;
+  bit                               in_reset;
+  bit                               trace_on;
+  longint                           reset_end;
+  longint                           init_cycle;
+  bit                               first_pending;
+  int                               resets_done;
+
+  // shared memory
+  bit                               smem_on;
+  int                               smem_pct;
+  bit                               smem_pause;
+  logic            [    LINE_W-1:0] smem_model     [1 << SMEM_ADDR_W];
+  logic            [NUM_SECTOR-1:0] smem_known     [1 << SMEM_ADDR_W];
+  bit                               smem_pipe_valid[  SMEM_LATENCY+1];
+  logic            [    LINE_W-1:0] smem_pipe_data [  SMEM_LATENCY+1];
+  logic            [NUM_SECTOR-1:0] smem_pipe_mask [  SMEM_LATENCY+1];
+  int                               smem_reads;
+  int                               smem_checked;
+
+  // statistics
+  int                               lat_hist       [string]           [int];
+  int                               lat_skipped    [string];
+  int                               n_accepted;
+  int                               n_loads;
+  int                               n_bytes;
+  int                               n_stores;
+  int                               n_atomics;
+  int                               n_fences;
+  int                               n_malformed;
+  int                               n_errors;
+
+  // ===========================================================================
+  // Small helpers
+  // ===========================================================================
+  function automatic int key_of(int warp, int tag);
+    return warp * 256 + tag;
+  endfunction
+
+  function automatic longint unsigned line_of(sm_req_t req);
+    return longint'(req.addr[PA_W-1:LINE_OFF_W]);
+  endfunction
+
+  function automatic int carve_ways(logic [CARVE_W-1:0] code);
+    return 2 * int'(code);
+  endfunction
+
+  function automatic bit is_malformed(sm_req_t req);
+    if (req.scope == 2'd3) return 1;
+    case (req.op)
+      SM_LOAD:  return req.sector_mask == '0;
+      SM_STORE: return req.byte_mask == '0;
+      SM_ATOMIC: begin
+        if (req.amo_op > AMO_FADD16X2) return 1;
+        if (req.amo_64 && (req.amo_op == AMO_FADD32 || req.amo_op == AMO_FADD16X2)) return 1;
+        if (req.amo_64 && req.addr[2:0] != 3'd0) return 1;
+        if (!req.amo_64 && req.addr[1:0] != 2'd0) return 1;
+        return 0;
+      end
+      default:  return 0;
+    endcase
+  endfunction
+
+  function automatic logic [REQ_TAG_W-1:0] alloc_tag(int warp);
+    logic [REQ_TAG_W-1:0] tag;
+    for (int i = 0; i < 256; i++) begin
+      tag            = tag_next[warp];
+      tag_next[warp] = tag_next[warp] + 1'b1;
+      if (!outs.exists(
+              key_of(warp, int'(tag))
+          ) && !(have && cur.warp == WARP_W'(warp) && cur.tag == tag))
+        return tag;
+    end
+    test_fail("testbench ran out of request tags");
+    return '0;
+  endfunction
+
+  function automatic longint unsigned fresh_line();
+    next_fresh += 64'd131;
+    return next_fresh;
+  endfunction
+
+  function automatic logic [LINE_W-1:0] random_line_data();
+    logic [LINE_W-1:0] data;
+    for (int i = 0; i < LINE_W / 32; i++) data[32*i+:32] = rng.next();
+    return data;
+  endfunction
+
+  function automatic logic [LINE_BYTES-1:0] sector_bytes(logic [NUM_SECTOR-1:0] mask);
+    logic [LINE_BYTES-1:0] bytes;
+    for (int s = 0; s < NUM_SECTOR; s++)
+    bytes[SECTOR_BYTES*s+:SECTOR_BYTES] = {SECTOR_BYTES{mask[s]}};
+    return bytes;
+  endfunction
+
+  // ===========================================================================
+  // Request builders
+  // ===========================================================================
+  function automatic sm_req_t mk_base(int warp, sm_op_e op, logic [1:0] scope);
+    sm_req_t req;
+    req       = '0;
+    req.op    = op;
+    req.warp  = WARP_W'(warp);
+    req.scope = scope_e'(scope);
+    return req;
+  endfunction
+
+  function automatic sm_req_t mk_load(int warp, longint unsigned line, logic [NUM_SECTOR-1:0] mask,
+                                      logic [1:0] scope);
+    sm_req_t req;
+    req             = mk_base(warp, SM_LOAD, scope);
+    req.addr        = {line[LINE_ADDR_W-1:0], 7'(rng.next())};
+    req.sector_mask = mask;
+    return req;
+  endfunction
+
+  function automatic sm_req_t mk_store(int warp, longint unsigned line, logic [LINE_BYTES-1:0] mask,
+                                       logic [LINE_W-1:0] data);
+    sm_req_t req;
+    req           = mk_base(warp, SM_STORE, 2'(rng.range(0, 2)));
+    req.addr      = {line[LINE_ADDR_W-1:0], 7'd0};
+    req.byte_mask = mask;
+    req.data      = data;
+    return req;
+  endfunction
+
+  function automatic sm_req_t mk_amo(int warp, longint unsigned line, int offset, amo_op_e op,
+                                     bit is_64, logic [63:0] operand, logic [63:0] compare);
+    sm_req_t req;
+    req             = mk_base(warp, SM_ATOMIC, 2'(rng.range(1, 2)));
+    req.addr        = {line[LINE_ADDR_W-1:0], 7'(offset)};
+    req.amo_op      = op;
+    req.amo_64      = is_64;
+    req.amo_operand = is_64 ? operand : {32'd0, operand[31:0]};
+    req.amo_compare = is_64 ? compare : {32'd0, compare[31:0]};
+    return req;
+  endfunction
+
+  function automatic sm_req_t mk_fence(int warp, logic [1:0] scope, fence_e fence);
+    sm_req_t req;
+    req       = mk_base(warp, SM_FENCE, scope);
+    req.fence = fence;
+    return req;
+  endfunction
+
+  // Queue a directed request; returns its key
+  function automatic int issue(sm_req_t req);
+    int warp;
+    warp    = int'(req.warp);
+    req.tag = alloc_tag(warp);
+    warp_out[warp]++;
+    if (req.op == SM_FENCE) fence_pending[warp] = 1;
+    done_rsp.delete(key_of(warp, int'(req.tag)));
+    drv_q.push_back(req);
+    return key_of(warp, int'(req.tag));
+  endfunction
+
+  // ===========================================================================
+  // Random requests
+  // ===========================================================================
+  function automatic logic [1:0] pick_scope();
+    int roll;
+    roll = rng.range(0, 99);
+    if (roll < sys_pct) return SCOPE_SYS;
+    if (roll < sys_pct + gpu_pct) return SCOPE_GPU;
+    return SCOPE_CTA;
+  endfunction
+
+  function automatic logic [LINE_BYTES-1:0] pick_store_mask();
+    logic [LINE_BYTES-1:0] mask;
+    int                    sector;
+    int                    first;
+    int                    last;
+    mask   = '0;
+    sector = rng.range(0, NUM_SECTOR - 1);
+    case (rng.range(
+        0, 5
+    ))
+      0: mask = '1;
+      1: mask[SECTOR_BYTES*sector+:SECTOR_BYTES] = '1;
+      2: begin
+        first = rng.range(0, SECTOR_BYTES - 1);
+        last  = rng.range(first, SECTOR_BYTES - 1);
+        for (int i = first; i <= last; i++) mask[SECTOR_BYTES*sector+i] = 1'b1;
+      end
+      3: begin
+        first = 4 * rng.range(0, LINE_BYTES / 4 - 1);
+        for (int i = 0; i < 4; i++) mask[first+i] = 1'b1;
+      end
+      4: for (int i = 0; i < LINE_BYTES; i++) mask[i] = rng.chance(25);
+      default: mask = sector_bytes(4'(rng.range(1, 15)));
+    endcase
+    if (mask == '0) mask[rng.range(0, LINE_BYTES-1)] = 1'b1;
+    return mask;
+  endfunction
+
+  function automatic sm_req_t malformed_req(int warp, longint unsigned line);
+    sm_req_t req;
+    case (rng.range(
+        0, 6
+    ))
+      0: req = mk_load(warp, line, 4'b0000, SCOPE_CTA);
+      1: req = mk_load(warp, line, 4'b1111, 2'd3);
+      2: req = mk_store(warp, line, '0, random_line_data());
+      3: req = mk_amo(warp, line, 4 * rng.range(0, 31) + 2, AMO_ADD, 0, 1, 0);
+      4: req = mk_amo(warp, line, 8 * rng.range(0, 15) + 4, AMO_ADD, 1, 1, 0);
+      5: req = mk_amo(warp, line, 8 * rng.range(0, 15), AMO_FADD32, 1, 1, 0);
+      6: req = mk_amo(warp, line, 8 * rng.range(0, 15), amo_op_e'(rng.range(12, 15)), 0, 1, 0);
+      default: req = mk_fence(warp, 2'd3, FENCE_ACQ);
+    endcase
+    return req;
+  endfunction
+
+  function automatic bit gen_random(output sm_req_t req);
+    int                     warp;
+    int                     roll;
+    int                     offset;
+    bit                     is_64;
+    amo_op_e                op;
+    longint unsigned        line;
+    logic            [63:0] compare;
+    warp = rng.range(0, num_warps - 1);
+    if (fence_pending[warp] || warp_out[warp] >= warp_cap) return 0;
+    line = pool[rng.range(0, pool.size()-1)];
+    roll = rng.range(0, 99);
+    if (rng.chance(malformed_pct)) begin
+      req = malformed_req(warp, line);
+    end else if (roll < load_pct) begin
+      req = mk_load(warp, line, 4'(rng.range(1, 15)), pick_scope());
+    end else if (roll < load_pct + store_pct) begin
+      req = mk_store(warp, line, pick_store_mask(), random_line_data());
+    end else if (roll < load_pct + store_pct + amo_pct) begin
+      if (amo_avoid.exists(line)) return 0;
+      op    = amo_op_e'(rng.range(0, 11));
+      is_64 = (op == AMO_FADD32 || op == AMO_FADD16X2) ? 1'b0 : rng.chance(40);
+      offset = is_64 ? 8 * rng.range(0, 15) : 4 * rng.range(0, 31);
+      compare = {rng.next(), rng.next()};
+      if (rng.chance(50))
+        for (int i = 0; i < 8; i++) compare[8*i+:8] = mem.l2_byte(line * LINE_BYTES + offset + i);
+      req = mk_amo(warp, line, offset, op, is_64, {rng.next(), rng.next()}, compare);
+    end else begin
+      req = mk_fence(warp, pick_scope(), fence_e'(rng.range(0, 1)));
+    end
+    req.hc  = rng.chance(hc_pct);
+    req.tag = alloc_tag(warp);
+    warp_out[warp]++;
+    if (req.op == SM_FENCE) fence_pending[warp] = 1;
+    return 1;
+  endfunction
+
+  // ===========================================================================
+  // Scoreboard: acceptance
+  // ===========================================================================
+  function automatic void on_accept(sm_req_t req);
+    req_rec          rec;
+    int              warp;
+    int              key;
+    int              offset;
+    int              sector;
+    int              width;
+    longint unsigned line;
+    exp_store_t      store;
+    exp_amo_t        amo;
+    int              still  [$];
+
+    warp = int'(req.warp);
+    key  = key_of(warp, int'(req.tag));
+    line = line_of(req);
+    if (outs.exists(key))
+      test_fail($sformatf("testbench reused tag %0d of warp %0d", req.tag, warp));
+    rec                   = new();
+    rec.req               = req;
+    rec.malformed         = is_malformed(req);
+    rec.accept_cycle      = cycle;
+    rec.first_valid_cycle = -1;
+    rec.accept_gseq       = mem.gseq;
+    rec.base_gseq         = acq_gseq[warp];
+    rec.wid_limit         = mem.next_wid;
+    rec.wid               = -1;
+    rec.token_mark        = xbar.next_token;
+    for (int i = 0; i < LINE_BYTES; i++) rec.own_wid[i] = -1;
+    n_accepted++;
+    if (trace_on)
+      $display(
+          "%0d accept op %0d warp %0d tag %0d scope %0d fence %0d line 0x%0h mask %h",
+          cycle,
+          req.op,
+          warp,
+          req.tag,
+          req.scope,
+          req.fence,
+          line,
+          req.op == SM_LOAD ? 128'(req.sector_mask) : req.byte_mask
+      );
+
+    if (!rec.malformed) begin
+      case (req.op)
+        SM_LOAD: begin
+          if (req.scope != SCOPE_CTA && mem.gseq > rec.base_gseq) rec.base_gseq = mem.gseq;
+          for (int i = 0; i < LINE_BYTES; i++)
+          if (req.sector_mask[i/SECTOR_BYTES])
+            rec.own_wid[i] = mem.own_wid(warp, line * LINE_BYTES + i);
+        end
+
+        SM_STORE: begin
+          rec.wid = mem.new_write(warp, 0, cycle);
+          for (int s = 0; s < NUM_SECTOR; s++) begin
+            if (req.byte_mask[SECTOR_BYTES*s+:SECTOR_BYTES] == '0) continue;
+            store.wid       = rec.wid;
+            store.byte_mask = req.byte_mask[SECTOR_BYTES*s+:SECTOR_BYTES];
+            store.data      = req.data[SECTOR_W*s+:SECTOR_W];
+            xbar.exp_store[line*NUM_SECTOR+s].push_back(store);
+            mem.writes[rec.wid].sectors_left++;
+          end
+          for (int i = 0; i < LINE_BYTES; i++)
+          if (req.byte_mask[i])
+            mem.add_pending(line * LINE_BYTES + i, rec.wid, 1, req.data[8*i+:8]);
+          unacked[rec.wid] = 1;
+        end
+
+        SM_ATOMIC: begin
+          rec.wid         = mem.new_write(warp, 1, cycle);
+          offset          = int'(req.addr[LINE_OFF_W-1:0]);
+          sector          = offset / SECTOR_BYTES;
+          width           = req.amo_64 ? 8 : 4;
+          amo.wid         = rec.wid;
+          amo.sector_mask = NUM_SECTOR'(1 << sector);
+          amo.byte_mask   = SECTOR_BYTES'(((1 << width) - 1) << (offset % SECTOR_BYTES));
+          amo.amo_op      = req.amo_op;
+          amo.amo_64      = req.amo_64;
+          amo.operand     = req.amo_64 ? req.amo_operand : {32'd0, req.amo_operand[31:0]};
+          amo.compare     = req.amo_64 ? req.amo_compare : {32'd0, req.amo_compare[31:0]};
+          xbar.exp_amo[line].push_back(amo);
+          for (int i = 0; i < width; i++)
+          mem.add_pending(line * LINE_BYTES + offset + i, rec.wid, 0, 0);
+        end
+
+        default: begin
+          foreach (unacked[wid])
+          if (mem.writes[wid].acked_cycle < 0 && !mem.writes[wid].dropped) still.push_back(wid);
+          unacked.delete();
+          foreach (still[i]) begin
+            unacked[still[i]] = 1;
+            rec.older_stores.push_back(still[i]);
+          end
+        end
+      endcase
+    end
+    if (req.op == SM_LOAD || req.op == SM_ATOMIC) ldat_out[warp]++;
+    outs[key] = rec;
+  endfunction
+
+  // ===========================================================================
+  // Scoreboard: responses
+  // ===========================================================================
+  function automatic void record_latency(string name, longint latency, bit stalled);
+    if (stalled) begin
+      lat_skipped[name] = lat_skipped.exists(name) ? lat_skipped[name] + 1 : 1;
+      return;
+    end
+    if (!lat_hist.exists(name) || !lat_hist[name].exists(int'(latency)))
+      lat_hist[name][int'(latency)] = 0;
+    lat_hist[name][int'(latency)]++;
+  endfunction
+
+  function automatic void check_load(req_rec rec, sm_rsp_t rsp);
+    longint unsigned line;
+    longint unsigned addr;
+    bit              want_err;
+    byte unsigned    value;
+    int              warp;
+    line     = line_of(rec.req);
+    warp     = int'(rec.req.warp);
+    want_err = 0;
+    for (int s = 0; s < NUM_SECTOR; s++)
+    if (rec.req.sector_mask[s] && xbar.err_sector.exists(line * NUM_SECTOR + s)) want_err = 1;
+    if (want_err) begin
+      if (rsp.err != ERR_DATA)
+        test_fail($sformatf(
+                  "load warp %0d tag %0d line 0x%0h: err %0d, expected ERR_DATA",
+                  warp,
+                  rsp.tag,
+                  line,
+                  rsp.err
+                  ));
+      n_errors++;
+      return;
+    end
+    if (rsp.err != ERR_NONE)
+      test_fail($sformatf(
+                "load warp %0d tag %0d line 0x%0h: err %0d, expected ERR_NONE",
+                warp,
+                rsp.tag,
+                line,
+                rsp.err
+                ));
+    for (int i = 0; i < LINE_BYTES; i++) begin
+      value = rsp.data[8*i+:8];
+      addr  = line * LINE_BYTES + i;
+      if (!rec.req.sector_mask[i/SECTOR_BYTES]) begin
+        if (value != 0)
+          test_fail($sformatf(
+                    "load warp %0d tag %0d line 0x%0h: byte %0d outside the sectors is %02h",
+                    warp,
+                    rsp.tag,
+                    line,
+                    i,
+                    value
+                    ));
+      end else if (!mem.legal(
+              addr, value, warp, rec.base_gseq, rec.own_wid[i], rec.wid_limit
+          )) begin
+        test_fail($sformatf(
+                  "load warp %0d tag %0d scope %0d line 0x%0h byte %0d returned %02h, not a legal value (%s), accepted at %0d",
+                  warp,
+                  rsp.tag,
+                  rec.req.scope,
+                  line,
+                  i,
+                  value,
+                  mem.describe(
+                      addr, rec.base_gseq, rec.own_wid[i]
+                  ),
+                  rec.accept_cycle
+                  ));
+      end else begin
+        n_bytes++;
+      end
+    end
+    n_loads++;
+  endfunction
+
+  function automatic void check_fence(req_rec rec);
+    int              warp;
+    longint          ref_cycle;
+    longint          latency;
+    longint          last_ack;
+    longint unsigned ref_gseq;
+    bit              stalled;
+    bit              token_ok;
+    string           name;
+    write_rec        write;
+
+    warp      = int'(rec.req.warp);
+    ref_cycle = rec.accept_cycle;
+    ref_gseq  = rec.accept_gseq;
+    if (last_ldat_rsp[warp] > ref_cycle) begin
+      ref_cycle = last_ldat_rsp[warp];
+      ref_gseq  = last_ldat_gseq[warp];
+    end
+    if (ldat_out[warp] != 0)
+      test_fail($sformatf(
+                "fence of warp %0d completed with %0d earlier loads or atomics unanswered",
+                warp,
+                ldat_out[warp]
+                ));
+
+    if (rec.req.fence == FENCE_ACQ) begin
+      if (rec.req.scope == SCOPE_CTA) begin
+        record_latency("cta_acquire", rec.first_valid_cycle - ref_cycle, 0);
+      end else if (rec.req.scope == SCOPE_SYS && BUILD_I) begin
+        token_ok = 0;
+        latency  = 0;
+        foreach (xbar.token_done[id]) begin
+          if (id >= rec.token_mark && xbar.token_sent[id] >= rec.accept_cycle &&
+              xbar.token_done[id] < rec.first_valid_cycle) begin
+            token_ok = 1;
+            latency  = rec.first_valid_cycle - xbar.token_done[id];
+          end
+        end
+        if (!token_ok)
+          test_fail($sformatf(
+                    "SYS acquire of warp %0d completed before all %0d slices answered a SYS_ACQ token sent after it",
+                    warp,
+                    NUM_SLICE
+                    ));
+        record_latency("sys_acquire_after_tokens", latency, 0);
+        if (ref_gseq > acq_gseq[warp]) acq_gseq[warp] = ref_gseq;
+      end else begin
+        name    = (rec.req.scope == SCOPE_GPU) ? "gpu_acquire" : "sys_acquire";
+        latency = rec.first_valid_cycle - ref_cycle;
+        stalled = last_rsp_stall >= ref_cycle;
+        if (!stalled && latency > ACQ_LIMIT)
+          test_fail($sformatf(
+                    "%s of warp %0d took %0d cycles, limit %0d (accepted %0d, last answer %0d)",
+                    name,
+                    warp,
+                    latency,
+                    ACQ_LIMIT,
+                    rec.accept_cycle,
+                    last_ldat_rsp[warp]
+                    ));
+        record_latency(name, latency, stalled);
+        if (ref_gseq > acq_gseq[warp]) acq_gseq[warp] = ref_gseq;
+      end
+    end else begin
+      if (rec.req.scope == SCOPE_CTA) begin
+        record_latency("cta_release", rec.first_valid_cycle - ref_cycle, 0);
+      end else begin
+        name     = (rec.req.scope == SCOPE_GPU) ? "gpu_release" : "sys_release";
+        last_ack = ref_cycle;
+        foreach (rec.older_stores[i]) begin
+          write = mem.writes[rec.older_stores[i]];
+          if (write.dropped) continue;
+          if (write.acked_cycle < 0 || write.acked_cycle >= rec.first_valid_cycle)
+            test_fail($sformatf(
+                      "%s of warp %0d completed before store %0d (warp %0d) was acknowledged by L2",
+                      name,
+                      warp,
+                      write.wid,
+                      write.warp
+                      ));
+          if (write.acked_cycle > last_ack) last_ack = write.acked_cycle;
+        end
+        latency = rec.first_valid_cycle - last_ack;
+        stalled = last_rsp_stall >= last_ack;
+        if (!stalled && latency > REL_LIMIT)
+          test_fail($sformatf(
+                    "%s of warp %0d answered %0d cycles after the last acknowledge, limit %0d",
+                    name,
+                    warp,
+                    latency,
+                    REL_LIMIT
+                    ));
+        record_latency(name, latency, stalled);
+      end
+    end
+    n_fences++;
+  endfunction
+
+  function automatic void on_response(sm_rsp_t rsp);
+    req_rec rec;
+    int     warp;
+    int     key;
+    warp = int'(rsp.warp);
+    key  = key_of(warp, int'(rsp.tag));
+    if (!outs.exists(key))
+      test_fail($sformatf(
+                "response for warp %0d tag %0d, which has no request outstanding", warp, rsp.tag));
+    rec = outs[key];
+    outs.delete(key);
+    if (trace_on)
+      $display(
+          "%0d response op %0d warp %0d tag %0d err %0d first valid %0d",
+          cycle,
+          rsp.op,
+          warp,
+          rsp.tag,
+          rsp.err,
+          rec.first_valid_cycle
+      );
+    if (rsp.op != rec.req.op)
+      test_fail(
+          $sformatf(
+          "response op %0d for warp %0d tag %0d, request op %0d", rsp.op, warp, rsp.tag, rec.req.op
+          ));
+
+    if (rec.malformed) begin
+      if (rsp.err != ERR_MALFORMED)
+        test_fail(
+            $sformatf(
+            "malformed request op %0d of warp %0d answered with err %0d", rec.req.op, warp, rsp.err
+            ));
+      n_malformed++;
+    end else begin
+      if (rsp.err == ERR_MALFORMED)
+        test_fail($sformatf(
+                  "well-formed request op %0d of warp %0d tag %0d answered ERR_MALFORMED",
+                  rec.req.op,
+                  warp,
+                  rsp.tag
+                  ));
+      case (rec.req.op)
+        SM_LOAD: check_load(rec, rsp);
+        SM_STORE: begin
+          if (rsp.err != ERR_NONE || rsp.data != '0)
+            test_fail($sformatf(
+                      "store response of warp %0d tag %0d: err %0d, data not zero %0d",
+                      warp,
+                      rsp.tag,
+                      rsp.err,
+                      rsp.data != '0
+                      ));
+          if (mem.writes[rec.wid].acked_cycle < 0 ||
+              mem.writes[rec.wid].acked_cycle >= rec.first_valid_cycle)
+            test_fail($sformatf(
+                      "store of warp %0d tag %0d answered before L2 acknowledged every sector",
+                      warp,
+                      rsp.tag
+                      ));
+          n_stores++;
+        end
+        SM_ATOMIC: begin
+          if (!xbar.amo_old.exists(rec.wid))
+            test_fail($sformatf(
+                      "atomic of warp %0d tag %0d answered before its L2 result", warp, rsp.tag));
+          if (rsp.err != ERR_NONE || rsp.data[63:0] != xbar.amo_old[rec.wid])
+            test_fail($sformatf(
+                      "atomic of warp %0d tag %0d returned %h err %0d, old value %h",
+                      warp,
+                      rsp.tag,
+                      rsp.data[63:0],
+                      rsp.err,
+                      xbar.amo_old[rec.wid]
+                      ));
+          n_atomics++;
+        end
+        default: begin
+          if (rsp.err != ERR_NONE || rsp.data != '0)
+            test_fail($sformatf(
+                      "fence response of warp %0d tag %0d: err %0d, data not zero %0d",
+                      warp,
+                      rsp.tag,
+                      rsp.err,
+                      rsp.data != '0
+                      ));
+          check_fence(rec);
+        end
+      endcase
+    end
+
+    if (rec.req.op == SM_LOAD || rec.req.op == SM_ATOMIC) begin
+      ldat_out[warp]--;
+      last_ldat_rsp[warp]  = cycle;
+      last_ldat_gseq[warp] = mem.gseq;
+    end
+    if (rec.req.op == SM_FENCE) fence_pending[warp] = 0;
+    warp_out[warp]--;
+    done_rsp[key]   = rsp;
+    done_cycle[key] = cycle;
+  endfunction
+
+  // ===========================================================================
+  // Reset bookkeeping
+  // ===========================================================================
+  function automatic void model_reset();
+    outs.delete();
+    unacked.delete();
+    mem.drop_pending();
+    for (int w = 0; w < NUM_WARP; w++) begin
+      warp_out[w]      = 0;
+      fence_pending[w] = 0;
+      ldat_out[w]      = 0;
+      last_ldat_rsp[w] = -1;
+      acq_gseq[w]      = mem.gseq;
+    end
+    if (have) begin
+      warp_out[cur.warp] = 1;
+      if (cur.op == SM_FENCE) fence_pending[cur.warp] = 1;
+    end
+    foreach (drv_q[i]) begin
+      warp_out[drv_q[i].warp]++;
+      if (drv_q[i].op == SM_FENCE) fence_pending[drv_q[i].warp] = 1;
+    end
+    for (int r = 0; r < (1 << SMEM_ADDR_W); r++) smem_known[r] = '0;
+    for (int i = 0; i <= SMEM_LATENCY; i++) smem_pipe_valid[i] = 0;
+    rsp_held  = 0;
+    init_seen = 0;
+  endfunction
+
+  // ===========================================================================
+  // Cycle behaviour: SM side
+  // ===========================================================================
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > max_cycles && max_cycles > 0)
+      test_fail($sformatf("cycle watchdog at %0d cycles", max_cycles));
+
+    if (!rst_n) begin
+      // the synchronous reset takes effect at its first edge
+      if (in_reset && (sm_req_ready || sm_rsp_valid || xreq_valid))
+        test_fail($sformatf(
+                  "port active in reset: sm_req_ready %0d sm_rsp_valid %0d xreq_valid %0d",
+                  sm_req_ready,
+                  sm_rsp_valid,
+                  xreq_valid
+                  ));
+      model_reset();
+      reset_end <= cycle;
+      in_reset = 1;
+    end else begin
+      in_reset = 0;
+      // init walk
+      if (!init_seen) begin
+        if (sm_req_ready && !init_done) test_fail("o_sm_req_ready asserted before o_init_done");
+        if (init_done) begin
+          init_seen  = 1;
+          init_cycle = cycle;
+        end else if (cycle - reset_end > INIT_LIMIT) begin
+          test_fail($sformatf("init walk did not end within %0d cycles", INIT_LIMIT));
+        end
+      end else if (!init_done) begin
+        test_fail("o_init_done fell outside reset");
+      end
+
+      // first access after reset
+      if (first_pending && init_seen) begin
+        if (sm_req_valid && sm_req_ready) begin
+          $display("first request after reset accepted %0d cycles after o_init_done",
+                   cycle - init_cycle);
+          first_pending = 0;
+        end else if (cycle > init_cycle + READY_LIMIT) begin
+          test_fail($sformatf(
+                    "o_sm_req_ready not asserted within %0d cycles of o_init_done", READY_LIMIT));
+        end
+      end
+
+      // response monitor
+      if (rsp_held && !(sm_rsp_valid && sm_rsp == rsp_prev))
+        test_fail("SM response changed or dropped before it was accepted");
+      if (sm_rsp_valid) begin
+        int key;
+        key = key_of(int'(sm_rsp.warp), int'(sm_rsp.tag));
+        if (outs.exists(key) && outs[key].first_valid_cycle < 0)
+          outs[key].first_valid_cycle = cycle;
+        if (sm_rsp_ready) on_response(sm_rsp);
+      end
+      rsp_held = sm_rsp_valid && !sm_rsp_ready;
+      rsp_prev = sm_rsp;
+      if (!sm_rsp_ready) last_rsp_stall = cycle;
+
+      // request handshake
+      if (sm_req_valid && sm_req_ready) begin
+        on_accept(sm_req);
+        have = 0;
+      end
+
+      // age watchdog
+      if (cycle % 64 == 0)
+        foreach (outs[key])
+        if (cycle - outs[key].accept_cycle > AGE_LIMIT)
+          test_fail($sformatf(
+                    "request op %0d warp %0d tag %0d unanswered for %0d cycles",
+                    outs[key].req.op,
+                    outs[key].req.warp,
+                    outs[key].req.tag,
+                    AGE_LIMIT
+                    ));
+    end
+
+    // next request
+    if (!have && !sm_idle_req) begin
+      if (drv_q.size() != 0) begin
+        cur  = drv_q.pop_front();
+        have = 1;
+      end else if (random_on && rst_n && rng.chance(issue_pct)) begin
+        have = gen_random(cur);
+      end
+    end
+    sm_req_valid <= have;
+    sm_req       <= have ? cur : '0;
+
+    // response backpressure, transient only
+    if (bp_on && bp_run < 3 && rng.chance(bp_pct)) begin
+      sm_rsp_ready <= 1'b0;
+      bp_run++;
+    end else begin
+      sm_rsp_ready <= 1'b1;
+      bp_run = 0;
+    end
+
+    // idle handshake
+    sm_idle_ack <= sm_idle_req && !have;
+  end
+
+  // ===========================================================================
+  // Cycle behaviour: shared-memory port
+  // ===========================================================================
+  always @(posedge clk) begin
+    int                    row;
+    int                    way;
+    logic [NUM_SECTOR-1:0] we;
+    logic [    LINE_W-1:0] data;
+    if (rst_n && smem_pipe_valid[SMEM_LATENCY]) begin
+      for (int s = 0; s < NUM_SECTOR; s++)
+      if (smem_pipe_mask[SMEM_LATENCY][s] &&
+            smem_rdata[SECTOR_W*s+:SECTOR_W] != smem_pipe_data[SMEM_LATENCY][SECTOR_W*s+:SECTOR_W])
+        test_fail($sformatf("shared-memory read sector %0d differs from the expected copy", s));
+      smem_checked++;
+    end
+    for (int i = SMEM_LATENCY; i > 0; i--) begin
+      smem_pipe_valid[i] = smem_pipe_valid[i-1];
+      smem_pipe_data[i]  = smem_pipe_data[i-1];
+      smem_pipe_mask[i]  = smem_pipe_mask[i-1];
+    end
+    smem_pipe_valid[0] = 0;
+
+    smem_en <= 1'b0;
+    smem_we <= '0;
+    if (rst_n && init_seen && smem_on && !smem_pause && !quiesce_req && rng.chance(smem_pct)) begin
+      way = (carve_ways(carveout) != 0 && rng.chance(85)) ? rng.range(0, carve_ways(carveout) - 1) :
+          rng.range(0, L1_WAYS - 1);
+      row = way * L1_SETS + rng.range(0, 15) * (rng.chance(50) ? 1 : 7);
+      smem_en   <= 1'b1;
+      smem_addr <= SMEM_ADDR_W'(row);
+      if (rng.chance(50)) begin
+        we = 4'(rng.range(1, 15));
+        for (int i = 0; i < LINE_W / 32; i++) data[32*i+:32] = rng.next();
+        smem_we    <= we;
+        smem_wdata <= data;
+        if (way < carve_ways(carveout))
+          for (int s = 0; s < NUM_SECTOR; s++)
+          if (we[s]) begin
+            smem_model[row][SECTOR_W*s+:SECTOR_W] = data[SECTOR_W*s+:SECTOR_W];
+            smem_known[row][s] = 1'b1;
+          end
+      end else begin
+        smem_wdata <= '0;
+        smem_pipe_valid[0] = 1;
+        smem_reads++;
+        if (way < carve_ways(carveout)) begin
+          smem_pipe_data[0] = smem_model[row];
+          smem_pipe_mask[0] = smem_known[row];
+        end else begin
+          smem_pipe_data[0] = '0;
+          smem_pipe_mask[0] = '1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Test steps
+  // ===========================================================================
+  task automatic step(int count = 1);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic wait_key(int key, int limit = 5000);
+    int waited;
+    waited = 0;
+    while (!done_rsp.exists(
+        key
+    )) begin
+      step();
+      waited++;
+      if (waited > limit)
+        test_fail($sformatf(
+                  "no response for warp %0d tag %0d within %0d cycles", key / 256, key % 256, limit
+                  ));
+    end
+  endtask
+
+  task automatic drain(int limit = 30000);
+    int waited;
+    random_on = 0;
+    waited    = 0;
+    while (drv_q.size() != 0 || have || outs.size() != 0 || !xbar.idle()) begin
+      step();
+      waited++;
+      if (waited > limit) begin
+        foreach (outs[key])
+        $display(
+            "outstanding: op %0d warp %0d tag %0d accepted at %0d",
+            outs[key].req.op,
+            outs[key].req.warp,
+            outs[key].req.tag,
+            outs[key].accept_cycle
+        );
+        test_fail(
+            $sformatf(
+            "traffic did not drain within %0d cycles (%0d requests outstanding)", limit, outs.size()
+            ));
+      end
+    end
+    if (xbar.expected_left() != 0)
+      test_fail($sformatf("%0d store or atomic flits were never sent", xbar.expected_left()));
+  endtask
+
+  task automatic reset_dut(int count);
+    step();
+    rst_n = 1'b0;
+    step(count);
+    rst_n = 1'b1;
+    resets_done++;
+  endtask
+
+  task automatic start(logic [CARVE_W-1:0] code);
+    carveout = code;
+    reset_dut(8);
+    while (!init_seen) step();
+    step(2);
+  endtask
+
+  task automatic wait_until_quiesced();
+    int waited;
+    waited = 0;
+    while (!quiesced) begin
+      step();
+      waited++;
+      if (waited > QUIESCE_LIMIT) test_fail("o_quiesced not asserted after a quiesce request");
+    end
+  endtask
+
+  task automatic change_carveout(logic [CARVE_W-1:0] code);
+    int old_ways;
+    int waited;
+    smem_pause  = 1;
+    quiesce_req = 1'b1;
+    wait_until_quiesced();
+    if (outs.size() != 0)
+      test_fail($sformatf("o_quiesced with %0d SM requests unanswered", outs.size()));
+    if (!xbar.idle()) test_fail("o_quiesced while crossbar traffic is still in flight");
+    old_ways = carve_ways(carveout);
+    carveout = code;
+    for (int r = 0; r < (1 << SMEM_ADDR_W); r++)
+      if (r / L1_SETS >= old_ways || r / L1_SETS >= carve_ways(code)) smem_known[r] = '0;
+    step(4);
+    quiesce_req = 1'b0;
+    waited      = 0;
+    while (quiesced || sm_idle_req) begin
+      step();
+      waited++;
+      if (waited > 1000) test_fail("L1 did not leave quiesce after the request was dropped");
+    end
+    smem_pause = 0;
+  endtask
+
+  function automatic void expect_data(int key, longint unsigned line, logic [LINE_BYTES-1:0] mask,
+                                      logic [LINE_W-1:0] data, string what);
+    for (int i = 0; i < LINE_BYTES; i++)
+    if (mask[i] && done_rsp[key].data[8*i+:8] != data[8*i+:8])
+      test_fail($sformatf(
+                "%s: line 0x%0h byte %0d is %02h, expected %02h",
+                what,
+                line,
+                i,
+                done_rsp[key].data[8*i+:8],
+                data[8*i+:8]
+                ));
+  endfunction
+
+  function automatic void build_pool(int per_set);
+    longint unsigned base;
+    int              sets [4];
+    pool.delete();
+    base = 64'h0_0123_4000 ^ (64'(rng.next()) & 64'h0_00FF_C000);
+    sets = '{3, 64, 127, rng.range(0, 127)};
+    foreach (sets[i])
+    for (int t = 0; t < per_set; t++) pool.push_back(base + longint'(t * L1_SETS + sets[i]));
+    for (int i = 0; i < 16; i++) pool.push_back(base + longint'(rng.range(0, 1 << 16)));
+  endfunction
+
+  function automatic void traffic_defaults();
+    issue_pct     = 70;
+    num_warps     = 16;
+    warp_cap      = 6;
+    load_pct      = 45;
+    store_pct     = 25;
+    amo_pct       = 12;
+    gpu_pct       = 25;
+    sys_pct       = 10;
+    hc_pct        = 30;
+    malformed_pct = 0;
+    ext_pct       = 0;
+  endfunction
+
+  function automatic void fast_xbar();
+    xbar.credit_pct = 100;
+    xbar.proc_pct   = 100;
+    xbar.rsp_pct    = 100;
+    xbar.lat_min    = 1;
+    xbar.lat_max    = 1;
+  endfunction
+
+  // Random traffic until count requests are accepted, with external writes
+  task automatic run_random(int count);
+    int              target;
+    longint unsigned line;
+    target    = n_accepted + count;
+    random_on = 1;
+    while (n_accepted < target) begin
+      step();
+      if (ext_pct != 0 && rng.chance(ext_pct)) begin
+        line = pool[rng.range(0, pool.size()-1)];
+        xbar.ext_write(line, pick_store_mask(), random_line_data());
+      end
+    end
+    random_on = 0;
+  endtask
+
+  // ===========================================================================
+  // Directed tests
+  // ===========================================================================
+  // Acquires cycle the epoch while fills are out; no merge into and no
+  // install from the MSHRs opened before them.
+  task automatic test_dr01();
+    longint unsigned              line_x;
+    longint unsigned              line_y;
+    int                           key_x;
+    int                           key_y;
+    int                           key;
+    int                           count;
+    int                           waited;
+    logic            [LINE_W-1:0] fresh_x;
+    logic            [LINE_W-1:0] fresh_y;
+    fast_xbar();
+    start(0);
+    line_x = fresh_line();
+    line_y = fresh_line();
+    xbar.hold_line[line_x] = 1;
+    xbar.hold_line[line_y] = 1;
+    key_x = issue(mk_load(0, line_x, 4'hF, SCOPE_CTA));
+    key_y = issue(mk_load(9, line_y, 4'hF, SCOPE_CTA));
+    waited = 0;
+    while (xbar.reads_of(
+        line_x
+    ) == 0 || xbar.reads_of(
+        line_y
+    ) == 0) begin
+      step();
+      if (++waited > 200) test_fail("the two misses never reached the slice model");
+    end
+    xbar.ext_write(line_x, '1, random_line_data());
+    xbar.ext_write(line_y, '1, random_line_data());
+    fresh_x = mem.l2_line(line_x);
+    fresh_y = mem.l2_line(line_y);
+    for (int w = 1; w <= 8; w++) wait_key(issue(mk_fence(w, SCOPE_GPU, FENCE_ACQ)));
+
+    count = xbar.loads_to(line_x);
+    key = issue(mk_load(8, line_x, 4'hF, SCOPE_CTA));
+    waited = 0;
+    while (xbar.loads_to(
+        line_x
+    ) == count) begin
+      step();
+      if (++waited > 200)
+        test_fail("load after eight acquires merged into the MSHR opened before them");
+    end
+    xbar.hold_line.delete(line_x);
+    wait_key(key_x);
+    wait_key(key);
+    expect_data(key, line_x, '1, fresh_x, "load after eight acquires");
+
+    xbar.hold_line.delete(line_y);
+    wait_key(key_y);
+    step(20);
+    count = xbar.loads_to(line_y);
+    key   = issue(mk_load(8, line_y, 4'hF, SCOPE_CTA));
+    wait_key(key);
+    if (xbar.loads_to(line_y) != count + 1)
+      test_fail("line was installed from a fill that the acquires had closed");
+    expect_data(key, line_y, '1, fresh_y, "load after the closed fill");
+    drain();
+  endtask
+
+  // Acquire storm under a stream of hits
+  task automatic test_dr02();
+    longint unsigned hot           [8];
+    int              acquires;
+    int              loads;
+    int              warp;
+    int              next_acq_warp;
+    int              gap;
+    fast_xbar();
+    start(0);
+    foreach (hot[i]) begin
+      hot[i] = fresh_line();
+      void'(issue(mk_load(i, hot[i], 4'hF, SCOPE_CTA)));
+    end
+    drain();
+    acquires      = 0;
+    loads         = 0;
+    next_acq_warp = 48;
+    for (int c = 0; c < 3000; c++) begin
+      gap = (c < 1500) ? 12 : 3;
+      if (drv_q.size() < 2) begin
+        if (c % gap == 0 && !fence_pending[next_acq_warp]) begin
+          void'(issue(mk_fence(next_acq_warp, SCOPE_GPU, FENCE_ACQ)));
+          next_acq_warp = (next_acq_warp == 63) ? 48 : next_acq_warp + 1;
+          acquires++;
+        end else begin
+          warp = c % 32;
+          if (warp_out[warp] < 4) begin
+            void'(issue(mk_load(warp, hot[rng.range(0, 7)], 4'hF, SCOPE_CTA)));
+            loads++;
+          end
+        end
+      end
+      step();
+    end
+    drain();
+    $display("acquire storm: %0d acquires, %0d loads, %0d LOAD flits", acquires, loads,
+             xbar.load_flits_total);
+    if (acquires < 200) test_fail("acquire storm issued too few acquires");
+  endtask
+
+  // Nine warps on one missing line, then a 33rd miss under 32 outstanding
+  task automatic test_dr06();
+    longint unsigned              line_x;
+    int                           keys     [$];
+    logic            [LINE_W-1:0] expected;
+    fast_xbar();
+    start(0);
+    line_x = fresh_line();
+    xbar.hold_line[line_x] = 1;
+    for (int w = 0; w < 9; w++) keys.push_back(issue(mk_load(w, line_x, 4'hF, SCOPE_CTA)));
+    step(100);
+    if (xbar.loads_to(line_x) < 2)
+      test_fail($sformatf(
+                "nine loads of one line sent %0d LOAD flit(s); one MSHR merges eight",
+                xbar.loads_to(
+                    line_x
+                )
+                ));
+    expected = mem.l2_line(line_x);
+    xbar.hold_line.delete(line_x);
+    foreach (keys[i]) begin
+      wait_key(keys[i]);
+      expect_data(keys[i], line_x, '1, expected, "merged load");
+    end
+
+    keys.delete();
+    xbar.freeze_rsp = 1;
+    for (int i = 0; i < 33; i++) keys.push_back(issue(mk_load(i, fresh_line(), 4'hF, SCOPE_CTA)));
+    step(300);
+    $display("misses outstanding with responses frozen: %0d", xbar.loads_open);
+    if (xbar.loads_open > L1_MSHRS)
+      test_fail($sformatf(
+                "%0d line fetches outstanding, more than %0d MSHRs", xbar.loads_open, L1_MSHRS));
+    if (done_rsp.exists(keys[32])) test_fail("33rd miss answered while every fill was held");
+    xbar.freeze_rsp = 0;
+    foreach (keys[i]) wait_key(keys[i], 5000);
+    drain();
+  endtask
+
+  // Two-warp WRC on one SM: the release of warp b waits for warp a's store
+  task automatic test_dr07();
+    longint unsigned              line_x;
+    int                           key_store;
+    int                           key_load;
+    int                           key_rel;
+    int                           waited;
+    logic            [LINE_W-1:0] data;
+    logic            [       1:0] scope;
+    fast_xbar();
+    start(0);
+    for (int round = 0; round < 2; round++) begin
+      scope  = round == 0 ? SCOPE_GPU : SCOPE_SYS;
+      line_x = fresh_line();
+      wait_key(issue(mk_load(1, line_x, 4'hF, SCOPE_CTA)));
+      xbar.hold_line[line_x] = 1;
+      data                   = random_line_data();
+      key_store              = issue(mk_store(1, line_x, sector_bytes(4'b0001), data));
+      waited                 = 0;
+      while (xbar.exp_store[line_x*NUM_SECTOR].size() != 0 || have || drv_q.size() != 0) begin
+        step();
+        if (++waited > 200) test_fail("store flit of warp a never left the L1");
+      end
+      key_load = issue(mk_load(2, line_x, 4'b0001, SCOPE_CTA));
+      wait_key(key_load);
+      expect_data(key_load, line_x, sector_bytes(4'b0001), data, "warp b load after warp a store");
+      key_rel = issue(mk_fence(2, scope, FENCE_REL));
+      step(60);
+      if (done_rsp.exists(key_rel))
+        test_fail("release of warp b completed while warp a's store was unacknowledged");
+      xbar.hold_line.delete(line_x);
+      wait_key(key_rel);
+      wait_key(key_store);
+    end
+    drain();
+  endtask
+
+  // Store swept across the fill and install of the same line
+  task automatic sweep_store(bit align_to_data, int first, int last);
+    longint unsigned                  line_x;
+    int                               key_fill;
+    int                               key_store;
+    int                               key_next;
+    int                               waited;
+    logic            [LINE_BYTES-1:0] mask;
+    logic            [    LINE_W-1:0] data;
+    fast_xbar();
+    start(0);
+    for (int offset = first; offset <= last; offset++) begin
+      for (int variant = 0; variant < 3; variant++) begin
+        line_x = fresh_line();
+        xbar.hold_line[line_x] = 1;
+        key_fill = issue(mk_load(0, line_x, 4'hF, SCOPE_CTA));
+        waited = 0;
+        while (xbar.reads_of(
+            line_x
+        ) == 0) begin
+          step();
+          if (++waited > 200) test_fail("miss never reached the slice model");
+        end
+        step(4);
+        mask = (variant == 0) ? '1 : (variant == 1) ? sector_bytes(4'b0100) : pick_store_mask();
+        data = random_line_data();
+        if (align_to_data) begin
+          xbar.hold_line.delete(line_x);
+          while (xbar.data_to(line_x) < NUM_SECTOR) step();
+          step(offset);
+          key_store = issue(mk_store(1, line_x, mask, data));
+        end else if (offset < 0) begin
+          key_store = issue(mk_store(1, line_x, mask, data));
+          step(-offset);
+          xbar.hold_line.delete(line_x);
+        end else begin
+          xbar.hold_line.delete(line_x);
+          step(offset);
+          key_store = issue(mk_store(1, line_x, mask, data));
+        end
+        key_next = issue(mk_load(1, line_x, 4'hF, SCOPE_CTA));
+        wait_key(key_fill);
+        wait_key(key_next);
+        expect_data(key_next, line_x, mask, data, $sformatf(
+                    "load right after store, offset %0d", offset));
+        wait_key(key_store);
+        step(20);
+        key_next = issue(mk_load(1, line_x, 4'hF, SCOPE_CTA));
+        wait_key(key_next);
+        expect_data(key_next, line_x, mask, data, $sformatf(
+                    "later load after store, offset %0d", offset));
+      end
+    end
+    drain();
+  endtask
+
+  // GPU-scope polling sees a value written at L2
+  task automatic test_rv5();
+    longint unsigned              line_x;
+    int                           key;
+    int                           key_cta;
+    int                           count;
+    int                           waited;
+    logic            [LINE_W-1:0] value;
+    fast_xbar();
+    start(0);
+    line_x = fresh_line();
+    wait_key(issue(mk_load(3, line_x, 4'hF, SCOPE_CTA)));
+    for (int round = 0; round < 40; round++) begin
+      if (round % 4 == 3) xbar.ext_write(line_x, pick_store_mask(), random_line_data());
+      value = mem.l2_line(line_x);
+      key   = issue(mk_load(5, line_x, 4'hF, (round % 2 != 0) ? SCOPE_SYS : SCOPE_GPU));
+      wait_key(key);
+      expect_data(key, line_x, '1, value, $sformatf("GPU poll %0d", round));
+    end
+
+    // a stale MSHR of the line is open while the value changes
+    xbar.hold_line[line_x] = 1;
+    key_cta = issue(mk_load(3, line_x, 4'hF, SCOPE_CTA));
+    waited = 0;
+    while (xbar.reads_of(
+        line_x
+    ) == 0 || have || drv_q.size() != 0) begin
+      step();
+      if (++waited > 200) test_fail("CTA miss never reached the slice model");
+    end
+    xbar.ext_write(line_x, '1, random_line_data());
+    value = mem.l2_line(line_x);
+    count = xbar.loads_to(line_x);
+    key = issue(mk_load(5, line_x, 4'hF, SCOPE_GPU));
+    waited = 0;
+    while (xbar.loads_to(
+        line_x
+    ) == count) begin
+      step();
+      if (++waited > 200) test_fail("GPU-scope load merged into an older MSHR");
+    end
+    xbar.hold_line.delete(line_x);
+    wait_key(key_cta);
+    wait_key(key);
+    expect_data(key, line_x, '1, value, "GPU poll behind a stale MSHR");
+    drain();
+  endtask
+
+  // Sixteen GPU acquires in consecutive cycles, then no stale hit
+  task automatic test_rv6();
+    longint unsigned              lines [8];
+    int                           keys  [$];
+    logic            [LINE_W-1:0] values[8];
+    fast_xbar();
+    start(0);
+    foreach (lines[i]) begin
+      lines[i] = fresh_line();
+      void'(issue(mk_load(i, lines[i], 4'hF, SCOPE_CTA)));
+    end
+    drain();
+    foreach (lines[i]) begin
+      xbar.ext_write(lines[i], '1, random_line_data());
+      values[i] = mem.l2_line(lines[i]);
+    end
+    for (int w = 0; w < 16; w++) keys.push_back(issue(mk_fence(w, SCOPE_GPU, FENCE_ACQ)));
+    foreach (keys[i]) wait_key(keys[i]);
+    keys.delete();
+    for (int w = 0; w < 16; w++)
+      foreach (lines[i]) begin
+        keys.push_back(issue(mk_load(w, lines[i], 4'hF, SCOPE_CTA)));
+        wait_key(keys[keys.size()-1]);
+        expect_data(keys[keys.size()-1], lines[i], '1, values[i], "load after acquire");
+      end
+    drain();
+  endtask
+
+  // Partial-sector store, then a load that must merge it
+  task automatic test_partial_merge();
+    longint unsigned                  line_x;
+    int                               key;
+    logic            [LINE_BYTES-1:0] mask;
+    logic            [    LINE_W-1:0] data;
+    fast_xbar();
+    start(0);
+    for (int round = 0; round < 24; round++) begin
+      line_x = fresh_line();
+      if (round % 3 == 1) wait_key(issue(mk_load(0, line_x, 4'hF, SCOPE_CTA)));
+      if (round % 3 == 2) xbar.hold_line[line_x] = 1;
+      mask = '0;
+      for (int i = 5 + round % 7; i < 21 + round % 9; i++) mask[SECTOR_BYTES*(round%4)+i] = 1'b1;
+      data = random_line_data();
+      void'(issue(mk_store(round % 4, line_x, mask, data)));
+      key = issue(mk_load(round % 4, line_x, 4'hF, SCOPE_CTA));
+      if (round % 3 == 2) begin
+        step(30);
+        xbar.hold_line.delete(line_x);
+      end
+      wait_key(key);
+      expect_data(key, line_x, mask, data, "load after partial store");
+    end
+    drain();
+  endtask
+
+  // Malformed requests are answered and never sent on
+  task automatic test_malformed();
+    longint unsigned line_m;
+    fast_xbar();
+    start(0);
+    line_m = fresh_line();
+    for (int round = 0; round < 40; round++) begin
+      void'(issue(malformed_req(round % 8, line_m)));
+      if (round % 5 == 0) void'(issue(mk_load(8 + round % 8, line_m, 4'b1000, SCOPE_GPU)));
+    end
+    void'(issue(mk_load(0, line_m, 4'b0000, SCOPE_CTA)));
+    void'(issue(mk_store(1, line_m, '0, random_line_data())));
+    void'(issue(mk_amo(2, line_m, 6, AMO_ADD, 0, 1, 0)));
+    void'(issue(mk_amo(3, line_m, 12, AMO_ADD, 1, 1, 0)));
+    void'(issue(mk_amo(4, line_m, 16, AMO_FADD16X2, 1, 1, 0)));
+    void'(issue(mk_fence(5, 2'd3, FENCE_REL)));
+    void'(issue(mk_load(6, line_m, 4'hF, 2'd3)));
+    drain();
+    if (n_malformed < 47) test_fail($sformatf("only %0d malformed requests answered", n_malformed));
+    if (xbar.loads_to(line_m) != 8)
+      test_fail($sformatf(
+                "%0d LOAD flits for the line, expected 8 from the well-formed loads",
+                xbar.loads_to(
+                    line_m
+                )
+                ));
+  endtask
+
+  // Fill with an error flag
+  task automatic test_fill_err();
+    longint unsigned line_x;
+    int              keys   [$];
+    int              count;
+    int              key;
+    fast_xbar();
+    start(0);
+    line_x = fresh_line();
+    xbar.err_sector[line_x*NUM_SECTOR+2] = 1;
+    wait_key(issue(mk_load(0, line_x, 4'b0110, SCOPE_CTA)));
+    wait_key(issue(mk_load(1, line_x, 4'b0010, SCOPE_CTA)));
+    wait_key(issue(mk_load(2, line_x, 4'b0100, SCOPE_GPU)));
+    xbar.hold_line[line_x] = 1;
+    keys.push_back(issue(mk_load(3, line_x, 4'b0100, SCOPE_CTA)));
+    keys.push_back(issue(mk_load(4, line_x, 4'b1100, SCOPE_CTA)));
+    step(40);
+    xbar.hold_line.delete(line_x);
+    foreach (keys[i]) wait_key(keys[i]);
+    if (n_errors != 4) test_fail($sformatf("%0d loads answered ERR_DATA, expected 4", n_errors));
+    xbar.err_sector.delete();
+    step(10);
+    count = xbar.loads_to(line_x);
+    key   = issue(mk_load(5, line_x, 4'b0100, SCOPE_CTA));
+    wait_key(key);
+    if (xbar.loads_to(line_x) == count)
+      test_fail("a sector that was filled with an error hit in L1");
+    drain();
+  endtask
+
+  // Shared-memory port beside a stream of hits
+  task automatic test_smem_hits();
+    longint unsigned hot      [8];
+    int              accepted;
+    int              warp;
+    fast_xbar();
+    start(2'd2);
+    smem_on  = 1;
+    smem_pct = 100;
+    foreach (hot[i]) begin
+      hot[i] = fresh_line();
+      void'(issue(mk_load(i, hot[i], 4'hF, SCOPE_CTA)));
+    end
+    drain();
+    accepted = n_accepted;
+    for (int c = 0; c < 2000; c++) begin
+      warp = c % 32;
+      if (drv_q.size() < 2 && warp_out[warp] < 4)
+        void'(issue(mk_load(warp, hot[rng.range(0, 7)], 4'hF, SCOPE_CTA)));
+      step();
+    end
+    accepted = n_accepted - accepted;
+    drain();
+    $display(
+        "hit stream beside shared memory: %0d requests in 2000 cycles, %0d shared-memory reads checked",
+        accepted, smem_checked);
+    if (accepted < 1800)
+      test_fail($sformatf("hit stream accepted %0d requests in 2000 cycles, below 90%%", accepted));
+    if (smem_checked < 500) test_fail("too few shared-memory reads checked");
+  endtask
+
+  // ===========================================================================
+  // Random tests
+  // ===========================================================================
+  task automatic test_random(int count, int resets, int carve_changes);
+    logic [CARVE_W-1:0] code;
+    int                 chunk;
+    int                 pieces;
+    start(2'(rng.range(0, 3)));
+    pieces = 1 + resets + carve_changes;
+    chunk  = count / pieces;
+    for (int piece = 0; piece < pieces; piece++) begin
+      run_random(chunk);
+      if (piece < resets) begin
+        // mid-traffic reset with a request already presented
+        random_on = 1;
+        step(rng.range(0, 20));
+        random_on = 0;
+        if (!have) void'(issue(mk_load(rng.range(0, num_warps - 1), pool[0], 4'hF, SCOPE_CTA)));
+        reset_dut(rng.range(1, 12));
+        first_pending = 1;
+        while (!init_seen) step();
+      end else if (piece < resets + carve_changes) begin
+        code = 2'(rng.range(0, 3));
+        change_carveout(code);
+      end
+    end
+    drain();
+  endtask
+
+  // ===========================================================================
+  // Report
+  // ===========================================================================
+  function automatic void report();
+    string text;
+    int    count;
+    int    worst;
+    foreach (lat_hist[name]) begin
+      text  = "";
+      count = 0;
+      worst = 0;
+      foreach (lat_hist[name][latency]) begin
+        text = {text, $sformatf(" %0d:%0d", latency, lat_hist[name][latency])};
+        count += lat_hist[name][latency];
+        if (latency > worst) worst = latency;
+      end
+      $display("latency %-26s n=%0d max=%0d skipped=%0d hist%s", name, count, worst,
+               lat_skipped.exists(name) ? lat_skipped[name] : 0, text);
+    end
+    foreach (lat_skipped[name])
+    if (!lat_hist.exists(name)) $display("latency %-26s n=0 skipped=%0d", name, lat_skipped[name]);
+    $display(
+        "requests %0d: loads %0d (%0d bytes checked), stores %0d, atomics %0d, fences %0d, malformed %0d, data errors %0d",
+        n_accepted, n_loads, n_bytes, n_stores, n_atomics, n_fences, n_malformed, n_errors);
+    $display(
+        "crossbar: %0d request flits, %0d response flits, %0d LOAD flits, resets %0d, shared-memory reads %0d",
+        xbar.flits_in, xbar.rsp_out, xbar.load_flits_total, resets_done, smem_checked);
+  endfunction
+
+  // ===========================================================================
+  // Test selection
+  // ===========================================================================
+  function automatic string base_kind(string name);
+    int cut;
+    cut = -1;
+    for (int i = name.len() - 1; i > 0; i--) begin
+      if (name[i] == "_") begin
+        cut = i;
+        break;
+      end
+      if (name[i] < "0" || name[i] > "9") break;
+    end
+    return (cut > 0) ? name.substr(0, cut - 1) : name;
+  endfunction
+
+  initial begin
+    string  name;
+    longint value;
+    if (!$value$plusargs("test=%s", name)) name = "rand_basic";
+    test_name = name;
+    kind      = base_kind(name);
+    seed      = 1;
+    if ($value$plusargs("seed=%d", value)) seed = longint'(value);
+    seed ^= longint'(name.len()) * 64'h1000_0001;
+    foreach (name[i]) seed = seed * 31 + longint'(name[i]);
+    max_cycles = 400000;
+    if ($value$plusargs("max_cycles=%d", value)) max_cycles = value;
+
+    mem            = new(seed);
+    rng            = new(seed);
+    xbar.mem       = mem;
+    xbar.rng       = rng;
+    xbar.trace_on  = $test$plusargs("trace");
+    next_fresh     = 64'h0_0800_0000 + (seed & 64'hFFFF) * 64'd4096;
+
+    rst_n          = 1'b0;
+    cycle          = 0;
+    carveout       = '0;
+    quiesce_req    = 1'b0;
+    sm_idle_ack    = 1'b0;
+    sm_req_valid   = 1'b0;
+    sm_req         = '0;
+    sm_rsp_ready   = 1'b1;
+    smem_en        = 1'b0;
+    smem_we        = '0;
+    smem_addr      = '0;
+    smem_wdata     = '0;
+    have           = 0;
+    random_on      = 0;
+    bp_on          = 0;
+    bp_pct         = 0;
+    bp_run         = 0;
+    smem_on        = 0;
+    smem_pct       = 0;
+    smem_pause     = 0;
+    smem_reads     = 0;
+    smem_checked   = 0;
+    first_pending  = 0;
+    resets_done    = 0;
+    last_rsp_stall = -1;
+    rsp_held       = 0;
+    init_seen      = 0;
+    in_reset       = 0;
+    trace_on       = $test$plusargs("trace");
+    reset_end      = 0;
+    for (int w = 0; w < NUM_WARP; w++) tag_next[w] = '0;
+    for (int i = 0; i <= SMEM_LATENCY; i++) smem_pipe_valid[i] = 0;
+    traffic_defaults();
+    build_pool(12);
+    model_reset();
+
+    case (kind)
+      "dr01":                     test_dr01();
+      "dr02":                     test_dr02();
+      "dr06":                     test_dr06();
+      "dr07":                     test_dr07();
+      "dr09":                     sweep_store(0, -3, 12);
+      "rv2_store_behind_install": sweep_store(1, 0, 6);
+      "rv5_gpu_poll":             test_rv5();
+      "rv6_acquire16":            test_rv6();
+      "partial_merge":            test_partial_merge();
+      "malformed":                test_malformed();
+      "fill_err":                 test_fill_err();
+      "smem_hits":                test_smem_hits();
+      "carveout": begin
+        smem_on  = 1;
+        smem_pct = 40;
+        test_random(3000, 0, 5);
+      end
+      "rand_basic":               test_random(4000, 0, 0);
+      "rand_bp": begin
+        bp_on           = 1;
+        bp_pct          = 30;
+        xbar.credit_pct = 30;
+        xbar.rsp_pct    = 40;
+        xbar.lat_max    = 60;
+        test_random(3000, 0, 0);
+      end
+      "rand_ext": begin
+        ext_pct = 4;
+        gpu_pct = 35;
+        sys_pct = 15;
+        test_random(4000, 0, 0);
+      end
+      "rand_err": begin
+        for (int i = 0; i < 4; i++) begin
+          xbar.err_sector[pool[i*7]*NUM_SECTOR+longint'(rng.range(0, 3))] = 1;
+          amo_avoid[pool[i*7]] = 1;
+        end
+        test_random(3000, 0, 0);
+        if (n_errors == 0) test_fail("no load met an injected error");
+      end
+      "rand_reset": begin
+        smem_on  = 1;
+        smem_pct = 20;
+        test_random(4000, 3, 0);
+      end
+      "rand_warps": begin
+        num_warps = 64;
+        warp_cap  = 3;
+        test_random(4000, 0, 0);
+      end
+      "rand_malformed": begin
+        malformed_pct = 6;
+        test_random(3000, 0, 0);
+      end
+      default:                    test_fail($sformatf("unknown test %s", kind));
+    endcase
+    report();
+    if (n_accepted == 0 || n_loads == 0) test_fail("no load was checked");
+    test_pass();
+  end
+
+endmodule
