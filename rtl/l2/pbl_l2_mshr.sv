@@ -73,6 +73,10 @@ module pbl_l2_mshr
   logic        [TGT_DEPTH-1:0]                  tgt_free_r;
   logic        [TGT_DEPTH-1:0][      TGT_W-1:0] next_r;
   logic        [    TGT_W-1:0]                  tgt_free_idx;
+  logic        [    TGT_W-1:0]                  tgt_pick;
+  logic                                         tgt_take;
+  logic        [L2_MSHR_W-1:0]                  free_idx_r;
+  logic        [L2_MSHR_W-1:0]                  mshr_pick;
   logic        [TGT_CNT_W-1:0]                  tgt_free_cnt_r;
   logic        [    TGT_W-1:0]                  tgt_raddr;
   logic                                         tgt_ren;
@@ -99,10 +103,21 @@ module pbl_l2_mshr
   // Staging
   logic                                         stage_valid_r;
   logic        [L2_MSHR_W-1:0]                  stage_idx_r;
-  logic        [ L2_MSHRS-1:0]                  want;
-  logic        [L2_MSHR_W-1:0]                  grant_idx;
-  logic                                         grant_valid;
   logic                                         stage_load;
+  logic                                         stage_free;
+  logic                                         take_ready;
+  logic                                         prefer_ready_r;
+  logic        [L2_MSHR_W-1:0]                  load_idx;
+  logic                                         ready_push;
+  logic                                         ready_pop;
+  logic        [L2_MSHR_W-1:0]                  ready_head;
+  logic                                         ready_empty;
+  logic                                         ready_full;
+  logic                                         again_push;
+  logic                                         again_pop;
+  logic        [L2_MSHR_W-1:0]                  again_head;
+  logic                                         again_empty;
+  logic                                         again_full;
 
   // Memory read queue
   logic                                         mrdq_push;
@@ -125,19 +140,27 @@ module pbl_l2_mshr
     end
   end
 
+  // Free slots are found one cycle ahead, skipping the slot taken now, so
+  // that T4 uses a registered index
   always_comb begin
-    o_free_idx = '0;
+    mshr_pick = '0;
     for (int m = L2_MSHRS - 1; m >= 0; m--) begin
-      if (!busy[m]) o_free_idx = L2_MSHR_W'(m);
+      if (!busy[m] && !(cmd_alloc && (int'(free_idx_r) == m))) begin
+        mshr_pick = L2_MSHR_W'(m);
+      end
+    end
+    tgt_pick = '0;
+    for (int t = TGT_DEPTH - 1; t >= 0; t--) begin
+      if (tgt_free_r[t] && !(tgt_take && (int'(tgt_free_idx) == t))) tgt_pick = TGT_W'(t);
     end
   end
 
-  always_comb begin
-    tgt_free_idx = '0;
-    for (int t = TGT_DEPTH - 1; t >= 0; t--) begin
-      if (tgt_free_r[t]) tgt_free_idx = TGT_W'(t);
-    end
+  always_ff @(posedge i_clk) begin
+    free_idx_r   <= mshr_pick;
+    tgt_free_idx <= tgt_pick;
   end
+
+  assign o_free_idx     = free_idx_r;
 
   assign o_query_last   = (tcount_r[i_query_mshr] == TGT_CNT_W'(1));
   assign o_free_cnt     = free_cnt_r;
@@ -154,7 +177,7 @@ module pbl_l2_mshr
   assign cmd_again      = i_cmd_valid && (i_cmd.kind == MCMD_AGAIN);
   assign cmd_complete   = i_cmd_valid && (i_cmd.kind == MCMD_COMPLETE);
   assign cmd_recheck    = i_cmd_valid && (i_cmd.kind == MCMD_RECHECK);
-  assign cmd_idx        = cmd_alloc ? o_free_idx : i_cmd.mshr;
+  assign cmd_idx        = cmd_alloc ? free_idx_r : i_cmd.mshr;
   assign pop_last       = (tcount_r[cmd_idx] == TGT_CNT_W'(1));
   assign free_now       = (cmd_pop || cmd_complete) && (tcount_r[cmd_idx] <= TGT_CNT_W'(cmd_pop));
   assign free_part      = part_r[cmd_idx];
@@ -261,7 +284,8 @@ module pbl_l2_mshr
     end
   end
 
-  assign tgt_wen = cmd_alloc || cmd_join;
+  assign tgt_wen  = cmd_alloc || cmd_join;
+  assign tgt_take = tgt_wen;
 
   pbl_sram_2p #(
       .DEPTH(TGT_DEPTH),
@@ -279,30 +303,60 @@ module pbl_l2_mshr
   // ---------------------------------------------------------------------------
   // Replay staging
   // ---------------------------------------------------------------------------
-  // The staged MSHR is kept out of arbitration until T0 takes it, and its
-  // head target is read here so the flit is ready one cycle later.
-  always_comb begin
-    for (int m = 0; m < L2_MSHRS; m++) begin
-      want[m] = ((state_r[m] == MS_READY) || (state_r[m] == MS_REPLAY)) &&
-          !(stage_valid_r && (int'(stage_idx_r) == m));
+  // MSHRs that need T0 wait in two index queues: one filled by the last fill
+  // of a fetch, one by T4 results. Each MSHR sits in at most one of them.
+  assign ready_push = i_fill_valid && (state_r[i_fill.mshr] == MS_FETCH) && ((fill_arrived(
+      int'(i_fill.mshr)
+  ) & fetch_r[i_fill.mshr]) == fetch_r[i_fill.mshr]);
+  assign again_push = cmd_again || cmd_recheck || ((cmd_pop || cmd_complete) && !free_now);
+
+  pbl_fifo #(
+      .WIDTH(L2_MSHR_W),
+      .DEPTH(L2_MSHRS)
+  ) u_readyq (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (ready_push),
+      .i_data (i_fill.mshr),
+      .i_pop  (ready_pop),
+      .o_data (ready_head),
+      .o_empty(ready_empty),
+      .o_full (ready_full),
+      .o_count()
+  );
+
+  pbl_fifo #(
+      .WIDTH(L2_MSHR_W),
+      .DEPTH(L2_MSHRS)
+  ) u_againq (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (again_push),
+      .i_data (cmd_idx),
+      .i_pop  (again_pop),
+      .o_data (again_head),
+      .o_empty(again_empty),
+      .o_full (again_full),
+      .o_count()
+  );
+
+  // The two queues take turns when both hold work
+  assign stage_free = !stage_valid_r || i_stage_accept;
+  assign take_ready = !ready_empty && (again_empty || prefer_ready_r);
+  assign ready_pop  = stage_free && take_ready;
+  assign again_pop  = stage_free && !take_ready && !again_empty;
+  assign stage_load = ready_pop || again_pop;
+  assign load_idx   = take_ready ? ready_head : again_head;
+  assign tgt_ren    = stage_load;
+  assign tgt_raddr  = head_r[load_idx];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prefer_ready_r <= 1'b0;
+    end else if (stage_load) begin
+      prefer_ready_r <= !take_ready;
     end
   end
-
-  assign stage_load = grant_valid && (!stage_valid_r || i_stage_accept);
-  assign tgt_ren    = stage_load;
-  assign tgt_raddr  = head_r[grant_idx];
-
-  pbl_rr_arb #(
-      .N(L2_MSHRS)
-  ) u_replay_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (want),
-      .i_advance  (stage_load),
-      .o_grant    (),
-      .o_grant_idx(grant_idx),
-      .o_valid    (grant_valid)
-  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -315,7 +369,7 @@ module pbl_l2_mshr
   end
 
   always_ff @(posedge i_clk) begin
-    if (stage_load) stage_idx_r <= grant_idx;
+    if (stage_load) stage_idx_r <= load_idx;
   end
 
   always_comb begin
@@ -377,6 +431,17 @@ module pbl_l2_mshr
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  a_readyq_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ready_push |-> !ready_full);
+  a_againq_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) again_push |-> !again_full);
+  a_free_idx_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_alloc |-> !busy[free_idx_r]);
+  a_tgt_idx_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tgt_take |-> tgt_free_r[tgt_free_idx]);
+  a_staged_wants_t0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_valid_r |-> ((state_r[stage_idx_r] == MS_READY) || (state_r[stage_idx_r] == MS_REPLAY)));
   a_mrdq_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mrdq_push |-> !mrdq_full);
   a_alloc_has_room :
