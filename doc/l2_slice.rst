@@ -141,6 +141,12 @@ field       bits   meaning
 ``dirty``   4      per sector: the bank holds a byte-dirty mask for it
 =========== ====== ===========================================================
 
+The tag RAM (``u_tag.u_tag_ram`` inside the slice, a ``pbl_sram_2p`` with
+one row per set) holds way ``w`` of a row in bits ``[45*w+44 : 45*w]``, as
+the 38-bit entry (fields in the order of the table, ``tag`` highest) in the
+low bits and its 7 check bits above it. A testbench can inject tag errors by
+inverting bits of this array.
+
 A sector is valid when its ``valid`` bit is set, partial when only ``dirty``
 is set (its dirty bytes are the only valid bytes), and invalid otherwise. A
 load of a sector that is not valid misses. A store never needs a fill: it
