@@ -339,7 +339,8 @@ the time the SM sees the response. Fences that become ready together share the
 response port one per cycle, which can add a cycle for each fence ahead.
 
 Fence responses take priority over every other response, followed by atomic
-results, store responses, MSHR answers and hits.
+results, store responses, MSHR answers and hits. Among fences, GPU and SYS
+acquires go first, round-robin by warp, ahead of releases and CTA fences.
 
 In variant I a SYS-scope acquire, once its loads and atomics are answered, sends
 one TOKEN flit (``token = TOKEN_SYS_ACQ``, ``scope = SYS``). The crossbar copies

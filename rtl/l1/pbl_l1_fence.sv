@@ -90,6 +90,15 @@ module pbl_l1_fence
   logic    [     NUM_WARP-1:0]                                    cond_met;
   logic    [     NUM_WARP-1:0]                                    bump_eligible;
   logic    [     NUM_WARP-1:0]                                    done_req;
+  logic    [     NUM_WARP-1:0]                                    acq_kind;
+  logic    [     NUM_WARP-1:0]                                    acq_req;
+  logic    [     NUM_WARP-1:0]                                    acq_grant;
+  logic    [       WARP_W-1:0]                                    acq_idx;
+  logic                                                           acq_valid;
+  logic    [     NUM_WARP-1:0]                                    other_req;
+  logic    [     NUM_WARP-1:0]                                    other_grant;
+  logic    [       WARP_W-1:0]                                    other_idx;
+  logic                                                           other_valid;
   logic    [     NUM_WARP-1:0]                                    done_grant;
   logic    [       WARP_W-1:0]                                    done_idx;
   logic                                                           done_valid;
@@ -129,6 +138,7 @@ module pbl_l1_fence
           ((fstate_r[warp] == F_WAIT) && is_gpu_acq[warp] && cond_met[warp]);
       // A fence can answer in the cycle its condition is met or its bump is made,
       // because the epoch register changes on the same edge as the response.
+      acq_kind[warp] = (ftype_r[warp] == FENCE_ACQ) && (fscope_r[warp] != SCOPE_CTA);
       done_req[warp] = (fstate_r[warp] == F_DONE) || (bump_eligible[warp] && bump) ||
           ((fstate_r[warp] == F_WAIT) && cond_met[warp] && !is_gpu_acq[warp] &&
            !is_sys_token[warp]);
@@ -147,17 +157,38 @@ module pbl_l1_fence
   // ---------------------------------------------------------------------------
   // Arbiters
   // ---------------------------------------------------------------------------
+  // Acquires with a latency target answer ahead of releases and CTA fences,
+  // which can become ready in large groups on one acknowledgement.
+  assign acq_req      = done_req & acq_kind;
+  assign other_req    = done_req & ~acq_kind;
+
   pbl_rr_arb #(
       .N(NUM_WARP)
-  ) u_done_arb (
+  ) u_acq_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (done_req),
+      .i_req      (acq_req),
       .i_advance  (i_rsp_grant),
-      .o_grant    (done_grant),
-      .o_grant_idx(done_idx),
-      .o_valid    (done_valid)
+      .o_grant    (acq_grant),
+      .o_grant_idx(acq_idx),
+      .o_valid    (acq_valid)
   );
+
+  pbl_rr_arb #(
+      .N(NUM_WARP)
+  ) u_other_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (other_req),
+      .i_advance  (i_rsp_grant && !acq_valid),
+      .o_grant    (other_grant),
+      .o_grant_idx(other_idx),
+      .o_valid    (other_valid)
+  );
+
+  assign done_valid = acq_valid || other_valid;
+  assign done_grant = acq_valid ? acq_grant : other_grant;
+  assign done_idx   = acq_valid ? acq_idx : other_idx;
 
   pbl_rr_arb #(
       .N(NUM_WARP)
