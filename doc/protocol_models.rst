@@ -7,8 +7,9 @@ models before the L1 and L2 coherence RTL is fixed. The message model
 (``model/pbl_coherence.m``) follows requests, fills, acknowledges and tokens
 between two L1s, two L2 slices, memory, a host and the migration sequencer, and
 treats any message that its receiver does not expect as an error. The pipeline
-model (``model/pbl_l2_pipe.m``) runs one slice tag pipeline cycle by cycle with
-its MSHR, pending-write and retry tables. Both are checked with rumur, whose C
+model (``model/pbl_pipelines.m``) runs one slice tag pipeline cycle by cycle
+with its MSHR, pending-write and retry tables, and, in separate programs, the
+L1 pipeline of one SM where fill installs meet stores. Both are checked with rumur, whose C
 output is compiled with ``-O2 -mcx16``, and both run from ``make model``, which
 is not part of CI. Every run is limited to 300 s.
 
@@ -211,8 +212,8 @@ freedom: starvation of the scrub or of a release is not.
 2. Pipeline model
 =================
 
-2.1 Contents
-------------
+2.1 L2 tag pipeline
+-------------------
 
 The model advances T0 to T4 together in one clock rule. Memory responses,
 write-back progress and SM pushes into the partition queues happen between
@@ -243,7 +244,20 @@ clocks in any order. The table lists the stage behaviour.
 T2 holds no decision in the model, because its compare and victim choice are
 repeated in T3 on the forwarded state.
 
-2.2 Size
+2.2 L1 install pipeline
+-----------------------
+
+The L1 part holds one line of one SM, two MSHRs and P0 to P4, and the SM
+presents its next request at any time. P0 selects a fill install ahead of an
+SM request and admits a load only while an MSHR is free for it. P1 reads the
+tag RAM before this cycle's P3 write. P2 takes the line state from the newest
+of the operation in P3, the write retired last cycle and the P1 read. A store
+in P2 closes every MSHR of the line, and a load in P2 merges into an open MSHR
+whose install has not been selected. In P3 a store updates the line if P2 saw
+a hit, an install writes the line only if its MSHR is still open, and the
+MSHR is freed as the install leaves P3. L2 is one in-order queue and one byte.
+
+2.3 Size
 --------
 
 The model size is given below.
@@ -269,12 +283,15 @@ The model size is given below.
    * - SMs, requests per SM, addresses
      - 2, up to 3, 2
      - 16, unbounded, 40-bit
+   * - L1 lines, L1 MSHRs, requests
+     - 1, 2, up to 5 from one warp
+     - 8 ways x 128 sets, 32, unbounded
 
-2.3 Programs
+2.4 Programs
 ------------
 
 The programs below are pushed into the partition queues at any time. SM0 is in
-partition 0 and SM1 in partition 1.
+partition 0 and SM1 in partition 1. Programs 3 and 4 run the L1 part only.
 
 .. list-table:: Pipeline model programs
    :header-rows: 1
@@ -291,8 +308,14 @@ partition 0 and SM1 in partition 1.
    * - 2 Requests meet a fill
      - ``ld A; st A=1; ld A``
      - ``ld A; ld A; st B=1``
+   * - 3 L1 store meets an install
+     - ``ld A; st A=1; ld A``
+     - none
+   * - 4 L1 two stores around an install
+     - ``ld A; ld A; st A=1; st A=2; ld A``
+     - none
 
-2.4 Properties
+2.5 Properties
 --------------
 
 The table lists the checks of the pipeline model.
@@ -316,22 +339,27 @@ The table lists the checks of the pipeline model.
    * - Same-SM same-address order
      - Writes of one SM to one address are performed in program order. A load
        never returns a value older than an earlier store or load of its SM.
+   * - L1 store and install
+     - An L1 load never returns a value older than an earlier store of its
+       warp, and loads of the warp never go back in the order. A fill for an
+       MSHR that is not waiting is an error.
    * - Deadlock freedom
      - rumur stuttering deadlock detection.
 
-Seven covers must also be reached, among them a park for each reason, a full
-target list, a squash of a younger request and a T3 decision that uses the
-write retired two cycles earlier.
+Nine covers must also be reached, among them a park for each reason, a full
+target list, a squash of a younger request, a T3 decision that uses the write
+retired two cycles earlier, and an L1 store in P2 that takes the write retired
+last cycle.
 
-2.5 Left out
+2.6 Left out
 ------------
 
 The pipeline model leaves out the data banks and their queues, atomics, ECC
 and correctable-error replay, the maintenance engine, tokens and migration,
 way freezing, and more than one set. With one set the one-cycle hold at T0
 keeps T3 and T4 from holding two operations at once, so the forwarding from
-the T4 operation is never used. The L1 install-versus-store forwarding (P2
-from P3 and from the write retired last cycle) is not modelled.
+the T4 operation is never used. The L1 part leaves out epochs, sectors, the
+data RAM timing, more than one line and more than one warp.
 
 3. Rules decided in the models
 ==============================
@@ -368,6 +396,14 @@ state.
    * - T3 forwarding
      - The forwarded set state includes the tag write retired two cycles
        earlier, which is the write made in the cycle of the T1 read.
+   * - L1 P2 forwarding
+     - P2 takes the line state from the write retired last cycle as well as
+       from P3. An install's MSHR stays visible to P2 lookups until the install
+       leaves P3.
+   * - L1 merge
+     - A load merges only into an open MSHR whose install has not been
+       selected at P0. A load that finds the install already selected
+       allocates another MSHR.
    * - Target list full
      - A request to a line whose MSHR target list is full parks with its own
        reason and retries when the list has room or the MSHR is freed.
@@ -517,6 +553,21 @@ Switch ``ONE_CYCLE_FWD``, pipeline program 1. The sequence is as follows.
 Expected: a hit on way 0 returning 1. Seen: A in two ways, with a fill from
 memory that would return 0.
 
+4.8 L1 P2 forwards only from P3
+-------------------------------
+
+Switch ``L1_P3_FWD_ONLY``, pipeline program 3. The sequence is as follows.
+
+#. The warp loads A, misses and allocates an MSHR. L2 answers 0.
+#. The install is in P3 in cycle 10. It writes A = 0 valid and frees the MSHR.
+#. The warp's ``st A=1`` is in P1 in cycle 10 and reads the RAM before that
+   write. In cycle 11 it is in P2. Nothing is in P3, the write of cycle 10 is
+   not forwarded and the MSHR is gone, so the store sees a miss and leaves the
+   line alone.
+#. The warp's next ``ld A`` hits the line in cycle 12.
+
+Expected: the store updates the installed line and the load reads 1. Seen: 0.
+
 5. Directed tests
 =================
 
@@ -568,6 +619,12 @@ gives the sequence and the expected result.
        no fill). Partition 1 loads A so that its T1 read falls in the cycle of
        the store's T4 write.
      - Partition 1 hits and reads 1. A is in one way only.
+   * - ``l1_p2_fwd_retired``
+     - One warp loads A (miss, fill 0). Its store A = 1 is issued so that its
+       P1 read falls in the cycle of the install's P3 write, then it loads A.
+       Sweep the store from three cycles before to three cycles after that
+       point.
+     - Every load after the store reads 1.
 
 6. Results
 ==========
@@ -590,11 +647,11 @@ the C compile, which takes one to four minutes for the message model.
      - 2,710,306
      - 82 s
      - no error, 8 covers hit
-   * - ``l2_pipe``
-     - 177,374
-     - 300,876
+   * - ``pipelines``
+     - 181,170
+     - 307,594
      - 2 s
-     - no error, 7 covers hit
+     - no error, 9 covers hit
    * - ``coherence-old_sys_acq``
      - 553,996
      - 2,025,407
@@ -620,22 +677,27 @@ the C compile, which takes one to four minutes for the message model.
      - 660,306
      - 47 s
      - counterexample 4.5
-   * - ``l2_pipe-t1_lookup_only``
-     - 1,565
-     - 2,366
+   * - ``pipelines-t1_lookup_only``
+     - 1,733
+     - 2,557
      - under 1 s
      - counterexample 4.6
-   * - ``l2_pipe-one_cycle_fwd``
-     - 3,239
-     - 4,834
+   * - ``pipelines-one_cycle_fwd``
+     - 3,494
+     - 5,156
      - under 1 s
      - counterexample 4.7
-   * - ``l2_pipe-free_early`` (``make -C model info``)
-     - 177,374
-     - 300,876
-     - 13 s
+   * - ``pipelines-l1_p3_fwd_only``
+     - 34,721
+     - 66,901
+     - 2 s
+     - counterexample 4.8
+   * - ``pipelines-free_early`` (``make -C model info``)
+     - 181,170
+     - 307,594
+     - 6 s
      - no error (section 3)
 
 The counterexample runs use one thread, so their times are longer than a
 full-thread run would take. No run came near the 300 s limit, so neither model
-was cut down beyond the sizes of sections 1.2 and 2.2.
+was cut down beyond the sizes of sections 1.2 and 2.3.

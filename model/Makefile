@@ -14,27 +14,28 @@ BUILD   ?= ../build/model
 # ============================================================================
 
 # Design runs must finish with no error and every cover hit.
-PASS := coherence l2_pipe
+PASS := coherence pipelines
 
 # Counterexample runs restore one replaced rule and must stop on the
 # named error, which shows that the check can fail.
 FAIL := coherence-old_sys_acq coherence-no_fill_wait coherence-no_bump_close \
         coherence-flip_early coherence-rel_own_only \
-        l2_pipe-t1_lookup_only l2_pipe-one_cycle_fwd
+        pipelines-t1_lookup_only pipelines-one_cycle_fwd pipelines-l1_p3_fwd_only
 
 # Runs that find nothing with the switch set are listed for the record.
-INFO := l2_pipe-free_early
+INFO := pipelines-free_early
 
 SRC_coherence := pbl_coherence.m
-SRC_l2_pipe   := pbl_l2_pipe.m
+SRC_pipelines := pbl_pipelines.m
 
 EXPECT_coherence-old_sys_acq    := load returned a value older than a write visible to it
 EXPECT_coherence-no_fill_wait   := load returned a value older than a write visible to it
 EXPECT_coherence-no_bump_close  := load returned a value older than a write visible to it
 EXPECT_coherence-flip_early     := a clean L2 copy of a device line is current
 EXPECT_coherence-rel_own_only   := load returned a value older than a write visible to it
-EXPECT_l2_pipe-t1_lookup_only   := load hit an invalid sector
-EXPECT_l2_pipe-one_cycle_fwd    := no two ways hold one line
+EXPECT_pipelines-t1_lookup_only  := load hit an invalid sector
+EXPECT_pipelines-one_cycle_fwd   := no two ways hold one line
+EXPECT_pipelines-l1_p3_fwd_only  := L1 load returned a value older than an earlier store
 
 model_of  = $(firstword $(subst -, ,$(1)))
 switch_of = $(shell echo $(word 2,$(subst -, ,$(1))) | tr a-z A-Z)
@@ -64,7 +65,7 @@ $(foreach r,$(FAIL) $(INFO),$(eval $(call run_source,$(r))))
 $(BUILD)/coherence.m: $(SRC_coherence) | $(BUILD)
 	cp $< $@
 
-$(BUILD)/l2_pipe.m: $(SRC_l2_pipe) | $(BUILD)
+$(BUILD)/pipelines.m: $(SRC_pipelines) | $(BUILD)
 	cp $< $@
 
 # ============================================================================

@@ -1,6 +1,6 @@
 -- ============================================================================
--- pbl_l2_pipe.m
--- Cycle model of the L2 slice tag pipeline
+-- pbl_pipelines.m
+-- Cycle models of the L2 tag and L1 install pipelines
 -- ============================================================================
 
 -- ============================================================================
@@ -16,13 +16,16 @@ const
   NUM_VAL     : 3;
   QUOTA       : 1;
   PROG_LEN    : 3;
-  NUM_PROG    : 3;
+  NUM_PROG    : 5;
   NUM_STAGE   : 5;
+  L1_LEN      : 5;
+  L1_MSHRS    : 2;
 
   -- Each switch set to 1 restores a rule that the specification replaced.
   T1_LOOKUP_ONLY : 0;
   FREE_EARLY     : 0;
   ONE_CYCLE_FWD  : 0;
+  L1_P3_FWD_ONLY : 0;
 
 -- ============================================================================
 -- Types
@@ -123,6 +126,48 @@ type
     set   : set_t;
   end;
 
+  -- L1 pipeline, one line
+  l1_idx_t  : 0..L1_LEN-1;
+  l1m_t     : 0..L1_MSHRS-1;
+  l1_kind_t : enum { L1_LD, L1_ST, L1_INSTALL };
+
+  l1_line_t : record
+    valid : boolean;
+    data  : val_t;
+  end;
+
+  l1_op_t : record
+    valid : boolean;
+    kind  : l1_kind_t;
+    idx   : l1_idx_t;
+    mshr  : l1m_t;
+    snap  : l1_line_t;
+    hit   : boolean;
+    merge : boolean;
+    data  : val_t;
+  end;
+
+  l1_mshr_state_t : enum { LM_FREE, LM_WAIT, LM_READY, LM_INSTALL };
+
+  l1_mshr_t : record
+    state : l1_mshr_state_t;
+    open  : boolean;
+    data  : val_t;
+    n     : 0..2;
+    t     : array [0..1] of l1_idx_t;
+  end;
+
+  l1_out_t : record
+    kind : l1_kind_t;
+    idx  : l1_idx_t;
+    mshr : l1m_t;
+  end;
+
+  l1_retired_t : record
+    valid : boolean;
+    line  : l1_line_t;
+  end;
+
 -- ============================================================================
 -- State
 -- ============================================================================
@@ -152,6 +197,20 @@ var
   seen_max  : array [sm_t] of array [addr_t] of val_t;
   squashed  : boolean;
 
+  -- L1 pipeline state
+  l1code  : array [l1_idx_t] of req_t;
+  l1len   : 0..L1_LEN;
+  l1pc    : 0..L1_LEN;
+  l1req   : boolean;
+  l1line  : l1_line_t;
+  l1mshr  : array [l1m_t] of l1_mshr_t;
+  l1pipe  : array [stage_t] of l1_op_t;
+  l1wr1   : l1_retired_t;
+  l1out_n : 0..L1_LEN;
+  l1out   : array [l1_idx_t] of l1_out_t;
+  l2val   : val_t;
+  l1ret   : array [l1_idx_t] of val_t;
+
 -- ============================================================================
 -- Programs
 -- ============================================================================
@@ -164,9 +223,19 @@ begin
   plen[s] := i + 1;
 end;
 
+procedure l1_put(i: l1_idx_t; k: req_kind_t; v: val_t);
+begin
+  l1code[i].kind := k;
+  l1code[i].addr := 0;
+  l1code[i].val := v;
+  l1len := i + 1;
+end;
+
 procedure load_program(p: prog_t);
 begin
   undefine code;
+  undefine l1code;
+  l1len := 0;
   for s: sm_t do
     plen[s] := 0;
   endfor;
@@ -183,6 +252,13 @@ begin
     -- Requests meet a fill and its replays
     put_req(0, 0, RQ_LD, 0, 0); put_req(0, 1, RQ_ST, 0, 1); put_req(0, 2, RQ_LD, 0, 0);
     put_req(1, 0, RQ_LD, 0, 0); put_req(1, 1, RQ_LD, 0, 0); put_req(1, 2, RQ_ST, 1, 1);
+  case 3:
+    -- L1: a store meets the install of an earlier miss
+    l1_put(0, RQ_LD, 0); l1_put(1, RQ_ST, 1); l1_put(2, RQ_LD, 0);
+  case 4:
+    -- L1: two stores around an install, loads between them
+    l1_put(0, RQ_LD, 0); l1_put(1, RQ_LD, 0); l1_put(2, RQ_ST, 1);
+    l1_put(3, RQ_ST, 2); l1_put(4, RQ_LD, 0);
   endswitch;
 end;
 
@@ -727,6 +803,24 @@ begin
   wr2.valid := false;
   undefine rank;
   undefine floor;
+  undefine l1line;
+  l1line.valid := false;
+  undefine l1mshr;
+  for m: l1m_t do
+    l1mshr[m].state := LM_FREE;
+  endfor;
+  undefine l1pipe;
+  for k: stage_t do
+    l1pipe[k].valid := false;
+  endfor;
+  undefine l1wr1;
+  l1wr1.valid := false;
+  l1pc := 0;
+  l1req := false;
+  l1out_n := 0;
+  undefine l1out;
+  l2val := 0;
+  undefine l1ret;
   for a: addr_t do
     mem[a] := 0;
     rank[a][0] := 0;
@@ -876,6 +970,252 @@ begin
 end;
 
 -- ============================================================================
+-- L1 install pipeline
+-- ============================================================================
+
+procedure l1_load_answer(i: l1_idx_t; v: val_t);
+begin
+  if !isundefined(l1ret[i]) then
+    error "L1 load answered twice";
+  endif;
+  for j: l1_idx_t do
+    if j < i & l1code[j].kind = RQ_ST & v < l1code[j].val then
+      error "L1 load returned a value older than an earlier store of its warp";
+    endif;
+    if !isundefined(l1ret[j]) then
+      if (j < i & l1ret[j] > v) | (j > i & l1ret[j] < v) then
+        error "two loads of one SM read one address out of order";
+      endif;
+    endif;
+  endfor;
+  l1ret[i] := v;
+end;
+
+procedure l1_push_out(k: l1_kind_t; i: l1_idx_t; m: l1m_t);
+begin
+  assert l1out_n < L1_LEN "L1 outbound queue overflow";
+  undefine l1out[l1out_n];
+  l1out[l1out_n].kind := k;
+  l1out[l1out_n].idx := i;
+  if k = L1_LD then
+    l1out[l1out_n].mshr := m;
+  endif;
+  l1out_n := l1out_n + 1;
+end;
+
+-- Loads are admitted only while an MSHR is free for every load that
+-- may allocate ahead of them.
+function l1_admit(): boolean;
+var free: 0..L1_MSHRS; ahead: 0..NUM_STAGE;
+begin
+  if !l1req then
+    return false;
+  endif;
+  if l1code[l1pc].kind = RQ_ST then
+    return true;
+  endif;
+  free := 0;
+  for m: l1m_t do
+    if l1mshr[m].state = LM_FREE then
+      free := free + 1;
+    endif;
+  endfor;
+  ahead := 0;
+  for k := 0 to 3 do
+    if l1pipe[k].valid & l1pipe[k].kind = L1_LD then
+      ahead := ahead + 1;
+    endif;
+  endfor;
+  return free > ahead;
+end;
+
+function l1_ready(): boolean;
+begin
+  return exists m: l1m_t do l1mshr[m].state = LM_READY endexists;
+end;
+
+rule "L1 clock"
+  (exists k: stage_t do l1pipe[k].valid endexists) | l1wr1.valid | l1_ready() | l1_admit()
+==>
+var p3wrote: boolean; fwd: l1_line_t; m: l1m_t; found: boolean; o: l1_op_t;
+begin
+  -- P1 reads the tag RAM before this cycle's P3 write
+  if l1pipe[1].valid then
+    l1pipe[1].snap := l1line;
+  endif;
+
+  -- P3 act
+  p3wrote := false;
+  if l1pipe[3].valid then
+    alias op : l1pipe[3] do
+      switch op.kind
+      case L1_INSTALL:
+        alias e : l1mshr[op.mshr] do
+          assert e.state = LM_INSTALL "install for an MSHR that is not installing";
+          for i := 0 to 1 do
+            if i < e.n then
+              l1_load_answer(e.t[i], e.data);
+            endif;
+          endfor;
+          if e.open then
+            l1line.valid := true;
+            l1line.data := e.data;
+            p3wrote := true;
+          endif;
+        endalias;
+      case L1_ST:
+        if op.hit then
+          if !l1line.valid then
+            error "store hit on a line that is not valid";
+          endif;
+          l1line.data := l1code[op.idx].val;
+          p3wrote := true;
+        endif;
+        l1_push_out(L1_ST, op.idx, 0);
+      case L1_LD:
+        if op.hit then
+          if !l1line.valid then
+            error "load hit on a line that is not valid";
+          endif;
+          op.data := l1line.data;
+        elsif op.merge then
+          alias e : l1mshr[op.mshr] do
+            -- The install may already be selected behind this load; it
+            -- answers the merged load when it reaches P3.
+            assert e.state != LM_FREE & e.open & e.n < 2 "merge target gone";
+            e.t[e.n] := op.idx;
+            e.n := e.n + 1;
+          endalias;
+        else
+          found := false;
+          for i: l1m_t do
+            if !found & l1mshr[i].state = LM_FREE then
+              m := i;
+              found := true;
+            endif;
+          endfor;
+          assert found "no L1 MSHR at P3";
+          l1mshr[m].state := LM_WAIT;
+          l1mshr[m].open := true;
+          l1mshr[m].n := 1;
+          l1mshr[m].t[0] := op.idx;
+          l1_push_out(L1_LD, op.idx, m);
+        endif;
+      endswitch;
+    endalias;
+  endif;
+
+  -- P2 compare on the newest of P3, the write retired last cycle and the RAM
+  if l1pipe[2].valid & l1pipe[2].kind != L1_INSTALL then
+    alias op : l1pipe[2] do
+      fwd := op.snap;
+      if L1_P3_FWD_ONLY = 0 & l1wr1.valid then
+        fwd := l1wr1.line;
+      endif;
+      if p3wrote then
+        fwd := l1line;
+      endif;
+      op.hit := fwd.valid;
+      op.merge := false;
+      if op.kind = L1_ST then
+        for i: l1m_t do
+          if l1mshr[i].state != LM_FREE then
+            l1mshr[i].open := false;
+          endif;
+        endfor;
+      elsif !op.hit then
+        for i: l1m_t do
+          if !op.merge & (l1mshr[i].state = LM_WAIT | l1mshr[i].state = LM_READY)
+             & l1mshr[i].open & l1mshr[i].n < 2 then
+            op.merge := true;
+            op.mshr := i;
+          endif;
+        endfor;
+      endif;
+    endalias;
+  endif;
+
+  -- The MSHR stays visible until its install has left P3
+  if l1pipe[3].valid & l1pipe[3].kind = L1_INSTALL then
+    undefine l1mshr[l1pipe[3].mshr];
+    l1mshr[l1pipe[3].mshr].state := LM_FREE;
+  endif;
+
+  -- P4 answers hits
+  if l1pipe[4].valid & l1pipe[4].kind = L1_LD & l1pipe[4].hit then
+    l1_load_answer(l1pipe[4].idx, l1pipe[4].data);
+  endif;
+
+  -- Retired-write register
+  undefine l1wr1;
+  l1wr1.valid := p3wrote;
+  if p3wrote then
+    l1wr1.line := l1line;
+  endif;
+
+  -- Shift, then P0 selects an install ahead of an SM request
+  l1pipe[4] := l1pipe[3];
+  l1pipe[3] := l1pipe[2];
+  l1pipe[2] := l1pipe[1];
+  l1pipe[1] := l1pipe[0];
+  undefine o;
+  o.valid := false;
+  found := false;
+  for i: l1m_t do
+    if !found & l1mshr[i].state = LM_READY then
+      o.valid := true;
+      o.kind := L1_INSTALL;
+      o.mshr := i;
+      l1mshr[i].state := LM_INSTALL;
+      found := true;
+    endif;
+  endfor;
+  if !found & l1_admit() then
+    o.valid := true;
+    o.idx := l1pc;
+    if l1code[l1pc].kind = RQ_ST then
+      o.kind := L1_ST;
+    else
+      o.kind := L1_LD;
+    endif;
+    l1pc := l1pc + 1;
+    l1req := false;
+  endif;
+  l1pipe[0] := o;
+end;
+
+rule "L1 SM presents a request"
+  !l1req & l1pc < l1len
+==>
+begin
+  l1req := true;
+end;
+
+rule "L2 takes an L1 request"
+  l1out_n > 0
+==>
+var r: l1_out_t;
+begin
+  r := l1out[0];
+  for i := 0 to L1_LEN-2 do
+    if i + 1 < l1out_n then
+      l1out[i] := l1out[i+1];
+    endif;
+  endfor;
+  l1out_n := l1out_n - 1;
+  undefine l1out[l1out_n];
+  if r.kind = L1_ST then
+    l2val := l1code[r.idx].val;
+  else
+    if l1mshr[r.mshr].state != LM_WAIT then
+      error "L2 answer for an L1 MSHR that is not waiting";
+    endif;
+    l1mshr[r.mshr].data := l2val;
+    l1mshr[r.mshr].state := LM_READY;
+  endif;
+end;
+
+-- ============================================================================
 -- Quiescence
 -- ============================================================================
 
@@ -887,6 +1227,12 @@ rule "all requests answered"
   & (forall k: stage_t do !stage[k].valid endforall)
   & (forall m: mshr_t do mshr[m].state = M_FREE endforall)
   & !pw.valid & !wr1.valid & !wr2.valid
+  & l1pc = l1len & !l1req & l1out_n = 0 & !l1wr1.valid
+  & (forall k: stage_t do !l1pipe[k].valid endforall)
+  & (forall m: l1m_t do l1mshr[m].state = LM_FREE endforall)
+  & (forall i: l1_idx_t do
+       i >= l1len | l1code[i].kind = RQ_ST | !isundefined(l1ret[i])
+     endforall)
 ==>
 begin
   init(prog);
@@ -944,3 +1290,9 @@ cover "a younger request of a parked queue is squashed"
 
 cover "both partitions hold an MSHR"
   mshr[0].state != M_FREE & mshr[1].state != M_FREE;
+
+cover "an L1 store in P2 takes the write retired last cycle"
+  l1pipe[2].valid & l1pipe[2].kind = L1_ST & l1wr1.valid & !l1pipe[3].valid;
+
+cover "an L1 store in P2 meets an install in P3"
+  l1pipe[2].valid & l1pipe[2].kind = L1_ST & l1pipe[3].valid & l1pipe[3].kind = L1_INSTALL;
