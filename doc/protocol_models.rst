@@ -358,7 +358,8 @@ The pipeline model leaves out the data banks and their queues, atomics, ECC
 and correctable-error replay, the maintenance engine, tokens and migration,
 way freezing, and more than one set. With one set the one-cycle hold at T0
 keeps T3 and T4 from holding two operations at once, so the forwarding from
-the T4 operation is never used. The L1 part leaves out epochs, sectors, the
+the T4 operation and the T3 compare against the eviction address of the T4
+operation are never used. The L1 part leaves out epochs, sectors, the
 data RAM timing, more than one line and more than one warp.
 
 3. Rules decided in the models
@@ -433,6 +434,13 @@ same-set hold keeps any request to that set out of T3 in that cycle, while a
 request further back repeats its lookup in T3. The rule is kept, because it
 costs one compare and protects any later path that frees an MSHR outside a
 replay.
+
+For the same reason the forwarding from the T4 operation and the T3 compare
+against the eviction address of the T4 operation never act while the T0 hold
+is in place. An operation directly behind another of the same set always
+waits one cycle, so T3 and T4 never hold two operations of one set, in any
+number of sets. Both are kept in case the hold is relaxed, and the model does
+not check them.
 
 4. Counterexamples
 ==================
