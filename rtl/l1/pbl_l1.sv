@@ -444,6 +444,23 @@ module pbl_l1
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Requests accepted and not yet answered, to check one response per request
+  logic [9:0] outstanding_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      outstanding_r <= '0;
+    end else begin
+      outstanding_r <= outstanding_r + 10'(i_sm_req_valid && o_sm_req_ready) -
+          10'(o_sm_rsp_valid && i_sm_rsp_ready);
+    end
+  end
+
+  a_rsp_has_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_sm_rsp_valid |-> (outstanding_r != '0));
+  a_quiesced_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_quiesced |-> (outstanding_r == '0));
   a_req_ready_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sm_req_ready |-> o_init_done);
   a_xreq_no_x :
