@@ -40,7 +40,7 @@ Port                     Dir    Description
 =======================  =====  =============================================
 ``i_bank_valid[b]``      in     Bank command for bank ``b`` (sector ``b``)
 ``i_bank_cmd[b]``        in     ``bank_cmd_t``
-``o_bank_afull[b]``      out    Bank ``b`` can take at most four more pushes
+``o_bank_afull[b]``      out    Queue ``b`` is almost full or a fill waits (3.2)
 ``i_drsp_valid``         in     Direct response flit
 ``i_drsp``               in     ``xrsp_flit_t``
 ``o_drsp_afull``         out    Direct response buffer has four or fewer free

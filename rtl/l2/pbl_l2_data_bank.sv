@@ -39,6 +39,7 @@ module pbl_l2_data_bank
   localparam int ROWS = SLICE_SETS * L2_WAYS;
   localparam int ROW_ADDR_W = $clog2(ROWS);
   localparam int LAST_C = AMO_WRITE_C;
+  localparam int RESV_W = AMO_WRITE_C - 1;
   localparam int RB_CNT_W = $clog2(RSPBUF_DEPTH + 1);
   localparam int FD_CNT_W = $clog2(FDONE_DEPTH + 1);
   localparam logic [BANK_QPTR_W:0] FILL_ROOM = 6;
@@ -187,7 +188,7 @@ module pbl_l2_data_bank
   logic                       same_word_4;
   logic                       fwd_ok;
   logic                       hazard;
-  logic        [         4:0] resv_r;
+  logic        [  RESV_W-1:0] resv_r;
   logic                       port_busy;
   logic        [RB_CNT_W-1:0] rb_count;
   logic        [FD_CNT_W-1:0] fd_count;
@@ -304,7 +305,7 @@ module pbl_l2_data_bank
     if (!i_rst_n) begin
       resv_r <= '0;
     end else begin
-      resv_r <= {issue && head.rmw, resv_r[4:1]};
+      resv_r <= {issue && head.rmw, resv_r[RESV_W-1:1]};
     end
   end
 
