@@ -35,34 +35,34 @@ Module                     Function
 The ports of ``pbl_l2_back`` are listed below. Types are those of
 ``pbl_pkg``. All ports are synchronous to ``i_clk``.
 
-=======================  =====  =============================================
-Port                     Dir    Description
-=======================  =====  =============================================
-``i_bank_valid[b]``      in     Bank command for bank ``b`` (sector ``b``)
-``i_bank_cmd[b]``        in     ``bank_cmd_t``
-``o_bank_afull[b]``      out    Queue ``b`` is almost full or a fill waits (3.2)
-``i_drsp_valid``         in     Direct response flit
-``i_drsp``               in     ``xrsp_flit_t``
-``o_drsp_afull``         out    Direct response buffer has four or fewer free
-``i_wb_alloc_valid``     in     Write-back allocation
-``i_wb_alloc``           in     ``wb_alloc_t`` (line, dirty sectors, bucket)
-``o_wb_alloc_idx``       out    Entry the next allocation takes
-``o_wb_free_cnt``        out    Allocations that can be taken (0 to 16)
-``i_pw_line[k]``         in     Lookup line (k = 0 for T1, k = 1 for T3)
-``o_pw_hit[k]``          out    Line has a write-back or pending write
-``o_pw_release``         out    A pending write ended in the last cycle
-``i_mrd_valid``          in     Memory read request
-``i_mrd``                in     ``mem_rd_t``
-``o_mrd_ready``          out    Memory read accepted
-``o_fill_valid``         out    One sector of a memory read is complete
-``o_fill``               out    ``fill_done_t`` (MSHR, sector, error)
-``o_rsp_valid``          out    Response flit to the crossbar
-``o_rsp_flit``           out    ``xrsp_flit_t``
-``i_rsp_ready``          in     Crossbar accepts the flit
-``o_mem_*``, ``i_mem_*`` both   AXI4 256-bit master (section 7)
-``o_bucket_busy[n]``     out    Bucket ``n`` has a write-back or pending write
-``o_evt``                out    ECC and memory error events (section 9)
-=======================  =====  =============================================
+=============================  =====  ==================================================
+Port                           Dir    Description
+=============================  =====  ==================================================
+``i_bank_valid[b]``            in     Bank command for bank ``b`` (sector ``b``)
+``i_bank_cmd[b]``              in     ``bank_cmd_t``
+``o_bank_afull[b]``            out    Queue ``b`` is almost full or a fill waits (3.2)
+``i_drsp_valid``               in     Direct response flit
+``i_drsp``                     in     ``xrsp_flit_t``
+``o_drsp_afull``               out    Direct response buffer (8) has four or fewer free
+``i_wb_alloc_valid``           in     Write-back allocation
+``i_wb_alloc``                 in     ``wb_alloc_t`` (line, dirty sectors, bucket)
+``o_wb_alloc_idx``             out    Entry the next allocation takes
+``o_wb_free_cnt``              out    Allocations that can be taken (0 to 16)
+``i_pw_line[k]``               in     Lookup line (k = 0 for T1, k = 1 for T3)
+``o_pw_hit[k]``                out    Line has a write-back or pending write
+``o_pw_release``               out    A pending write ended in the last cycle
+``i_mrd_valid``                in     Memory read request
+``i_mrd``                      in     ``mem_rd_t``
+``o_mrd_ready``                out    Memory read accepted
+``o_fill_valid``               out    One sector of a memory read is complete
+``o_fill``                     out    ``fill_done_t`` (MSHR, sector, error)
+``o_rsp_valid``                out    Response flit to the crossbar
+``o_rsp_flit``                 out    ``xrsp_flit_t``
+``i_rsp_ready``                in     Crossbar accepts the flit
+``o_mem_*``, ``i_mem_*``       both   AXI4 256-bit master (section 7)
+``o_bucket_busy[n]``           out    Bucket ``n`` has a write-back or pending write
+``o_evt``                      out    ECC and memory error events (section 8)
+=============================  =====  ==================================================
 
 3. Data Banks
 =============
@@ -98,8 +98,8 @@ full.
 Memory fills enter the same queue. A fetched sector is first placed in the
 bank's fill buffer (eight sectors), and it is moved into the queue only
 while at least five entries remain free after it and any push from T4 in
-the same cycle, so the reserve that T4 relies on is never used by a fill. While a
-fill waits and fewer than seven entries are free, ``o_bank_afull[b]`` is also
+the same cycle, so the reserve that T4 relies on is never used by a fill.
+While a fill waits and fewer than seven entries are free, ``o_bank_afull[b]`` is also
 asserted. T0 then stops, the queue drains and the fill enters, so a
 continuous stream of T4 commands cannot starve fills, and fills never block
 T4 pushes.
