@@ -1,0 +1,11 @@
+// Verilator arguments for the crossbar testbench, 16 SMs, 16 slices, host port
+rtl/common/pbl_pkg.sv
+dv/xbar/waivers.vlt
+-y rtl/common
+-y rtl/xbar
++libext+.sv
+dv/xbar/tb.sv
+--top-module tb
+-GNUM_SM=16
+-GNUM_SLICE=16
+-GHOST_PORT=1

@@ -1,0 +1,11 @@
+// Verilator arguments for the crossbar testbench, 4 SMs, 4 slices, no host port
+rtl/common/pbl_pkg.sv
+dv/xbar/waivers.vlt
+-y rtl/common
+-y rtl/xbar
++libext+.sv
+dv/xbar/tb.sv
+--top-module tb
+-GNUM_SM=4
+-GNUM_SLICE=4
+-GHOST_PORT=0
