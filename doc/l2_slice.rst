@@ -75,10 +75,10 @@ port                 dir    description
 ===================
 
 A flit is written into the queue selected by its ``hdr.part`` field in the
-cycle it arrives. Both lanes may carry flits for one queue in the same
-cycle, in which case the flit on lane 0 is placed ahead of the flit on lane
-1. Headers are kept in flops and the 32 B payloads in two 1R1W RAMs, one per
-lane, so two payloads can be written in every cycle.
+cycle it arrives. When both lanes carry flits for one queue in the same
+cycle, the flit on lane 0 is placed ahead of the other. Headers are kept in
+flops and the 32 B payloads in two 1R1W RAMs, one per lane, so two payloads
+can be written in every cycle.
 
 The crossbar holds PARTQ_DEPTH credits per queue and sends only with a
 credit, so a queue never overflows. A queue entry is removed only when its
@@ -100,7 +100,8 @@ cycle.
 stage work
 ===== =========================================================================
 T0    select one operation: MSHR fill completions and target replays first,
-      then the partition queues round-robin over queues that are not paused
+      then the partition queues round-robin over queues that are not paused,
+      taking turns with the system acquire walk in variant I
 T1    tag RAM read of the set, MSHR line lookup, pending-write lookup (port 0)
 T2    SECDED check of the 16 entries, raw tag compare, pseudo-LRU victim within
       the partition's way mask minus frozen ways and ways with a fill pending
@@ -176,9 +177,10 @@ line absent                           allocate the victim way; a load or
 A store writes its sector with ``BANK_WRITE`` and is answered by the bank
 with ``XRSP_ACK``. A load gets one ``BANK_READ`` per requested sector, each
 answered with one ``XRSP_DATA`` flit. An atomic gets one ``BANK_ATOMIC``
-once its sector is valid. A ``TOKEN_SYS_ACQ`` token is answered with one
-``XRSP_TOKEN`` flit when it reaches T4, and a ``TOKEN_DRAIN`` token pulses
-``o_drain_seen`` and is not answered.
+once its sector is valid. In variant D a ``TOKEN_SYS_ACQ`` token is
+answered with one ``XRSP_TOKEN`` flit when it reaches T4 (variant I is
+described in section 12). A ``TOKEN_DRAIN`` token pulses ``o_drain_seen``
+and is not answered.
 
 When a new line is allocated, a dirty victim gets a write-back entry and one
 ``BANK_EVICT`` per dirty sector in the same cycle. A store whose own sector
@@ -301,7 +303,25 @@ bucket ``b``: from its arrival in a queue until T4 issues its last bank
 command or direct response, including time on a target list. Tokens are not
 counted.
 
-12. Reset and initialisation
+12. System acquire in variant I
+===============================
+
+In variant I a ``TOKEN_SYS_ACQ`` token that reaches T4 is popped from its
+queue and held in a token queue of 16 entries (a token that finds it full
+replays). A walk then sends one operation per set through T0, taking turns
+with the partition queues. In every set it invalidates the host-coherent
+lines (``hc`` set) that have no fill pending, and a line with dirty sectors
+is first written back through a write-back entry and ``BANK_EVICT``
+commands, one line per pass over the set. When the walk has passed the last
+set, every token that was queued before the walk began is answered with one
+``XRSP_TOKEN`` flit, oldest first. Tokens queued during a walk are answered
+after the next walk. The answer therefore follows every write-back of a
+host-coherent line that the slice held when the token reached T4.
+
+A host-coherent line with a fill pending is skipped by the walk, and its
+data is installed when the fill returns.
+
+13. Reset and initialisation
 ============================
 
 The slice has one synchronous active-low reset, ``i_rst_n``. After reset
@@ -312,10 +332,10 @@ during the walk are queued, but no queue entry is popped and no credit is
 returned until ``o_init_done`` is high. A flit may arrive in the first cycle
 after reset ends.
 
-13. Limitations
+14. Limitations
 ===============
 
-In variant I a ``TOKEN_SYS_ACQ`` token is answered when it reaches T4, as in
-variant D. The invalidation of host-coherent lines that variant I requires
-before the answer is not built, and the write-through handling of
-host-coherent lines is not built either.
+The write-through handling of host-coherent lines in variant I, with stores
+acknowledged only at the host's B response, is not built. Host-coherent
+lines are therefore written back like other lines, and the system acquire
+walk writes back the dirty ones.

@@ -133,6 +133,7 @@ module pbl_l2_slice
   );
 
   pbl_l2_tag #(
+      .VARIANT   (VARIANT),
       .SLICE_SETS(SLICE_SETS),
       .SLICE_ID  (SLICE_ID)
   ) u_tag (

@@ -7,6 +7,7 @@ module pbl_l2_tag
   import pbl_pkg::*;
   import pbl_l2_tag_pkg::*;
 #(
+    parameter variant_e VARIANT    = VARIANT_D,
     parameter int SLICE_SETS = 256,
     parameter int SLICE_ID   = 0
 ) (
@@ -101,7 +102,7 @@ module pbl_l2_tag
 
   // Operations that read and write a set; tokens only pass through
   function automatic logic uses_set(input op_src_e src, input xreq_kind_e kind);
-    return !((src == OPSRC_QUEUE) && (kind == XREQ_TOKEN));
+    return !((kind == XREQ_TOKEN) && ((src == OPSRC_QUEUE) || (src == OPSRC_WALK)));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -146,11 +147,37 @@ module pbl_l2_tag
   logic     [   SET_W-1:0] r1_set_r;
   tag_row_t                r1_row_r;
 
+  // System acquire walk state
+  localparam int TOK_DEPTH = 16;
+  localparam int TOK_CNT_W = $clog2(TOK_DEPTH + 1);
+
+  typedef enum logic [1:0] {
+    WALK_IDLE   = 2'd0,
+    WALK_SETS   = 2'd1,
+    WALK_ANSWER = 2'd2
+  } walk_state_e;
+
+  walk_state_e                    walk_state_r;
+  logic        [       SET_W-1:0] walk_set_r;
+  logic                           walk_issued_r;
+  logic        [   TOK_CNT_W-1:0] walk_cover_r;
+  logic        [   TOK_CNT_W-1:0] answer_issue_r;
+  logic        [   TOK_CNT_W-1:0] answer_left_r;
+  logic                           walk_turn_r;
+  logic                           walk_ready;
+  logic                           tok_push;
+  logic                           tok_pop;
+  logic        [SRC_W+XTXN_W-1:0] tok_head;
+  logic                           tok_empty;
+  logic                           tok_full;
+  logic        [   TOK_CNT_W-1:0] tok_count;
+  logic                           t4_walk_last;
+
   // ---------------------------------------------------------------------------
   // Init walk
   // ---------------------------------------------------------------------------
-  logic                    init_busy_r;
-  logic     [   SET_W-1:0] init_set_r;
+  logic                           init_busy_r;
+  logic        [       SET_W-1:0] init_set_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -169,14 +196,19 @@ module pbl_l2_tag
   // ---------------------------------------------------------------------------
   logic              squash;
   logic [PART_W-1:0] squash_part;
+  logic              walk_squash;
 
   assign squash = t4_valid_r && (t4_op_r.src == OPSRC_QUEUE) &&
       ((t4_act_r.qact == QACT_REWIND) || (t4_act_r.qact == QACT_PARK));
   assign squash_part = t4_op_r.hdr.part;
 
+  // A walk pass that must run again restarts the walk at its own set
+  assign walk_squash = t4_valid_r && t4_act_r.walk_again;
+
   function automatic logic squashed(input logic valid, input op_src_e src,
                                     input logic [PART_W-1:0] part);
-    return valid && squash && (src == OPSRC_QUEUE) && (part == squash_part);
+    return valid && ((squash && (src == OPSRC_QUEUE) && (part == squash_part)) ||
+                     (walk_squash && (src == OPSRC_WALK)));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -241,6 +273,7 @@ module pbl_l2_tag
   // T0 select
   // ---------------------------------------------------------------------------
   logic                can_issue;
+  logic                issue_walk;
   logic                stage_set_ok;
   logic [NUM_PART-1:0] eligible;
   logic [  PART_W-1:0] part_idx;
@@ -277,8 +310,10 @@ module pbl_l2_tag
       .o_valid    (part_any)
   );
 
+  // Walk and queues take turns when both are ready
   assign issue_mshr     = can_issue && i_stage_valid && stage_set_ok;
-  assign issue_queue    = can_issue && !issue_mshr && part_any;
+  assign issue_walk     = can_issue && !issue_mshr && walk_ready && (!part_any || walk_turn_r);
+  assign issue_queue    = can_issue && !issue_mshr && !issue_walk && part_any;
   assign o_stage_accept = issue_mshr;
   assign o_issue_valid  = issue_queue;
   assign o_issue_part   = part_idx;
@@ -287,7 +322,93 @@ module pbl_l2_tag
     t0_op     = '0;
     t0_op.src = OPSRC_QUEUE;
     t0_op.hdr = i_head_hdr[part_idx];
-    if (issue_mshr) t0_op = i_stage_op;
+    if (issue_mshr) begin
+      t0_op = i_stage_op;
+    end else if (issue_walk) begin
+      t0_op           = '0;
+      t0_op.src       = OPSRC_WALK;
+      t0_op.hdr.line  = LINE_ADDR_W'(walk_set_r);
+      t0_op.hdr.kind  = (walk_state_r == WALK_ANSWER) ? XREQ_TOKEN : XREQ_LOAD;
+      t0_op.hdr.token = TOKEN_SYS_ACQ;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // System acquire walk (variant I)
+  // ---------------------------------------------------------------------------
+  // Each SYS_ACQ token is queued at T4. A walk then visits every set, drops
+  // the clean host-coherent lines and writes back the dirty ones, and the
+  // tokens queued before the walk started are answered after it.
+  assign walk_ready = !(walk_squash) &&
+      (((walk_state_r == WALK_SETS) && !walk_issued_r &&
+        set_clear(
+      LINE_ADDR_W'(walk_set_r), 1'b0
+  )) || ((walk_state_r == WALK_ANSWER) && (answer_issue_r != '0)));
+  assign tok_push = t4_valid_r && t4_act_r.tok_push;
+  assign tok_pop = t4_valid_r && t4_act_r.tok_pop;
+  assign t4_walk_last = t4_valid_r && (t4_op_r.src == OPSRC_WALK) &&
+      (t4_op_r.hdr.kind != XREQ_TOKEN) && !t4_act_r.walk_again &&
+      (set_of(
+      t4_op_r.hdr.line
+  ) == SET_W'(SLICE_SETS - 1));
+
+  pbl_fifo #(
+      .WIDTH(SRC_W + XTXN_W),
+      .DEPTH(TOK_DEPTH)
+  ) u_tokq (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (tok_push),
+      .i_data ({t4_op_r.hdr.src, t4_op_r.hdr.txn}),
+      .i_pop  (tok_pop),
+      .o_data (tok_head),
+      .o_empty(tok_empty),
+      .o_full (tok_full),
+      .o_count(tok_count)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_state_r   <= WALK_IDLE;
+      walk_set_r     <= '0;
+      walk_issued_r  <= 1'b0;
+      walk_cover_r   <= '0;
+      answer_issue_r <= '0;
+      answer_left_r  <= '0;
+      walk_turn_r    <= 1'b0;
+    end else begin
+      if (issue_walk || issue_queue) walk_turn_r <= issue_queue;
+      case (walk_state_r)
+        WALK_IDLE: begin
+          if (!tok_empty) begin
+            walk_state_r  <= WALK_SETS;
+            walk_set_r    <= '0;
+            walk_issued_r <= 1'b0;
+            walk_cover_r  <= tok_count;
+          end
+        end
+        WALK_SETS: begin
+          if (walk_squash) begin
+            walk_set_r    <= set_of(t4_op_r.hdr.line);
+            walk_issued_r <= 1'b0;
+          end else if (t4_walk_last) begin
+            walk_state_r   <= WALK_ANSWER;
+            answer_issue_r <= walk_cover_r;
+            answer_left_r  <= walk_cover_r;
+          end else if (issue_walk) begin
+            walk_set_r <= walk_set_r + 1'b1;
+            if (walk_set_r == SET_W'(SLICE_SETS - 1)) walk_issued_r <= 1'b1;
+          end
+        end
+        default: begin
+          if (issue_walk) answer_issue_r <= answer_issue_r - 1'b1;
+          if (tok_pop) begin
+            answer_left_r <= answer_left_r - 1'b1;
+            if (answer_left_r == TOK_CNT_W'(1)) walk_state_r <= WALK_IDLE;
+          end
+        end
+      endcase
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -305,7 +426,7 @@ module pbl_l2_tag
     if (!i_rst_n) begin
       t1_valid_r <= 1'b0;
     end else begin
-      t1_valid_r <= issue_mshr || issue_queue;
+      t1_valid_r <= issue_mshr || issue_queue || issue_walk;
     end
   end
 
@@ -445,6 +566,7 @@ module pbl_l2_tag
   logic                       t4_tgt_take;
   logic     [    L2_MSHR_W:0] t3_part_cnt;
   t4_act_t                    t3_act;
+  logic                       t3_tok_full;
   tag_row_t                   t3_new_row;
   logic     [      LRU_W-1:0] t3_new_lru;
   logic     [LINE_ADDR_W-1:0] t4_evict_line;
@@ -465,7 +587,11 @@ module pbl_l2_tag
   assign t3_pw_hit = i_pw_hit[1] ||
       (t4_valid_r && t4_act_r.wb_alloc && (t4_evict_line == t3_op_r.hdr.line));
 
-  pbl_l2_tag_decide u_decide (
+  assign t3_tok_full = (tok_count + TOK_CNT_W'(tok_push)) >= TOK_CNT_W'(TOK_DEPTH);
+
+  pbl_l2_tag_decide #(
+      .VARIANT(VARIANT)
+  ) u_decide (
       .i_op          (t3_op_r),
       .i_tag         (tag_of(t3_op_r.hdr.line)),
       .i_row         (t3_row_r),
@@ -482,6 +608,7 @@ module pbl_l2_tag
       .i_quota_ok    (t3_quota_ok),
       .i_wbb_free    (t3_wbb_free),
       .i_last        (i_query_last),
+      .i_tok_full    (t3_tok_full),
       .o_act         (t3_act),
       .o_row         (t3_new_row),
       .o_lru         (t3_new_lru)
@@ -614,6 +741,11 @@ module pbl_l2_tag
     o_drsp.hdr.kind   = t4_act_r.drsp_kind;
     o_drsp.hdr.sector = t4_act_r.drsp_sector;
     o_drsp.hdr.err    = (t4_act_r.drsp_kind == XRSP_TOKEN) ? ERR_NONE : ERR_DATA;
+    if (t4_act_r.tok_pop) begin
+      o_drsp.hdr.dst   = tok_head[XTXN_W+:SRC_W];
+      o_drsp.hdr.txn   = tok_head[XTXN_W-1:0];
+      o_drsp.hdr.token = TOKEN_SYS_ACQ;
+    end
   end
 
   assign o_drsp_valid = t4_valid_r && t4_act_r.drsp;
@@ -663,6 +795,10 @@ module pbl_l2_tag
   ) && t4_set_user) |-> (set_of(
       t3_op_r.hdr.line
   ) != t4_set));
+  a_tok_no_push_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tok_push |-> !tok_full);
+  a_tok_no_pop_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tok_pop |-> !tok_empty);
   a_no_issue_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       init_busy_r |-> !(o_issue_valid || o_stage_accept));

@@ -6,7 +6,9 @@
 module pbl_l2_tag_decide
   import pbl_pkg::*;
   import pbl_l2_tag_pkg::*;
-(
+#(
+    parameter variant_e VARIANT = VARIANT_D
+) (
     input  op_t                     i_op,
     input  logic     [   TAG_W-1:0] i_tag,
     input  tag_row_t                i_row,
@@ -23,6 +25,7 @@ module pbl_l2_tag_decide
     input  logic                    i_quota_ok,
     input  logic                    i_wbb_free,
     input  logic                    i_last,
+    input  logic                    i_tok_full,
     output t4_act_t                 o_act,
     output tag_row_t                o_row,
     output logic     [   LRU_W-1:0] o_lru
@@ -63,6 +66,9 @@ module pbl_l2_tag_decide
     logic       [NUM_SECTOR-1:0] missing;
     logic       [NUM_SECTOR-1:0] rest;
     logic       [NUM_SECTOR-1:0] victim_dirty;
+    logic       [   L2_WAYS-1:0] hc_clean;
+    logic       [   L2_WAYS-1:0] hc_dirty;
+    logic       [  L2_WAY_W-1:0] hc_first;
 
     o_act            = '0;
     o_row            = i_row;
@@ -90,16 +96,29 @@ module pbl_l2_tag_decide
     missing          = '0;
     rest             = '0;
     victim_dirty     = i_row[i_victim].lv ? i_row[i_victim].dirty : '0;
+    hc_clean         = '0;
+    hc_dirty         = '0;
+    hc_first         = '0;
 
     if ((i_op.src == OPSRC_QUEUE) && (i_op.hdr.kind == XREQ_TOKEN)) begin
       // Tokens
       o_act.qact = QACT_POP;
-      if (i_op.hdr.token == TOKEN_SYS_ACQ) begin
+      if (i_op.hdr.token == TOKEN_DRAIN) begin
+        o_act.drain = 1'b1;
+      end else if (VARIANT == VARIANT_D) begin
         o_act.drsp      = 1'b1;
         o_act.drsp_kind = XRSP_TOKEN;
+      end else if (i_tok_full) begin
+        o_act.qact = QACT_REWIND;
       end else begin
-        o_act.drain = 1'b1;
+        o_act.tok_push = 1'b1;
       end
+
+    end else if ((i_op.src == OPSRC_WALK) && (i_op.hdr.kind == XREQ_TOKEN)) begin
+      // Answer a system acquire once its walk is over
+      o_act.drsp      = 1'b1;
+      o_act.drsp_kind = XRSP_TOKEN;
+      o_act.tok_pop   = 1'b1;
 
     end else if (ecc_bad) begin
       // Scrub the row and run again
@@ -109,10 +128,41 @@ module pbl_l2_tag_decide
       o_act.row_write  = 1'b1;
       o_act.tag_corr   = i_corr_any;
       o_act.tag_uncorr = (i_uncorr != '0);
-      o_act.mcmd_valid = (i_op.src != OPSRC_QUEUE);
+      o_act.mcmd_valid = (i_op.src == OPSRC_REPLAY) || (i_op.src == OPSRC_COMPLETE);
+      o_act.walk_again = (i_op.src == OPSRC_WALK);
       if (i_op.src == OPSRC_QUEUE) o_act.qact = QACT_REWIND;
       else if (i_op.src == OPSRC_REPLAY) o_act.mcmd.kind = MCMD_AGAIN;
       else o_act.mcmd.kind = MCMD_RECHECK;
+
+    end else if (i_op.src == OPSRC_WALK) begin
+      // Host-coherent lines: drop clean ones, write back one dirty line per pass
+      hc_clean = '0;
+      hc_dirty = '0;
+      for (int w = 0; w < L2_WAYS; w++) begin
+        if (i_row[w].lv && i_row[w].hc && !i_row[w].pend) begin
+          if (i_row[w].dirty == '0) hc_clean[w] = 1'b1;
+          else hc_dirty[w] = 1'b1;
+        end
+      end
+      hc_first = '0;
+      for (int w = L2_WAYS - 1; w >= 0; w--) begin
+        if (hc_dirty[w]) hc_first = L2_WAY_W'(w);
+      end
+      for (int w = 0; w < L2_WAYS; w++) begin
+        if (hc_clean[w]) o_row[w] = '0;
+      end
+      o_act.row_write = (hc_clean != '0);
+      if (hc_dirty != '0) begin
+        o_act.walk_again = 1'b1;
+        if (i_wbb_free) begin
+          o_act.victim     = hc_first;
+          o_act.victim_tag = i_row[hc_first].tag;
+          o_act.evict      = i_row[hc_first].dirty;
+          o_act.wb_alloc   = 1'b1;
+          o_act.row_write  = 1'b1;
+          o_row[hc_first]  = '0;
+        end
+      end
 
     end else if (i_op.src == OPSRC_COMPLETE) begin
       // Fill completion

@@ -42,7 +42,8 @@ package pbl_l2_tag_pkg;
   typedef enum logic [1:0] {
     OPSRC_QUEUE    = 2'd0,
     OPSRC_REPLAY   = 2'd1,
-    OPSRC_COMPLETE = 2'd2
+    OPSRC_COMPLETE = 2'd2,
+    OPSRC_WALK     = 2'd3
   } op_src_e;
 
   typedef struct packed {
@@ -127,6 +128,9 @@ package pbl_l2_tag_pkg;
     logic                          tag_corr;
     logic                          tag_uncorr;
     logic                          drain;
+    logic                          tok_push;
+    logic                          tok_pop;
+    logic                          walk_again;
   } t4_act_t;
 
   // ---------------------------------------------------------------------------
