@@ -254,8 +254,8 @@ no state change, when any of the following holds:
   ``AMO_FADD32`` or ``AMO_FADD16X2``, or has an ``amo_op`` above
   ``AMO_FADD16X2``.
 
-A malformed request of any kind counts as an earlier load of its warp for the
-fence rules.
+A malformed load or atomic counts as an earlier load or atomic of its warp for
+the fence rules, and a malformed store or fence counts as nothing.
 
 6. MSHR rules
 =============
@@ -304,7 +304,7 @@ the other phase, so the fence waits only for requests accepted before it.
      - Incremented
      - Decremented
    * - Loads and atomics of the warp, per phase
-     - Load, atomic or malformed request accepted
+     - Load or atomic accepted, malformed or not
      - Its response accepted by the SM
    * - Stores of the warp not past P3, per phase
      - Store accepted

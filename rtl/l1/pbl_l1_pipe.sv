@@ -242,7 +242,8 @@ module pbl_l1_pipe
   end
 
   // Acceptance side effects
-  assign o_acc_load = accept && (req_malformed || (req.op == SM_LOAD) || (req.op == SM_ATOMIC));
+  // Fences order loads and atomics by their op, malformed or not.
+  assign o_acc_load = accept && ((req.op == SM_LOAD) || (req.op == SM_ATOMIC));
   assign o_acc_store = accept && !req_malformed && (req.op == SM_STORE);
   assign o_acc_fence = accept && !req_malformed && (req.op == SM_FENCE);
   assign o_atomic_alloc = accept && !req_malformed && (req.op == SM_ATOMIC);
@@ -651,7 +652,7 @@ module pbl_l1_pipe
   assign o_rsp.rsp.tag  = p4_tag_r;
   assign o_rsp.rsp.err  = (p4_op_r == OP_MALFORMED) ? ERR_MALFORMED : ERR_NONE;
   assign o_rsp.rsp.data = (p4_op_r == OP_MALFORMED) ? '0 : p4_masked;
-  assign o_rsp.counted  = 1'b1;
+  assign o_rsp.counted  = (p4_sm_op_r == SM_LOAD) || (p4_sm_op_r == SM_ATOMIC);
   assign o_rsp.phase    = p4_phase_r;
 
   assign o_idle = !p1_valid_r && !p2_valid_r && !p3_valid_r && !p4_valid_r;
