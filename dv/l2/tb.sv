@@ -110,24 +110,40 @@ module tb
       .i_rready (mem_rready)
   );
 
+  bind pbl_sram_sp pbl_l2_ecc_inject #(
+      .WIDTH (WIDTH),
+      .NUM_GR(NUM_GR),
+      .ADDR_W(ADDR_W)
+  ) u_ecc_inject (
+      .i_clk  (i_clk),
+      .i_en   (i_en),
+      .i_we   (i_we),
+      .i_addr (i_addr),
+      .i_wdata(i_wdata)
+  );
+
   // ===========================================================================
   // Test state
   // ===========================================================================
-  string           test_name;
-  int              seed;
-  int              salt;
-  longint unsigned rng_state;
-  longint          cycle;
-  longint          cycle_limit;
-  longint          last_progress;
-  bit              finished;
-  int              gap_pct;
-  int              rsp_stall_pct;
-  int              src_part        [NUM_SRC];
-  bit              track_default;
-  bit              stop_traffic;
-  bit              record_sets;
-  bit              send_at_release;
+  string                 test_name;
+  int                    seed;
+  int                    salt;
+  longint unsigned       rng_state;
+  longint                cycle;
+  longint                cycle_limit;
+  longint                last_progress;
+  bit                    finished;
+  int                    gap_pct;
+  int                    rsp_stall_pct;
+  int                    src_part          [NUM_SRC];
+  bit                    track_default;
+  bit                    stop_traffic;
+  bit                    record_sets;
+  bit                    send_at_release;
+  longint                ecc_line;
+  logic            [3:0] ecc_sectors;
+  int                    corrected_count;
+  int                    uncorrected_count;
 
   // ---------------------------------------------------------------------------
   // Driver state
@@ -163,7 +179,7 @@ module tb
     longint                issue;
     bit                    issued;
     bit                    track;
-    bit                    expect_err;
+    logic [NUM_SECTOR-1:0] err_sectors;
     token_e                token;
     logic [63:0]           exp_old;
     bit                    amo_64;
@@ -492,7 +508,7 @@ module tb
                "load of line %h got sector %0d twice or unrequested", entry.line, flit.hdr.sector));
         pending[key].left[flit.hdr.sector] = 1'b0;
         load_data[entry.uid][SECTOR_W*flit.hdr.sector+:SECTOR_W] = flit.data;
-        if (entry.expect_err) begin
+        if (entry.err_sectors[flit.hdr.sector]) begin
           if (flit.hdr.err != ERR_DATA)
             fail($sformatf(
                  "load of error line %h sector %0d returned err %0d",
@@ -592,6 +608,8 @@ module tb
         if (credit[part] > PARTQ_DEPTH) fail($sformatf("partition %0d credit overflow", part));
       end
       if (rsp_valid && rsp_ready) check_response(rsp_flit, cycle);
+      if (evt.data_corr) corrected_count++;
+      if (evt.data_uncorr) uncorrected_count++;
       if (pending.size() != 0 && cycle - last_progress > STALL_LIMIT) begin
         dump_open();
         fail($sformatf(
@@ -661,7 +679,11 @@ module tb
     entry.issue        = 0;
     entry.issued       = 1'b0;
     entry.track        = track_default;
-    entry.expect_err   = (flit.hdr.kind == XREQ_LOAD) && u_mem.err_line.exists(entry.line);
+    entry.err_sectors  = '0;
+    if (flit.hdr.kind == XREQ_LOAD && u_mem.err_line.exists(entry.line))
+      entry.err_sectors = flit.hdr.sector_mask;
+    if (flit.hdr.kind == XREQ_LOAD && entry.line == ecc_line)
+      entry.err_sectors = flit.hdr.sector_mask & ecc_sectors;
     entry.token        = flit.hdr.token;
     entry.exp_old      = '0;
     entry.amo_64       = flit.hdr.amo_64;
@@ -935,13 +957,13 @@ module tb
         int      chunk;
         bit      is_64;
         longint  addr;
-        amo_op_e op;
+        amo_op_e amo_kind;
         chunk = int'(rnd(16 / sources)) * sources + src;
         is_64 = rnd(2) == 1;
-        addr  = line * LINE_BYTES + chunk * 8 + ((is_64 || rnd(2) == 0) ? 0 : 4);
-        op    = amo_op_e'(rnd(10));
-        atomic(src, addr, op, is_64, rnd64(), (rnd(2) == 0) ? {2{latest_word32(addr)}} : rnd64(),
-               gap, uid);
+        addr = line * LINE_BYTES + chunk * 8 + ((is_64 || rnd(2) == 0) ? 0 : 4);
+        amo_kind = amo_op_e'(rnd(10));
+        atomic(src, addr, amo_kind, is_64, rnd64(), (rnd(2) == 0) ? {2{latest_word32(addr
+               )}} : rnd64(), gap, uid);
       end else begin
         token(src, TOKEN_SYS_ACQ, uid);
       end
@@ -1305,6 +1327,43 @@ module tb
     wait_all();
   endtask
 
+  // Allocation stays inside the partition mask and out of frozen ways
+  task automatic test_way_masks();
+    int     uid;
+    longint own          [$];
+    int     reads_before;
+    for (int idx = 0; idx < 8; idx++) own.push_back(make_line(64'h1500 + idx, 20));
+    foreach (own[idx]) load(0, own[idx], 4'hF, 1, uid);
+    wait_all();
+    for (int idx = 0; idx < 32; idx++) load(1, make_line(64'h1510 + idx, 20), 4'hF, 1, uid);
+    wait_all();
+    reads_before = u_mem.ar_log_addr.size();
+    foreach (own[idx]) load(0, own[idx], 4'hF, 1, uid);
+    wait_all();
+    if (u_mem.ar_log_addr.size() != reads_before)
+      fail($sformatf(
+           "partition 1 evicted %0d lines of partition 0", u_mem.ar_log_addr.size() - reads_before
+           ));
+
+    // Seven of the eight ways frozen: two lines of one set cannot both stay
+    frozen_ways = 16'h00FE;
+    for (int trial = 0; trial < 4; trial++) begin
+      longint line_a;
+      longint line_b;
+      line_a = make_line(64'h1540 + 2 * trial, 24 + trial);
+      line_b = make_line(64'h1541 + 2 * trial, 24 + trial);
+      load(0, line_a, 4'hF, 1, uid);
+      wait_all();
+      load(0, line_b, 4'hF, 1, uid);
+      wait_all();
+      load(0, line_a, 4'hF, 1, uid);
+      wait_all();
+      if (reads_of(line_a) != 2)
+        fail($sformatf("line %h read %0d times with one allocatable way", line_a, reads_of(line_a)
+             ));
+    end
+  endtask
+
   // ===========================================================================
   // Reset tests
   // ===========================================================================
@@ -1584,34 +1643,48 @@ module tb
   // ECC injection
   // ===========================================================================
   task automatic test_ecc(bit double_error);
-`ifdef TB_L2_BANK_RDATA
-    int                    uid;
-    longint                line;
-    int                    corrected;
-    logic   [SECTOR_W-1:0] dummy;
+    int     uid;
+    longint line;
+    int     expected;
     line = make_line(64'h1400, 7);
-    load(0, line, 4'hF, 1, uid);
+    store(0, line, 0, '1, rnd_sector(), 1, uid);
     wait_all();
-    corrected = 0;
-    fork
-      begin
-        while (!finished) begin
-          @(posedge clk);
-          if (evt.data_corr) corrected++;
-        end
-      end
-    join_none
-    `TB_L2_BANK_FORCE(double_error)
-    load(0, line, 4'b0001, 1, uid);
-    wait_all();
-    `TB_L2_BANK_RELEASE
-    if (!double_error && corrected == 0) fail("single-bit error not counted as corrected");
-`else
-    fail($sformatf(
-         "no %s error injection path into the data bank SRAM is defined for this build",
-         double_error ? "double-bit" : "single-bit"
-         ));
-`endif
+    repeat (50) @(posedge clk);
+
+    // Rewrite the row just stored with one or two flipped bits in one granule
+    pbl_l2_ecc_tb_pkg::flip_bit.delete();
+    pbl_l2_ecc_tb_pkg::flip_bit.push_back(5);
+    if (double_error) pbl_l2_ecc_tb_pkg::flip_bit.push_back(9);
+    pbl_l2_ecc_tb_pkg::armed = 1'b1;
+    repeat (20) @(posedge clk);
+    if (pbl_l2_ecc_tb_pkg::injected != 1) fail("no data-bank row write was captured for injection");
+
+    if (double_error) begin
+      ecc_line = line;
+      ecc_sectors = 4'b0001;
+    end
+    corrected_count   = 0;
+    uncorrected_count = 0;
+    for (int idx = 0; idx < 2; idx++) begin
+      load(idx, line, 4'hF, 1, uid);
+      wait_all();
+    end
+    repeat (20) @(posedge clk);
+    expected = 2;
+    if (!double_error && (corrected_count != expected || uncorrected_count != 0))
+      fail($sformatf(
+           "single-bit error: %0d corrected and %0d uncorrectable events, expected %0d and 0",
+           corrected_count,
+           uncorrected_count,
+           expected
+           ));
+    if (double_error && (uncorrected_count != expected || corrected_count != 0))
+      fail($sformatf(
+           "double-bit error: %0d corrected and %0d uncorrectable events, expected 0 and %0d",
+           corrected_count,
+           uncorrected_count,
+           expected
+           ));
   endtask
 
   // ===========================================================================
@@ -1637,6 +1710,10 @@ module tb
     response_count = 0;
     rr_src = 0;
     send_at_release = 1'b0;
+    ecc_line = -1;
+    ecc_sectors = '0;
+    corrected_count = 0;
+    uncorrected_count = 0;
     rst_n = 1'b0;
     default_config();
     clear_model();
@@ -1685,6 +1762,7 @@ module tb
       "amo_int_ops":            test_amo_int();
       "amo_two_source":         test_amo_two_source();
       "amo_dr08":               test_amo_dr08();
+      "way_masks":              test_way_masks();
       "token_sys_acq":          test_tokens(TOKEN_SYS_ACQ);
       "token_drain":            test_tokens(TOKEN_DRAIN);
       "ecc_single":             test_ecc(1'b0);
@@ -1693,9 +1771,11 @@ module tb
     endcase
 
     wait_all();
-    finished = 1'b1;
-    $display("responses checked: %0d, cycles: %0d", response_count, cycle);
-    $display("TEST PASSED %s", test_name);
+    if (!finished) begin
+      finished = 1'b1;
+      $display("responses checked: %0d, cycles: %0d", response_count, cycle);
+      $display("TEST PASSED %s", test_name);
+    end
     $finish;
   end
 

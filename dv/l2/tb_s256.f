@@ -3,6 +3,8 @@
 --timescale 1ns/1ps
 -GSLICE_SETS=256
 dv/l2/tb.vlt
+dv/l2/pbl_l2_ecc_tb_pkg.sv
+dv/l2/pbl_l2_ecc_inject.sv
 dv/l2/pbl_l2_axi_mem.sv
 dv/l2/tb.sv
 --top-module tb
