@@ -1,0 +1,332 @@
+=======================
+L2 Slice Verification
+=======================
+
+1. Testbench
+============
+
+The slice testbench in ``dv/l2`` drives one ``pbl_l2_slice`` (variant D,
+slice number 5) through its crossbar-side ports exactly as the crossbar
+would, and attaches its own AXI4 memory model to the memory port. It is
+written from the specification and the port lists only. Every expected value
+comes from the testbench reference model described in section 3, or for
+floating-point atomics from a committed vector file (section 5).
+
+Two builds share the same sources. The table lists them.
+
+=================== ============ ==================== ===========================
+argument file       SLICE_SETS   test list            use
+=================== ============ ==================== ===========================
+``dv/l2/tb.f``      64           ``tests.txt``        directed and random tests
+``dv/l2/tb_s256.f`` 256          ``tests_s256.txt``   random mix on the full size
+=================== ============ ==================== ===========================
+
+A test is selected with ``+test=<name>`` and seeded with ``+seed=<N>``. The
+optional ``+salt=<N>`` gives a second random stream under the same seed.
+Every run also uses ``+verilator+rand+reset+2``, so flops and SRAM contents
+start random. Each test ends with exactly one line, ``TEST PASSED <name>`` or
+``TEST FAILED <name>: <reason>``, and has two watchdogs: 400,000 cycles in
+total and 20,000 cycles without a response while requests are open.
+
+1.1 Request driver
+------------------
+
+Each source (0 to 16) has its own send queue, and each source belongs to one
+partition (source ``s`` to partition ``s mod 2`` unless a test says
+otherwise). Each cycle the driver offers up to SLICE_LANES = 2 flits, at most
+one per source, round-robin over the sources. A flit is offered only while
+its partition holds a credit. The driver keeps one credit counter per
+partition, starts it at PARTQ_DEPTH = 16 at every reset and adds one for each
+``o_req_credit`` pulse. Random gaps are inserted per source (30 % by
+default), and a test can set a minimum distance between two flits of one
+source. The header fields ``src``, ``part``, ``bucket`` (``bucket_of``) and
+``txn`` are filled as the crossbar would. A ``txn`` value is reused only after
+its request is complete.
+
+1.2 Response sink
+-----------------
+
+``i_rsp_ready`` is deasserted at random (25 % of cycles by default). Every
+response flit is matched to its request by ``dst`` and ``txn`` and must carry
+``slice`` = 5. The sink checks that each request gets exactly one response of
+its kind.
+
+=========== ===================================================================
+request     responses
+=========== ===================================================================
+LOAD        one ``XRSP_DATA`` per requested sector, no sector twice
+STORE       one ``XRSP_ACK``
+ATOMIC      one ``XRSP_ATOMIC``, old value in ``data[63:0]``
+TOKEN       one ``XRSP_TOKEN`` with the token kind of the request
+=========== ===================================================================
+
+Before ``o_init_done`` is asserted, a credit pulse or a response is a
+failure.
+
+2. Memory model
+===============
+
+``pbl_l2_axi_mem`` is a 256-bit AXI4 slave with a byte image of memory.
+Bytes never written read as a fixed hash of their address. Read data is
+taken when AR is accepted and returned 150 to 400 cycles later, chosen at
+random per burst. Beats of different IDs interleave. B responses follow the
+last W beat after 20 to 200 cycles and keep AXI order per ID. ARREADY,
+AWREADY and WREADY are asserted in 70 % of cycles, and RVALID and BVALID
+start in 80 % of the cycles where data is due. A test may mark a line as
+failing, so that its reads return SLVERR or DECERR on every beat.
+
+The model checks the rules below and fails the test on the first violation.
+
+* AR and AW bursts are INCR, 32-byte beats, sector aligned, and stay within
+  one line.
+* An AR ID is an MSHR index (below 96), and no ID has two reads open.
+* A read of a line is never accepted while a write of that line has been
+  accepted without its B response.
+* VALID is never withdrawn and the payload never changes before READY.
+* WLAST is set on the last beat of each burst and only there.
+* The memory port drives no VALID while reset is held.
+
+Every byte written with its WSTRB bit set is passed to the reference model,
+which fails the test if no store ever wrote that byte or if the value was
+never stored there.
+
+3. Reference model
+==================
+
+The reference model keeps, for every byte that a store or atomic has
+written, the list of its versions in the order the requests were issued.
+Version 0 is the memory value. Each version records its source, the cycle
+its flit was offered (issue) and the cycle of its acknowledge.
+
+Random tests give every 8-byte chunk of a line one writer (chunk ``c`` is
+written only by source ``c mod 4``), while any source may read it. The
+order of a byte's versions is then the writer's own order, which the slice
+keeps because flits of one source reach one slice in order. A load returned
+at cycle R for a load issued at cycle I is checked byte by byte.
+
+* For the writing source, the byte must equal the newest version issued
+  before I.
+* For another source, the byte must equal a version that was issued before
+  R and is not older than the newest version acknowledged by I. It must also
+  not be older than the version that source saw last (reads of one source
+  never go back in time).
+* A byte with no version must equal memory.
+
+An atomic issued by the writing source must return the newest version as its
+old value. Its new value is computed by the testbench's own integer
+reference (``amo_ref``) or taken from the vector file, and becomes the next
+version. Tests in which two sources write one word switch the byte model
+off and check their own outcome rules (section 4.4).
+
+At the end of a test that writes data, the slice is flushed by eviction. For
+every set touched, each partition in use loads twice as many new lines as it
+has ways. When all requests are answered, the memory model is idle and
+``o_bucket_busy`` has been zero for 40 cycles, memory must hold the last
+version of every stored byte, so no dirty byte was dropped.
+
+4. Tests
+========
+
+4.1 Hits, misses and merges
+---------------------------
+
+The tests in the table run on the 64-set build.
+
+===================== =========================================================
+test                  what it checks
+===================== =========================================================
+``hits``              Sixteen lines are loaded, then 600 loads and stores from
+                      four sources hit them. No memory read may occur in the
+                      hit phase.
+``sector_miss``       A load of one sector reads only that sector; a later load
+                      of other sectors reads the lowest to the highest missing
+                      requested sector; a load of a complete line makes no
+                      read. A load of sectors 1 and 3 reads sectors 1 to 3.
+``line_miss``         24 whole-line misses make exactly one 4-beat read each.
+``merge_miss``        Eight whole-line loads of one missing line from four
+                      sources make one memory read. Eight single-sector loads
+                      of another line make at most four.
+``partial_merge``     A partial store to an absent line followed by a load of
+                      the whole line (merging read miss), and a store while
+                      the fill of its line is in flight. The load returns the
+                      stored bytes over memory, and the flush writes them.
+``evict_partial``     Four lines with partial dirty sectors, some with a clean
+                      sector between dirty ones, are evicted through a
+                      four-way mask. Each line is written back in one burst
+                      from its lowest to its highest dirty sector, and memory
+                      receives every dirty byte once and no other byte.
+``token_sys_acq``     Loads, stores and a ``TOKEN_SYS_ACQ`` from four sources,
+                      eight rounds. Every token is answered.
+``token_drain``       As above with ``TOKEN_DRAIN``.
+===================== =========================================================
+
+4.2 Quota, parking and the review cases
+---------------------------------------
+
+These tests fix the memory latency or B latency to open the race window.
+
+====================== ========================================================
+test                   what it checks
+====================== ========================================================
+``quota_isolation``    Partition 0 has a quota of 4 and issues 24 misses at
+                       300 to 400 cycles of latency. Meanwhile 64 loads of
+                       partition 1 must hit within 1,500 cycles, before
+                       partition 0 is done. At most 4 reads are in flight.
+``dr03_park_order``    Quota 2, latency 400. One source sends miss P, miss Q,
+                       miss A, miss B, store to A and load of A back to back,
+                       four times. The first load of A returns memory, the
+                       second the store, and no more than 2 reads are open.
+``case1_evict_reload`` One allocatable way and B latency of 300 to 400. A
+                       dirty line X is evicted by a miss to Y in its set, and
+                       a load of X follows 1 to 3 cycles behind. The read of X
+                       must come after the B of its write-back, and the load
+                       returns the stored bytes.
+``case2_one_way``      Two partial stores to one absent line, 1 to 4 cycles
+                       apart, same or different sectors. The line reads back
+                       both stores and is written back exactly once when
+                       evicted.
+``mem_read_err``       Loads of a SLVERR line and a DECERR line, merged from
+                       several sources. Every data flit carries ERR_DATA, each
+                       line is read once, and no read follows in the next
+                       3,000 cycles. After the error is removed, a load
+                       returns correct data without error.
+====================== ========================================================
+
+4.3 Reset and random traffic
+----------------------------
+
+The table lists the reset and random tests. Random mixes use four sources,
+45 % loads, 45 % stores (one or four sector flits) and 10 % tokens unless
+stated.
+
+=================== ===========================================================
+test                what it checks
+=================== ===========================================================
+``init_access``     A load is offered from the first cycle after reset, during
+                    the init walk, and a store and load in the first cycle the
+                    testbench sees ``o_init_done``. Both are answered
+                    correctly.
+``reset_mid``       Three times, random traffic is cut by a reset of 1 to 20
+                    cycles at a random point. The reference restarts from the
+                    memory image, and a final mix is checked and flushed.
+``rand_mix``        3,000 requests over 40 tags in 8 sets, flushed and checked.
+``rand_mix_b``      As ``rand_mix`` with a second random stream.
+``rand_hot``        2,000 requests over 24 tags in 2 sets, quota 6, memory
+                    readies at 40 %, response ready at 50 %.
+``rand_parts``      Four partitions of four ways, quota 12 each.
+``rand_mix_amo``    As ``rand_mix`` with 10 % integer atomics.
+``rand_s256``       3,000 requests over 40 tags in 24 of 256 sets.
+=================== ===========================================================
+
+``rand_mix`` reads ``+ops``, ``+tags``, ``+nsets``, ``+load_pct``,
+``+store_pct``, ``+amo_pct``, ``+gap_pct`` and ``+stall_pct`` to narrow a
+failing case without a rebuild.
+
+4.4 Atomics
+-----------
+
+The table lists the atomic tests.
+
+=================== ===========================================================
+test                what it checks
+=================== ===========================================================
+``amo_fp_vectors``  Every line of the vector file: store the old value, FADD32
+                    or FADD16X2 with the operand, then load. The atomic must
+                    return the old value, and the load the vector's result.
+``amo_int_ops``     All ten integer operations at 32 and 64 bits, 16 cases
+                    each (corner values, CAS hit and miss, random values),
+                    with the same store, atomic and load sequence.
+``amo_two_source``  Two sources each send 48 adds to one word, back to back,
+                    at 32 and 64 bits. The old values must form one chain from
+                    the initial value in an order that keeps each source's
+                    order, and the final load must equal its end.
+``amo_dr08``        One source sends atomic then load, atomic then store, and
+                    store then atomic to one word back to back (exact). Then
+                    an atomic and a store from two sources in the same cycle:
+                    either the atomic saw the initial value and the word holds
+                    the stored value, or the atomic saw the stored value and
+                    the word holds their sum.
+=================== ===========================================================
+
+For a 32-bit atomic only ``data[31:0]`` of the returned old value is
+compared.
+
+4.5 ECC
+-------
+
+Errors are injected from the testbench only. ``pbl_l2_ecc_inject`` is bound
+into every ``pbl_sram_sp`` and acts only on 320-bit rows, which are the data
+banks. It records the last row written. On request it writes that row again
+for one cycle, by forcing the wrapper's write port while the slice is idle,
+with one or two bits flipped in the lowest granule that was written. Any bit
+of an 80-bit granule is covered by its SECDED code, so one flipped bit must
+be corrected and two must be detected.
+
+=============== ===============================================================
+test            what it checks
+=============== ===============================================================
+``ecc_single``  A full-sector store, one flipped bit, then two loads of the
+                line. Both loads return the stored data without error, and
+                ``o_evt.data_corr`` pulses exactly twice.
+``ecc_double``  As above with two flipped bits. The data flit of the damaged
+                sector carries ERR_DATA in both loads, the other sectors are
+                correct, and ``o_evt.data_uncorr`` pulses exactly twice.
+=============== ===============================================================
+
+5. Atomic vectors
+=================
+
+``dv/tests/cases/amo_fp_vectors.txt`` holds 489 vectors, one per line as
+operation, old value, operand and result in hexadecimal. It is written by
+``dv/tests/cases/gen_amo_vectors.py`` with the softfloatpy package, round to
+nearest even, and the file header names the command. A NaN result is
+replaced by the canonical quiet NaN (``0x7FC00000`` for fp32, ``0x7E00`` per
+fp16 lane). The vectors cover signed zeros, denormals, the smallest normals,
+the largest finite values, infinities, quiet and signalling NaNs, ties,
+overflow, exact cancellation and 80 random pairs of each format.
+
+6. Results
+==========
+
+The suite was run by hand with Verilator 5.052 on the RTL in the repository,
+two simulations at a time, each with ``+verilator+rand+reset+2``. The table
+gives the outcome.
+
+=========================== ========= ============ ==============================
+run                         seeds     tests        outcome
+=========================== ========= ============ ==============================
+``tests.txt``, 64 sets      1         27           26 pass, ``token_drain`` fails
+``tests.txt``, 64 sets      2 to 5    26 per seed  all pass (``token_drain`` not
+                                                   run)
+``tests_s256.txt``          1         1            pass
+Widened random mixes        4 to 11   8            all pass
+=========================== ========= ============ ==============================
+
+The widened mixes were ``rand_mix``, ``rand_mix_amo``, ``rand_hot`` and
+``rand_parts`` with plusargs that force one or two sets, up to 6,000
+requests, atomics up to 45 %, stores up to 80 %, and no random gaps or up
+to 70 % response backpressure.
+
+The checkers were tested against faults placed in a copy of the memory
+model (not committed). A flipped bit in read data made ``line_miss`` and
+``rand_mix`` fail on the first load. Dropping the bytes of every write made
+``evict_partial`` fail in the final memory check and ``rand_mix`` fail on a
+load of an evicted byte.
+
+7. Known issues
+===============
+
+The table lists the tests that fail and stay in the suite.
+
+=============== ==============================================================
+test            reason
+=============== ==============================================================
+``token_drain`` The slice does not answer ``TOKEN_DRAIN`` flits. The
+                specification asks for one ``XRSP_TOKEN`` per token copy,
+                while the slice section says a drain token only pulses
+                ``o_drain_seen``. One of the two must change.
+=============== ==============================================================
+
+Not covered: tag-RAM ECC errors, B errors on write-backs (``o_evt.mem_wr_err``
+is not checked), host-source traffic (source 16) and the variant I
+behaviour of host-coherent lines.
