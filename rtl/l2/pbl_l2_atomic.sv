@@ -1,6 +1,6 @@
 // =============================================================================
 // pbl_l2_atomic.sv
-// Slice atomic ALU, integer and floating-point add
+// Bank atomic ALU, integer and floating-point add
 // =============================================================================
 
 module pbl_l2_atomic

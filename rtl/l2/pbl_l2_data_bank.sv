@@ -352,7 +352,7 @@ module pbl_l2_data_bank
                                           : mdata_r[LAST_C][st_r[LAST_C].amo_word*WORD_W+:WORD_W];
   end
 
-  // Late writes at stage 6 own the port; issue keeps stage 1 off that cycle
+  // Late writes at stage 6 own the port, and issue keeps stage 1 off that cycle
   always_comb begin
     sram_en   = 1'b0;
     sram_we   = '0;

@@ -231,7 +231,7 @@ module pbl_l2_wbb
     end
   end
 
-  // A line is never written back twice at once; T1 and T3 park on a hit
+  // A line is never written back twice at once, because T1 and T3 park on a hit
   a_alloc_new_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> !alloc_dup);
   a_b_known :
