@@ -44,12 +44,17 @@ module pbl_core
     input  mem_r_t     [   NUM_SLICE-1:0]                  i_mem_r,
     output logic       [   NUM_SLICE-1:0]                  o_mem_rready,
     // Host source on the crossbar, used by the D system port
+    // Variant I has no host source, so these inputs are unread there
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                                           i_host_req_valid,
     input  xreq_flit_t                                     i_host_req,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                                           o_host_req_credit,
     output logic                                           o_host_rsp_valid,
     output xrsp_flit_t                                     o_host_rsp,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                                           i_host_rsp_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
     // APB4 slave
     input  logic                                           i_apb_psel,
     input  logic                                           i_apb_penable,
