@@ -241,8 +241,8 @@ module pbl_l1_pipe
     inst_op.mshr = i_inst_idx;
   end
 
-  // Acceptance side effects
-  // Fences order loads and atomics by their op, malformed or not.
+  // Acceptance side effects. Fences order loads and atomics by op, malformed
+  // or not.
   assign o_acc_load = accept && ((req.op == SM_LOAD) || (req.op == SM_ATOMIC));
   assign o_acc_store = accept && !req_malformed && (req.op == SM_STORE);
   assign o_acc_fence = accept && !req_malformed && (req.op == SM_FENCE);
@@ -356,9 +356,9 @@ module pbl_l1_pipe
   logic       [MSHR_IDX_W-1:0] p2_cand_idx;
 
   // P3 writes, visible to P2 in the same cycle
+  logic                        p3_inst_open;
   logic                        p3_tag_we;
   tag_entry_t                  p3_tag_entry;
-  logic                        p3_installs;
   logic       [  L1_SET_W-1:0] p3_set;
   logic                        p3_alloc;
 
@@ -382,7 +382,7 @@ module pbl_l1_pipe
       ep = line_epoch_r[p2_set][way];
       if (p3_valid_r && (p3_set == p2_set) && (p3_way_r == L1_WAY_W'(way))) begin
         if (p3_tag_we) p2_entry[way] = p3_tag_entry;
-        if (p3_installs) begin
+        if (p3_inst_open) begin
           lv = 1'b1;
           ep = i_epoch;
         end
@@ -458,7 +458,6 @@ module pbl_l1_pipe
   // ---------------------------------------------------------------------------
   logic                      p3_cta;
   logic                      p3_merge;
-  logic                      p3_inst_open;
   logic     [LINE_BYTES-1:0] p3_sv_bytes;
   logic     [LINE_BYTES-1:0] p3_inst_bytes;
   logic     [NUM_SECTOR-1:0] p3_sv_cleared;
@@ -471,7 +470,6 @@ module pbl_l1_pipe
   assign p3_alloc = (p3_op_r.op == OP_LOAD) && !(p3_cta && p3_hit_r) && !p3_merge;
   assign p3_inst_open = (p3_op_r.op == OP_INSTALL) && i_mshr_open[p3_op_r.mshr] &&
       (p3_op_r.sector_mask != '0);
-  assign p3_installs = p3_inst_open;
   assign p3_sv_cleared = p3_sv_r & ~p3_op_r.sector_mask;
 
   always_comb begin
@@ -603,7 +601,7 @@ module pbl_l1_pipe
       line_valid_r <= '0;
       rr_r         <= '0;
     end else begin
-      // scrub: clear lines of a stale epoch in one group of sets
+      // scrub of one set group
       for (int sub = 0; sub < SCRUB_SETS; sub++) begin
         for (int way = 0; way < L1_WAYS; way++) begin
           if (line_epoch_r[{i_scrub_group, 4'(sub)}][way] != i_epoch) begin
@@ -612,7 +610,7 @@ module pbl_l1_pipe
         end
       end
 
-      // carveout change: ways that move between cache and shared memory
+      // ways entering or leaving the carveout
       for (int way = 0; way < L1_WAYS; way++) begin
         if (((L1_WAY_W + 1)'(way) >= carve_lo) && ((L1_WAY_W + 1)'(way) < carve_hi)) begin
           for (int set = 0; set < L1_SETS; set++) begin
@@ -621,7 +619,7 @@ module pbl_l1_pipe
         end
       end
 
-      if (adv && p3_valid_r && p3_installs) begin
+      if (adv && p3_valid_r && p3_inst_open) begin
         line_valid_r[p3_set][p3_way_r] <= 1'b1;
         if (p3_use_rr_r)
           rr_r <= (rr_way == L1_WAY_W'(L1_WAYS - 1)) ? carve_ways[L1_WAY_W-1:0] : rr_way + 1'b1;
@@ -630,7 +628,7 @@ module pbl_l1_pipe
   end
 
   always_ff @(posedge i_clk) begin
-    if (adv && p3_valid_r && p3_installs) line_epoch_r[p3_set][p3_way_r] <= i_epoch;
+    if (adv && p3_valid_r && p3_inst_open) line_epoch_r[p3_set][p3_way_r] <= i_epoch;
   end
 
   // ---------------------------------------------------------------------------
@@ -670,7 +668,7 @@ module pbl_l1_pipe
       (i_sm_req_valid && !o_sm_req_ready) |=> i_sm_req_valid);
   a_no_carve_victim :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (p3_valid_r && p3_installs) |-> ({1'b0, p3_way_r} >= carve_ways));
+      (p3_valid_r && p3_inst_open) |-> ({1'b0, p3_way_r} >= carve_ways));
   a_p4_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (p4_needs_rsp && !adv) |=> (p4_needs_rsp && $stable(
