@@ -97,10 +97,10 @@ package pbl_l1_ref_pkg;
     longint unsigned seed;
     longint unsigned gseq;
     int              next_wid;
-    version_t        history[longint unsigned]  [$];
-    pending_t        pend[longint unsigned]     [$];
+    version_t        history[longint unsigned]    [$];
+    pending_t        pend[longint unsigned]       [$];
     write_rec        writes[int];
-    int              own[int][longint unsigned];
+    int              last_write[longint unsigned];
     string           error_text;
 
     function new(longint unsigned seed_value);
@@ -162,7 +162,7 @@ package pbl_l1_ref_pkg;
       entry.value     = value;
       touch(addr);
       pend[addr].push_back(entry);
-      own[writes[wid].warp][addr] = wid;
+      last_write[addr] = wid;
     endfunction
 
     // Start of one write at L2; all its bytes share one sequence number
@@ -207,13 +207,14 @@ package pbl_l1_ref_pkg;
     function void drop_pending();
       foreach (writes[wid]) if (!writes[wid].applied) writes[wid].dropped = 1;
       pend.delete();
-      own.delete();
+      last_write.delete();
     endfunction
 
-    function int own_wid(int warp, longint unsigned addr);
-      if (!own.exists(warp)) return -1;
-      if (!own[warp].exists(addr)) return -1;
-      return own[warp][addr];
+    // Newest SM write to the byte, from any warp; every later load of the SM
+    // must see it or a newer value
+    function int own_wid(longint unsigned addr);
+      if (!last_write.exists(addr)) return -1;
+      return last_write[addr];
     endfunction
 
     // Whether the write was made by this warp after the load was accepted

@@ -361,6 +361,7 @@ module pbl_l1_xbar_bfm
         if (!mem.apply_byte(base + i, new_value[8*i+:8], slot.wid)) test_fail(mem.error_text);
         out.flit.hdr.kind   = XRSP_ATOMIC;
         out.flit.hdr.sector = SECTOR_IDX_W'(sector);
+        out.flit.hdr.err    = err_sector.exists(sector_key(line, sector)) ? ERR_DATA : ERR_NONE;
         out.flit.data[63:0] = old_value;
         out.old_value       = old_value;
         push_rsp(slice, out);

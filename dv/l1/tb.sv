@@ -138,7 +138,6 @@ module tb;
   int                               malformed_pct;
   int                               ext_pct;
   longint unsigned                  pool           [               $];
-  bit                               amo_avoid      [longint unsigned];
   longint unsigned                  next_fresh;
 
   // response backpressure
@@ -382,7 +381,6 @@ module tb;
     end else if (roll < load_pct + store_pct) begin
       req = mk_store(warp, line, pick_store_mask(), random_line_data());
     end else if (roll < load_pct + store_pct + amo_pct) begin
-      if (amo_avoid.exists(line)) return 0;
       op    = amo_op_e'(rng.range(0, 11));
       is_64 = (op == AMO_FADD32 || op == AMO_FADD16X2) ? 1'b0 : rng.chance(40);
       offset = is_64 ? 8 * rng.range(0, 15) : 4 * rng.range(0, 31);
@@ -450,8 +448,7 @@ module tb;
         SM_LOAD: begin
           if (req.scope != SCOPE_CTA && mem.gseq > rec.base_gseq) rec.base_gseq = mem.gseq;
           for (int i = 0; i < LINE_BYTES; i++)
-          if (req.sector_mask[i/SECTOR_BYTES])
-            rec.own_wid[i] = mem.own_wid(warp, line * LINE_BYTES + i);
+          if (req.sector_mask[i/SECTOR_BYTES]) rec.own_wid[i] = mem.own_wid(line * LINE_BYTES + i);
         end
 
         SM_STORE: begin
@@ -746,7 +743,18 @@ module tb;
           if (!xbar.amo_old.exists(rec.wid))
             test_fail($sformatf(
                       "atomic of warp %0d tag %0d answered before its L2 result", warp, rsp.tag));
-          if (rsp.err != ERR_NONE || rsp.data[63:0] != xbar.amo_old[rec.wid])
+          if (xbar.err_sector.exists(
+                  line_of(rec.req) * NUM_SECTOR + longint'(rec.req.addr[LINE_OFF_W-1:SECTOR_OFF_W])
+              )) begin
+            if (rsp.err != ERR_DATA)
+              test_fail($sformatf(
+                        "atomic of warp %0d tag %0d on a sector with an error: err %0d, expected ERR_DATA",
+                        warp,
+                        rsp.tag,
+                        rsp.err
+                        ));
+            n_errors++;
+          end else if (rsp.err != ERR_NONE || rsp.data[63:0] != xbar.amo_old[rec.wid])
             test_fail($sformatf(
                       "atomic of warp %0d tag %0d returned %h err %0d, old value %h",
                       warp,
@@ -1697,7 +1705,7 @@ module tb;
       "dr06":                     test_dr06();
       "dr07":                     test_dr07();
       "dr09":                     sweep_store(0, -3, 12);
-      "rv2_store_behind_install": sweep_store(1, 0, 6);
+      "rv2_store_behind_install": sweep_store(1, 0, 8);
       "rv5_gpu_poll":             test_rv5();
       "rv6_acquire16":            test_rv6();
       "partial_merge":            test_partial_merge();
@@ -1707,44 +1715,43 @@ module tb;
       "carveout": begin
         smem_on  = 1;
         smem_pct = 40;
-        test_random(3000, 0, 5);
+        test_random(6000, 0, 5);
       end
-      "rand_basic":               test_random(4000, 0, 0);
+      "rand_basic":               test_random(10000, 0, 0);
       "rand_bp": begin
         bp_on           = 1;
         bp_pct          = 30;
         xbar.credit_pct = 30;
         xbar.rsp_pct    = 40;
         xbar.lat_max    = 60;
-        test_random(3000, 0, 0);
+        test_random(6000, 0, 0);
       end
       "rand_ext": begin
         ext_pct = 4;
         gpu_pct = 35;
         sys_pct = 15;
-        test_random(4000, 0, 0);
+        test_random(10000, 0, 0);
       end
       "rand_err": begin
         for (int i = 0; i < 4; i++) begin
           xbar.err_sector[pool[i*7]*NUM_SECTOR+longint'(rng.range(0, 3))] = 1;
-          amo_avoid[pool[i*7]] = 1;
         end
-        test_random(3000, 0, 0);
+        test_random(6000, 0, 0);
         if (n_errors == 0) test_fail("no load met an injected error");
       end
       "rand_reset": begin
         smem_on  = 1;
         smem_pct = 20;
-        test_random(4000, 3, 0);
+        test_random(8000, 3, 0);
       end
       "rand_warps": begin
         num_warps = 64;
         warp_cap  = 3;
-        test_random(4000, 0, 0);
+        test_random(10000, 0, 0);
       end
       "rand_malformed": begin
         malformed_pct = 6;
-        test_random(3000, 0, 0);
+        test_random(6000, 0, 0);
       end
       default:                    test_fail($sformatf("unknown test %s", kind));
     endcase
