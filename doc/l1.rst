@@ -38,10 +38,12 @@ wrapper around the units below, which are compiled in the order given.
 =======================
 
 The wrapper has two parameters. ``VARIANT`` selects how a SYS-scope acquire is
-performed (section 6) and ``NUM_SLICE`` is the number of token answers that
+performed (section 7) and ``NUM_SLICE`` is the number of token answers that
 such an acquire waits for.
 
-The table gives the fixed sizes that bound what the L1 holds at once.
+The table gives the fixed sizes that bound what the L1 holds at once. A
+request that waits at the port keeps ``o_sm_req_ready`` low until its resource
+frees, and requests behind it wait too.
 
 .. list-table:: Sizes
    :header-rows: 1
@@ -174,7 +176,7 @@ cycle in which the request is accepted.
 4. State
 ========
 
-The table lists the state that a verifier may need to reason about.
+The table lists the state of the L1.
 
 .. list-table:: L1 state
    :header-rows: 1
