@@ -60,7 +60,7 @@ module pbl_xbar_voq
   xrsp_hdr_t [  LANES-1:0]               out_hdr_r;
   logic      [  LANES-1:0][SECTOR_W-1:0] out_data;
 
-  assign o_ready  = (free_count_r != '0);
+  assign o_ready  = i_rst_n && (free_count_r != '0);
   assign push     = i_valid && o_ready;
   assign push_idx = free_r[free_rd_r];
 
