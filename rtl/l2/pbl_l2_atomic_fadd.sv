@@ -40,11 +40,14 @@ module pbl_l2_atomic_fadd #(
   logic               b_nan;
   logic               a_inf;
   logic               b_inf;
+  logic [  EXP_W-1:0] a_exp_eff;
+  logic [  EXP_W-1:0] b_exp_eff;
+  logic [    EXP_W:0] diff_ab;
+  logic [  EXP_W-1:0] diff_ba;
   logic               swap;
   logic [   FP_W-1:0] larger;
   logic [   FP_W-2:0] smaller;
   logic [  EXP_W-1:0] big_exp;
-  logic [  EXP_W-1:0] small_exp;
   logic [  EXP_W-1:0] exp_diff;
   logic [SHIFT_W-1:0] shift_amt;
   logic [   PREC-1:0] small_sig;
@@ -62,12 +65,17 @@ module pbl_l2_atomic_fadd #(
   assign a_inf = (a_exp == EXP_MAX) && (a_man == '0);
   assign b_inf = (b_exp == EXP_MAX) && (b_man == '0);
 
-  assign swap = i_b[FP_W-2:0] > i_a[FP_W-2:0];
+  // Operands are ordered by exponent alone, which keeps the wide magnitude
+  // compare off this stage. Equal exponents are sorted out after the subtract.
+  assign a_exp_eff = (a_exp == '0) ? EXP_W'(1) : a_exp;
+  assign b_exp_eff = (b_exp == '0) ? EXP_W'(1) : b_exp;
+  assign diff_ab = {1'b0, a_exp_eff} - {1'b0, b_exp_eff};
+  assign diff_ba = b_exp_eff - a_exp_eff;
+  assign swap = diff_ab[EXP_W];
   assign larger = swap ? i_b : i_a;
   assign smaller = swap ? i_a[FP_W-2:0] : i_b[FP_W-2:0];
-  assign big_exp = (larger[FP_W-2-:EXP_W] == '0) ? EXP_W'(1) : larger[FP_W-2-:EXP_W];
-  assign small_exp = (smaller[FP_W-2-:EXP_W] == '0) ? EXP_W'(1) : smaller[FP_W-2-:EXP_W];
-  assign exp_diff = big_exp - small_exp;
+  assign big_exp = swap ? b_exp_eff : a_exp_eff;
+  assign exp_diff = swap ? diff_ba : diff_ab[EXP_W-1:0];
   assign shift_amt = (exp_diff > EXP_W'(EXT_W)) ? SHIFT_W'(EXT_W) : SHIFT_W'(exp_diff);
   assign small_sig = {smaller[FP_W-2-:EXP_W] != '0, smaller[MAN_W-1:0]};
 
@@ -81,30 +89,41 @@ module pbl_l2_atomic_fadd #(
   logic             s1_inf_r;
   logic             s1_inf_sign_r;
   logic             s1_sign_r;
+  logic             s1_small_sign_r;
   logic             s1_sub_r;
   logic [EXP_W-1:0] s1_exp_r;
   logic [EXT_W-1:0] s1_big_r;
   logic [EXT_W-1:0] s1_small_r;
 
   always_ff @(posedge i_clk) begin
-    s1_nan_r      <= a_nan || b_nan || (a_inf && b_inf && (a_sign != b_sign));
-    s1_inf_r      <= a_inf || b_inf;
-    s1_inf_sign_r <= a_inf ? a_sign : b_sign;
-    s1_sign_r     <= larger[FP_W-1];
-    s1_sub_r      <= a_sign ^ b_sign;
-    s1_exp_r      <= big_exp;
-    s1_big_r      <= {larger[FP_W-2-:EXP_W] != '0, larger[MAN_W-1:0], 3'b000};
-    s1_small_r    <= small_aligned;
+    s1_nan_r        <= a_nan || b_nan || (a_inf && b_inf && (a_sign != b_sign));
+    s1_inf_r        <= a_inf || b_inf;
+    s1_inf_sign_r   <= a_inf ? a_sign : b_sign;
+    s1_sign_r       <= larger[FP_W-1];
+    s1_small_sign_r <= swap ? a_sign : b_sign;
+    s1_sub_r        <= a_sign ^ b_sign;
+    s1_exp_r        <= big_exp;
+    s1_big_r        <= {larger[FP_W-2-:EXP_W] != '0, larger[MAN_W-1:0], 3'b000};
+    s1_small_r      <= small_aligned;
   end
 
   // ===========================================================================
   // Stage 2: add and count leading zeros
   // ===========================================================================
   logic [SUM_W-1:0] sum;
+  logic [SUM_W-1:0] sum_add;
+  logic [SUM_W-1:0] diff_big;
+  logic [SUM_W-1:0] diff_small;
+  logic             flip;
   logic [LZC_W-1:0] lead_zeros;
 
-  assign sum = s1_sub_r ? ({1'b0, s1_big_r} - {1'b0, s1_small_r})
-                        : ({1'b0, s1_big_r} + {1'b0, s1_small_r});
+  // A negative difference can only come from equal exponents, where nothing
+  // was shifted out, so the reversed difference is exact.
+  assign sum_add    = {1'b0, s1_big_r} + {1'b0, s1_small_r};
+  assign diff_big   = {1'b0, s1_big_r} - {1'b0, s1_small_r};
+  assign diff_small = {1'b0, s1_small_r} - {1'b0, s1_big_r};
+  assign flip       = s1_sub_r && diff_big[SUM_W-1];
+  assign sum        = !s1_sub_r ? sum_add : (flip ? diff_small : diff_big);
 
   always_comb begin
     lead_zeros = LZC_W'(EXT_W);
@@ -126,7 +145,7 @@ module pbl_l2_atomic_fadd #(
     s2_nan_r      <= s1_nan_r;
     s2_inf_r      <= s1_inf_r;
     s2_inf_sign_r <= s1_inf_sign_r;
-    s2_sign_r     <= s1_sign_r;
+    s2_sign_r     <= flip ? s1_small_sign_r : s1_sign_r;
     s2_zero_r     <= (sum == '0) && s1_sub_r;
     s2_exp_r      <= s1_exp_r;
     s2_sum_r      <= sum;
