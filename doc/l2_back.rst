@@ -359,8 +359,9 @@ be pushed in the first cycle after reset.
 
 The back end is verified through the slice testbench (dv/l2), whose tests
 and expected values are written from this section and the back-end
-contract. The floating-point adders were compared with Berkeley SoftFloat
-(round to nearest even, canonical NaN) on 20,000 binary32 and 20,000
-binary16 operand pairs, including zeros, denormals, infinities, NaNs,
-overflow and cancellation, with no mismatch. Timing at 533 MHz has not been
-run.
+contract. The floating-point adders were also compared on their own with
+Berkeley SoftFloat (round to nearest even, canonical NaN) on 80,000
+binary32 and binary16 operand pairs, weighted towards zeros, denormals,
+infinities, NaNs, overflow and cancellation, and on every pair in
+``dv/tests/cases/amo_fp_vectors.txt``, with no mismatch. Timing at 533 MHz
+has not been run.
