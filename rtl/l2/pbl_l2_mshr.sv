@@ -303,8 +303,8 @@ module pbl_l2_mshr
   // ---------------------------------------------------------------------------
   // Replay staging
   // ---------------------------------------------------------------------------
-  // MSHRs that need T0 wait in two index queues: one filled by the last fill
-  // of a fetch, one by T4 results. Each MSHR sits in at most one of them.
+  // MSHRs that need T0 wait in two index queues, one filled by the last fill
+  // of a fetch and one by T4 results. An MSHR sits in at most one of them.
   assign ready_push = i_fill_valid && (state_r[i_fill.mshr] == MS_FETCH) && ((fill_arrived(
       int'(i_fill.mshr)
   ) & fetch_r[i_fill.mshr]) == fetch_r[i_fill.mshr]);

@@ -52,8 +52,8 @@ module pbl_l2_tag
     input  logic       [  WBB_IDX_W-1:0]                  i_wb_alloc_idx,
     input  logic       [    WBB_IDX_W:0]                  i_wb_free_cnt,
     output logic       [            1:0][LINE_ADDR_W-1:0] o_pw_line,
-    // The T1 result is not used: T3 repeats the lookup and decides alone,
-    // because a pending write can end in between
+    // The T1 result is left unused because a pending write can end before T3,
+    // which repeats the lookup and decides alone
     // verilator lint_off UNUSEDSIGNAL
     input  logic       [            1:0]                  i_pw_hit,
     // verilator lint_on UNUSEDSIGNAL
@@ -100,7 +100,7 @@ module pbl_l2_tag
     return row;
   endfunction
 
-  // Operations that read and write a set; tokens only pass through
+  // Tokens pass through without touching a set
   function automatic logic uses_set(input op_src_e src, input xreq_kind_e kind);
     return !((kind == XREQ_TOKEN) && ((src == OPSRC_QUEUE) || (src == OPSRC_WALK)));
   endfunction
@@ -108,76 +108,64 @@ module pbl_l2_tag
   // ---------------------------------------------------------------------------
   // Stage registers
   // ---------------------------------------------------------------------------
-  logic                    t1_valid_r;
-  op_t                     t1_op_r;
-  logic     [SECTOR_W-1:0] t1_data_r;
+  logic                     t1_valid_r;
+  op_t                      t1_op_r;
+  logic     [ SECTOR_W-1:0] t1_data_r;
 
-  logic                    t2_valid_r;
-  op_t                     t2_op_r;
-  logic     [SECTOR_W-1:0] t2_data_r;
-  logic     [L2_MSHRS-1:0] t2_match_r;
+  logic                     t2_valid_r;
+  op_t                      t2_op_r;
+  logic     [ SECTOR_W-1:0] t2_data_r;
+  logic     [ L2_MSHRS-1:0] t2_match_r;
 
-  logic                    t3_valid_r;
-  op_t                     t3_op_r;
-  logic     [SECTOR_W-1:0] t3_data_r;
-  logic     [L2_MSHRS-1:0] t3_match_r;
-  tag_row_t                t3_row_r;
-  logic                    t3_corr_r;
-  logic     [ L2_WAYS-1:0] t3_uncorr_r;
-  logic     [  SYND_W-1:0] t3_synd_r;
-  logic     [   TAG_W-1:0] t3_bad_tag_r;
-  logic     [ L2_WAYS-1:0] t3_hit_r;
-  logic                    t3_victim_valid_r;
-  logic     [L2_WAY_W-1:0] t3_victim_r;
-  logic     [   LRU_W-1:0] t3_lru_r;
+  logic                     t3_valid_r;
+  op_t                      t3_op_r;
+  logic     [ SECTOR_W-1:0] t3_data_r;
+  logic     [ L2_MSHRS-1:0] t3_match_r;
+  tag_row_t                 t3_row_r;
+  logic                     t3_corr_r;
+  logic     [  L2_WAYS-1:0] t3_uncorr_r;
+  logic     [   SYND_W-1:0] t3_synd_r;
+  logic     [    TAG_W-1:0] t3_bad_tag_r;
+  logic     [  L2_WAYS-1:0] t3_hit_r;
+  logic                     t3_victim_valid_r;
+  logic     [ L2_WAY_W-1:0] t3_victim_r;
+  logic     [    LRU_W-1:0] t3_lru_r;
 
-  logic                    t4_valid_r;
+  logic                     t4_valid_r;
   // The MSHR fields are consumed by the decision in T3
   // verilator lint_off UNUSEDSIGNAL
-  op_t                     t4_op_r;
+  op_t                      t4_op_r;
   // verilator lint_on UNUSEDSIGNAL
-  logic     [SECTOR_W-1:0] t4_data_r;
-  t4_act_t                 t4_act_r;
-  tag_row_t                t4_row_r;
-  logic     [   LRU_W-1:0] t4_lru_r;
-  logic     [  SYND_W-1:0] t4_synd_r;
-  logic     [   TAG_W-1:0] t4_bad_tag_r;
+  logic     [ SECTOR_W-1:0] t4_data_r;
+  t4_act_t                  t4_act_r;
+  tag_row_t                 t4_row_r;
+  logic     [    LRU_W-1:0] t4_lru_r;
+  logic     [   SYND_W-1:0] t4_synd_r;
+  logic     [    TAG_W-1:0] t4_bad_tag_r;
 
-  logic                    r1_valid_r;
-  logic     [   SET_W-1:0] r1_set_r;
-  tag_row_t                r1_row_r;
+  logic                     r1_valid_r;
+  logic     [    SET_W-1:0] r1_set_r;
+  tag_row_t                 r1_row_r;
 
-  // System acquire walk state
-  localparam int TOK_DEPTH = 16;
-  localparam int TOK_CNT_W = $clog2(TOK_DEPTH + 1);
-
-  typedef enum logic [1:0] {
-    WALK_IDLE   = 2'd0,
-    WALK_SETS   = 2'd1,
-    WALK_ANSWER = 2'd2
-  } walk_state_e;
-
-  walk_state_e                    walk_state_r;
-  logic        [       SET_W-1:0] walk_set_r;
-  logic                           walk_issued_r;
-  logic        [   TOK_CNT_W-1:0] walk_cover_r;
-  logic        [   TOK_CNT_W-1:0] answer_issue_r;
-  logic        [   TOK_CNT_W-1:0] answer_left_r;
-  logic                           walk_turn_r;
-  logic                           walk_ready;
-  logic                           tok_push;
-  logic                           tok_pop;
-  logic        [SRC_W+XTXN_W-1:0] tok_head;
-  logic                           tok_empty;
-  logic                           tok_full;
-  logic        [   TOK_CNT_W-1:0] tok_count;
-  logic                           t4_walk_last;
+  // System acquire walk
+  logic                     walk_ready;
+  logic                     walk_set_want;
+  logic                     walk_answer_want;
+  logic                     walk_answer;
+  logic     [    SET_W-1:0] walk_set;
+  logic                     walk_turn;
+  logic                     tok_push;
+  logic                     tok_pop;
+  logic     [    SRC_W-1:0] tok_dst;
+  logic     [   XTXN_W-1:0] tok_txn;
+  logic     [TOK_CNT_W-1:0] tok_count;
+  logic                     t4_walk_last;
 
   // ---------------------------------------------------------------------------
   // Init walk
   // ---------------------------------------------------------------------------
-  logic                           init_busy_r;
-  logic        [       SET_W-1:0] init_set_r;
+  logic                     init_busy_r;
+  logic     [    SET_W-1:0] init_set_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -214,60 +202,27 @@ module pbl_l2_tag
   // ---------------------------------------------------------------------------
   // Park state per partition
   // ---------------------------------------------------------------------------
-  logic  [NUM_PART-1:0]              paused_r;
-  park_e [NUM_PART-1:0]              reason_r;
-  logic                              pw_release_last_r;
-  logic                              freed_last_r;
-  logic                              cfg_change;
-  logic  [NUM_PART-1:0][L2_WAYS-1:0] way_mask_r;
-  logic  [ L2_WAYS-1:0]              frozen_r;
-  logic  [NUM_PART-1:0]              wake;
+  logic [NUM_PART-1:0] paused;
 
-  assign cfg_change = (way_mask_r != i_way_mask) || (frozen_r != i_frozen_ways);
+  pbl_l2_tag_park u_park (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_park_valid  (t4_valid_r && (t4_op_r.src == OPSRC_QUEUE) && (t4_act_r.qact == QACT_PARK)),
+      .i_park_part   (t4_op_r.hdr.part),
+      .i_park_reason (t4_act_r.park),
+      .i_part_cnt    (i_part_cnt),
+      .i_quota       (i_quota),
+      .i_free_cnt    (i_free_cnt),
+      .i_tgt_free_cnt(i_tgt_free_cnt),
+      .i_wb_free_cnt (i_wb_free_cnt),
+      .i_freed       (i_freed),
+      .i_pw_release  (i_pw_release),
+      .i_way_mask    (i_way_mask),
+      .i_frozen_ways (i_frozen_ways),
+      .o_paused      (paused)
+  );
 
-  // Edge-woken reasons also look one cycle back, because the event may fall
-  // between the T3 lookup and the park in T4
-  function automatic logic wake_for(input park_e reason, input int part);
-    case (reason)
-      PARK_QUOTA: return i_part_cnt[part] < (L2_MSHR_W + 1)'(i_quota[part]);
-      PARK_MSHR:  return i_free_cnt != '0;
-      PARK_POOL:  return i_tgt_free_cnt != '0;
-      PARK_WBB:   return i_wb_free_cnt != '0;
-      PARK_NOWAY: return i_freed || freed_last_r || cfg_change;
-      default:    return i_pw_release || pw_release_last_r;
-    endcase
-  endfunction
-
-  always_comb begin
-    for (int p = 0; p < NUM_PART; p++) wake[p] = wake_for(reason_r[p], p);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      paused_r          <= '0;
-      pw_release_last_r <= 1'b0;
-      freed_last_r      <= 1'b0;
-    end else begin
-      pw_release_last_r <= i_pw_release;
-      freed_last_r      <= i_freed;
-      for (int p = 0; p < NUM_PART; p++) begin
-        if (paused_r[p] && wake[p]) paused_r[p] <= 1'b0;
-      end
-      if (t4_valid_r && (t4_op_r.src == OPSRC_QUEUE) && (t4_act_r.qact == QACT_PARK)) begin
-        paused_r[t4_op_r.hdr.part] <= !wake_for(t4_act_r.park, int'(t4_op_r.hdr.part));
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    way_mask_r <= i_way_mask;
-    frozen_r   <= i_frozen_ways;
-    if (t4_valid_r && (t4_op_r.src == OPSRC_QUEUE) && (t4_act_r.qact == QACT_PARK)) begin
-      reason_r[t4_op_r.hdr.part] <= t4_act_r.park;
-    end
-  end
-
-  assign o_paused = paused_r;
+  assign o_paused = paused;
 
   // ---------------------------------------------------------------------------
   // T0 select
@@ -292,7 +247,7 @@ module pbl_l2_tag
 
   always_comb begin
     for (int p = 0; p < NUM_PART; p++) begin
-      eligible[p] = i_head_valid[p] && !paused_r[p] &&
+      eligible[p] = i_head_valid[p] && !paused[p] &&
           !(squash && (squash_part == PART_W'(p))) &&
           set_clear(i_head_hdr[p].line, i_head_hdr[p].kind == XREQ_TOKEN);
     end
@@ -312,7 +267,7 @@ module pbl_l2_tag
 
   // Walk and queues take turns when both are ready
   assign issue_mshr     = can_issue && i_stage_valid && stage_set_ok;
-  assign issue_walk     = can_issue && !issue_mshr && walk_ready && (!part_any || walk_turn_r);
+  assign issue_walk     = can_issue && !issue_mshr && walk_ready && (!part_any || walk_turn);
   assign issue_queue    = can_issue && !issue_mshr && !issue_walk && part_any;
   assign o_stage_accept = issue_mshr;
   assign o_issue_valid  = issue_queue;
@@ -327,8 +282,8 @@ module pbl_l2_tag
     end else if (issue_walk) begin
       t0_op           = '0;
       t0_op.src       = OPSRC_WALK;
-      t0_op.hdr.line  = LINE_ADDR_W'(walk_set_r);
-      t0_op.hdr.kind  = (walk_state_r == WALK_ANSWER) ? XREQ_TOKEN : XREQ_LOAD;
+      t0_op.hdr.line  = LINE_ADDR_W'(walk_set);
+      t0_op.hdr.kind  = walk_answer ? XREQ_TOKEN : XREQ_LOAD;
       t0_op.hdr.token = TOKEN_SYS_ACQ;
     end
   end
@@ -339,11 +294,9 @@ module pbl_l2_tag
   // Each SYS_ACQ token is queued at T4. A walk then visits every set, drops
   // the clean host-coherent lines and writes back the dirty ones, and the
   // tokens queued before the walk started are answered after it.
-  assign walk_ready = !(walk_squash) &&
-      (((walk_state_r == WALK_SETS) && !walk_issued_r &&
-        set_clear(
-      LINE_ADDR_W'(walk_set_r), 1'b0
-  )) || ((walk_state_r == WALK_ANSWER) && (answer_issue_r != '0)));
+  assign walk_ready = !walk_squash && ((walk_set_want && set_clear(
+      LINE_ADDR_W'(walk_set), 1'b0
+  )) || walk_answer_want);
   assign tok_push = t4_valid_r && t4_act_r.tok_push;
   assign tok_pop = t4_valid_r && t4_act_r.tok_pop;
   assign t4_walk_last = t4_valid_r && (t4_op_r.src == OPSRC_WALK) &&
@@ -352,64 +305,29 @@ module pbl_l2_tag
       t4_op_r.hdr.line
   ) == SET_W'(SLICE_SETS - 1));
 
-  pbl_fifo #(
-      .WIDTH(SRC_W + XTXN_W),
-      .DEPTH(TOK_DEPTH)
-  ) u_tokq (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (tok_push),
-      .i_data ({t4_op_r.hdr.src, t4_op_r.hdr.txn}),
-      .i_pop  (tok_pop),
-      .o_data (tok_head),
-      .o_empty(tok_empty),
-      .o_full (tok_full),
-      .o_count(tok_count)
+  pbl_l2_tag_walk #(
+      .SLICE_SETS(SLICE_SETS)
+  ) u_walk (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_tok_push   (tok_push),
+      .i_tok_src    (t4_op_r.hdr.src),
+      .i_tok_txn    (t4_op_r.hdr.txn),
+      .i_tok_pop    (tok_pop),
+      .o_tok_src    (tok_dst),
+      .o_tok_txn    (tok_txn),
+      .o_tok_count  (tok_count),
+      .i_issue_walk (issue_walk),
+      .i_issue_queue(issue_queue),
+      .i_again      (walk_squash),
+      .i_again_set  (set_of(t4_op_r.hdr.line)),
+      .i_last_done  (t4_walk_last),
+      .o_set_want   (walk_set_want),
+      .o_answer_want(walk_answer_want),
+      .o_answer     (walk_answer),
+      .o_set        (walk_set),
+      .o_turn       (walk_turn)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      walk_state_r   <= WALK_IDLE;
-      walk_set_r     <= '0;
-      walk_issued_r  <= 1'b0;
-      walk_cover_r   <= '0;
-      answer_issue_r <= '0;
-      answer_left_r  <= '0;
-      walk_turn_r    <= 1'b0;
-    end else begin
-      if (issue_walk || issue_queue) walk_turn_r <= issue_queue;
-      case (walk_state_r)
-        WALK_IDLE: begin
-          if (!tok_empty) begin
-            walk_state_r  <= WALK_SETS;
-            walk_set_r    <= '0;
-            walk_issued_r <= 1'b0;
-            walk_cover_r  <= tok_count;
-          end
-        end
-        WALK_SETS: begin
-          if (walk_squash) begin
-            walk_set_r    <= set_of(t4_op_r.hdr.line);
-            walk_issued_r <= 1'b0;
-          end else if (t4_walk_last) begin
-            walk_state_r   <= WALK_ANSWER;
-            answer_issue_r <= walk_cover_r;
-            answer_left_r  <= walk_cover_r;
-          end else if (issue_walk) begin
-            walk_set_r <= walk_set_r + 1'b1;
-            if (walk_set_r == SET_W'(SLICE_SETS - 1)) walk_issued_r <= 1'b1;
-          end
-        end
-        default: begin
-          if (issue_walk) answer_issue_r <= answer_issue_r - 1'b1;
-          if (tok_pop) begin
-            answer_left_r <= answer_left_r - 1'b1;
-            if (answer_left_r == TOK_CNT_W'(1)) walk_state_r <= WALK_IDLE;
-          end
-        end
-      endcase
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // T1 tag read and lookups
@@ -742,8 +660,8 @@ module pbl_l2_tag
     o_drsp.hdr.sector = t4_act_r.drsp_sector;
     o_drsp.hdr.err    = (t4_act_r.drsp_kind == XRSP_TOKEN) ? ERR_NONE : ERR_DATA;
     if (t4_act_r.tok_pop) begin
-      o_drsp.hdr.dst   = tok_head[XTXN_W+:SRC_W];
-      o_drsp.hdr.txn   = tok_head[XTXN_W-1:0];
+      o_drsp.hdr.dst   = tok_dst;
+      o_drsp.hdr.txn   = tok_txn;
       o_drsp.hdr.token = TOKEN_SYS_ACQ;
     end
   end
@@ -795,10 +713,6 @@ module pbl_l2_tag
   ) && t4_set_user) |-> (set_of(
       t3_op_r.hdr.line
   ) != t4_set));
-  a_tok_no_push_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tok_push |-> !tok_full);
-  a_tok_no_pop_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tok_pop |-> !tok_empty);
   a_no_issue_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       init_busy_r |-> !(o_issue_valid || o_stage_accept));
@@ -812,7 +726,7 @@ module pbl_l2_tag
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((i_bank_afull != '0) || i_drsp_afull) |-> !(o_issue_valid || o_stage_accept));
 
-  // One response per request: a finished load answers every sector it asked for
+  // A finished request answers every sector it asked for
   a_one_response_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (t4_valid_r && t4_act_r.done && (t4_op_r.hdr.kind == XREQ_LOAD) &&

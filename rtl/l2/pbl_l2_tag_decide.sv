@@ -135,7 +135,7 @@ module pbl_l2_tag_decide
       else o_act.mcmd.kind = MCMD_RECHECK;
 
     end else if (i_op.src == OPSRC_WALK) begin
-      // Host-coherent lines: drop clean ones, write back one dirty line per pass
+      // Drop clean host-coherent lines and write back one dirty line per pass
       hc_clean = '0;
       hc_dirty = '0;
       for (int w = 0; w < L2_WAYS; w++) begin
@@ -250,7 +250,7 @@ module pbl_l2_tag_decide
       o_act.row_write  = 1'b1;
 
     end else if (match_any) begin
-      // Line has a fill outstanding: wait behind it
+      // Wait behind the fill outstanding on the line
       if (!i_tgt_free) begin
         o_act.qact = QACT_PARK;
         o_act.park = PARK_POOL;

@@ -21,6 +21,8 @@ package pbl_l2_tag_pkg;
   localparam int CODE_W = ENTRY_W + ECC_W;
   localparam int ROW_W = L2_WAYS * CODE_W;
   localparam int SYND_W = ECC_W;
+  localparam int TOK_DEPTH = 16;
+  localparam int TOK_CNT_W = $clog2(TOK_DEPTH + 1);
 
   // ---------------------------------------------------------------------------
   // Tag entry, one per way
@@ -149,8 +151,8 @@ package pbl_l2_tag_pkg;
     return mask & (~mask + 1'b1);
   endfunction
 
-  // Tree pseudo-LRU: node n has children 2n+1 and 2n+2, bit set means the
-  // older half is the right one
+  // Tree pseudo-LRU with node n above nodes 2n+1 and 2n+2. A set bit marks
+  // the right half as the older one.
   function automatic logic [LRU_W-1:0] lru_touch(input logic [LRU_W-1:0] lru,
                                                  input logic [L2_WAY_W-1:0] way);
     logic [LRU_W-1:0] next;
