@@ -23,6 +23,8 @@ module                   contents
 ``pbl_l2_inq``           partition queues and payload RAM
 ``pbl_l2_tag_lookup``    T2 tag check, compare and victim select
 ``pbl_l2_tag_decide``    T3 decision
+``pbl_l2_tag_park``      park state and wake conditions of the queues
+``pbl_l2_tag_walk``      system acquire walk and token queue (variant I)
 ``pbl_l2_tag``           stage registers, T0 select, tag RAM, T4 actions
 ``pbl_l2_mshr``          MSHRs, target pool, replay source, memory reads
 ``pbl_l2_slice``         wrapper with the back end and the bucket counters
