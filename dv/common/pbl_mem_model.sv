@@ -67,7 +67,7 @@ module pbl_mem_model
   int                             w_beat;
   int                             r_index = -1;
   int                             r_beat;
-  logic                           rst_d_n;
+  logic                           rst_d_n = 1'b1;
   logic                           aw_held;
   logic                           w_held;
   logic                           ar_held;
@@ -199,6 +199,19 @@ module pbl_mem_model
       o_wready  <= aw_q.size() != 0 && $urandom_range(99) >= mem_stall_pct;
       o_arready <= $urandom_range(99) >= mem_stall_pct;
     end
+  end
+
+  // State at the end of a failing run, for the failure report
+  final begin
+    if (error_count != 0 && (aw_q.size() + b_q.size() + ar_q.size() != 0 || r_index >= 0))
+      $display(
+          "port %0d at end: %0d AW, %0d B, %0d AR waiting, read burst %0d in progress",
+          PORT,
+          aw_q.size(),
+          b_q.size(),
+          ar_q.size(),
+          r_index
+      );
   end
 
   task automatic take_write_beat();

@@ -38,7 +38,7 @@ module pbl_sm_bfm
   int      stall_run;
   bit      rsp_held;
   sm_rsp_t rsp_last;
-  logic    rst_seen_n;
+  logic    rst_seen_n = 1'b1;
 
   initial begin
     o_req_valid  = 1'b0;
@@ -105,6 +105,30 @@ module pbl_sm_bfm
       end else begin
         o_rsp_ready <= 1'b1;
         stall_run   <= 0;
+      end
+    end
+  end
+
+  final begin
+    if (error_count != 0 && outstanding(SM_ID) != 0) begin
+      int snapshot[int];
+      int shown;
+      snapshot = pending[SM_ID];
+      shown    = 0;
+      $display("sm%0d at end: %0d requests unanswered", SM_ID, snapshot.num());
+      foreach (snapshot[key]) begin
+        op_rec_t op;
+        op = ops[snapshot[key]];
+        if (shown++ < 8)
+          $display(
+              "  warp %0d tag %0d %s scope %0d addr 0x%010x accepted %0d",
+              op.req.warp,
+              op.req.tag,
+              op.req.op.name(),
+              op.req.scope,
+              op.req.addr,
+              op.accepted ? op.t_accept : -1
+          );
       end
     end
   end

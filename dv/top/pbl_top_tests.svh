@@ -506,8 +506,7 @@ endtask
 // ===========================================================================
 // Litmus tests
 // ===========================================================================
-int litmus_hist[string] [string];
-int litmus_bad [string];
+int litmus_hist[string][string];
 
 function automatic bit covers(scope_e scope, int sms[$]);
   if (scope != SCOPE_CTA) return 1;
@@ -523,282 +522,260 @@ function automatic string scope_text(scope_e scope);
   endcase
 endfunction
 
-function automatic byte unsigned new_value(longint addr);
-  return ~mem_default(addr);
-endfunction
-
-// Pick each thread's SM: all on SM 0, or spread over distinct SMs
-function automatic void place(int threads, bit spread, ref int sms[$]);
-  int first;
-  sms.delete();
-  first = $urandom_range(NUM_SM - 1);
-  for (int t = 0; t < threads; t++) sms.push_back(spread ? (first + t) % NUM_SM : first);
-endfunction
-
 task automatic record(string key, string outcome, bit forbidden);
   if (!litmus_hist.exists(key) || !litmus_hist[key].exists(outcome)) litmus_hist[key][outcome] = 0;
   litmus_hist[key][outcome]++;
   if (forbidden) begin
-    litmus_bad[key]++;
     tb_error($sformatf("litmus %s: forbidden outcome %s", key, outcome));
   end
 endtask
+
+// Litmus instances run side by side, one per scope pair, and keep their
+// state here by instance number. Thread tasks hold no fork of their own
+// because Verilator shares the locals of a task that forks among its
+// concurrent calls.
+longint       litmus_x     [int];
+longint       litmus_y     [int];
+int           litmus_sm    [int] [4];
+byte unsigned litmus_result[int] [4];
+
+function automatic byte unsigned new_value(longint addr);
+  return ~mem_default(addr);
+endfunction
 
 task automatic warm(int sm, int warp, longint addr);
   byte unsigned value;
   if ($urandom_range(1) == 1) load_byte(sm, warp, addr, SCOPE_CTA, value);
 endtask
 
-// MP: st x; rel; st y  ||  ld y; acq; ld x.  Forbidden 1,0 when both
-// fences cover both threads
-task automatic litmus_mp_one(scope_e rel, scope_e acq, bit spread, int warp_base);
-  int           sms [$];
-  longint       x;
-  longint       y;
-  byte unsigned r1;
-  byte unsigned r2;
-  string        key;
-  place(2, spread, sms);
-  x = alloc_lines(1) + $urandom_range(LINE_BYTES - 1);
-  y = alloc_lines(1) + $urandom_range(LINE_BYTES - 1);
-  key = $sformatf(
-      "MP rel=%s acq=%s %s",
-      scope_text(
-          rel
-      ),
-      scope_text(
-          acq
-      ),
-      sms[0] == sms[1] ? "same-SM" : "two-SM"
-  );
-  fork
-    begin
-      warm(sms[0], warp_base, x);
+// One thread of one instance; scope_a and scope_b are the pair under test
+task automatic litmus_thread(string name, int inst, int thread, scope_e scope_a, scope_e scope_b,
+                             int warp);
+  longint x;
+  longint y;
+  int     sm;
+  x  = litmus_x[inst];
+  y  = litmus_y[inst];
+  sm = litmus_sm[inst][thread];
+  case (name)
+    // MP: st x; rel; st y  ||  ld y; acq; ld x
+    "mp": begin
+      if (thread == 0) begin
+        warm(sm, warp, x);
+        wait_cycles($urandom_range(20));
+        store_byte(sm, warp, x, new_value(x), scope_a);
+        fence(sm, warp, scope_a, FENCE_REL);
+        store_byte(sm, warp, y, new_value(y), scope_a);
+      end else begin
+        warm(sm, warp, x);
+        warm(sm, warp, y);
+        wait_cycles($urandom_range(60));
+        load_byte(sm, warp, y, scope_b, litmus_result[inst][0]);
+        fence(sm, warp, scope_b, FENCE_ACQ);
+        load_byte(sm, warp, x, scope_b, litmus_result[inst][1]);
+      end
+    end
+
+    // SB: st x; rel; acq; ld y  ||  st y; rel; acq; ld x
+    "sb": begin
+      scope_e scope;
+      longint mine;
+      longint other;
+      scope = (thread == 0) ? scope_a : scope_b;
+      mine  = (thread == 0) ? x : y;
+      other = (thread == 0) ? y : x;
+      warm(sm, warp, other);
       wait_cycles($urandom_range(20));
-      store_byte(sms[0], warp_base, x, new_value(x), rel);
-      fence(sms[0], warp_base, rel, FENCE_REL);
-      store_byte(sms[0], warp_base, y, new_value(y), rel);
+      store_byte(sm, warp, mine, new_value(mine), scope);
+      fence(sm, warp, scope, FENCE_REL);
+      fence(sm, warp, scope, FENCE_ACQ);
+      load_byte(sm, warp, other, scope, litmus_result[inst][thread]);
     end
-    begin
-      warm(sms[1], warp_base + 1, x);
-      warm(sms[1], warp_base + 1, y);
-      wait_cycles($urandom_range(60));
-      load_byte(sms[1], warp_base + 1, y, acq, r1);
-      fence(sms[1], warp_base + 1, acq, FENCE_ACQ);
-      load_byte(sms[1], warp_base + 1, x, acq, r2);
+
+    // WRC: st x  ||  ld x; rel; st y  ||  ld y; acq; ld x
+    "wrc": begin
+      if (thread == 0) begin
+        wait_cycles($urandom_range(20));
+        store_byte(sm, warp, x, new_value(x), SCOPE_GPU);
+      end else if (thread == 1) begin
+        warm(sm, warp, x);
+        wait_cycles($urandom_range(40));
+        load_byte(sm, warp, x, scope_a, litmus_result[inst][0]);
+        fence(sm, warp, scope_a, FENCE_REL);
+        store_byte(sm, warp, y, new_value(y), scope_a);
+      end else begin
+        warm(sm, warp, x);
+        wait_cycles($urandom_range(80));
+        load_byte(sm, warp, y, scope_b, litmus_result[inst][1]);
+        fence(sm, warp, scope_b, FENCE_ACQ);
+        load_byte(sm, warp, x, scope_b, litmus_result[inst][2]);
+      end
     end
-  join
-  record(key, $sformatf("%0d%0d", r1 == new_value(y), r2 == new_value(x)), r1 == new_value(y
-         ) && r2 != new_value(x) && covers(rel, sms) && covers(acq, sms));
+
+    // IRIW: st x  ||  st y  ||  ld x; acq; ld y  ||  ld y; acq; ld x
+    "iriw": begin
+      if (thread < 2) begin
+        wait_cycles($urandom_range(30));
+        store_byte(sm, warp, thread == 0 ? x : y, new_value(thread == 0 ? x : y), SCOPE_GPU);
+      end else begin
+        scope_e scope;
+        longint first;
+        longint second;
+        scope  = (thread == 2) ? scope_a : scope_b;
+        first  = (thread == 2) ? x : y;
+        second = (thread == 2) ? y : x;
+        warm(sm, warp, second);
+        wait_cycles($urandom_range(30));
+        load_byte(sm, warp, first, scope, litmus_result[inst][2*(thread-2)]);
+        fence(sm, warp, scope, FENCE_ACQ);
+        load_byte(sm, warp, second, scope, litmus_result[inst][2*(thread-2)+1]);
+      end
+    end
+
+    // CoRR: st x  ||  ld x; ld x
+    default: begin
+      if (thread == 0) begin
+        wait_cycles($urandom_range(30));
+        store_byte(sm, warp, x, new_value(x), SCOPE_GPU);
+      end else begin
+        warm(sm, warp, x);
+        wait_cycles($urandom_range(30));
+        load_byte(sm, warp, x, scope_a, litmus_result[inst][0]);
+        load_byte(sm, warp, x, scope_b, litmus_result[inst][1]);
+      end
+    end
+  endcase
 endtask
 
-// SB: st x; rel; acq; ld y  ||  st y; rel; acq; ld x.  Forbidden 0,0 when
-// both fence pairs cover both threads
-task automatic litmus_sb_one(scope_e scope_0, scope_e scope_1, bit spread, int warp_base);
-  int           sms [$];
-  longint       x;
-  longint       y;
-  byte unsigned r0;
-  byte unsigned r1;
-  string        key;
-  place(2, spread, sms);
-  x = alloc_lines(1) + $urandom_range(LINE_BYTES - 1);
-  y = alloc_lines(1) + $urandom_range(LINE_BYTES - 1);
-  key = $sformatf(
-      "SB t0=%s t1=%s %s",
-      scope_text(
-          scope_0
-      ),
-      scope_text(
-          scope_1
-      ),
-      sms[0] == sms[1] ? "same-SM" : "two-SM"
-  );
-  fork
-    begin
-      warm(sms[0], warp_base, y);
-      wait_cycles($urandom_range(20));
-      store_byte(sms[0], warp_base, x, new_value(x), scope_0);
-      fence(sms[0], warp_base, scope_0, FENCE_REL);
-      fence(sms[0], warp_base, scope_0, FENCE_ACQ);
-      load_byte(sms[0], warp_base, y, scope_0, r0);
-    end
-    begin
-      warm(sms[1], warp_base + 1, x);
-      wait_cycles($urandom_range(20));
-      store_byte(sms[1], warp_base + 1, y, new_value(y), scope_1);
-      fence(sms[1], warp_base + 1, scope_1, FENCE_REL);
-      fence(sms[1], warp_base + 1, scope_1, FENCE_ACQ);
-      load_byte(sms[1], warp_base + 1, x, scope_1, r1);
-    end
-  join
-  record(key, $sformatf("%0d%0d", r0 == new_value(y), r1 == new_value(x)), r0 != new_value(y
-         ) && r1 != new_value(x) && covers(scope_0, sms) && covers(scope_1, sms));
-endtask
+function automatic int litmus_threads(string name);
+  case (name)
+    "iriw":  return 4;
+    "wrc":   return 3;
+    default: return 2;
+  endcase
+endfunction
 
-// WRC: st x  ||  ld x; rel; st y  ||  ld y; acq; ld x.  Forbidden 1,1,0
-// when the release and acquire cover threads 1 and 2
-task automatic litmus_wrc_one(scope_e rel, scope_e acq, bit spread, int warp_base);
-  int           sms [$];
-  int           pair[$];
-  longint       x;
-  longint       y;
-  byte unsigned r1;
-  byte unsigned r2;
-  byte unsigned r3;
-  string        key;
-  place(3, spread, sms);
-  pair = '{sms[1], sms[2]};
-  x = alloc_lines(1) + $urandom_range(LINE_BYTES - 1);
-  y = alloc_lines(1) + $urandom_range(LINE_BYTES - 1);
-  key = $sformatf("WRC rel=%s acq=%s %s", scope_text(rel), scope_text(acq),
-                  spread ? "spread" : "same-SM");
-  fork
-    begin
-      wait_cycles($urandom_range(20));
-      store_byte(sms[0], warp_base, x, new_value(x), SCOPE_GPU);
-    end
-    begin
-      warm(sms[1], warp_base + 1, x);
-      wait_cycles($urandom_range(40));
-      load_byte(sms[1], warp_base + 1, x, rel, r1);
-      fence(sms[1], warp_base + 1, rel, FENCE_REL);
-      store_byte(sms[1], warp_base + 1, y, new_value(y), rel);
-    end
-    begin
-      warm(sms[2], warp_base + 2, x);
-      wait_cycles($urandom_range(80));
-      load_byte(sms[2], warp_base + 2, y, acq, r2);
-      fence(sms[2], warp_base + 2, acq, FENCE_ACQ);
-      load_byte(sms[2], warp_base + 2, x, acq, r3);
-    end
-  join
-  record(key, $sformatf("%0d%0d%0d", r1 == new_value(x), r2 == new_value(y), r3 == new_value(x)),
-         r1 == new_value(x) && r2 == new_value(y) && r3 != new_value(x) && covers(rel, pair
-         ) && covers(acq, pair));
-endtask
+// Outcome bits: 1 where a load saw the new value
+function automatic string litmus_outcome(string name, int inst);
+  longint x;
+  longint y;
+  x = litmus_x[inst];
+  y = litmus_y[inst];
+  case (name)
+    "mp", "sb":
+    return $sformatf(
+        "%0d%0d", litmus_result[inst][0] == new_value(y), litmus_result[inst][1] == new_value(x)
+    );
+    "wrc":
+    return $sformatf(
+        "%0d%0d%0d",
+        litmus_result[inst][0] == new_value(
+            x
+        ),
+        litmus_result[inst][1] == new_value(
+            y
+        ),
+        litmus_result[inst][2] == new_value(
+            x
+        )
+    );
+    "iriw":
+    return $sformatf(
+        "%0d%0d%0d%0d",
+        litmus_result[inst][0] == new_value(
+            x
+        ),
+        litmus_result[inst][1] == new_value(
+            y
+        ),
+        litmus_result[inst][2] == new_value(
+            y
+        ),
+        litmus_result[inst][3] == new_value(
+            x
+        )
+    );
+    default:
+    return $sformatf(
+        "%0d%0d", litmus_result[inst][0] == new_value(x), litmus_result[inst][1] == new_value(x)
+    );
+  endcase
+endfunction
 
-// IRIW: st x || st y || ld x; acq; ld y || ld y; acq; ld x.  Loads use
-// the acquire's scope.  Forbidden 1,0,1,0 when both acquires cover all
-// four threads
-task automatic litmus_iriw_one(scope_e acq_2, scope_e acq_3, bit spread, int warp_base);
-  int           sms [$];
-  longint       x;
-  longint       y;
-  byte unsigned r   [4];
-  string        key;
-  place(4, spread, sms);
-  x = alloc_lines(1) + $urandom_range(LINE_BYTES - 1);
-  y = alloc_lines(1) + $urandom_range(LINE_BYTES - 1);
-  key = $sformatf("IRIW t2=%s t3=%s %s", scope_text(acq_2), scope_text(acq_3),
-                  spread ? "spread" : "same-SM");
-  fork
-    begin
-      wait_cycles($urandom_range(30));
-      store_byte(sms[0], warp_base, x, new_value(x), SCOPE_GPU);
+// The forbidden outcome and the threads whose scopes must meet for it
+function automatic bit litmus_forbidden(string name, int inst, scope_e scope_a, scope_e scope_b,
+                                        string outcome);
+  int all [$];
+  int pair[$];
+  for (int t = 0; t < litmus_threads(name); t++) all.push_back(litmus_sm[inst][t]);
+  case (name)
+    "mp": return outcome == "10" && covers(scope_a, all) && covers(scope_b, all);
+    "sb": return outcome == "00" && covers(scope_a, all) && covers(scope_b, all);
+    "wrc": begin
+      pair = '{litmus_sm[inst][1], litmus_sm[inst][2]};
+      return outcome == "110" && covers(scope_a, pair) && covers(scope_b, pair);
     end
-    begin
-      wait_cycles($urandom_range(30));
-      store_byte(sms[1], warp_base + 1, y, new_value(y), SCOPE_GPU);
-    end
-    begin
-      warm(sms[2], warp_base + 2, y);
-      wait_cycles($urandom_range(30));
-      load_byte(sms[2], warp_base + 2, x, acq_2, r[0]);
-      fence(sms[2], warp_base + 2, acq_2, FENCE_ACQ);
-      load_byte(sms[2], warp_base + 2, y, acq_2, r[1]);
-    end
-    begin
-      warm(sms[3], warp_base + 3, x);
-      wait_cycles($urandom_range(30));
-      load_byte(sms[3], warp_base + 3, y, acq_3, r[2]);
-      fence(sms[3], warp_base + 3, acq_3, FENCE_ACQ);
-      load_byte(sms[3], warp_base + 3, x, acq_3, r[3]);
-    end
-  join
-  record(key, $sformatf(
-         "%0d%0d%0d%0d",
-         r[0] == new_value(
-             x
-         ),
-         r[1] == new_value(
-             y
-         ),
-         r[2] == new_value(
-             y
-         ),
-         r[3] == new_value(
-             x
-         )
-         ), r[0] == new_value(x) && r[1] != new_value(y) && r[2] == new_value(y
-         ) && r[3] != new_value(x) && covers(acq_2, sms) && covers(acq_3, sms));
-endtask
-
-// CoRR: st x  ||  ld x; ld x.  Forbidden 1,0 at every scope pair
-task automatic litmus_corr_one(scope_e first, scope_e second, bit spread, int warp_base);
-  int           sms [$];
-  longint       x;
-  byte unsigned r1;
-  byte unsigned r2;
-  string        key;
-  place(2, spread, sms);
-  x = alloc_lines(1) + $urandom_range(LINE_BYTES - 1);
-  key = $sformatf(
-      "CoRR ld1=%s ld2=%s %s",
-      scope_text(
-          first
-      ),
-      scope_text(
-          second
-      ),
-      sms[0] == sms[1] ? "same-SM" : "two-SM"
-  );
-  fork
-    begin
-      wait_cycles($urandom_range(30));
-      store_byte(sms[0], warp_base, x, new_value(x), SCOPE_GPU);
-    end
-    begin
-      warm(sms[1], warp_base + 1, x);
-      wait_cycles($urandom_range(30));
-      load_byte(sms[1], warp_base + 1, x, first, r1);
-      load_byte(sms[1], warp_base + 1, x, second, r2);
-    end
-  join
-  record(key, $sformatf("%0d%0d", r1 == new_value(x), r2 == new_value(x)), r1 == new_value(x
-         ) && r2 != new_value(x));
-endtask
+    "iriw": return outcome == "1010" && covers(scope_a, all) && covers(scope_b, all);
+    default: return outcome == "10";
+  endcase
+endfunction
 
 // Each round runs all nine scope pairs at once, on separate warps
 task automatic test_litmus(string name, int rounds);
   int threads;
-  threads = (name == "iriw") ? 4 : (name == "wrc") ? 3 : 2;
+  threads = litmus_threads(name);
   for (int round = 0; round < rounds; round++) begin
     for (int spread = 0; spread < (NUM_SM > 1 ? 2 : 1); spread++) begin
-      for (int pair = 0; pair < 9; pair++) begin
-        fork
-          automatic scope_e fork_a = scope_e'(pair / 3);
-          automatic scope_e fork_b = scope_e'(pair % 3);
-          automatic int     fork_warp = pair * threads;
-          automatic bit     fork_spread = spread[0];
-          begin
-            case (name)
-              "mp":    litmus_mp_one(fork_a, fork_b, fork_spread, fork_warp);
-              "sb":    litmus_sb_one(fork_a, fork_b, fork_spread, fork_warp);
-              "wrc":   litmus_wrc_one(fork_a, fork_b, fork_spread, fork_warp);
-              "iriw":  litmus_iriw_one(fork_a, fork_b, fork_spread, fork_warp);
-              default: litmus_corr_one(fork_a, fork_b, fork_spread, fork_warp);
-            endcase
-          end
-        join_none
+      for (int inst = 0; inst < 9; inst++) begin
+        int first;
+        first = $urandom_range(NUM_SM - 1);
+        litmus_x[inst] = alloc_lines(1) + $urandom_range(LINE_BYTES - 1);
+        litmus_y[inst] = alloc_lines(1) + $urandom_range(LINE_BYTES - 1);
+        for (int t = 0; t < 4; t++) begin
+          litmus_sm[inst][t] = spread != 0 ? (first + t) % NUM_SM : first;
+          litmus_result[inst][t] = '0;
+        end
+      end
+      for (int inst = 0; inst < 9; inst++) begin
+        for (int t = 0; t < threads; t++) begin
+          fork
+            automatic int fork_inst = inst;
+            automatic int fork_thread = t;
+            automatic scope_e fork_a = scope_e'(inst / 3);
+            automatic scope_e fork_b = scope_e'(inst % 3);
+            automatic int fork_warp = inst * threads + t;
+            litmus_thread(name, fork_inst, fork_thread, fork_a, fork_b, fork_warp);
+          join_none
+        end
       end
       wait fork;
+      for (int inst = 0; inst < 9; inst++) begin
+        string  outcome;
+        string  key;
+        scope_e scope_a;
+        scope_e scope_b;
+        scope_a = scope_e'(inst / 3);
+        scope_b = scope_e'(inst % 3);
+        outcome = litmus_outcome(name, inst);
+        key = $sformatf(
+            "%s %s/%s %s",
+            name,
+            scope_text(
+                scope_a
+            ),
+            scope_text(
+                scope_b
+            ),
+            spread != 0 ? "spread" : "one-SM"
+        );
+        record(key, outcome, litmus_forbidden(name, inst, scope_a, scope_b, outcome));
+      end
     end
   end
   quiesce();
   foreach (litmus_hist[key]) begin
     string line;
-    line = $sformatf("  %-28s", key);
+    line = $sformatf("  %-20s", key);
     foreach (litmus_hist[key][outcome])
     line = {line, $sformatf(" %s:%0d", outcome, litmus_hist[key][outcome])};
     $display("%s", line);

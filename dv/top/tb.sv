@@ -86,7 +86,7 @@ module tb
   // Reset-time port checks
   // ===========================================================================
   logic                                        ports_open;
-  logic                                        rst_seen;
+  logic                                        rst_seen = 1'b0;
   logic                                        reset_armed = 1'b0;
 
   always @(posedge clk) begin

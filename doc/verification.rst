@@ -1,0 +1,430 @@
+==========================================
+Poblano-L2 Top-Level Verification Plan
+==========================================
+
+The top-level testbench drives ``pbl_top_d`` and ``pbl_top_i`` through their
+ports alone. Bus-functional models stand at every SM port, at every memory
+port, at the APB port and, in variant I, at the system port. A
+transaction-level reference model of the scoped memory model judges every
+load and atomic result, and each test adds checks of its own. Expected values
+come from the reference model, from the interface specification or from the
+test program, never from the design.
+
+1. Testbench
+============
+
+The testbench is module-based SystemVerilog with tasks. Its top module is
+``tb``; the build parameters and the variant are set per build with ``-G``.
+The files below make up the testbench.
+
+.. list-table:: Testbench files
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``dv/common/pbl_tb_pkg.sv``
+     - Cycle count, error log, run settings, the sparse memory image shared
+       by every memory port, error-injection ranges, the memory write log,
+       the request table and fp32 arithmetic
+   * - ``dv/common/pbl_ref_model.sv``
+     - Reference model of the scoped memory model
+   * - ``dv/common/pbl_sm_bfm.sv``
+     - SM model: request driver, response scoreboard, watchdog and the
+       shared-memory unit
+   * - ``dv/common/pbl_mem_model.sv``
+     - HBM pseudo-channel model, one per memory port (also the host memory
+       behind the variant I system port)
+   * - ``dv/common/pbl_apb_bfm.sv``
+     - APB4 requester with a ``PSLVERR`` check
+   * - ``dv/top/tb.sv``, ``dv/top/pbl_top_tests.svh``
+     - Top module, port checks and the test programs
+   * - ``dv/top/waivers.vlt``
+     - Lint waivers for testbench files, each with its reason
+
+Tests run in six builds. Each build is a folder under ``dv/top`` with its own
+``tb.f`` and ``tests.txt``.
+
+.. list-table:: Builds
+   :header-rows: 1
+
+   * - Folder
+     - Top
+     - ``NUM_SM``
+     - ``NUM_SLICE``
+     - ``SLICE_SETS``
+   * - ``d1x1``, ``i1x1``
+     - ``pbl_top_d``, ``pbl_top_i``
+     - 1
+     - 1
+     - 64
+   * - ``d4x4``, ``i4x4``
+     - ``pbl_top_d``, ``pbl_top_i``
+     - 4
+     - 4
+     - 64
+   * - ``d16x16``, ``i16x16``
+     - ``pbl_top_d``, ``pbl_top_i``
+     - 16
+     - 16
+     - 256
+
+2. Reference model
+==================
+
+2.1 Write history
+-----------------
+
+Every accepted store becomes a write record with its SM, warp, acceptance
+cycle, acknowledge cycle (the cycle its response is taken), byte mask and
+data. Each byte address keeps the list of records that wrote it. A byte never
+written holds its initial value, a hash of its address, which the memory
+model also returns, so a line read from the wrong place rarely looks right.
+
+The model knows only part of the coherence order at L2. A write W1 is known to
+precede W2 when W1 was acknowledged before W2 was accepted, or when both come
+from one SM and W1 was accepted first (one SM's stores to one address are
+performed in issue order). The initial value precedes every write. Writes
+whose order is not known may be seen in either order.
+
+2.2 Floor of a load
+-------------------
+
+When a load is accepted, the model computes for each byte it reads the set of
+writes it must not read past (its floor). A write is in the floor when any of
+the following holds:
+
+* it was accepted earlier from the same warp;
+* it happens before the load through a release and an acquire (2.3);
+* the loading warp has already read it (coherence of reads, CoRR);
+* it was acknowledged before the load was accepted, and the load is GPU or SYS
+  scope, or is CTA scope from the writer's own SM.
+
+The last rule is the visibility rule of the interface specification: a GPU- or
+SYS-scope load never hits in the L1, and a store acknowledged by L2 is visible
+to every such load; a CTA-scope load of the writer's SM sees any store that
+has passed the L1 ordering point. A CTA-scope load of another SM may return
+older data from its L1, so the rule does not apply to it.
+
+The floor is kept as two figures per byte, the latest acceptance cycle of a
+floor write overall and per SM, which is all the known-order test needs.
+
+2.3 Happens-before
+------------------
+
+Each warp carries a vector clock (per writing warp, the acceptance cycle
+before which all of that warp's writes are visible to it) and the set of
+writes it has read. When a release completes, the model snapshots the
+releasing warp's clock, sets the warp's own entry to the release's acceptance
+cycle and attaches the set of writes the warp has read, so the release is
+cumulative. Every later store of that warp carries the snapshot. When an
+acquire completes, every write the warp has read that carries a snapshot is
+examined, and the snapshot is merged into the acquiring warp when the scopes
+meet: a CTA-scope release or acquire meets only within one SM, GPU and SYS
+scope meet across SMs.
+
+Stores and loads after a fence are issued only after its response, so a
+fence's effect never depends on the order of responses within a warp.
+
+2.4 Legal values
+----------------
+
+When the load is answered, the legal values of a byte are the values of the
+writes to it that were accepted before the answer and are not known to
+precede any floor write, plus the initial value when the floor is empty. A
+returned byte outside this set fails the test, and the message lists the legal
+set. Bytes outside the requested sectors must be zero. When exactly one write
+matches the returned byte, the load is recorded as having read that write; a
+value shared by several writes records nothing, which only weakens later
+floors.
+
+2.5 Atomics and errors
+----------------------
+
+An atomic is checked like a GPU-scope load of its word and then becomes a
+write whose value is computed from the returned old value (integer operations
+and fp32 add, rounded to nearest even through double precision). Until its
+response the atomic's value is unknown and any value of those bytes is legal.
+Exact atomic results are checked by the atomic tests instead (section 4).
+
+``ERR_MALFORMED`` is required for exactly the malformed requests of the
+interface specification. ``ERR_DATA`` is legal only for a load or atomic of a
+line whose memory range injects a read error.
+
+2.6 Memory-side checks
+----------------------
+
+Every strobed byte written to memory must carry a value that some SM wrote to
+that byte, so neither an unwritten byte nor a stale mix of bytes reaches
+memory. Lost dirty bytes are caught at the end of each random test, where
+every touched line is read back at GPU scope: once traffic has stopped, only
+the last writes are legal.
+
+3. Models
+=========
+
+3.1 SM model
+------------
+
+Test programs queue requests per SM; the model presents them one per cycle,
+holds each until it is accepted and gives each a free tag of its warp. It
+tracks every request until its one response and fails on a response with no
+request outstanding, a response whose operation differs from the request, a
+response that changes or drops before it is taken, and a request not answered
+within the response time-out. It holds ``i_sm_rsp_ready`` low for at most
+three cycles at a time. While ``o_sm_idle_req`` is high it issues nothing and
+acknowledges once no request is presented.
+
+The shared-memory unit drives the SRAM port from its own queue and keeps a
+copy of every row it wrote. A read is checked two cycles after its enable
+against the copy as it was when the read was issued; a row outside the
+carveout must read as zero.
+
+3.2 Memory model
+----------------
+
+One model serves each memory port, and all share one sparse image, so a write
+acknowledged on one port is visible to a later read on any port. Write data is
+applied to the image as its beats arrive. The B response and the first R beat
+follow after the latency, random from 150 to 400 cycles or fixed at 300. Read
+bursts of different IDs may pass each other, bursts of one ID stay in order,
+and R gives one beat per cycle. Every burst must be INCR, of 32 B beats and
+inside one line, valid must hold its payload until accepted, and every valid
+must be low from the first edge in reset. Address ranges can answer SLVERR or
+DECERR on reads and writes. Every write beat is logged with its address,
+strobe and data.
+
+3.3 Run settings
+----------------
+
+The settings below are plusargs, so one build serves every test.
+
+.. list-table:: Plusargs
+   :header-rows: 1
+
+   * - Plusarg
+     - Default
+     - Effect
+   * - ``+rsp_stall=<pct>``
+     - 0
+     - Chance per cycle that an SM holds its response ready low
+   * - ``+req_gap=<pct>``
+     - 0
+     - Chance per cycle that an SM leaves a gap before its next request
+   * - ``+mem_stall=<pct>``
+     - 0
+     - Chance per cycle and channel that a memory port holds a ready or a
+       valid low
+   * - ``+mem_fixed``
+     - off
+     - Memory latency fixed at 300 cycles instead of random 150 to 400
+   * - ``+rsp_timeout=<cycles>``
+     - 20000
+     - Time-out of one request
+   * - ``+max_cycles=<cycles>``
+     - 400000
+     - Watchdog of the whole test
+
+4. Tests
+========
+
+Every test starts from reset with random initial flop and RAM values, runs
+under the reference model and the port checks, and ends with exactly one
+``TEST PASSED`` or ``TEST FAILED`` line. The first error ends the test. The
+tests below are listed in each build's ``tests.txt``.
+
+.. list-table:: Tests
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``regs``
+     - ``ID``, ``BUILD``, ``STATUS``, reset values of ``WAY_MASK``,
+       ``QUOTA`` and ``BUCKET``; ``PSLVERR`` and no effect for an unmapped
+       address and for a write to a read-only register; ``o_irq`` low
+   * - ``directed``
+     - Own writes read back at each scope, full and partial; a partial-sector
+       store followed by a merging read miss from another SM; release and
+       acquire between two warps at all nine scope pairs; every sector subset
+       from every SM
+   * - ``malformed``
+     - Empty sector mask, empty byte mask, misaligned 32- and 64-bit atomics,
+       a 64-bit fp atomic and scope 3 answer ``ERR_MALFORMED``; a good
+       request behind them works
+   * - ``atomic``
+     - Every integer operation at 32 and 64 bits, step by step against the
+       testbench's own arithmetic; fp32 add of exact values; a stream of 64-bit
+       adds from every SM to one word, whose old values must chain into one
+       order covering each add exactly once, and the final sum
+   * - ``rand_small``
+     - Random loads, stores and fences of every scope from four warps per SM
+       over four lines (heavy sharing), then read-back
+   * - ``rand_large``
+     - As ``rand_small`` over 48 lines with one L2 set index, so the slices
+       and L1s evict and write back all the time
+   * - ``rand_bp``
+     - As ``rand_small`` over eight lines, with response stalls (30%),
+       request gaps (20%) and memory stalls on every channel (30%)
+   * - ``reset_mid``
+     - Reset during random traffic; requests presented from the first cycle
+       after reset must be accepted when ready rises and answered correctly;
+       traffic afterwards on fresh lines
+   * - ``litmus_mp`` ... ``litmus_corr``
+     - Section 5
+   * - ``poll_flag``
+     - A GPU-scope poll accepted after another SM's flag store was
+       acknowledged must see the flag; at most one such poll may miss it
+   * - ``acq_storm``
+     - 16 warps issue GPU acquires back to back while eight other warps of the
+       SM keep a stream of L1 hits; every acquire is answered within 4 cycles
+       of its acceptance
+   * - ``mp_interleave``
+     - MP where four other warps of the acquiring SM keep loading the data
+       line at CTA and GPU scope while the flag is polled
+   * - ``mem_err``
+     - Loads of lines whose memory reads answer SLVERR or DECERR get
+       ``ERR_DATA``; ``IRQ_STATUS``, ``MEM_INFO`` and ``MEM_ADDR_LO`` log it;
+       ``o_irq`` follows the enable and the W1C clear
+   * - ``smem``
+     - Random carveout codes per SM through ``CARVEOUT``, random row writes and
+       reads on every shared-memory port beside random cache traffic
+   * - ``acq_latency``, ``rel_latency``
+     - Section 6
+   * - ``hit_bw``, ``miss_bw``
+     - Section 6 (``_long`` in the full builds)
+
+The D builds also offer a transfer on the host port from reset until the SM
+ports open and fail if it is taken, and every build fails if ``o_apb_pready``
+is high in reset.
+
+5. Litmus tests
+===============
+
+Each round runs the nine pairs of scopes at once on separate warps and fresh
+lines, once with all threads on one SM and, where there are several SMs,
+once with the threads on different SMs. Each thread may first load its lines
+at CTA scope, so stale L1 copies exist, and starts after a random delay. Every
+load is also judged by the reference model. The histogram of outcomes (1 where
+a load saw the new value) is printed per litmus, scope pair and placement.
+
+The table gives each litmus, with scopes A and B, and the outcome that must
+never appear.
+
+.. list-table:: Litmus tests
+   :header-rows: 1
+
+   * - Test
+     - Threads
+     - Forbidden outcome
+     - When
+   * - MP
+     - ``st x; rel A; st y`` / ``ld y; acq B; ld x``
+     - 1 0
+     - A and B both cover the two threads
+   * - SB
+     - ``st x; rel A; acq A; ld y`` / ``st y; rel B; acq B; ld x``
+     - 0 0
+     - A and B both cover the two threads
+   * - WRC
+     - ``st x`` / ``ld x; rel A; st y`` / ``ld y; acq B; ld x``
+     - 1 1 0
+     - A and B both cover threads 2 and 3
+   * - IRIW
+     - ``st x`` / ``st y`` / ``ld x; acq A; ld y`` / ``ld y; acq B; ld x``
+     - 1 0 1 0
+     - A and B both cover all four threads
+   * - CoRR
+     - ``st x`` / ``ld x (A); ld x (B)``
+     - 1 0
+     - Always
+
+A scope covers a set of threads when it is GPU or SYS, or when it is CTA and
+all the threads run on one SM. Loads and stores of a thread use the scope of
+its fence. SB and IRIW are forbidden here because each release completes
+only after its stores reached L2 (or the L1 ordering point for CTA scope
+within one SM), and each acquire makes the following loads read from that
+point.
+
+6. Measurements
+===============
+
+Each measurement prints its figure and fails when the figure misses its
+target. Measurement runs keep response ready high and inject no memory
+stalls.
+
+.. list-table:: Measurements
+   :header-rows: 1
+
+   * - Test
+     - Target
+     - Method
+   * - ``hit_bw``
+     - At least 85% of ``NUM_SM`` x 32 B/clk
+     - A warm-up pass loads ``64 x NUM_SLICE`` lines into L2. Then every SM
+       keeps 48 GPU-scope whole-line loads of random lines of that set in
+       flight. Bytes answered at the SM ports over 4,000 cycles, from 1,000
+       cycles after the start.
+   * - ``miss_bw``
+     - At least 80% of 32 B/clk on one memory port
+     - Up to four SMs stream GPU-scope whole-line loads of distinct new lines
+       that all map to slice 0, 64 in flight each, memory latency fixed at
+       300. R beats on port 0 over 6,000 cycles, from 2,000 cycles after the
+       start.
+   * - ``acq_latency``
+     - At most 4 cycles
+     - GPU and SYS acquires, some behind an outstanding load. Response cycle
+       minus the later of acceptance and the answer to the warp's load.
+   * - ``rel_latency``
+     - At most 10 cycles
+     - One to four stores from different warps of one SM, then a GPU or SYS
+       release. Response cycle minus the last store response, which is the
+       SM-port view of the last L2 acknowledge.
+
+7. Cover points
+===============
+
+The cover points below are reached by the tests named. They are counted from
+the test logs and the reference model's statistics until coverage collection
+runs on the top level.
+
+.. list-table:: Cover points
+   :header-rows: 1
+
+   * - Cover point
+     - Test
+   * - Load of own store at each scope, full and partial line
+     - ``directed``, ``rand_*``
+   * - Partial-sector store, then a read miss merging with it
+     - ``directed``
+   * - Release and acquire at each of nine scope pairs, one and two SMs
+     - ``directed``, ``litmus_*``
+   * - Stale L1 copy present when an acquire runs
+     - ``litmus_*``, ``mp_interleave``
+   * - L2 eviction with dirty bytes and write-back
+     - ``rand_large``
+   * - Every integer atomic at 32 and 64 bits, fp32 add
+     - ``atomic``
+   * - Same-word atomics from every SM
+     - ``atomic``
+   * - Each malformed request kind
+     - ``malformed``
+   * - Memory read error, SLVERR and DECERR
+     - ``mem_err``
+   * - Response, request and memory backpressure together
+     - ``rand_bp``
+   * - Reset in mid-traffic, request in the first cycle after reset
+     - ``reset_mid``
+   * - Every carveout code, shared memory beside cache traffic
+     - ``smem``
+   * - 16 acquires in consecutive cycles under a hit stream
+     - ``acq_storm``
+
+8. Not yet covered
+==================
+
+The host port of variant D and the system port of variant I are not built,
+so there are no host-traffic tests, no tests of host-coherent lines, and no
+AXI5 atomics on the system port; the variant I builds run the same tests as
+D with ``hc`` clear. Reconfiguration (way repartitioning, bucket migration,
+carveout change under traffic) and the isolation target are not tested at the
+top level. fp16x2 atomics are left to the slice testbench. The memory model
+does not yet interleave R beats of different IDs.
