@@ -73,7 +73,7 @@ module pbl_l1_fence
   scope_e  [     NUM_WARP-1:0]                                    fscope_r;
   fence_e  [     NUM_WARP-1:0]                                    ftype_r;
   logic    [     NUM_WARP-1:0][     NUM_GEN-1:0]                  gen_wait_r;
-  logic    [     NUM_WARP-1:0][ SLICE_CNT_W-1:0]                  tok_cnt_r;
+  logic    [     NUM_WARP-1:0][ SLICE_CNT_W-1:0]                  token_cnt_r;
   logic    [     NUM_WARP-1:0][             1:0][ LOAD_CNT_W-1:0] load_cnt_r;
   logic    [     NUM_WARP-1:0][             1:0][STORE_CNT_W-1:0] store_cnt_r;
   logic    [      NUM_GEN-1:0][   GEN_CNT_W-1:0]                  gen_cnt_r;
@@ -102,9 +102,9 @@ module pbl_l1_fence
   logic    [     NUM_WARP-1:0]                                    done_grant;
   logic    [       WARP_W-1:0]                                    done_idx;
   logic                                                           done_valid;
-  logic    [     NUM_WARP-1:0]                                    tok_req;
-  logic    [     NUM_WARP-1:0]                                    tok_grant;
-  logic                                                           tok_any;
+  logic    [     NUM_WARP-1:0]                                    token_req;
+  logic    [     NUM_WARP-1:0]                                    token_grant;
+  logic                                                           token_any;
   logic    [      NUM_GEN-1:0]                                    gen_busy;
   logic                                                           bump_allowed;
   logic                                                           bump;
@@ -134,7 +134,7 @@ module pbl_l1_fence
         cond_met[warp] = load_zero[warp] && ((gen_wait_r[warp] & gen_busy) == '0);
       end
       bump_eligible[warp] = (fstate_r[warp] == F_BUMP) ||
-          ((fstate_r[warp] == F_TOKWAIT) && (tok_cnt_r[warp] == '0)) ||
+          ((fstate_r[warp] == F_TOKWAIT) && (token_cnt_r[warp] == '0)) ||
           ((fstate_r[warp] == F_WAIT) && is_gpu_acq[warp] && cond_met[warp]);
       // A fence can answer in the cycle its condition is met or its bump is made,
       // because the epoch register changes on the same edge as the response.
@@ -142,7 +142,7 @@ module pbl_l1_fence
       done_req[warp] = (fstate_r[warp] == F_DONE) || (bump_eligible[warp] && bump) ||
           ((fstate_r[warp] == F_WAIT) && cond_met[warp] && !is_gpu_acq[warp] &&
            !is_sys_token[warp]);
-      tok_req[warp] = (fstate_r[warp] == F_TOKEN);
+      token_req[warp] = (fstate_r[warp] == F_TOKEN);
       o_fence_busy[warp] = (fstate_r[warp] != F_IDLE);
     end
   end
@@ -192,17 +192,17 @@ module pbl_l1_fence
 
   pbl_rr_arb #(
       .N(NUM_WARP)
-  ) u_tok_arb (
+  ) u_token_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (tok_req),
+      .i_req      (token_req),
       .i_advance  (i_tok_ready),
-      .o_grant    (tok_grant),
+      .o_grant    (token_grant),
       .o_grant_idx(o_tok_warp),
-      .o_valid    (tok_any)
+      .o_valid    (token_any)
   );
 
-  assign o_tok_valid = tok_any;
+  assign o_tok_valid = token_any;
 
   // ---------------------------------------------------------------------------
   // Fence table
@@ -234,10 +234,10 @@ module pbl_l1_fence
               if (bump) fstate_r[warp] <= F_DONE;
             end
             F_TOKEN: begin
-              if (tok_grant[warp] && i_tok_ready) fstate_r[warp] <= F_TOKWAIT;
+              if (token_grant[warp] && i_tok_ready) fstate_r[warp] <= F_TOKWAIT;
             end
             F_TOKWAIT: begin
-              if (tok_cnt_r[warp] == '0) fstate_r[warp] <= bump ? F_DONE : F_BUMP;
+              if (token_cnt_r[warp] == '0) fstate_r[warp] <= bump ? F_DONE : F_BUMP;
             end
             F_IDLE: begin
               if (i_acc_fence && (i_acc_warp == WARP_W'(warp))) fstate_r[warp] <= F_WAIT;
@@ -254,10 +254,10 @@ module pbl_l1_fence
   always_ff @(posedge i_clk) begin
     for (int warp = 0; warp < NUM_WARP; warp++) begin
       gen_wait_r[warp] <= gen_wait_r[warp] & gen_busy;
-      if (tok_grant[warp] && i_tok_ready) begin
-        tok_cnt_r[warp] <= SLICE_CNT_W'(NUM_SLICE);
+      if (token_grant[warp] && i_tok_ready) begin
+        token_cnt_r[warp] <= SLICE_CNT_W'(NUM_SLICE);
       end else if (i_tok_answer && (i_tok_answer_warp == WARP_W'(warp))) begin
-        tok_cnt_r[warp] <= tok_cnt_r[warp] - 1'b1;
+        token_cnt_r[warp] <= token_cnt_r[warp] - 1'b1;
       end
     end
     if (i_acc_fence) begin
@@ -384,7 +384,7 @@ module pbl_l1_fence
   a_token_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_tok_answer |-> ((fstate_r[i_tok_answer_warp] == F_TOKWAIT) &&
-                        (tok_cnt_r[i_tok_answer_warp] != '0)));
+                        (token_cnt_r[i_tok_answer_warp] != '0)));
   a_bump_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bump |=> !bump);
   a_epoch_free :

@@ -55,18 +55,18 @@ module pbl_l1_out
     output logic                          o_idle
 );
 
-  localparam int QPTR_W = $clog2(OUTQ_DEPTH);
-  localparam int QCNT_W = QPTR_W + 1;
+  localparam int QUEUE_PTR_W = $clog2(OUTQ_DEPTH);
+  localparam int QUEUE_CNT_W = QUEUE_PTR_W + 1;
   localparam int SLOT_CNT_W = SLOT_W + 1;
   localparam int CREDIT_W = $clog2(XBAR_IN_DEPTH + 1);
 
   // ---------------------------------------------------------------------------
   // Outbound queue
   // ---------------------------------------------------------------------------
-  l1_outq_t   [  OUTQ_DEPTH-1:0] q_r;
-  logic       [      QPTR_W-1:0] q_wr_r;
-  logic       [      QPTR_W-1:0] q_rd_r;
-  logic       [      QCNT_W-1:0] q_cnt_r;
+  l1_outq_t   [  OUTQ_DEPTH-1:0] queue_r;
+  logic       [ QUEUE_PTR_W-1:0] queue_wr_r;
+  logic       [ QUEUE_PTR_W-1:0] queue_rd_r;
+  logic       [ QUEUE_CNT_W-1:0] queue_cnt_r;
   logic       [  NUM_SECTOR-1:0] sent_r;
   logic                          data_ok_r;
   logic       [      SLOT_W-1:0] slot_wr_r;
@@ -74,8 +74,8 @@ module pbl_l1_out
   logic                          xreq_valid_r;
   xreq_flit_t                    xreq_r;
 
-  logic                          q_push;
-  l1_outq_t                      q_push_entry;
+  logic                          queue_push;
+  l1_outq_t                      queue_push_entry;
   l1_outq_t                      head;
   logic                          head_valid;
   logic                          needs_data;
@@ -88,28 +88,28 @@ module pbl_l1_out
   logic                          send;
   logic                          pop;
   logic                          head_from_push;
-  logic       [      QPTR_W-1:0] q_rd_inc;
+  logic       [ QUEUE_PTR_W-1:0] queue_rd_inc;
   logic       [      SLOT_W-1:0] slot_raddr;
   logic       [ SLOT_DATA_W-1:0] slot_rdata;
   logic       [      LINE_W-1:0] row_data;
   logic       [  LINE_BYTES-1:0] row_mask;
   xreq_flit_t                    flit;
 
-  assign head        = q_r[q_rd_r];
-  assign head_valid  = (q_cnt_r != '0);
-  assign q_rd_inc    = q_rd_r + 1'b1;
+  assign head         = queue_r[queue_rd_r];
+  assign head_valid   = (queue_cnt_r != '0);
+  assign queue_rd_inc = queue_rd_r + 1'b1;
 
-  assign o_tok_ready = (q_cnt_r != QCNT_W'(OUTQ_DEPTH));
-  assign o_enq_ready = o_tok_ready && !i_tok_valid;
-  assign q_push      = (i_tok_valid && o_tok_ready) || (i_enq_valid && o_enq_ready);
+  assign o_tok_ready  = (queue_cnt_r != QUEUE_CNT_W'(OUTQ_DEPTH));
+  assign o_enq_ready  = o_tok_ready && !i_tok_valid;
+  assign queue_push   = (i_tok_valid && o_tok_ready) || (i_enq_valid && o_enq_ready);
 
   always_comb begin
-    q_push_entry = i_enq;
+    queue_push_entry = i_enq;
     if (i_tok_valid) begin
-      q_push_entry       = '0;
-      q_push_entry.kind  = XREQ_TOKEN;
-      q_push_entry.txn   = {TXN_TOKEN, i_tok_warp};
-      q_push_entry.scope = SCOPE_SYS;
+      queue_push_entry       = '0;
+      queue_push_entry.kind  = XREQ_TOKEN;
+      queue_push_entry.txn   = {TXN_TOKEN, i_tok_warp};
+      queue_push_entry.scope = SCOPE_SYS;
     end
   end
 
@@ -130,15 +130,15 @@ module pbl_l1_out
   assign last_flit      = (head.kind != XREQ_STORE) || ((remaining & ~cur_onehot) == '0);
   assign send           = head_valid && credit_avail && (!needs_data || data_ok_r);
   assign pop            = send && last_flit;
-  assign head_from_push = (q_cnt_r == '0) || (pop && (q_cnt_r == QCNT_W'(1)));
+  assign head_from_push = (queue_cnt_r == '0) || (pop && (queue_cnt_r == QUEUE_CNT_W'(1)));
 
   // Read the slot of the entry that will be the head next cycle, including one
   // pushed into an empty queue, so a store leaves without a bubble.
   always_comb begin
     if (head_from_push) begin
-      slot_raddr = q_push_entry.slot;
+      slot_raddr = queue_push_entry.slot;
     end else if (pop) begin
-      slot_raddr = q_r[q_rd_inc].slot;
+      slot_raddr = queue_r[queue_rd_inc].slot;
     end else begin
       slot_raddr = head.slot;
     end
@@ -194,25 +194,25 @@ module pbl_l1_out
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      q_wr_r       <= '0;
-      q_rd_r       <= '0;
-      q_cnt_r      <= '0;
+      queue_wr_r   <= '0;
+      queue_rd_r   <= '0;
+      queue_cnt_r  <= '0;
       sent_r       <= '0;
       data_ok_r    <= 1'b0;
       slot_wr_r    <= '0;
       slot_cnt_r   <= '0;
       xreq_valid_r <= 1'b0;
     end else begin
-      if (q_push) q_wr_r <= q_wr_r + 1'b1;
-      if (pop) q_rd_r <= q_rd_inc;
-      q_cnt_r <= q_cnt_r + QCNT_W'(q_push) - QCNT_W'(pop);
+      if (queue_push) queue_wr_r <= queue_wr_r + 1'b1;
+      if (pop) queue_rd_r <= queue_rd_inc;
+      queue_cnt_r <= queue_cnt_r + QUEUE_CNT_W'(queue_push) - QUEUE_CNT_W'(pop);
 
       if (pop) begin
         sent_r <= '0;
       end else if (send) begin
         sent_r <= sent_r | cur_onehot;
       end
-      data_ok_r <= head_from_push ? q_push : (pop ? (q_cnt_r >= QCNT_W'(2)) : head_valid);
+      data_ok_r <= head_from_push ? queue_push : (pop ? (queue_cnt_r >= QUEUE_CNT_W'(2)) : head_valid);
 
       if (i_slot_alloc) slot_wr_r <= slot_wr_r + 1'b1;
       slot_cnt_r   <= slot_cnt_r + SLOT_CNT_W'(i_slot_alloc) - SLOT_CNT_W'(pop && needs_data);
@@ -222,7 +222,7 @@ module pbl_l1_out
   end
 
   always_ff @(posedge i_clk) begin
-    if (q_push) q_r[q_wr_r] <= q_push_entry;
+    if (queue_push) queue_r[queue_wr_r] <= queue_push_entry;
     if (send) xreq_r <= flit;
   end
 
@@ -234,14 +234,14 @@ module pbl_l1_out
   // ---------------------------------------------------------------------------
   // Store table
   // ---------------------------------------------------------------------------
-  logic [  NUM_STORE-1:0]                 st_valid_r;
-  logic [  NUM_STORE-1:0]                 st_done_r;
-  logic [  NUM_STORE-1:0][    WARP_W-1:0] st_warp_r;
-  logic [  NUM_STORE-1:0][ REQ_TAG_W-1:0] st_tag_r;
-  logic [  NUM_STORE-1:0][SECTOR_IDX_W:0] st_left_r;
-  logic [  NUM_STORE-1:0][     GEN_W-1:0] st_gen_r;
-  logic [  NUM_STORE-1:0]                 st_err_r;
-  logic [STORE_IDX_W-1:0]                 st_rsp_idx;
+  logic [  NUM_STORE-1:0]                 store_valid_r;
+  logic [  NUM_STORE-1:0]                 store_done_r;
+  logic [  NUM_STORE-1:0][    WARP_W-1:0] store_warp_r;
+  logic [  NUM_STORE-1:0][ REQ_TAG_W-1:0] store_tag_r;
+  logic [  NUM_STORE-1:0][SECTOR_IDX_W:0] store_left_r;
+  logic [  NUM_STORE-1:0][     GEN_W-1:0] store_gen_r;
+  logic [  NUM_STORE-1:0]                 store_err_r;
+  logic [STORE_IDX_W-1:0]                 store_rsp_idx;
   logic [STORE_IDX_W-1:0]                 ack_idx;
   logic                                   ack_valid;
   logic [ SECTOR_IDX_W:0]                 store_count;
@@ -257,54 +257,55 @@ module pbl_l1_out
     o_store_free_valid = 1'b0;
     o_store_free_idx   = '0;
     o_store_rsp_valid  = 1'b0;
-    st_rsp_idx         = '0;
+    store_rsp_idx      = '0;
     for (int idx = NUM_STORE - 1; idx >= 0; idx--) begin
-      if (!st_valid_r[idx]) begin
+      if (!store_valid_r[idx]) begin
         o_store_free_valid = 1'b1;
         o_store_free_idx   = STORE_IDX_W'(idx);
       end
-      if (st_done_r[idx]) begin
+      if (store_done_r[idx]) begin
         o_store_rsp_valid = 1'b1;
-        st_rsp_idx        = STORE_IDX_W'(idx);
+        store_rsp_idx     = STORE_IDX_W'(idx);
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      st_valid_r <= '0;
-      st_done_r  <= '0;
+      store_valid_r <= '0;
+      store_done_r  <= '0;
     end else begin
-      if (ack_valid && (st_left_r[ack_idx] == (SECTOR_IDX_W + 1)'(1))) st_done_r[ack_idx] <= 1'b1;
+      if (ack_valid && (store_left_r[ack_idx] == (SECTOR_IDX_W + 1)'(1)))
+        store_done_r[ack_idx] <= 1'b1;
       if (o_store_rsp_valid && i_store_rsp_grant) begin
-        st_valid_r[st_rsp_idx] <= 1'b0;
-        st_done_r[st_rsp_idx]  <= 1'b0;
+        store_valid_r[store_rsp_idx] <= 1'b0;
+        store_done_r[store_rsp_idx]  <= 1'b0;
       end
-      if (i_store_alloc) st_valid_r[o_store_free_idx] <= 1'b1;
+      if (i_store_alloc) store_valid_r[o_store_free_idx] <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (ack_valid) begin
-      st_left_r[ack_idx] <= st_left_r[ack_idx] - 1'b1;
-      if (i_xrsp.hdr.err != ERR_NONE) st_err_r[ack_idx] <= 1'b1;
+      store_left_r[ack_idx] <= store_left_r[ack_idx] - 1'b1;
+      if (i_xrsp.hdr.err != ERR_NONE) store_err_r[ack_idx] <= 1'b1;
     end
     if (i_store_alloc) begin
-      st_warp_r[o_store_free_idx] <= i_alloc_warp;
-      st_tag_r[o_store_free_idx]  <= i_alloc_tag;
-      st_left_r[o_store_free_idx] <= store_count;
-      st_gen_r[o_store_free_idx]  <= i_store_gen;
-      st_err_r[o_store_free_idx]  <= 1'b0;
+      store_warp_r[o_store_free_idx] <= i_alloc_warp;
+      store_tag_r[o_store_free_idx]  <= i_alloc_tag;
+      store_left_r[o_store_free_idx] <= store_count;
+      store_gen_r[o_store_free_idx]  <= i_store_gen;
+      store_err_r[o_store_free_idx]  <= 1'b0;
     end
   end
 
-  assign o_store_acked        = ack_valid && (st_left_r[ack_idx] == (SECTOR_IDX_W + 1)'(1));
-  assign o_store_acked_gen    = st_gen_r[ack_idx];
+  assign o_store_acked        = ack_valid && (store_left_r[ack_idx] == (SECTOR_IDX_W + 1)'(1));
+  assign o_store_acked_gen    = store_gen_r[ack_idx];
 
   assign o_store_rsp.rsp.op   = SM_STORE;
-  assign o_store_rsp.rsp.warp = st_warp_r[st_rsp_idx];
-  assign o_store_rsp.rsp.tag  = st_tag_r[st_rsp_idx];
-  assign o_store_rsp.rsp.err  = st_err_r[st_rsp_idx] ? ERR_DATA : ERR_NONE;
+  assign o_store_rsp.rsp.warp = store_warp_r[store_rsp_idx];
+  assign o_store_rsp.rsp.tag  = store_tag_r[store_rsp_idx];
+  assign o_store_rsp.rsp.err  = store_err_r[store_rsp_idx] ? ERR_DATA : ERR_NONE;
   assign o_store_rsp.rsp.data = '0;
   assign o_store_rsp.counted  = 1'b0;
   assign o_store_rsp.phase    = 1'b0;
@@ -312,15 +313,15 @@ module pbl_l1_out
   // ---------------------------------------------------------------------------
   // Atomic table
   // ---------------------------------------------------------------------------
-  logic [  NUM_ATOMIC-1:0]                at_valid_r;
-  logic [  NUM_ATOMIC-1:0]                at_done_r;
-  logic [  NUM_ATOMIC-1:0][   WARP_W-1:0] at_warp_r;
-  logic [  NUM_ATOMIC-1:0][REQ_TAG_W-1:0] at_tag_r;
-  logic [  NUM_ATOMIC-1:0]                at_phase_r;
-  logic [  NUM_ATOMIC-1:0]                at_64_r;
-  logic [  NUM_ATOMIC-1:0][   WORD_W-1:0] at_old_r;
-  logic [  NUM_ATOMIC-1:0]                at_err_r;
-  logic [ATOMIC_IDX_W-1:0]                at_rsp_idx;
+  logic [  NUM_ATOMIC-1:0]                atomic_valid_r;
+  logic [  NUM_ATOMIC-1:0]                atomic_done_r;
+  logic [  NUM_ATOMIC-1:0][   WARP_W-1:0] atomic_warp_r;
+  logic [  NUM_ATOMIC-1:0][REQ_TAG_W-1:0] atomic_tag_r;
+  logic [  NUM_ATOMIC-1:0]                atomic_phase_r;
+  logic [  NUM_ATOMIC-1:0]                atomic_64_r;
+  logic [  NUM_ATOMIC-1:0][   WORD_W-1:0] atomic_old_r;
+  logic [  NUM_ATOMIC-1:0]                atomic_err_r;
+  logic [ATOMIC_IDX_W-1:0]                atomic_rsp_idx;
   logic [ATOMIC_IDX_W-1:0]                amo_idx;
   logic                                   amo_valid;
   logic [      WORD_W-1:0]                old_value;
@@ -332,56 +333,56 @@ module pbl_l1_out
     o_atomic_free_valid = 1'b0;
     o_atomic_free_idx   = '0;
     o_atomic_rsp_valid  = 1'b0;
-    at_rsp_idx          = '0;
+    atomic_rsp_idx      = '0;
     for (int idx = NUM_ATOMIC - 1; idx >= 0; idx--) begin
-      if (!at_valid_r[idx]) begin
+      if (!atomic_valid_r[idx]) begin
         o_atomic_free_valid = 1'b1;
         o_atomic_free_idx   = ATOMIC_IDX_W'(idx);
       end
-      if (at_done_r[idx]) begin
+      if (atomic_done_r[idx]) begin
         o_atomic_rsp_valid = 1'b1;
-        at_rsp_idx         = ATOMIC_IDX_W'(idx);
+        atomic_rsp_idx     = ATOMIC_IDX_W'(idx);
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      at_valid_r <= '0;
-      at_done_r  <= '0;
+      atomic_valid_r <= '0;
+      atomic_done_r  <= '0;
     end else begin
-      if (amo_valid) at_done_r[amo_idx] <= 1'b1;
+      if (amo_valid) atomic_done_r[amo_idx] <= 1'b1;
       if (o_atomic_rsp_valid && i_atomic_rsp_grant) begin
-        at_valid_r[at_rsp_idx] <= 1'b0;
-        at_done_r[at_rsp_idx]  <= 1'b0;
+        atomic_valid_r[atomic_rsp_idx] <= 1'b0;
+        atomic_done_r[atomic_rsp_idx]  <= 1'b0;
       end
-      if (i_atomic_alloc) at_valid_r[o_atomic_free_idx] <= 1'b1;
+      if (i_atomic_alloc) atomic_valid_r[o_atomic_free_idx] <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (amo_valid) begin
-      at_old_r[amo_idx] <= i_xrsp.data[WORD_W-1:0];
-      at_err_r[amo_idx] <= (i_xrsp.hdr.err != ERR_NONE);
+      atomic_old_r[amo_idx] <= i_xrsp.data[WORD_W-1:0];
+      atomic_err_r[amo_idx] <= (i_xrsp.hdr.err != ERR_NONE);
     end
     if (i_atomic_alloc) begin
-      at_warp_r[o_atomic_free_idx]  <= i_alloc_warp;
-      at_tag_r[o_atomic_free_idx]   <= i_alloc_tag;
-      at_phase_r[o_atomic_free_idx] <= i_alloc_phase;
-      at_64_r[o_atomic_free_idx]    <= i_atomic_64;
+      atomic_warp_r[o_atomic_free_idx]  <= i_alloc_warp;
+      atomic_tag_r[o_atomic_free_idx]   <= i_alloc_tag;
+      atomic_phase_r[o_atomic_free_idx] <= i_alloc_phase;
+      atomic_64_r[o_atomic_free_idx]    <= i_atomic_64;
     end
   end
 
-  assign old_value = at_64_r[at_rsp_idx] ? at_old_r[at_rsp_idx]
-                                         : {32'b0, at_old_r[at_rsp_idx][31:0]};
+  assign old_value = atomic_64_r[atomic_rsp_idx] ? atomic_old_r[atomic_rsp_idx]
+                                         : {32'b0, atomic_old_r[atomic_rsp_idx][31:0]};
 
   assign o_atomic_rsp.rsp.op = SM_ATOMIC;
-  assign o_atomic_rsp.rsp.warp = at_warp_r[at_rsp_idx];
-  assign o_atomic_rsp.rsp.tag = at_tag_r[at_rsp_idx];
-  assign o_atomic_rsp.rsp.err = at_err_r[at_rsp_idx] ? ERR_DATA : ERR_NONE;
+  assign o_atomic_rsp.rsp.warp = atomic_warp_r[atomic_rsp_idx];
+  assign o_atomic_rsp.rsp.tag = atomic_tag_r[atomic_rsp_idx];
+  assign o_atomic_rsp.rsp.err = atomic_err_r[atomic_rsp_idx] ? ERR_DATA : ERR_NONE;
   assign o_atomic_rsp.rsp.data = {{(LINE_W - WORD_W) {1'b0}}, old_value};
   assign o_atomic_rsp.counted = 1'b1;
-  assign o_atomic_rsp.phase = at_phase_r[at_rsp_idx];
+  assign o_atomic_rsp.phase = atomic_phase_r[atomic_rsp_idx];
 
   // ---------------------------------------------------------------------------
   // Token answers
@@ -389,8 +390,8 @@ module pbl_l1_out
   assign o_tok_answer = i_xrsp_valid && (i_xrsp.hdr.kind == XRSP_TOKEN);
   assign o_tok_answer_warp = i_xrsp.hdr.txn[WARP_W-1:0];
 
-  assign o_idle = (q_cnt_r == '0) && !xreq_valid_r && (st_valid_r == '0) &&
-      (at_valid_r == '0) && (slot_cnt_r == '0) && (credit_count == CREDIT_W'(XBAR_IN_DEPTH));
+  assign o_idle = (queue_cnt_r == '0) && !xreq_valid_r && (store_valid_r == '0) &&
+      (atomic_valid_r == '0) && (slot_cnt_r == '0) && (credit_count == CREDIT_W'(XBAR_IN_DEPTH));
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -398,7 +399,7 @@ module pbl_l1_out
 `ifndef SYNTHESIS
   a_q_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      q_push |-> (q_cnt_r != QCNT_W'(OUTQ_DEPTH)));
+      queue_push |-> (queue_cnt_r != QUEUE_CNT_W'(OUTQ_DEPTH)));
   a_slot_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_alloc |-> o_slot_avail);
   a_slot_no_underflow :
@@ -410,16 +411,16 @@ module pbl_l1_out
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_atomic_alloc |-> o_atomic_free_valid);
   a_ack_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ack_valid |-> (st_valid_r[ack_idx] && !st_done_r[ack_idx] && (st_left_r[ack_idx] != '0)));
+      ack_valid |-> (store_valid_r[ack_idx] && !store_done_r[ack_idx] && (store_left_r[ack_idx] != '0)));
   a_amo_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      amo_valid |-> (at_valid_r[amo_idx] && !at_done_r[amo_idx]));
+      amo_valid |-> (atomic_valid_r[amo_idx] && !atomic_done_r[amo_idx]));
   a_store_has_sector :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (head_valid && (head.kind == XREQ_STORE)) |-> (head.sector_mask != '0));
   a_data_slot_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (send && !pop) |=> (q_rd_r == $past(
-      q_rd_r
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (send && !pop) |=> (queue_rd_r == $past(
+      queue_rd_r
   )));
 `endif
 

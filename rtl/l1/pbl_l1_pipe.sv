@@ -104,7 +104,7 @@ module pbl_l1_pipe
   logic                                                    p3_present_r;
   logic                                                    p3_hit_r;
   logic       [    L1_WAY_W-1:0]                           p3_way_r;
-  logic       [  NUM_SECTOR-1:0]                           p3_sv_r;
+  logic       [  NUM_SECTOR-1:0]                           p3_sectors_r;
   logic                                                    p3_use_rr_r;
   logic       [    L1_MSHRS-1:0]                           p3_match_r;
   logic                                                    p3_cand_valid_r;
@@ -137,10 +137,10 @@ module pbl_l1_pipe
   logic       [     L1_WAYS-1:0]                           tag_wen;
   logic       [    L1_SET_W-1:0]                           tag_waddr;
   tag_entry_t                                              tag_wdata;
-  logic                                                    wrl_valid_r;
-  logic       [    L1_SET_W-1:0]                           wrl_set_r;
-  logic       [    L1_WAY_W-1:0]                           wrl_way_r;
-  tag_entry_t                                              wrl_entry_r;
+  logic                                                    last_wr_valid_r;
+  logic       [    L1_SET_W-1:0]                           last_wr_set_r;
+  logic       [    L1_WAY_W-1:0]                           last_wr_way_r;
+  tag_entry_t                                              last_wr_entry_r;
 
   // ---------------------------------------------------------------------------
   // P0 request decode
@@ -345,7 +345,7 @@ module pbl_l1_pipe
   logic       [   L1_WAYS-1:0] p2_match;
   logic                        p2_present;
   logic       [  L1_WAY_W-1:0] p2_hit_way;
-  logic       [NUM_SECTOR-1:0] p2_sv;
+  logic       [NUM_SECTOR-1:0] p2_sectors;
   logic                        p2_free_found;
   logic       [  L1_WAY_W-1:0] p2_free_way;
   logic       [  L1_WAY_W-1:0] rr_way;
@@ -372,22 +372,22 @@ module pbl_l1_pipe
     p2_free_found = 1'b0;
     p2_free_way   = '0;
     for (int way = 0; way < L1_WAYS; way++) begin
-      logic               lv;
-      logic [EPOCH_W-1:0] ep;
+      logic               line_valid;
+      logic [EPOCH_W-1:0] line_epoch;
       p2_entry[way] = tag_rdata[way];
-      if (wrl_valid_r && (wrl_set_r == p2_set) && (wrl_way_r == L1_WAY_W'(way))) begin
-        p2_entry[way] = wrl_entry_r;
+      if (last_wr_valid_r && (last_wr_set_r == p2_set) && (last_wr_way_r == L1_WAY_W'(way))) begin
+        p2_entry[way] = last_wr_entry_r;
       end
-      lv = line_valid_r[p2_set][way];
-      ep = line_epoch_r[p2_set][way];
+      line_valid = line_valid_r[p2_set][way];
+      line_epoch = line_epoch_r[p2_set][way];
       if (p3_valid_r && (p3_set == p2_set) && (p3_way_r == L1_WAY_W'(way))) begin
         if (p3_tag_we) p2_entry[way] = p3_tag_entry;
         if (p3_inst_open) begin
-          lv = 1'b1;
-          ep = i_epoch;
+          line_valid = 1'b1;
+          line_epoch = i_epoch;
         end
       end
-      p2_live[way]  = lv && (ep == i_epoch) && ((L1_WAY_W + 1)'(way) >= carve_ways);
+      p2_live[way]  = line_valid && (line_epoch == i_epoch) && ((L1_WAY_W + 1)'(way) >= carve_ways);
       p2_match[way] = p2_live[way] && (p2_entry[way][TAG_ENTRY_W-1:NUM_SECTOR] == p2_tag);
     end
     for (int way = L1_WAYS - 1; way >= 0; way--) begin
@@ -400,10 +400,10 @@ module pbl_l1_pipe
         p2_free_way   = L1_WAY_W'(way);
       end
     end
-    p2_sv = p2_present ? p2_entry[p2_hit_way][NUM_SECTOR-1:0] : '0;
+    p2_sectors = p2_present ? p2_entry[p2_hit_way][NUM_SECTOR-1:0] : '0;
     p2_way = p2_present ? p2_hit_way : p2_free_found ? p2_free_way : rr_way;
     p2_hit = p2_present && (p2_op_r.op == OP_LOAD) && (p2_op_r.scope == SCOPE_CTA) &&
-        ((p2_sv & p2_op_r.sector_mask) == p2_op_r.sector_mask);
+        ((p2_sectors & p2_op_r.sector_mask) == p2_op_r.sector_mask);
   end
 
   // MSHR lookup, with the allocation in P3 treated as already made
@@ -426,7 +426,7 @@ module pbl_l1_pipe
       p3_present_r    <= p2_present;
       p3_hit_r        <= p2_hit;
       p3_way_r        <= p2_way;
-      p3_sv_r         <= p2_sv;
+      p3_sectors_r    <= p2_sectors;
       p3_use_rr_r     <= !p2_present && !p2_free_found;
       p3_match_r      <= p2_match_vec;
       p3_cand_valid_r <= p2_cand_valid;
@@ -458,9 +458,9 @@ module pbl_l1_pipe
   // ---------------------------------------------------------------------------
   logic                      p3_cta;
   logic                      p3_merge;
-  logic     [LINE_BYTES-1:0] p3_sv_bytes;
+  logic     [LINE_BYTES-1:0] p3_sector_bytes;
   logic     [LINE_BYTES-1:0] p3_inst_bytes;
-  logic     [NUM_SECTOR-1:0] p3_sv_cleared;
+  logic     [NUM_SECTOR-1:0] p3_sectors_cleared;
   l1_outq_t                  p3_outq;
 
   assign p3_set = p3_op_r.line[L1_SET_W-1:0];
@@ -470,24 +470,24 @@ module pbl_l1_pipe
   assign p3_alloc = (p3_op_r.op == OP_LOAD) && !(p3_cta && p3_hit_r) && !p3_merge;
   assign p3_inst_open = (p3_op_r.op == OP_INSTALL) && i_mshr_open[p3_op_r.mshr] &&
       (p3_op_r.sector_mask != '0);
-  assign p3_sv_cleared = p3_sv_r & ~p3_op_r.sector_mask;
+  assign p3_sectors_cleared = p3_sectors_r & ~p3_op_r.sector_mask;
 
   always_comb begin
     for (int sec = 0; sec < NUM_SECTOR; sec++) begin
-      p3_sv_bytes[sec*SECTOR_BYTES+:SECTOR_BYTES]   = p3_sv_r[sec] ? '1 : '0;
-      p3_inst_bytes[sec*SECTOR_BYTES+:SECTOR_BYTES] = p3_op_r.sector_mask[sec] ? '1 : '0;
+      p3_sector_bytes[sec*SECTOR_BYTES+:SECTOR_BYTES] = p3_sectors_r[sec] ? '1 : '0;
+      p3_inst_bytes[sec*SECTOR_BYTES+:SECTOR_BYTES]   = p3_op_r.sector_mask[sec] ? '1 : '0;
     end
   end
 
   // Tag writes: install, or sector invalidation by an atomic or a scoped load
   always_comb begin
     p3_tag_we    = 1'b0;
-    p3_tag_entry = {p3_op_r.line[LINE_ADDR_W-1:L1_SET_W], p3_sv_cleared};
+    p3_tag_entry = {p3_op_r.line[LINE_ADDR_W-1:L1_SET_W], p3_sectors_cleared};
     if (p3_op_r.op == OP_INSTALL) begin
       p3_tag_we    = p3_inst_open;
-      p3_tag_entry = {p3_op_r.line[LINE_ADDR_W-1:L1_SET_W], p3_sv_r | p3_op_r.sector_mask};
+      p3_tag_entry = {p3_op_r.line[LINE_ADDR_W-1:L1_SET_W], p3_sectors_r | p3_op_r.sector_mask};
     end else if ((p3_op_r.op == OP_ATOMIC) || ((p3_op_r.op == OP_LOAD) && !p3_cta)) begin
-      p3_tag_we = p3_present_r && ((p3_sv_r & p3_op_r.sector_mask) != '0);
+      p3_tag_we = p3_present_r && ((p3_sectors_r & p3_op_r.sector_mask) != '0);
     end
   end
 
@@ -545,7 +545,7 @@ module pbl_l1_pipe
   assign o_data_way = p3_way_r;
   assign o_data_set = p3_set;
   assign o_data_bytes = (p3_op_r.op == OP_INSTALL) ? p3_inst_bytes
-                                                   : (slot_rdata[LINE_W+:LINE_BYTES] & p3_sv_bytes);
+                                                   : (slot_rdata[LINE_W+:LINE_BYTES] & p3_sector_bytes);
   assign o_data_wdata = (p3_op_r.op == OP_INSTALL) ? i_inst_rdata : slot_rdata[LINE_W-1:0];
 
   // Fence progress
@@ -571,17 +571,17 @@ module pbl_l1_pipe
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wrl_valid_r <= 1'b0;
+      last_wr_valid_r <= 1'b0;
     end else if (adv) begin
-      wrl_valid_r <= p3_valid_r && p3_tag_we;
+      last_wr_valid_r <= p3_valid_r && p3_tag_we;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (adv) begin
-      wrl_set_r   <= p3_set;
-      wrl_way_r   <= p3_way_r;
-      wrl_entry_r <= p3_tag_entry;
+      last_wr_set_r   <= p3_set;
+      last_wr_way_r   <= p3_way_r;
+      last_wr_entry_r <= p3_tag_entry;
     end
   end
 
