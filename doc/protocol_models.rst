@@ -9,14 +9,15 @@ between two L1s, two L2 slices, memory, a host and the migration sequencer, and
 treats any message that its receiver does not expect as an error. The pipeline
 model (``model/pbl_pipelines.m``) runs one slice tag pipeline cycle by cycle
 with its MSHR, pending-write and retry tables, and, in separate programs, the
-L1 pipeline of one SM where fill installs meet stores. Both are checked with rumur, whose C
-output is compiled with ``-O2 -mcx16``, and both run from ``make model``, which
-is not part of CI. Every run is limited to 300 s.
+L1 pipeline of one SM where fill installs meet stores. Both are checked with
+rumur, whose C output is compiled with ``-O2 -mcx16``, and both run from
+``make model``, which is not part of CI. Every run is limited to 300 s.
 
 Each model carries the rules of the specification as its design. A switch
-constant per rule restores the rule that the specification replaced, and
-``make model`` also runs the model with each switch set and requires the
-counterexample to appear, so every check is shown to be able to fail.
+constant per rule puts back the earlier form of the rule, or drops the rule
+where it is new, and ``make model`` also runs the model with each switch set
+and requires the counterexample to appear, so every check is shown to be able
+to fail.
 
 1. Message model
 ================
@@ -51,9 +52,9 @@ The table lists what the message model holds for each unit.
        current.
    * - Fence engine
      - Per warp, the loads not yet answered and the writes not yet
-       acknowledged. Per SM, two write generations with counts. The fence
-       table of the Poblano-L2 architecture plan, section 4, with the SYS
-       acquire order of :doc:`spec`, section 6.
+       acknowledged. Per SM, two write generations with counts. Fences
+       complete as in the fence table of the Poblano-L2 architecture plan,
+       section 4, with the SYS acquire order of :doc:`spec`, section 6.
    * - Crossbar
      - One in-order request queue and one in-order response queue per SM and
        slice pair, four entries each, and a hold queue of three entries per
@@ -65,8 +66,8 @@ The table lists what the message model holds for each unit.
        B response.
    * - Memory and host
      - One byte per address. Memory reads are sampled and delivered as two
-       steps. In variant I both addresses are hc lines and a host agent writes
-       memory directly.
+       steps. In the variant I programs both addresses are hc lines and a
+       host agent writes memory directly.
    * - Variant I hc lines
      - A store becomes a write-through that holds the line's MSHR, updates the
        L2 copy and is acknowledged at the B response. SYS_ACQ drops the hc
@@ -126,7 +127,7 @@ scope.
 
    * - Program
      - Warps
-     - Covers
+     - Exercises
    * - 0 MP, GPU scope
      - SM0 w0: ``st A=1; rel.gpu; st B=1``. SM1 w0: ``ld.gpu B; acq.gpu; ld A``.
        SM1 w1: ``ld A``. Both addresses start in slice 0, and A migrates.
@@ -155,6 +156,10 @@ scope.
      - SM0 w0: ``st A=1; rel.sys; st B=1``. SM1 w0: ``ld.sys B; acq.sys;
        ld A``. SM1 w1: ``ld A``.
      - Write-through acknowledged at B
+   * - 7 GPU-scope poll
+     - SM0 w0: ``st B=1``. SM1 w0: ``ld B; poll.gpu B==1; ld A``. The poll
+       reissues its load until it reads 1.
+     - A polling load must see a store of another SM
 
 1.4 Properties
 --------------
@@ -192,8 +197,11 @@ one SM. The properties are listed in the table below.
    * - Deadlock freedom
      - rumur stuttering deadlock detection. The restart rule is the only
        transition out of the finished state.
+   * - Progress
+     - A liveness property: from every reachable state, a state in which every
+       program has finished can be reached.
 
-Eight covers must also be reached, among them a flip waiting for a write-back
+Nine covers must also be reached, among them a flip waiting for a write-back
 of the moving bucket, four acquires bringing the epoch back with an MSHR
 outstanding, and a SYS_ACQ token waiting for an hc fill.
 
@@ -206,8 +214,9 @@ the L1 and L2 pipelines (each message is handled in one step), way
 repartitioning and partition masks, the maintenance engine, errors, ECC and
 reset. Variant D host traffic through the crossbar is not modelled. Stores to
 an hc line behind an outstanding read or write-through of that line park
-rather than join the target list. Liveness is checked only as deadlock
-freedom: starvation of the scrub or of a release is not.
+rather than join the target list. Progress is checked as the possibility of
+finishing, so starvation of the scrub or of a release under an endless stream
+of bumps or stores is not checked.
 
 2. Pipeline model
 =================
@@ -384,9 +393,9 @@ state.
    * - hc write-through
      - The write-through holds the line's MSHR and reserves its way from
        allocation to the B response. Loads to the line join its target list
-       and are answered from the updated copy. A second store to the line
-       parks until the MSHR is freed, so one line never has two system-port
-       writes outstanding.
+       and are answered from the updated copy. A store to a line with a read
+       or a write-through outstanding parks until the MSHR is freed, so one
+       line never has a read and a write, or two writes, on the system port.
    * - L2 MSHR free
      - An MSHR is freed after the T4 of its last replay, when its target list
        is empty and no request to its line is in T3 or T4. Its way stays
@@ -446,7 +455,7 @@ not check them.
 ==================
 
 Each counterexample below is the shortest trace that rumur reports, with one
-thread, when the switch named restores the replaced rule.
+thread, when the switch named is set.
 
 4.1 SYS acquire bumps the epoch before the tokens
 --------------------------------------------------
@@ -576,6 +585,21 @@ Switch ``L1_P3_FWD_ONLY``, pipeline program 3. The sequence is as follows.
 
 Expected: the store updates the installed line and the load reads 1. Seen: 0.
 
+4.9 GPU-scope loads may hit in the L1
+-------------------------------------
+
+Switch ``OLD_LOAD_SCOPE``, program 7. The sequence is as follows.
+
+#. SM1 w0 loads B and misses. Slice 0 allocates an MSHR and reads B = 0.
+#. SM0 stores B = 1, which joins the L2 target list. The fill answers the load
+   with 0, then the store writes 1.
+#. SM1 installs B = 0 in its L1.
+#. SM1 w0 polls B at GPU scope. Every poll load hits B = 0 in the L1, and no
+   other transition remains.
+
+Expected: the poll reads B from L2 and finishes. Seen: rumur reports a
+deadlock, because the poll repeats the same state for ever.
+
 5. Directed tests
 =================
 
@@ -627,6 +651,11 @@ gives the sequence and the expected result.
        no fill). Partition 1 loads A so that its T1 read falls in the cycle of
        the store's T4 write.
      - Partition 1 hits and reads 1. A is in one way only.
+   * - ``gpu_poll_reads_l2``
+     - SM1 loads B at CTA scope (B = 0 is installed in its L1). SM0 stores
+       B = 1 and gets its acknowledge. SM1 polls B with GPU-scope loads.
+     - The poll reads 1 from L2 within a bounded number of loads, and never
+       hits the L1.
    * - ``l1_p2_fwd_retired``
      - One warp loads A (miss, fill 0). Its store A = 1 is issued so that its
        P1 read falls in the cycle of the install's P3 write, then it loads A.
@@ -652,39 +681,39 @@ the C compile, which takes one to four minutes for the message model. A clean
      - Time
      - Result
    * - ``coherence``
-     - 707,013
-     - 2,710,306
-     - 82 s
-     - no error, 8 covers hit
+     - 707,127
+     - 2,710,529
+     - 171 s
+     - no error, liveness holds, 9 covers hit
    * - ``pipelines``
      - 181,170
      - 307,594
-     - 2 s
+     - 4 s
      - no error, 9 covers hit
    * - ``coherence-old_sys_acq``
-     - 553,996
-     - 2,025,407
-     - 94 s
+     - 554,110
+     - 2,025,630
+     - 114 s
      - counterexample 4.1
    * - ``coherence-no_fill_wait``
-     - 443,953
-     - 1,588,075
-     - 87 s
+     - 444,067
+     - 1,588,298
+     - 118 s
      - counterexample 4.2
    * - ``coherence-no_bump_close``
-     - 373,681
-     - 1,328,956
-     - 86 s
+     - 373,795
+     - 1,329,179
+     - 87 s
      - counterexample 4.3
    * - ``coherence-flip_early``
-     - 20,164
-     - 52,946
-     - 5 s
+     - 20,255
+     - 53,117
+     - 2 s
      - counterexample 4.4
    * - ``coherence-rel_own_only``
-     - 197,537
-     - 660,306
-     - 47 s
+     - 197,651
+     - 660,529
+     - 44 s
      - counterexample 4.5
    * - ``pipelines-t1_lookup_only``
      - 1,733
@@ -694,19 +723,24 @@ the C compile, which takes one to four minutes for the message model. A clean
    * - ``pipelines-one_cycle_fwd``
      - 3,494
      - 5,156
-     - under 1 s
+     - 1 s
      - counterexample 4.7
    * - ``pipelines-l1_p3_fwd_only``
      - 34,721
      - 66,901
-     - 2 s
+     - 3 s
      - counterexample 4.8
+   * - ``coherence-old_load_scope``
+     - 12,384
+     - 31,243
+     - 4 s
+     - counterexample 4.9 (deadlock)
    * - ``pipelines-free_early`` (``make -C model info``)
      - 181,170
      - 307,594
-     - 6 s
+     - 13 s
      - no error (section 3)
 
 The counterexample runs use one thread, so their times are longer than a
-full-thread run would take. No run came near the 300 s limit, so neither model
-was cut down beyond the sizes of sections 1.2 and 2.3.
+full-thread run would take. The longest run took 171 s of the 300 s limit, so
+neither model was cut down beyond the sizes of sections 1.2 and 2.3.

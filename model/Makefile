@@ -16,10 +16,10 @@ BUILD   ?= ../build/model
 # Design runs must finish with no error and every cover hit.
 PASS := coherence pipelines
 
-# Counterexample runs restore one replaced rule and must stop on the
-# named error, which shows that the check can fail.
+# Counterexample runs set one rule switch and must stop on the named
+# error, which shows that the check can fail.
 FAIL := coherence-old_sys_acq coherence-no_fill_wait coherence-no_bump_close \
-        coherence-flip_early coherence-rel_own_only \
+        coherence-flip_early coherence-rel_own_only coherence-old_load_scope \
         pipelines-t1_lookup_only pipelines-one_cycle_fwd pipelines-l1_p3_fwd_only
 
 # Runs that find nothing with the switch set are listed for the record.
@@ -33,6 +33,7 @@ EXPECT_coherence-no_fill_wait   := load returned a value older than a write visi
 EXPECT_coherence-no_bump_close  := load returned a value older than a write visible to it
 EXPECT_coherence-flip_early     := a clean L2 copy of a device line is current
 EXPECT_coherence-rel_own_only   := load returned a value older than a write visible to it
+EXPECT_coherence-old_load_scope := deadlock
 EXPECT_pipelines-t1_lookup_only  := load hit an invalid sector
 EXPECT_pipelines-one_cycle_fwd   := no two ways hold one line
 EXPECT_pipelines-l1_p3_fwd_only  := L1 load returned a value older than an earlier store

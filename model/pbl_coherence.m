@@ -23,17 +23,18 @@ const
   RSP_DEPTH     : 4;
   HOLD_DEPTH    : 3;
   PROG_LEN      : 6;
-  NUM_PROG      : 7;
+  NUM_PROG      : 8;
   MAX_WRITES    : 6;
   HOST          : NUM_SM;
   MIG_ADDR      : 0;
 
-  -- Each switch set to 1 restores a rule that the specification replaced.
-  OLD_SYS_ACQ   : 0;
-  NO_FILL_WAIT  : 0;
-  NO_BUMP_CLOSE : 0;
-  FLIP_EARLY    : 0;
-  REL_OWN_ONLY  : 0;
+  -- Each switch set to 1 drops one rule of the specification.
+  OLD_SYS_ACQ    : 0;
+  NO_FILL_WAIT   : 0;
+  NO_BUMP_CLOSE  : 0;
+  FLIP_EARLY     : 0;
+  REL_OWN_ONLY   : 0;
+  OLD_LOAD_SCOPE : 0;
 
 -- ============================================================================
 -- Types
@@ -61,7 +62,7 @@ type
   snap_t    : array [addr_t] of mask_t;
 
   scope_t   : enum { CTA, GPU, SYS };
-  op_kind_t : enum { OP_NONE, OP_LD, OP_ST, OP_ACQ, OP_REL };
+  op_kind_t : enum { OP_NONE, OP_LD, OP_POLL, OP_ST, OP_ACQ, OP_REL };
 
   op_t : record
     kind  : op_kind_t;
@@ -137,6 +138,7 @@ type
     loads    : array [slot_t] of load_t;
     unacked  : count_t;
     fence    : fence_t;
+    polling  : boolean;
     rel_gen  : gen_t;
     tok_ans  : 0..NUM_SLICE;
     floor    : snap_t;
@@ -275,6 +277,11 @@ begin
   put_op(w, x, pc, OP_LD, a, s, 0);
 end;
 
+procedure poll(w: writer_t; x: warp_t; pc: pc_t; a: addr_t; s: scope_t; v: val_t);
+begin
+  put_op(w, x, pc, OP_POLL, a, s, v);
+end;
+
 procedure st(w: writer_t; x: warp_t; pc: pc_t; a: addr_t; v: val_t);
 begin
   put_op(w, x, pc, OP_ST, a, CTA, v);
@@ -354,6 +361,10 @@ begin
     st(0, 0, 0, 0, 1); rel(0, 0, 1, SYS); st(0, 0, 2, 1, 1);
     ld(1, 0, 0, 1, SYS); acq(1, 0, 1, SYS); ld(1, 0, 2, 0, CTA);
     ld(1, 1, 0, 0, CTA);
+  case 7:
+    -- A GPU-scope poll must see a store from another SM
+    st(0, 0, 0, 1, 1);
+    ld(1, 0, 0, 1, CTA); poll(1, 0, 1, 1, GPU, 1); ld(1, 0, 2, 0, CTA);
   endswitch;
 end;
 
@@ -589,6 +600,12 @@ begin
         snap_merge(ws.pend_gpu, wsnap[a][v]);
       endif;
     endif;
+    if ws.polling & l.pc = ws.pc then
+      ws.polling := false;
+      if v = code[cidx(s, w, ws.pc)].val then
+        ws.pc := ws.pc + 1;
+      endif;
+    endif;
     l.busy := false;
     undefine l.addr;
     undefine l.pc;
@@ -757,6 +774,26 @@ end;
 function op_val(s: sm_t; w: warp_t): val_t;
 begin
   return code[cidx(s, w, warp[wid(s, w)].pc)].val;
+end;
+
+-- A poll reissues its load until it reads the value it waits for.
+function load_op(s: sm_t; w: warp_t): boolean;
+begin
+  return op_kind(s, w) = OP_LD | (op_kind(s, w) = OP_POLL & !warp[wid(s, w)].polling);
+end;
+
+function l1_scope(s: sm_t; w: warp_t): boolean;
+begin
+  return op_scope(s, w) = CTA | OLD_LOAD_SCOPE = 1;
+end;
+
+procedure load_issued(s: sm_t; w: warp_t);
+begin
+  if op_kind(s, w) = OP_POLL then
+    warp[wid(s, w)].polling := true;
+  else
+    warp[wid(s, w)].pc := warp[wid(s, w)].pc + 1;
+  endif;
 end;
 
 -- ============================================================================
@@ -994,6 +1031,7 @@ begin
         endfor;
         ws.unacked := 0;
         ws.fence := F_IDLE;
+        ws.polling := false;
         ws.tok_ans := 0;
         snap_clear(ws.floor);
         snap_clear(ws.pend_cta);
@@ -1053,19 +1091,19 @@ endruleset;
 ruleset s: sm_t; w: warp_t do
 
   rule "load hits L1"
-    op_kind(s, w) = OP_LD & op_scope(s, w) = CTA
+    load_op(s, w) & l1_scope(s, w)
     & free_slot(s, w) & l1_hit(s, op_addr(s, w))
   ==>
   var k: slot_t; a: addr_t;
   begin
     a := op_addr(s, w);
     take_slot(s, w, a, k);
-    warp[wid(s, w)].pc := warp[wid(s, w)].pc + 1;
+    load_issued(s, w);
     load_return(s, w, k, sm[s].line[a].data);
   end;
 
   rule "load merges into open MSHR"
-    op_kind(s, w) = OP_LD & op_scope(s, w) = CTA
+    load_op(s, w) & l1_scope(s, w)
     & free_slot(s, w) & !l1_hit(s, op_addr(s, w))
     & merge_mshr_exists(s, op_addr(s, w))
   ==>
@@ -1084,11 +1122,11 @@ ruleset s: sm_t; w: warp_t do
         endif;
       endalias;
     endfor;
-    warp[wid(s, w)].pc := warp[wid(s, w)].pc + 1;
+    load_issued(s, w);
   end;
 
   rule "load allocates MSHR"
-    op_kind(s, w) = OP_LD & op_scope(s, w) = CTA
+    load_op(s, w) & l1_scope(s, w)
     & free_slot(s, w) & !l1_hit(s, op_addr(s, w))
     & !merge_mshr_exists(s, op_addr(s, w))
     & free_mshr(s) & can_route(s, op_addr(s, w))
@@ -1099,12 +1137,12 @@ ruleset s: sm_t; w: warp_t do
     take_slot(s, w, a, k);
     alloc_mshr(s, w, k, a, m);
     send_load(s, a, m);
-    warp[wid(s, w)].pc := warp[wid(s, w)].pc + 1;
+    load_issued(s, w);
   end;
 
   -- GPU and SYS loads drop the L1 copy and read L2 through their own MSHR.
   rule "scoped load reads L2"
-    op_kind(s, w) = OP_LD & op_scope(s, w) != CTA
+    load_op(s, w) & !l1_scope(s, w)
     & free_slot(s, w) & free_mshr(s) & can_route(s, op_addr(s, w))
   ==>
   var k: slot_t; a: addr_t; m: l1m_t;
@@ -1116,7 +1154,7 @@ ruleset s: sm_t; w: warp_t do
     take_slot(s, w, a, k);
     alloc_mshr(s, w, k, a, m);
     send_load(s, a, m);
-    warp[wid(s, w)].pc := warp[wid(s, w)].pc + 1;
+    load_issued(s, w);
   end;
 
   rule "store"
@@ -1597,6 +1635,9 @@ invariant "no dirty hc line in L2"
       & hc[slice[sl].line.tag] & variant_i)
   endforall;
 
+liveness "every program can run to its end"
+  quiescent();
+
 -- ============================================================================
 -- Covers
 -- ============================================================================
@@ -1636,5 +1677,12 @@ cover "a GPU release waits for another warp's write"
     exists w: warp_t do
       warp[wid(s, w)].fence = F_REL_WAIT & warp[wid(s, w)].unacked = 0
       & sm[s].gen_count[warp[wid(s, w)].rel_gen] > 0
+    endexists
+  endexists;
+
+cover "a GPU-scope poll reads L2 again"
+  exists s: sm_t do
+    exists w: warp_t do
+      warp[wid(s, w)].polling & !sm[s].line[code[cidx(s, w, warp[wid(s, w)].pc)].addr].valid
     endexists
   endexists;

@@ -21,7 +21,7 @@ const
   L1_LEN      : 5;
   L1_MSHRS    : 2;
 
-  -- Each switch set to 1 restores a rule that the specification replaced.
+  -- Each switch set to 1 drops one rule of the specification.
   T1_LOOKUP_ONLY : 0;
   FREE_EARLY     : 0;
   ONE_CYCLE_FWD  : 0;
