@@ -241,8 +241,8 @@ module pbl_l1_pipe
     inst_op.mshr = i_inst_idx;
   end
 
-  // Acceptance side effects. Fences order loads and atomics by op, malformed
-  // or not.
+  // Acceptance side effects
+  // Fences wait for loads and atomics by op, so a malformed one still counts.
   assign o_acc_load = accept && ((req.op == SM_LOAD) || (req.op == SM_ATOMIC));
   assign o_acc_store = accept && !req_malformed && (req.op == SM_STORE);
   assign o_acc_fence = accept && !req_malformed && (req.op == SM_FENCE);
@@ -479,7 +479,7 @@ module pbl_l1_pipe
     end
   end
 
-  // Tag writes: install, or sector invalidation by an atomic or a scoped load
+  // Tag writes for installs and sector invalidation
   always_comb begin
     p3_tag_we    = 1'b0;
     p3_tag_entry = {p3_op_r.line[LINE_ADDR_W-1:L1_SET_W], p3_sectors_cleared};
