@@ -140,6 +140,10 @@ module tb
   bit                    stop_traffic;
   bit                    record_sets;
   bit                    send_at_release;
+  int                    traffic_src       [      4];
+  int                    wr_err_count;
+  int                    rd_err_count;
+  longint                wr_err_line;
   longint                ecc_line;
   logic            [3:0] ecc_sectors;
   int                    corrected_count;
@@ -610,6 +614,11 @@ module tb
       if (rsp_valid && rsp_ready) check_response(rsp_flit, cycle);
       if (evt.data_corr) corrected_count++;
       if (evt.data_uncorr) uncorrected_count++;
+      if (evt.mem_rd_err) rd_err_count++;
+      if (evt.mem_wr_err) begin
+        wr_err_count++;
+        wr_err_line = longint'(evt.mem_err_addr >> LINE_OFF_W);
+      end
       if (pending.size() != 0 && cycle - last_progress > STALL_LIMIT) begin
         dump_open();
         fail($sformatf(
@@ -866,9 +875,11 @@ module tb
     sets_before = record_sets;
     record_sets = 1'b0;
     foreach (part_done[part]) part_done[part] = 1'b0;
-    for (int src = 0; src < 4; src++) begin
+    foreach (traffic_src[slot]) begin
+      int src;
       int part;
       int ways;
+      src  = traffic_src[slot];
       part = src_part[src];
       if (part_done[part]) continue;
       part_done[part] = 1'b1;
@@ -921,11 +932,13 @@ module tb
                                 int load_pct, int store_pct, int amo_pct);
     int uid;
     for (int op = 0; op < ops && !stop_traffic; op++) begin
+      int     slot;
       int     src;
       longint line;
       int     pick;
       int     gap;
-      src  = int'(rnd(sources));
+      slot = int'(rnd(sources));
+      src  = traffic_src[slot];
       line = make_line(tag_base + longint'(rnd(tags)), sets[rnd(sets.size())]);
       pick = int'(rnd(100));
       gap  = (rnd(8) == 0) ? int'(rnd(20)) + 1 : 1;
@@ -944,7 +957,7 @@ module tb
           logic [SECTOR_BYTES-1:0] bytes;
           bytes = '0;
           for (int chunk = 0; chunk < 4; chunk++) begin
-            if (((sector * 4 + chunk) % sources) == src) begin
+            if (((sector * 4 + chunk) % sources) == slot) begin
               logic [7:0] chunk_mask;
               chunk_mask = (rnd(3) == 0) ? 8'hFF : 8'(rnd(255) + 1);
               bytes[8*chunk+:8] = chunk_mask;
@@ -958,7 +971,7 @@ module tb
         bit      is_64;
         longint  addr;
         amo_op_e amo_kind;
-        chunk = int'(rnd(16 / sources)) * sources + src;
+        chunk = int'(rnd(16 / sources)) * sources + slot;
         is_64 = rnd(2) == 1;
         addr = line * LINE_BYTES + chunk * 8 + ((is_64 || rnd(2) == 0) ? 0 : 4);
         amo_kind = amo_op_e'(rnd(10));
@@ -1303,6 +1316,7 @@ module tb
     load(3, line_d, 4'b0110, 1, uid);
     load(1, line_d, 4'b0110, 1, uid);
     wait_all();
+    if (rd_err_count == 0) fail("no o_evt.mem_rd_err pulse for failing reads");
     reads_e = reads_of(line_e) + reads_of(line_d);
     if (reads_e > 5) fail($sformatf("%0d memory reads for five loads of failing lines", reads_e));
     repeat (3000) @(posedge clk);
@@ -1361,6 +1375,31 @@ module tb
       if (reads_of(line_a) != 2)
         fail($sformatf("line %h read %0d times with one allocatable way", line_a, reads_of(line_a)
              ));
+    end
+  endtask
+
+  // A write-back answered with SLVERR is logged and still ends
+  task automatic test_mem_write_err();
+    int uid;
+    way_mask[0] = 16'h0001;
+    for (int trial = 0; trial < 3; trial++) begin
+      longint line_w;
+      longint line_y;
+      line_w = make_line(64'h1600 + 2 * trial, 30 + trial);
+      line_y = make_line(64'h1601 + 2 * trial, 30 + trial);
+      store(0, line_w, trial, '1, rnd_sector(), 1, uid);
+      wait_all();
+      u_mem.err_line[line_w] = AXI_RESP_SLVERR;
+      wr_err_count = 0;
+      load(0, line_y, 4'hF, 1, uid);
+      wait_quiet();
+      if (wr_err_count != 1)
+        fail($sformatf("%0d o_evt.mem_wr_err pulses for one failing write-back", wr_err_count));
+      if (wr_err_line != line_w)
+        fail($sformatf("write error logged for line %h, expected %h", wr_err_line, line_w));
+      u_mem.err_line.delete();
+      load(1, line_w, 4'hF, 1, uid);
+      wait_all();
     end
   endtask
 
@@ -1710,6 +1749,10 @@ module tb
     response_count = 0;
     rr_src = 0;
     send_at_release = 1'b0;
+    traffic_src = '{0, 1, 2, 3};
+    wr_err_count = 0;
+    rd_err_count = 0;
+    wr_err_line = -1;
     ecc_line = -1;
     ecc_sectors = '0;
     corrected_count = 0;
@@ -1763,6 +1806,15 @@ module tb
       "amo_two_source":         test_amo_two_source();
       "amo_dr08":               test_amo_dr08();
       "way_masks":              test_way_masks();
+      "mem_write_err":          test_mem_write_err();
+      "rand_host": begin
+        traffic_src = '{0, 1, 2, HOST_SRC};
+        src_part[HOST_SRC] = 2;
+        way_mask[1] = 16'h0F00;
+        way_mask[2] = 16'hF000;
+        quota[2] = 7'd16;
+        test_random(3000, 40, 8, 0);
+      end
       "token_sys_acq":          test_tokens(TOKEN_SYS_ACQ);
       "token_drain":            test_tokens(TOKEN_DRAIN);
       "ecc_single":             test_ecc(1'b0);
