@@ -189,7 +189,19 @@ test                   what it checks
                        several sources. Every data flit carries ERR_DATA, each
                        line is read once, and no read follows in the next
                        3,000 cycles. After the error is removed, a load
-                       returns correct data without error.
+                       returns correct data without error. At least one
+                       ``o_evt.mem_rd_err`` pulse is seen.
+``mem_write_err``      Three dirty lines are evicted through one allocatable
+                       way while their write-backs are answered with SLVERR.
+                       Each gives exactly one ``o_evt.mem_wr_err`` pulse whose
+                       ``mem_err_addr`` lies in the failing line, and
+                       ``o_bucket_busy`` returns to zero.
+``way_masks``          Eight lines of partition 0 fill its eight ways of one
+                       set, then partition 1 loads 32 lines into that set.
+                       Reloading the eight lines makes no memory read. With
+                       seven of partition 0's ways in ``i_frozen_ways``, two
+                       lines of one set cannot both stay, so the first is
+                       read twice.
 ====================== ========================================================
 
 4.3 Reset and random traffic
@@ -215,6 +227,9 @@ test                what it checks
                     readies at 40 %, response ready at 50 %.
 ``rand_parts``      Four partitions of four ways, quota 12 each.
 ``rand_mix_amo``    As ``rand_mix`` with 10 % integer atomics.
+``rand_host``       As ``rand_mix`` with the host source (16) in partition 2
+                    in place of source 3, and three partitions of 8, 4 and 4
+                    ways.
 ``rand_s256``       3,000 requests over 40 tags in 24 of 256 sets.
 =================== ===========================================================
 
@@ -327,6 +342,5 @@ test            reason
                 ``o_drain_seen``. One of the two must change.
 =============== ==============================================================
 
-Not covered: tag-RAM ECC errors, B errors on write-backs (``o_evt.mem_wr_err``
-is not checked), host-source traffic (source 16) and the variant I
-behaviour of host-coherent lines.
+Not covered: tag-RAM ECC errors, ``o_drain_seen``, the hit and miss event
+counters of ``o_evt``, and the variant I behaviour of host-coherent lines.
