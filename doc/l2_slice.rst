@@ -86,8 +86,8 @@ The crossbar holds PARTQ_DEPTH credits per queue and sends only with a
 credit, so a queue never overflows. A queue entry is removed only when its
 request acts in T4: it is answered, it joins an MSHR target list, or it
 allocates an MSHR. Each removal pulses ``o_req_credit`` for that queue for
-one cycle, and at most one queue is popped per cycle. A credit is therefore
-returned before the response of the request may leave the slice.
+one cycle, and at most one queue is popped per cycle. A credit can
+therefore return before the request is answered.
 
 Requests of one queue enter T0 in queue order. Several requests of a queue
 can be in T0 to T3 at once, and entries are removed only in T4, in order.
