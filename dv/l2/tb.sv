@@ -1459,6 +1459,8 @@ module tb
     int sets[$];
     int load_pct;
     int store_pct;
+    int ways;
+    int quota_value;
     load_pct  = 45;
     store_pct = 45 - amo_pct;
     void'($value$plusargs("ops=%d", ops));
@@ -1469,6 +1471,19 @@ module tb
     void'($value$plusargs("amo_pct=%d", amo_pct));
     void'($value$plusargs("gap_pct=%d", gap_pct));
     void'($value$plusargs("stall_pct=%d", rsp_stall_pct));
+    void'($value$plusargs("mem_ready_pct=%d", u_mem.ready_pct));
+    void'($value$plusargs("lat_min=%d", u_mem.read_lat_min));
+    void'($value$plusargs("lat_max=%d", u_mem.read_lat_max));
+    void'($value$plusargs("b_lat_min=%d", u_mem.b_lat_min));
+    void'($value$plusargs("b_lat_max=%d", u_mem.b_lat_max));
+    if ($value$plusargs("ways=%d", ways)) begin
+      way_mask[0] = (16'h1 << ways) - 16'h1;
+      way_mask[1] = ((16'h1 << ways) - 16'h1) << 8;
+    end
+    if ($value$plusargs("quota=%d", quota_value)) begin
+      quota[0] = 7'(quota_value);
+      quota[1] = 7'(quota_value);
+    end
     pick_sets(set_count, sets);
     random_traffic(ops, 4, 64'h1000, tags, sets, load_pct, store_pct, amo_pct);
     wait_all();
@@ -1807,6 +1822,15 @@ module tb
       "amo_dr08":               test_amo_dr08();
       "way_masks":              test_way_masks();
       "mem_write_err":          test_mem_write_err();
+      "rand_tight": begin
+        way_mask[0] = 16'h0003;
+        way_mask[1] = 16'h0300;
+        quota[0] = 7'd2;
+        quota[1] = 7'd2;
+        u_mem.b_lat_min = 300;
+        u_mem.b_lat_max = 400;
+        test_random(2000, 12, 3, 10);
+      end
       "rand_host": begin
         traffic_src = '{0, 1, 2, HOST_SRC};
         src_part[HOST_SRC] = 2;
