@@ -689,14 +689,16 @@ module pbl_l2_tag
   // Events
   // ---------------------------------------------------------------------------
   always_comb begin
-    o_evt              = '0;
-    o_evt.tag_corr     = t4_valid_r && t4_act_r.tag_corr;
-    o_evt.tag_uncorr   = t4_valid_r && t4_act_r.tag_uncorr;
-    o_evt.ecc_addr     = {line_of(t4_bad_tag_r, t4_set), LINE_OFF_W'(0)};
-    o_evt.ecc_syndrome = 8'(t4_synd_r);
-    o_evt.hit          = t4_valid_r && t4_act_r.hit;
-    o_evt.miss         = t4_valid_r && t4_act_r.miss;
-    o_evt.part         = t4_op_r.hdr.part;
+    o_evt            = '0;
+    o_evt.tag_corr   = t4_valid_r && t4_act_r.tag_corr;
+    o_evt.tag_uncorr = t4_valid_r && t4_act_r.tag_uncorr;
+    o_evt.hit        = t4_valid_r && t4_act_r.hit;
+    o_evt.miss       = t4_valid_r && t4_act_r.miss;
+    if (o_evt.tag_corr || o_evt.tag_uncorr) begin
+      o_evt.ecc_addr     = {line_of(t4_bad_tag_r, t4_set), LINE_OFF_W'(0)};
+      o_evt.ecc_syndrome = 8'(t4_synd_r);
+    end
+    if (o_evt.hit || o_evt.miss) o_evt.part = t4_op_r.hdr.part;
   end
 
   // ---------------------------------------------------------------------------
