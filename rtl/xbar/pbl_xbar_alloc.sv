@@ -65,7 +65,7 @@ module pbl_xbar_alloc
   // Grant and accept pointers come in two banks used on alternate cycles. The
   // accept result for a bank is known before that bank grants again, so each
   // bank keeps the pointer update rule of a single-cycle allocator and its
-  // pointers desynchronise.
+  // pointers desynchronize.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       phase_r       <= 1'b0;

@@ -77,7 +77,7 @@ module pbl_xbar_dst
   );
 
   // ---------------------------------------------------------------------------
-  // Output register; the RAM read data stays put while the port stalls
+  // Output register, RAM read data held while the port stalls
   // ---------------------------------------------------------------------------
   assign read = !fifo_empty && (!out_valid_r || i_ready);
 

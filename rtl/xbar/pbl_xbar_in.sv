@@ -1,6 +1,6 @@
 // =============================================================================
 // pbl_xbar_in.sv
-// Request input: FIFO, route stage and hold queue
+// Request input FIFO, route stage and hold queue
 // =============================================================================
 
 module pbl_xbar_in

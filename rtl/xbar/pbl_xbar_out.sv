@@ -1,6 +1,6 @@
 // =============================================================================
 // pbl_xbar_out.sv
-// Request output to one slice: two-lane arbiter and credits
+// Two-lane request output to one slice
 // =============================================================================
 
 module pbl_xbar_out
@@ -129,7 +129,7 @@ module pbl_xbar_out
   end
 
   // ---------------------------------------------------------------------------
-  // Lane registers; payload arrives from the input RAM one cycle after grant
+  // Lane registers, payload from the input RAM a cycle after grant
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
