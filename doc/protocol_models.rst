@@ -669,8 +669,9 @@ gives the sequence and the expected result.
 ``make model`` (``make -C model``, parallel with ``-j``) builds every run
 and checks its result. The table gives the figures of the run on an 8-core
 machine that other builds shared. Times are the verifier's own and leave out
-the C compile, which takes one to four minutes for the message model. A clean
-``make -j8 -C model`` on that machine took 7 min 25 s.
+the C compile, which takes one to four minutes for the message model. A later
+clean ``make -j8 -C model`` on that machine took 6 min 51 s in all, and its
+``coherence`` run took 116 s.
 
 .. list-table:: Model runs
    :header-rows: 1
