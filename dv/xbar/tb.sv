@@ -84,6 +84,9 @@ module tb;
   bit              test_over;
   bit              rst_seen;
   bit              strict_reset;
+  bit              trace_on;
+  int              focus_src;
+  bit              fill_hold;
 
   function automatic int unsigned rnd();
     rng_state ^= rng_state >> 12;
@@ -135,6 +138,7 @@ module tb;
 
   // held bucket
   int              held_bucket;
+  bit              held_tracking;
   pending_t        exp_held        [  NUM_SRC] [        $];
   int              old_slice;
   int              new_slice;
@@ -188,6 +192,13 @@ module tb;
     return count;
   endfunction
 
+  function automatic int held_pending();
+    int count;
+    count = 0;
+    for (int s = 0; s < NUM_SRC; s++) count += exp_held[s].size();
+    return count;
+  endfunction
+
   function automatic int pending_responses();
     int count;
     count = 0;
@@ -218,8 +229,12 @@ module tb;
   function automatic xreq_flit_t make_flit(int src, bit token);
     xreq_flit_t      flit;
     longint unsigned line;
-    flit              = '0;
-    line              = line_pool[range(0, line_pool.size()-1)];
+    flit = '0;
+    line = line_pool[range(0, line_pool.size()-1)];
+    if (src == focus_src)
+      line[BUCKET_W-1:0] = line[BUCKET_W-1:0] ^ bucket_of(
+          line[LINE_ADDR_W-1:0]
+      ) ^ BUCKET_W'(held_bucket);
     flit.hdr.txn      = XTXN_W'(src_seq[src]);
     flit.hdr.scope    = scope_e'(range(0, 2));
     flit.hdr.hc       = chance(50);
@@ -245,9 +260,20 @@ module tb;
     entry.seq   = src_seq[src];
     entry.token = flit.hdr.kind == XREQ_TOKEN;
     entry.sent  = cycle;
+    if (trace_on)
+      $display(
+          "%0d source %0d sends kind %0d number %0d bucket %0d",
+          cycle,
+          src,
+          flit.hdr.kind,
+          entry.seq,
+          bucket_of(
+              flit.hdr.line
+          )
+      );
     if (entry.token) begin
       for (int d = 0; d < NUM_SLICE; d++) exp_req[src][d].push_back(entry);
-    end else if (held_bucket >= 0 && int'(bucket_of(flit.hdr.line)) == held_bucket) begin
+    end else if (held_tracking && int'(bucket_of(flit.hdr.line)) == held_bucket) begin
       exp_held[src].push_back(entry);
       held_sent++;
     end else begin
@@ -311,6 +337,28 @@ module tb;
                 ));
 
     // held bucket
+    if (trace_on)
+      $display(
+          "%0d slice %0d got kind %0d number %0d from source %0d bucket %0d",
+          cycle,
+          slice,
+          flit.hdr.kind,
+          flit.data[31:0],
+          src,
+          flit.hdr.bucket
+      );
+    if (flit.hdr.kind != XREQ_TOKEN && held_bucket >= 0 && int'(flit.hdr.bucket) == held_bucket &&
+        !(exp_held[src].size() != 0 && exp_held[src][0].seq == int'(flit.data[31:0])) &&
+        !(exp_req[src][slice].size() != 0 && exp_req[src][slice][0].seq == int'(flit.data[31:0])))
+      test_fail($sformatf(
+                "flit %0d of moved bucket %0d from source %0d reached slice %0d out of order (next held %0d, next to this slice %0d)",
+                flit.data[31:0],
+                held_bucket,
+                src,
+                slice,
+                exp_held[src].size() != 0 ? exp_held[src][0].seq : -1,
+                exp_req[src][slice].size() != 0 ? exp_req[src][slice][0].seq : -1
+                ));
     if (flit.hdr.kind != XREQ_TOKEN && held_bucket >= 0 &&
         int'(flit.hdr.bucket) == held_bucket && exp_held[src].size() != 0 &&
         exp_held[src][0].seq == int'(flit.data[31:0])) begin
@@ -576,18 +624,25 @@ module tb;
   task automatic migrate();
     int waited;
     int drains_before;
-    held_bucket = range(0, NUM_BUCKET - 1);
+    held_bucket   = range(0, NUM_BUCKET - 1);
+    held_tracking = 1;
     old_slice   = int'(bucket_slice[held_bucket]);
     new_slice   = (old_slice + range(1, NUM_SLICE - 1)) % NUM_SLICE;
     released    = 0;
     for (int s = 0; s < NUM_SRC; s++) drain_seen[s] = 0;
     step(range(5, 40));
     hold_mask[held_bucket] = 1'b1;
+    if (trace_on) $display("%0d hold bucket %0d, old slice %0d", cycle, held_bucket, old_slice);
+    // one source sends only to the held bucket, so its hold queue fills
+    // before the drain request
+    if (fill_hold) focus_src = range(0, NUM_SRC - 1);
     step(range(20, 200));
+    focus_src     = -1;
 
     drains_before = drains_total;
     drain_slice   = SLICE_W'(old_slice);
     drain_req     = 1'b1;
+    if (trace_on) $display("%0d drain request", cycle);
     step();
     drain_req = 1'b0;
     waited    = 0;
@@ -611,6 +666,7 @@ module tb;
     hold_mask[held_bucket]    = 1'b0;
     released                  = 1;
     release_pulse             = 1'b1;
+    if (trace_on) $display("%0d release to slice %0d", cycle, new_slice);
     step();
     release_pulse = 1'b0;
     waited        = 0;
@@ -619,14 +675,15 @@ module tb;
       if (++waited > DRAIN_LIMIT) test_fail("o_hold_empty never rose after release");
     end
     step(range(50, 200));
-    waited = 0;
-    for (int s = 0; s < NUM_SRC; s++)
-      while (exp_held[s].size() != 0) begin
-        step();
-        if (++waited > DRAIN_LIMIT)
-          test_fail($sformatf("held flits of source %0d never arrived after release", s));
-      end
-    // later flits of the bucket follow the new table
+
+    // later flits of the bucket follow the new table; tracked ones must still arrive
+    held_tracking = 0;
+    waited        = 0;
+    while (held_pending() != 0) begin
+      step();
+      if (++waited > DRAIN_LIMIT)
+        test_fail($sformatf("%0d held flits never arrived after release", held_pending()));
+    end
     held_bucket = -1;
   endtask
 
@@ -744,6 +801,9 @@ module tb;
     rst_n         = 1'b0;
     rst_seen      = 0;
     strict_reset  = kind == "reset_ready";
+    trace_on      = $test$plusargs("trace");
+    focus_src     = -1;
+    fill_hold     = kind == "drain_hold_full";
     cycle         = 0;
     src_valid     = '0;
     src_flit      = '0;
@@ -770,6 +830,7 @@ module tb;
     base = 64'(rnd()) << 8;
     for (int i = 0; i < 256; i++) line_pool.push_back(base + 64'(rnd()));
     held_bucket     = -1;
+    held_tracking   = 0;
     released        = 0;
     drains_total    = 0;
     held_sent       = 0;
@@ -793,7 +854,7 @@ module tb;
     reset_dut(8);
 
     case (kind)
-      "rand_basic":   test_random(3000, 0, 0);
+      "rand_basic":                test_random(3000, 0, 0);
       "rand_slow": begin
         pop_pct       = 15;
         dst_ready_pct = 30;
@@ -806,13 +867,13 @@ module tb;
         dst_ready_pct = 100;
         test_random(3000, 0, 0);
       end
-      "table_change": test_random(1500, 4, 0);
-      "rand_reset":   test_random(1500, 0, 3);
+      "table_change":              test_random(1500, 4, 0);
+      "rand_reset", "reset_ready": test_random(1500, 0, 3);
       "tokens": begin
         token_pct = 30;
         test_random(3000, 0, 0);
       end
-      "migrate": begin
+      "migrate", "drain_hold_full": begin
         traffic_on = 1;
         for (int i = 0; i < 3; i++) migrate();
         drain();
@@ -820,9 +881,9 @@ module tb;
                  held_sent, held_moved);
         if (held_moved == 0) test_fail("no flit of a moved bucket reached its new slice");
       end
-      "uniform":      test_uniform();
-      "hot_port":     test_hot();
-      default:        test_fail($sformatf("unknown test %s", kind));
+      "uniform":                   test_uniform();
+      "hot_port":                  test_hot();
+      default:                     test_fail($sformatf("unknown test %s", kind));
     endcase
     report();
     if (delivered_total == 0 && rsp_total == 0) test_fail("nothing was delivered");
