@@ -85,6 +85,17 @@ module pbl_l2_atomic_fadd #(
     small_wide[2*EXT_W-1:EXT_W+1], small_wide[EXT_W] | (|small_wide[EXT_W-1:0])
   };
 
+  // A marker bit at the position that exponent 1 would reach stops the
+  // leading-zero count there, so the count is already the clamped shift.
+  logic [EXT_W-1:0] stop_marker;
+
+  always_comb begin
+    stop_marker = '0;
+    for (int pos = 0; pos < EXT_W; pos++) begin
+      if (big_exp == EXP_W'(EXT_W - pos)) stop_marker[pos] = 1'b1;
+    end
+  end
+
   logic             s1_nan_r;
   logic             s1_inf_r;
   logic             s1_inf_sign_r;
@@ -94,6 +105,7 @@ module pbl_l2_atomic_fadd #(
   logic [EXP_W-1:0] s1_exp_r;
   logic [EXT_W-1:0] s1_big_r;
   logic [EXT_W-1:0] s1_small_r;
+  logic [EXT_W-1:0] s1_marker_r;
 
   always_ff @(posedge i_clk) begin
     s1_nan_r        <= a_nan || b_nan || (a_inf && b_inf && (a_sign != b_sign));
@@ -105,6 +117,7 @@ module pbl_l2_atomic_fadd #(
     s1_exp_r        <= big_exp;
     s1_big_r        <= {larger[FP_W-2-:EXP_W] != '0, larger[MAN_W-1:0], 3'b000};
     s1_small_r      <= small_aligned;
+    s1_marker_r     <= stop_marker;
   end
 
   // ===========================================================================
@@ -128,7 +141,7 @@ module pbl_l2_atomic_fadd #(
   always_comb begin
     lead_zeros = LZC_W'(EXT_W);
     for (int bit_idx = 0; bit_idx < EXT_W; bit_idx++) begin
-      if (sum[bit_idx]) lead_zeros = LZC_W'(EXT_W - 1 - bit_idx);
+      if (sum[bit_idx] || s1_marker_r[bit_idx]) lead_zeros = LZC_W'(EXT_W - 1 - bit_idx);
     end
   end
 
@@ -155,37 +168,40 @@ module pbl_l2_atomic_fadd #(
   // ===========================================================================
   // Stage 3: normalize, round and pack
   // ===========================================================================
-  logic [CMP_W-1:0] norm_shift;
   logic [EXT_W-1:0] norm;
   logic [CMP_W-1:0] norm_exp;
+  logic [CMP_W-1:0] norm_exp_inc;
   logic [ PREC-1:0] mant;
   logic             round_up;
   logic [   PREC:0] mant_rounded;
   logic [ PREC-1:0] mant_final;
-  logic [CMP_W-1:0] exp_final;
+  logic [EXP_W-1:0] exp_final;
   logic             overflow;
+  logic             overflow_inc;
+  logic             overflow_same;
   logic [ FP_W-1:0] packed_sum;
 
   // A result below the normal range stops shifting at exponent 1 and becomes
   // denormal, which the missing hidden bit encodes as exponent 0.
   always_comb begin
     if (s2_sum_r[EXT_W]) begin
-      norm_shift = '0;
-      norm       = {s2_sum_r[EXT_W:2], s2_sum_r[1] | s2_sum_r[0]};
-      norm_exp   = CMP_W'(s2_exp_r) + 1'b1;
+      norm     = {s2_sum_r[EXT_W:2], s2_sum_r[1] | s2_sum_r[0]};
+      norm_exp = CMP_W'(s2_exp_r) + 1'b1;
     end else begin
-      norm_shift = (CMP_W'(s2_lz_r) < CMP_W'(s2_exp_r)) ? CMP_W'(s2_lz_r) : CMP_W'(s2_exp_r) - 1'b1;
-      norm = s2_sum_r[EXT_W-1:0] << norm_shift;
-      norm_exp = CMP_W'(s2_exp_r) - norm_shift;
+      norm     = s2_sum_r[EXT_W-1:0] << s2_lz_r;
+      norm_exp = CMP_W'(s2_exp_r) - CMP_W'(s2_lz_r);
     end
   end
 
-  assign mant         = norm[EXT_W-1:3];
-  assign round_up     = norm[2] && (norm[1] || norm[0] || mant[0]);
-  assign mant_rounded = {1'b0, mant} + (PREC + 1)'(round_up);
-  assign mant_final   = mant_rounded[PREC] ? mant_rounded[PREC:1] : mant_rounded[PREC-1:0];
-  assign exp_final    = mant_rounded[PREC] ? norm_exp + 1'b1 : norm_exp;
-  assign overflow     = exp_final >= CMP_W'(EXP_MAX);
+  assign mant          = norm[EXT_W-1:3];
+  assign round_up      = norm[2] && (norm[1] || norm[0] || mant[0]);
+  assign mant_rounded  = {1'b0, mant} + (PREC + 1)'(round_up);
+  assign mant_final    = mant_rounded[PREC] ? mant_rounded[PREC:1] : mant_rounded[PREC-1:0];
+  assign norm_exp_inc  = norm_exp + 1'b1;
+  assign overflow_same = norm_exp >= CMP_W'(EXP_MAX);
+  assign overflow_inc  = norm_exp_inc >= CMP_W'(EXP_MAX);
+  assign exp_final     = mant_rounded[PREC] ? norm_exp_inc[EXP_W-1:0] : norm_exp[EXP_W-1:0];
+  assign overflow      = mant_rounded[PREC] ? overflow_inc : overflow_same;
 
   always_comb begin
     if (s2_nan_r) begin
@@ -196,9 +212,7 @@ module pbl_l2_atomic_fadd #(
       packed_sum = '0;
     end else begin
       packed_sum = {
-        s2_sign_r,
-        (mant_final[PREC-1] ? exp_final[EXP_W-1:0] : {EXP_W{1'b0}}),
-        mant_final[MAN_W-1:0]
+        s2_sign_r, (mant_final[PREC-1] ? exp_final : {EXP_W{1'b0}}), mant_final[MAN_W-1:0]
       };
     end
   end
