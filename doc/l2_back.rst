@@ -360,7 +360,7 @@ be pushed in the first cycle after reset.
 The back end is verified through the slice testbench (dv/l2), whose tests
 and expected values are written from this section and the back-end
 contract. The floating-point adders were also compared on their own with
-Berkeley SoftFloat (round to nearest even, canonical NaN) on 80,000
+Berkeley SoftFloat (round to nearest even, canonical NaN) on 120,000
 binary32 and binary16 operand pairs, weighted towards zeros, denormals,
 infinities, NaNs, overflow and cancellation, and on every pair in
 ``dv/tests/cases/amo_fp_vectors.txt``, with no mismatch. Timing at 533 MHz
