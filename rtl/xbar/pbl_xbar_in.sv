@@ -90,6 +90,7 @@ module pbl_xbar_in
   logic      [  IN_CNT_W-1:0] drain_ahead_r;
   logic      [   SLICE_W-1:0] drain_slice_r;
   logic                       drain_ready;
+  logic                       drain_bypass;
   logic                       releasing_r;
   logic                       credit_r;
 
@@ -241,9 +242,24 @@ module pbl_xbar_in
     end
   end
 
-  assign o_req_valid = route_valid_r && !route_held_r;
-  assign o_req_slice = route_dest_r & ~route_sent_r;
-  assign o_req_hdr   = route_hdr_r;
+  // A held flit stuck in front of a full hold queue would block the drain token
+  // until a release that itself waits for the token. The token is then sent
+  // from beside the route stage. Every flit it passes is held or was accepted
+  // after the hold began, so none of them is a flit of a held bucket bound
+  // for the drain slice.
+  assign drain_bypass = drain_pending_r && route_valid_r && route_held_r && hold_full &&
+      !releasing_r;
+
+  always_comb begin
+    o_req_valid = route_valid_r && !route_held_r;
+    o_req_slice = route_dest_r & ~route_sent_r;
+    o_req_hdr   = route_hdr_r;
+    if (drain_bypass) begin
+      o_req_valid = 1'b1;
+      o_req_slice = NUM_SLICE'(1) << drain_slice_r;
+      o_req_hdr   = drain_hdr;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Credit return
@@ -273,7 +289,7 @@ module pbl_xbar_in
       drain_ahead_r   <= in_count - IN_CNT_W'(load_fifo);
       drain_slice_r   <= i_drain_slice;
     end else begin
-      if (load_drain) drain_pending_r <= 1'b0;
+      if (load_drain || (drain_bypass && (i_grant != '0))) drain_pending_r <= 1'b0;
       if (load_fifo && (drain_ahead_r != '0)) drain_ahead_r <= drain_ahead_r - 1'b1;
     end
   end
@@ -314,7 +330,7 @@ module pbl_xbar_in
         seq_next_r             <= seq_next_r + 1;
       end
       for (int slice = 0; slice < NUM_SLICE; slice++) begin
-        if (i_grant[slice] && route_has_slot_r) begin
+        if (i_grant[slice] && route_has_slot_r && !drain_bypass) begin
           if (route_from_src_r) begin
             assert (slot_seq_r[route_slot_r] > last_direct_r[slice])
             else $error("pbl_xbar_in: source order broken to slice %0d", slice);
