@@ -418,7 +418,12 @@ module pbl_l2_data_bank
   logic [ SECTOR_BYTES-1:0] dec_mask_r;
   logic [WORDS_PER_SEC-1:0] dec_corr_r;
   logic [WORDS_PER_SEC-1:0] dec_uncorr_r;
-  logic [   WORD_CHK_W-1:0] dec_syn_r    [WORDS_PER_SEC];
+  logic [   WORD_CHK_W-1:0] dec_syn_r        [WORDS_PER_SEC];
+  logic [WORD_ECC_IN_W-1:0] word_fixed       [WORDS_PER_SEC];
+  logic [WORDS_PER_SEC-1:0] word_uncorr;
+  logic [       WORD_W-1:0] amo_dec_word_r;
+  logic [MASK_PER_WORD-1:0] amo_dec_mask_r;
+  logic                     amo_dec_uncorr_r;
 
   for (genvar word = 0; word < WORDS_PER_SEC; word++) begin : g_dec
     logic [GRANULE_W-1:0] granule;
@@ -448,6 +453,16 @@ module pbl_l2_data_bank
       dec_uncorr_r[word]                            <= uncorrectable;
       dec_syn_r[word]                               <= syndrome;
     end
+
+    assign word_fixed[word]  = fixed;
+    assign word_uncorr[word] = uncorrectable;
+  end
+
+  // The atomic's word is picked here to keep the mux off the ALU stage
+  always_ff @(posedge i_clk) begin
+    amo_dec_word_r <= st_r[2].zero_old ? '0 : word_fixed[st_r[2].amo_word][WORD_W-1:0];
+    amo_dec_mask_r <= st_r[2].zero_old ? '0 : word_fixed[st_r[2].amo_word][WORD_ECC_IN_W-1:WORD_W];
+    amo_dec_uncorr_r <= !st_r[2].zero_old && word_uncorr[st_r[2].amo_word];
   end
 
   // ===========================================================================
@@ -491,11 +506,10 @@ module pbl_l2_data_bank
   assign word3_onehot = WORDS_PER_SEC'(1) << word3;
   assign amo_bytes = s3.byte_mask[word3*MASK_PER_WORD+:MASK_PER_WORD];
   assign amo_upper = amo_bytes[MASK_PER_WORD/2];
-  assign old_word = s3.fwd ? amo_fwd : old_data[word3*WORD_W+:WORD_W];
-  assign old_word_mask = s3.fwd ? newmask_r[5]
-                       : (s3.dirty_valid ? old_mask[word3*MASK_PER_WORD+:MASK_PER_WORD] : '0);
+  assign old_word = s3.fwd ? amo_fwd : amo_dec_word_r;
+  assign old_word_mask = s3.fwd ? newmask_r[5] : (s3.dirty_valid ? amo_dec_mask_r : '0);
   assign amo_new_mask = old_word_mask | amo_bytes;
-  assign amo_poison = s3.fwd ? poison_r[5] : old_uncorr[word3];
+  assign amo_poison = s3.fwd ? poison_r[5] : amo_dec_uncorr_r;
   assign old_return    = s3.amo_64 ? old_word
                        : {32'b0, amo_upper ? old_word[WORD_W-1:32] : old_word[31:0]};
 
