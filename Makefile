@@ -6,13 +6,19 @@
 SHELL  := /bin/bash
 NPROC  ?= $(shell nproc)
 BUILDS := d i d_small i_small
+# Yosys reads the whole design of each variant at the reduced sizes; the
+# full-size builds differ only in array depths and instance counts, and are
+# elaborated by both linters
+ELAB_BUILDS := d_small i_small
 export TMPDIR ?= /tmp
 
 top_of = pbl_top_$(firstword $(subst _, ,$(1)))
 
 .PHONY: ci lint elab test test-long model clean
 
-ci: lint elab test
+ci:
+	$(MAKE) -j$(NPROC) lint elab
+	$(MAKE) test
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on every shipped build
@@ -26,7 +32,7 @@ lint-%:
 # -----------------------------------------------------------------------------
 # Elaboration: latches, loops, undriven and multiply driven nets
 # -----------------------------------------------------------------------------
-elab: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(ELAB_BUILDS))
 
 elab-%:
 	mkdir -p build/elab
