@@ -236,7 +236,7 @@ with the sequence below. Every step must be performed in this order.
      - Pulse ``i_drain_req`` for one cycle with ``i_drain_slice`` set to the
        old slice
      - Every source queues one TOKEN_DRAIN flit for that slice, behind every
-       flit it had accepted before the pulse cycle
+       flit it had accepted before the pulse cycle (one exception below)
    * - 3
      - Wait for the ``o_drain_sent`` pulse
      - ``o_drain_sent`` pulses for one cycle once every source's drain token
@@ -272,7 +272,15 @@ A bucket that stays in ``i_hold_mask`` after the pulse is held again from then
 on.
 
 A hold queue takes at most 8 flits. When it is full and the route stage holds
-another held flit, that source stalls until the release.
+another held flit, that source stalls until the release. If a drain is pending
+at that source, its drain token is then sent at once from beside the route
+stage, ahead of the stalled flits. This avoids a deadlock, because the release
+that would unblock the source waits for the drain. The flits that the token
+passes in this case are all either held or accepted after the hold began, so
+none of them is a flit of a held bucket bound for the drain slice. Flits of
+other buckets for the drain slice that were accepted before the pulse can then
+follow the token. This is the only case in which a drain token does not
+follow every earlier flit of its source to the drain slice.
 
 The following uses are not allowed and are flagged by assertions where they
 can be seen at the crossbar.
