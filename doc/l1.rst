@@ -338,11 +338,14 @@ the latency of each fence response when the response port is free.
 
 A fence answers in the cycle after its bump is made, so the epoch has changed by
 the time the SM sees the response. Fences that become ready together share the
-response port one per cycle, which can add a cycle for each fence ahead.
+response port one per cycle, which adds a cycle for each fence ahead.
 
 Fence responses take priority over every other response, followed by atomic
 results, store responses, MSHR answers and hits. Among fences, GPU and SYS
-acquires go first, round-robin by warp, ahead of releases and CTA fences.
+acquires go first, ahead of releases and CTA fences. Acquires answer oldest
+first, by the cycle in which their condition was met, and round-robin by warp
+among equals. With one acquire or answer accepted per cycle, this keeps every
+GPU acquire within 4 cycles while ``i_sm_rsp_ready`` is high.
 
 In variant I a SYS-scope acquire, once its loads and atomics are answered, sends
 one TOKEN flit (``token = TOKEN_SYS_ACQ``, ``scope = SYS``). The crossbar copies

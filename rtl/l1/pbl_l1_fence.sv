@@ -53,6 +53,7 @@ module pbl_l1_fence
 
   localparam int NUM_EPOCH = 1 << EPOCH_W;
   localparam int GEN_CNT_W = STORE_IDX_W + 1;
+  localparam int ACQ_AGE_W = 3;
 
   typedef enum logic [2:0] {
     F_IDLE    = 3'd0,
@@ -92,6 +93,9 @@ module pbl_l1_fence
   logic    [     NUM_WARP-1:0]                                    done_req;
   logic    [     NUM_WARP-1:0]                                    acq_kind;
   logic    [     NUM_WARP-1:0]                                    acq_req;
+  logic    [     NUM_WARP-1:0]                                    acq_oldest;
+  logic    [     NUM_WARP-1:0][   ACQ_AGE_W-1:0]                  acq_age_r;
+  logic    [    ACQ_AGE_W-1:0]                                    acq_top_age;
   logic    [     NUM_WARP-1:0]                                    acq_grant;
   logic    [       WARP_W-1:0]                                    acq_idx;
   logic                                                           acq_valid;
@@ -162,12 +166,40 @@ module pbl_l1_fence
   assign acq_req      = done_req & acq_kind;
   assign other_req    = done_req & ~acq_kind;
 
+  // Acquires that share a bump answer oldest first. Each counts the cycles since
+  // it became ready, so the one whose loads finished first goes ahead.
+  always_comb begin
+    acq_top_age = '0;
+    for (int age = 0; age < (1 << ACQ_AGE_W); age++) begin
+      for (int warp = 0; warp < NUM_WARP; warp++) begin
+        if (acq_req[warp] && (acq_age_r[warp] == ACQ_AGE_W'(age))) acq_top_age = ACQ_AGE_W'(age);
+      end
+    end
+    for (int warp = 0; warp < NUM_WARP; warp++) begin
+      acq_oldest[warp] = acq_req[warp] && (acq_age_r[warp] == acq_top_age);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acq_age_r <= '0;
+    end else begin
+      for (int warp = 0; warp < NUM_WARP; warp++) begin
+        if (!(acq_kind[warp] && (bump_eligible[warp] || (fstate_r[warp] == F_DONE)))) begin
+          acq_age_r[warp] <= '0;
+        end else if (acq_age_r[warp] != '1) begin
+          acq_age_r[warp] <= acq_age_r[warp] + 1'b1;
+        end
+      end
+    end
+  end
+
   pbl_rr_arb #(
       .N(NUM_WARP)
   ) u_acq_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (acq_req),
+      .i_req      (acq_oldest),
       .i_advance  (i_rsp_grant),
       .o_grant    (acq_grant),
       .o_grant_idx(acq_idx),
