@@ -140,6 +140,7 @@ module tb
   bit                    stop_traffic;
   bit                    record_sets;
   bit                    send_at_release;
+  int                    pair_pct;
   int                    traffic_src       [      4];
   int                    wr_err_count;
   int                    rd_err_count;
@@ -944,7 +945,20 @@ module tb
       gap  = (rnd(8) == 0) ? int'(rnd(20)) + 1 : 1;
       while (send_q[src].size() > 12 && !stop_traffic) @(posedge clk);
       if (stop_traffic) break;
-      if (pick < load_pct) begin
+      if (rnd(100) < pair_pct) begin
+        // Same-source read after write and write after read on one sector
+        int                      sector;
+        logic [SECTOR_BYTES-1:0] bytes;
+        sector = int'(rnd(NUM_SECTOR));
+        bytes  = '0;
+        for (int chunk = 0; chunk < 4; chunk++) begin
+          if (((sector * 4 + chunk) % sources) == slot) bytes[8*chunk+:8] = 8'(rnd(255) + 1);
+        end
+        load(src, line, 4'b0001 << sector, gap, uid);
+        store(src, line, sector, bytes, rnd_sector(), 1, uid);
+        load(src, line, 4'b0001 << sector, 1, uid);
+        if (rnd(2) == 0) store(src, line, sector, bytes, rnd_sector(), 1, uid);
+      end else if (pick < load_pct) begin
         logic [NUM_SECTOR-1:0] sectors;
         sectors = 4'(rnd(15) + 1);
         load(src, line, sectors, gap, uid);
@@ -1471,6 +1485,7 @@ module tb
     void'($value$plusargs("amo_pct=%d", amo_pct));
     void'($value$plusargs("gap_pct=%d", gap_pct));
     void'($value$plusargs("stall_pct=%d", rsp_stall_pct));
+    void'($value$plusargs("pair_pct=%d", pair_pct));
     void'($value$plusargs("mem_ready_pct=%d", u_mem.ready_pct));
     void'($value$plusargs("lat_min=%d", u_mem.read_lat_min));
     void'($value$plusargs("lat_max=%d", u_mem.read_lat_max));
@@ -1764,6 +1779,7 @@ module tb
     response_count = 0;
     rr_src = 0;
     send_at_release = 1'b0;
+    pair_pct = 10;
     traffic_src = '{0, 1, 2, 3};
     wr_err_count = 0;
     rd_err_count = 0;
