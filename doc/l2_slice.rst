@@ -236,7 +236,9 @@ pending write to the line      the back end ends any pending write
 ============================== =================================================
 
 The write-back check counts an allocation made in T4 in the same cycle, and
-the pending-write check covers the line evicted by the operation in T4. A
+the pending-write check covers the line evicted by the operation in T4. The
+pending-write lookup made in T3 decides alone, because a pending write can
+end between T1 and T3. A
 request that finds a tag error, or a store that allocates in two passes,
 replays in the same way without pausing its queue. MSHR replays never park.
 
