@@ -362,6 +362,11 @@ given below. Each is counted as section 2.4 describes.
      - 6
      - none
 
+In the seed 1 run of ``tb.f``, ``dr02`` completed 273 acquires beside 1,234
+hit-stream loads, ``dr06`` held exactly 32 line fetches while responses were
+frozen, and ``smem_hits`` accepted 1,999 requests in 2,000 cycles beside 1,082
+checked shared-memory reads.
+
 The checks were also run against deliberately wrong slice models (a corrupted
 data byte, stale data on GPU loads, a wrong atomic old value), and each was
 caught by ``rand_basic`` and ``rand_ext``.
