@@ -143,6 +143,8 @@ test                  what it checks
                       requested sector; a load of a complete line makes no
                       read. A load of sectors 1 and 3 reads sectors 1 to 3.
 ``line_miss``         24 whole-line misses make exactly one 4-beat read each.
+                      Then 24 more lines are loaded twice, and ``o_evt``
+                      must count exactly 24 misses and 24 hits.
 ``merge_miss``        Eight whole-line loads of one missing line from four
                       sources make one memory read. Eight single-sector loads
                       of another line make at most four.
@@ -157,7 +159,8 @@ test                  what it checks
                       receives every dirty byte once and no other byte.
 ``token_sys_acq``     Loads, stores and a ``TOKEN_SYS_ACQ`` from four sources,
                       eight rounds. Every token is answered.
-``token_drain``       As above with ``TOKEN_DRAIN``.
+``token_drain``       As above with ``TOKEN_DRAIN``. ``o_drain_seen`` must
+                      pulse once per token, and every token is answered.
 ===================== =========================================================
 
 4.2 Quota, parking and the review cases
@@ -209,7 +212,9 @@ test                   what it checks
 
 The table lists the reset and random tests. Random mixes use four sources,
 45 % loads, 45 % stores (one or four sector flits) and 10 % tokens unless
-stated.
+stated. In 10 % of the steps (``+pair_pct``) one source instead sends a
+load, a store, a load and possibly a second store to one sector back to
+back, so that same-source order is exercised at short range.
 
 =================== ===========================================================
 test                what it checks
@@ -227,15 +232,20 @@ test                what it checks
                     readies at 40 %, response ready at 50 %.
 ``rand_parts``      Four partitions of four ways, quota 12 each.
 ``rand_mix_amo``    As ``rand_mix`` with 10 % integer atomics.
+``rand_tight``      2,000 requests over 12 tags in 3 sets with 10 % atomics,
+                    two ways and a quota of 2 per partition, and B latency of
+                    300 to 400 cycles, so requests park on every resource.
 ``rand_host``       As ``rand_mix`` with the host source (16) in partition 2
                     in place of source 3, and three partitions of 8, 4 and 4
                     ways.
 ``rand_s256``       3,000 requests over 40 tags in 24 of 256 sets.
 =================== ===========================================================
 
-``rand_mix`` reads ``+ops``, ``+tags``, ``+nsets``, ``+load_pct``,
-``+store_pct``, ``+amo_pct``, ``+gap_pct`` and ``+stall_pct`` to narrow a
-failing case without a rebuild.
+The random tests read ``+ops``, ``+tags``, ``+nsets``, ``+load_pct``,
+``+store_pct``, ``+amo_pct``, ``+gap_pct``, ``+stall_pct``, ``+ways``,
+``+quota``, ``+mem_ready_pct``, ``+lat_min``, ``+lat_max``, ``+b_lat_min``
+and ``+b_lat_max``, so that a failing case can be narrowed without a
+rebuild.
 
 4.4 Atomics
 -----------
@@ -305,28 +315,40 @@ overflow, exact cancellation and 80 random pairs of each format.
 
 The suite was run by hand with Verilator 5.052 on the RTL in the repository,
 two simulations at a time, each with ``+verilator+rand+reset+2``. The table
-gives the outcome.
+gives the outcome of the last run.
 
-=========================== ========= ============ ==============================
+=========================== ========= ============ ===============================
 run                         seeds     tests        outcome
-=========================== ========= ============ ==============================
-``tests.txt``, 64 sets      1         27           26 pass, ``token_drain`` fails
-``tests.txt``, 64 sets      2 to 5    26 per seed  all pass (``token_drain`` not
-                                                   run)
-``tests_s256.txt``          1         1            pass
-Widened random mixes        4 to 11   8            all pass
-=========================== ========= ============ ==============================
+=========================== ========= ============ ===============================
+``tests.txt``, 64 sets      1 to 3    30 per seed  87 of 90 pass, ``token_drain``
+                                                   fails on every seed
+``tests_s256.txt``          1 to 3    1 per seed   3 of 3 pass
+Widened random mixes        4 to 13   70           all pass
+=========================== ========= ============ ===============================
 
-The widened mixes were ``rand_mix``, ``rand_mix_amo``, ``rand_hot`` and
-``rand_parts`` with plusargs that force one or two sets, up to 6,000
-requests, atomics up to 45 %, stores up to 80 %, and no random gaps or up
+The widened mixes were ``rand_mix``, ``rand_mix_amo``, ``rand_hot``,
+``rand_parts`` and ``rand_tight``, together with ``reset_mid`` and the
+directed race tests, with plusargs that force one or two sets, one or two
+ways per partition, quotas of 1 to 3, up to 6,000 requests, atomics up to
+45 %, stores up to 80 %, B latency up to 400 cycles, and no random gaps or up
 to 70 % response backpressure.
 
-The checkers were tested against faults placed in a copy of the memory
-model (not committed). A flipped bit in read data made ``line_miss`` and
-``rand_mix`` fail on the first load. Dropping the bytes of every write made
-``evict_partial`` fail in the final memory check and ``rand_mix`` fail on a
-load of an evicted byte.
+The checkers were tested against faults placed in a copy of the testbench
+(not committed), each of which must make a test fail. The table lists them.
+
+==================================================== ===========================
+fault                                                first failing check
+==================================================== ===========================
+one bit of every memory read flipped                 ``line_miss`` and
+                                                     ``rand_mix``, load data
+write data never reaches the memory image            ``evict_partial`` memory
+                                                     check, ``rand_mix`` load
+one flit in 30 reaches the slice 3 cycles after      ``rand_mix``,
+the flits of its source that follow it               ``rand_mix_amo``,
+                                                     ``rand_tight``,
+                                                     ``partial_merge``, load
+                                                     data
+==================================================== ===========================
 
 7. Known issues
 ===============
@@ -342,5 +364,5 @@ test            reason
                 ``o_drain_seen``. One of the two must change.
 =============== ==============================================================
 
-Not covered: tag-RAM ECC errors, ``o_drain_seen``, the hit and miss event
-counters of ``o_evt``, and the variant I behaviour of host-coherent lines.
+Not covered: tag-RAM ECC errors, the ``part`` field of hit and miss events,
+and the variant I behaviour of host-coherent lines.

@@ -141,6 +141,9 @@ module tb
   bit                    record_sets;
   bit                    send_at_release;
   int                    pair_pct;
+  int                    hit_count;
+  int                    miss_count;
+  int                    drain_count;
   int                    traffic_src       [      4];
   int                    wr_err_count;
   int                    rd_err_count;
@@ -616,6 +619,9 @@ module tb
       if (evt.data_corr) corrected_count++;
       if (evt.data_uncorr) uncorrected_count++;
       if (evt.mem_rd_err) rd_err_count++;
+      if (evt.hit) hit_count++;
+      if (evt.miss) miss_count++;
+      if (drain_seen) drain_count++;
       if (evt.mem_wr_err) begin
         wr_err_count++;
         wr_err_line = longint'(evt.mem_err_addr >> LINE_OFF_W);
@@ -1104,6 +1110,19 @@ module tb
     for (int idx = 0; idx < 24; idx++) load(idx % 4, make_line(64'h300 + idx, idx), 4'hF, 1, uid);
     wait_all();
     for (int idx = 0; idx < 24; idx++) expect_read(make_line(64'h300 + idx, idx), 0, 3, mark);
+
+    // Each load counts once in the event record: 24 misses, then 24 hits
+    hit_count  = 0;
+    miss_count = 0;
+    for (int idx = 0; idx < 24; idx++) load(idx % 4, make_line(64'h320 + idx, idx), 4'hF, 1, uid);
+    wait_all();
+    for (int idx = 0; idx < 24; idx++) load(idx % 4, make_line(64'h320 + idx, idx), 4'hF, 1, uid);
+    wait_all();
+    repeat (10) @(posedge clk);
+    if (hit_count != 24 || miss_count != 24)
+      fail($sformatf(
+           "event record counted %0d hits and %0d misses, expected 24 and 24", hit_count, miss_count
+           ));
   endtask
 
   task automatic test_merge();
@@ -1351,6 +1370,13 @@ module tb
               rnd_sector(), 1, uid);
         token(src, kind, uid);
       end
+    end
+    if (kind == TOKEN_DRAIN) begin
+      longint start;
+      start = cycle;
+      while (drain_count < 32 && cycle - start < 5000) @(posedge clk);
+      if (drain_count != 32)
+        fail($sformatf("%0d o_drain_seen pulses for 32 drain tokens", drain_count));
     end
     wait_all();
   endtask
@@ -1780,6 +1806,9 @@ module tb
     rr_src = 0;
     send_at_release = 1'b0;
     pair_pct = 10;
+    hit_count = 0;
+    miss_count = 0;
+    drain_count = 0;
     traffic_src = '{0, 1, 2, 3};
     wr_err_count = 0;
     rd_err_count = 0;
