@@ -323,7 +323,7 @@ run                         seeds     tests        outcome
 ``tests.txt``, 64 sets      1 to 3    30 per seed  87 of 90 pass, ``token_drain``
                                                    fails on every seed
 ``tests_s256.txt``          1 to 3    1 per seed   3 of 3 pass
-Widened random mixes        4 to 13   70           all pass
+Widened mixes and races     3 to 13   76 runs      all pass
 =========================== ========= ============ ===============================
 
 The widened mixes were ``rand_mix``, ``rand_mix_amo``, ``rand_hot``,
