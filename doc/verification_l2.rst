@@ -138,10 +138,11 @@ test                  what it checks
 ``hits``              Sixteen lines are loaded, then 600 loads and stores from
                       four sources hit them. No memory read may occur in the
                       hit phase.
-``sector_miss``       A load of one sector reads only that sector; a later load
-                      of other sectors reads the lowest to the highest missing
-                      requested sector; a load of a complete line makes no
-                      read. A load of sectors 1 and 3 reads sectors 1 to 3.
+``sector_miss``       A load of one sector reads only that sector. A later
+                      load of other sectors reads from the lowest to the
+                      highest of its missing sectors, and a load of a
+                      complete line makes no read. A load of sectors 1 and 3
+                      reads sectors 1 to 3.
 ``line_miss``         24 whole-line misses make exactly one 4-beat read each.
                       Then 24 more lines are loaded twice, and ``o_evt``
                       must count exactly 24 misses and 24 hits.
