@@ -107,24 +107,35 @@ def main():
 
     passed = failed = known_fail = 0
     results = []
-    for bench, tb_file, tests_file in benches:
-        if not tests_file.exists():
-            print(f"FAIL {bench}: {tests_file.relative_to(ROOT)} missing")
-            failed += 1
-            continue
-        ok, binary, log = build(bench, tb_file, jobs, extra)
-        if not ok:
-            print(f"FAIL {bench}: build failed, see {log.relative_to(ROOT)}")
-            failed += 1
-            continue
-        tests = parse_tests(tests_file, opts.long)
-        with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-            futures = {pool.submit(run_one, binary, bench, name, args, opts.seed, opts.timeout):
-                       (name, known) for name, args, known in tests}
-            for future in concurrent.futures.as_completed(futures):
-                name, known = futures[future]
-                ok, reason, log = future.result()
-                results.append((bench, name, ok, known, reason, log))
+    build_jobs = 2 if jobs >= 4 else 1
+    ready = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs // build_jobs)) as pool:
+        futures = {}
+        for bench, tb_file, tests_file in benches:
+            if not tests_file.exists():
+                print(f"FAIL {bench}: {tests_file.relative_to(ROOT)} missing")
+                failed += 1
+                continue
+            futures[pool.submit(build, bench, tb_file, build_jobs, extra)] = (bench, tests_file)
+        for future in concurrent.futures.as_completed(futures):
+            bench, tests_file = futures[future]
+            ok, binary, log = future.result()
+            if not ok:
+                print(f"FAIL {bench}: build failed, see {log.relative_to(ROOT)}")
+                failed += 1
+                continue
+            ready.append((bench, binary, parse_tests(tests_file, opts.long)))
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = {}
+        for bench, binary, tests in ready:
+            for name, args, known in tests:
+                futures[pool.submit(run_one, binary, bench, name, args, opts.seed, opts.timeout)] = \
+                    (bench, name, known)
+        for future in concurrent.futures.as_completed(futures):
+            bench, name, known = futures[future]
+            ok, reason, log = future.result()
+            results.append((bench, name, ok, known, reason, log))
 
     for bench, name, ok, known, reason, log in sorted(results, key=lambda r: (r[0], r[1])):
         if ok:
