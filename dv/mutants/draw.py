@@ -68,7 +68,7 @@ def candidates(unit, patterns):
                 if SKIP.match(text) or not text.strip():
                     continue
                 code = text.split("//")[0]
-                if not any(re.search(op[1], code) for op in OPERATORS):
+                if mutate(code, random.Random(0))[0] is None:
                     continue
                 lines.append(f"{unit}\t{path.relative_to(ROOT)}\t{number}")
     return lines
@@ -86,12 +86,22 @@ def shuffle(lines, seed):
     return result.stdout.splitlines()
 
 
+def in_cast_width(code, pos):
+    """True when pos lies inside a width expression such as (W + 1)'(x)."""
+    for group in re.finditer(r"\([^()]*\)'", code):
+        if group.start() <= pos < group.end():
+            return True
+    return False
+
+
 def mutate(code, rng):
     order = list(OPERATORS)
     rng.shuffle(order)
     for name, pattern, replacement in order:
-        if re.search(pattern, code):
-            return name, re.sub(pattern, replacement, code, count=1)
+        for match in re.finditer(pattern, code):
+            if in_cast_width(code, match.start()):
+                continue
+            return name, code[:match.start()] + replacement + code[match.end():]
     return None, None
 
 

@@ -1,0 +1,17 @@
+# Mutants
+
+`mutants.tsv` lists deliberate test bugs: one-line faults planted in copies of
+the RTL, never in the product. `draw.py` drew the lines once with `shuf` from
+every unit's RTL (15 in control logic, 15 in datapath logic) and picked each
+fault from its fixed operator list; later draws only add rows. A row leaves the
+table only if it does not build or its line is gone. `run.py` applies each row
+to a copy under `build/mutants/` and runs the test named in the row; `make
+mutants` runs the rows in state `ci`.
+
+| Column | Meaning |
+|---|---|
+| `id` | Row name |
+| `unit` | Unit whose RTL holds the line |
+| `file`, `old`, `new` | The line as it stands and its faulty form |
+| `test` | Catching test as `<dv area>[@<tb suffix>]:<test name>` |
+| `state` | `drawn` (not yet run), `ci` (run by `make mutants`), `waived: <reason>` |
