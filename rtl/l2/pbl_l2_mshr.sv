@@ -9,35 +9,37 @@ module pbl_l2_mshr
 #(
     parameter int SLICE_SETS = 256
 ) (
-    input  logic                                      i_clk,
-    input  logic                                      i_rst_n,
+    input  logic                                             i_clk,
+    input  logic                                             i_rst_n,
     // Line lookup at T1
-    input  logic       [LINE_ADDR_W-1:0]              i_look_line,
-    output logic       [   L2_MSHRS-1:0]              o_look_match,
+    input  logic       [       LINE_ADDR_W-1:0]              i_look_line,
+    output logic       [          L2_MSHRS-1:0]              o_look_match,
+    input  logic       [$clog2(SLICE_SETS)-1:0]              i_look_set,
+    output logic       [           L2_WAYS-1:0]              o_look_ways,
     // Target count query at T3
-    input  logic       [  L2_MSHR_W-1:0]              i_query_mshr,
-    output logic                                      o_query_last,
+    input  logic       [         L2_MSHR_W-1:0]              i_query_mshr,
+    output logic                                             o_query_last,
     // Resources
-    output logic       [  L2_MSHR_W-1:0]              o_free_idx,
-    output logic       [    L2_MSHR_W:0]              o_free_cnt,
-    output logic       [  TGT_CNT_W-1:0]              o_tgt_free_cnt,
-    output logic       [   NUM_PART-1:0][L2_MSHR_W:0] o_part_cnt,
-    output logic                                      o_freed,
+    output logic       [         L2_MSHR_W-1:0]              o_free_idx,
+    output logic       [           L2_MSHR_W:0]              o_free_cnt,
+    output logic       [         TGT_CNT_W-1:0]              o_tgt_free_cnt,
+    output logic       [          NUM_PART-1:0][L2_MSHR_W:0] o_part_cnt,
+    output logic                                             o_freed,
     // Commands from T4
-    input  logic                                      i_cmd_valid,
-    input  mshr_cmd_t                                 i_cmd,
-    input  xreq_flit_t                                i_cmd_flit,
+    input  logic                                             i_cmd_valid,
+    input  mshr_cmd_t                                        i_cmd,
+    input  xreq_flit_t                                       i_cmd_flit,
     // Replays and fill completions toward T0
-    output logic                                      o_stage_valid,
-    output op_t                                       o_stage_op,
-    output logic       [   SECTOR_W-1:0]              o_stage_data,
-    input  logic                                      i_stage_accept,
+    output logic                                             o_stage_valid,
+    output op_t                                              o_stage_op,
+    output logic       [          SECTOR_W-1:0]              o_stage_data,
+    input  logic                                             i_stage_accept,
     // Memory reads and fills
-    output logic                                      o_mrd_valid,
-    output mem_rd_t                                   o_mrd,
-    input  logic                                      i_mrd_ready,
-    input  logic                                      i_fill_valid,
-    input  fill_done_t                                i_fill
+    output logic                                             o_mrd_valid,
+    output mem_rd_t                                          o_mrd,
+    input  logic                                             i_mrd_ready,
+    input  logic                                             i_fill_valid,
+    input  fill_done_t                                       i_fill
 );
 
   localparam int SET_W = $clog2(SLICE_SETS);
@@ -137,6 +139,15 @@ module pbl_l2_mshr
   always_comb begin
     for (int m = 0; m < L2_MSHRS; m++) begin
       o_look_match[m] = busy[m] && (line_r[m] == i_look_line);
+    end
+  end
+
+  // Ways of a set owned by MSHRs, so that a way whose tag entry was lost to an
+  // uncorrectable error is still never chosen as a victim
+  always_comb begin
+    o_look_ways = '0;
+    for (int m = 0; m < L2_MSHRS; m++) begin
+      if (busy[m] && (line_r[m][SET_W-1:0] == i_look_set)) o_look_ways[way_r[m]] = 1'b1;
     end
   end
 

@@ -51,65 +51,67 @@ module pbl_l2_slice
   localparam int BUSY_CNT_W = 9;
 
   // Input queues
-  logic       [   NUM_PART-1:0]                  head_valid;
-  xreq_hdr_t  [   NUM_PART-1:0]                  head_hdr;
-  logic       [   SECTOR_W-1:0]                  issue_data;
-  logic                                          issue_valid;
-  logic       [     PART_W-1:0]                  issue_part;
-  logic                                          pop_valid;
-  logic       [     PART_W-1:0]                  pop_part;
-  logic                                          rewind_valid;
-  logic       [     PART_W-1:0]                  rewind_part;
-  logic       [   NUM_PART-1:0]                  queue_nonempty;
+  logic       [          NUM_PART-1:0]                  head_valid;
+  xreq_hdr_t  [          NUM_PART-1:0]                  head_hdr;
+  logic       [          SECTOR_W-1:0]                  issue_data;
+  logic                                                 issue_valid;
+  logic       [            PART_W-1:0]                  issue_part;
+  logic                                                 pop_valid;
+  logic       [            PART_W-1:0]                  pop_part;
+  logic                                                 rewind_valid;
+  logic       [            PART_W-1:0]                  rewind_part;
+  logic       [          NUM_PART-1:0]                  queue_nonempty;
 
   // MSHRs
-  logic       [LINE_ADDR_W-1:0]                  look_line;
-  logic       [   L2_MSHRS-1:0]                  look_match;
-  logic       [  L2_MSHR_W-1:0]                  query_mshr;
-  logic                                          query_last;
-  logic       [  L2_MSHR_W-1:0]                  free_idx;
-  logic       [    L2_MSHR_W:0]                  free_cnt;
-  logic       [  TGT_CNT_W-1:0]                  tgt_free_cnt;
-  logic       [   NUM_PART-1:0][    L2_MSHR_W:0] part_cnt;
-  logic                                          freed;
-  logic                                          mcmd_valid;
-  mshr_cmd_t                                     mcmd;
-  xreq_flit_t                                    mcmd_flit;
-  logic                                          stage_valid;
-  op_t                                           stage_op;
-  logic       [   SECTOR_W-1:0]                  stage_data;
-  logic                                          stage_accept;
-  logic                                          mrd_valid;
-  mem_rd_t                                       mrd;
-  logic                                          mrd_ready;
-  logic                                          fill_valid;
-  fill_done_t                                    fill;
+  logic       [       LINE_ADDR_W-1:0]                  look_line;
+  logic       [          L2_MSHRS-1:0]                  look_match;
+  logic       [$clog2(SLICE_SETS)-1:0]                  look_set;
+  logic       [           L2_WAYS-1:0]                  look_ways;
+  logic       [         L2_MSHR_W-1:0]                  query_mshr;
+  logic                                                 query_last;
+  logic       [         L2_MSHR_W-1:0]                  free_idx;
+  logic       [           L2_MSHR_W:0]                  free_cnt;
+  logic       [         TGT_CNT_W-1:0]                  tgt_free_cnt;
+  logic       [          NUM_PART-1:0][    L2_MSHR_W:0] part_cnt;
+  logic                                                 freed;
+  logic                                                 mcmd_valid;
+  mshr_cmd_t                                            mcmd;
+  xreq_flit_t                                           mcmd_flit;
+  logic                                                 stage_valid;
+  op_t                                                  stage_op;
+  logic       [          SECTOR_W-1:0]                  stage_data;
+  logic                                                 stage_accept;
+  logic                                                 mrd_valid;
+  mem_rd_t                                              mrd;
+  logic                                                 mrd_ready;
+  logic                                                 fill_valid;
+  fill_done_t                                           fill;
 
   // Back end
-  logic       [ NUM_SECTOR-1:0]                  bank_valid;
-  bank_cmd_t  [ NUM_SECTOR-1:0]                  bank_cmd;
-  logic       [ NUM_SECTOR-1:0]                  bank_afull;
-  logic                                          drsp_valid;
-  xrsp_flit_t                                    drsp;
-  logic                                          drsp_afull;
-  logic                                          wb_alloc_valid;
-  wb_alloc_t                                     wb_alloc;
-  logic       [  WBB_IDX_W-1:0]                  wb_alloc_idx;
-  logic       [    WBB_IDX_W:0]                  wb_free_cnt;
-  logic       [            1:0][LINE_ADDR_W-1:0] pw_line;
-  logic       [            1:0]                  pw_hit;
-  logic                                          pw_release;
-  logic       [ NUM_BUCKET-1:0]                  back_bucket_busy;
-  l2_evt_t                                       back_evt;
+  logic       [        NUM_SECTOR-1:0]                  bank_valid;
+  bank_cmd_t  [        NUM_SECTOR-1:0]                  bank_cmd;
+  logic       [        NUM_SECTOR-1:0]                  bank_afull;
+  logic                                                 drsp_valid;
+  xrsp_flit_t                                           drsp;
+  logic                                                 drsp_afull;
+  logic                                                 wb_alloc_valid;
+  wb_alloc_t                                            wb_alloc;
+  logic       [         WBB_IDX_W-1:0]                  wb_alloc_idx;
+  logic       [           WBB_IDX_W:0]                  wb_free_cnt;
+  logic       [                   1:0][LINE_ADDR_W-1:0] pw_line;
+  logic       [                   1:0]                  pw_hit;
+  logic                                                 pw_release;
+  logic       [        NUM_BUCKET-1:0]                  back_bucket_busy;
+  l2_evt_t                                              back_evt;
   // The data and memory fields of the front-end record are always zero
   // verilator lint_off UNUSEDSIGNAL
-  l2_evt_t                                       tag_evt;
+  l2_evt_t                                              tag_evt;
   // verilator lint_on UNUSEDSIGNAL
 
   // Status
-  logic                                          done_valid;
-  logic       [   BUCKET_W-1:0]                  done_bucket;
-  logic       [   NUM_PART-1:0]                  paused;
+  logic                                                 done_valid;
+  logic       [          BUCKET_W-1:0]                  done_bucket;
+  logic       [          NUM_PART-1:0]                  paused;
 
   // ---------------------------------------------------------------------------
   // Units
@@ -150,6 +152,8 @@ module pbl_l2_slice
       .o_rewind_part   (rewind_part),
       .o_look_line     (look_line),
       .i_look_match    (look_match),
+      .o_look_set      (look_set),
+      .i_look_ways     (look_ways),
       .o_query_mshr    (query_mshr),
       .i_query_last    (query_last),
       .i_free_idx      (free_idx),
@@ -195,6 +199,8 @@ module pbl_l2_slice
       .i_rst_n       (i_rst_n),
       .i_look_line   (look_line),
       .o_look_match  (look_match),
+      .i_look_set    (look_set),
+      .o_look_ways   (look_ways),
       .i_query_mshr  (query_mshr),
       .o_query_last  (query_last),
       .o_free_idx    (free_idx),

@@ -11,64 +11,66 @@ module pbl_l2_tag
     parameter int SLICE_SETS = 256,
     parameter int SLICE_ID   = 0
 ) (
-    input  logic                                          i_clk,
-    input  logic                                          i_rst_n,
+    input  logic                                                 i_clk,
+    input  logic                                                 i_rst_n,
     // Input queues
-    input  logic       [   NUM_PART-1:0]                  i_head_valid,
-    input  xreq_hdr_t  [   NUM_PART-1:0]                  i_head_hdr,
-    input  logic       [   SECTOR_W-1:0]                  i_issue_data,
-    output logic                                          o_issue_valid,
-    output logic       [     PART_W-1:0]                  o_issue_part,
-    output logic                                          o_pop_valid,
-    output logic       [     PART_W-1:0]                  o_pop_part,
-    output logic                                          o_rewind_valid,
-    output logic       [     PART_W-1:0]                  o_rewind_part,
+    input  logic       [          NUM_PART-1:0]                  i_head_valid,
+    input  xreq_hdr_t  [          NUM_PART-1:0]                  i_head_hdr,
+    input  logic       [          SECTOR_W-1:0]                  i_issue_data,
+    output logic                                                 o_issue_valid,
+    output logic       [            PART_W-1:0]                  o_issue_part,
+    output logic                                                 o_pop_valid,
+    output logic       [            PART_W-1:0]                  o_pop_part,
+    output logic                                                 o_rewind_valid,
+    output logic       [            PART_W-1:0]                  o_rewind_part,
     // MSHRs
-    output logic       [LINE_ADDR_W-1:0]                  o_look_line,
-    input  logic       [   L2_MSHRS-1:0]                  i_look_match,
-    output logic       [  L2_MSHR_W-1:0]                  o_query_mshr,
-    input  logic                                          i_query_last,
-    input  logic       [  L2_MSHR_W-1:0]                  i_free_idx,
-    input  logic       [    L2_MSHR_W:0]                  i_free_cnt,
-    input  logic       [  TGT_CNT_W-1:0]                  i_tgt_free_cnt,
-    input  logic       [   NUM_PART-1:0][    L2_MSHR_W:0] i_part_cnt,
-    input  logic                                          i_freed,
-    output logic                                          o_mcmd_valid,
-    output mshr_cmd_t                                     o_mcmd,
-    output xreq_flit_t                                    o_mcmd_flit,
-    input  logic                                          i_stage_valid,
-    input  op_t                                           i_stage_op,
-    input  logic       [   SECTOR_W-1:0]                  i_stage_data,
-    output logic                                          o_stage_accept,
+    output logic       [       LINE_ADDR_W-1:0]                  o_look_line,
+    input  logic       [          L2_MSHRS-1:0]                  i_look_match,
+    output logic       [$clog2(SLICE_SETS)-1:0]                  o_look_set,
+    input  logic       [           L2_WAYS-1:0]                  i_look_ways,
+    output logic       [         L2_MSHR_W-1:0]                  o_query_mshr,
+    input  logic                                                 i_query_last,
+    input  logic       [         L2_MSHR_W-1:0]                  i_free_idx,
+    input  logic       [           L2_MSHR_W:0]                  i_free_cnt,
+    input  logic       [         TGT_CNT_W-1:0]                  i_tgt_free_cnt,
+    input  logic       [          NUM_PART-1:0][    L2_MSHR_W:0] i_part_cnt,
+    input  logic                                                 i_freed,
+    output logic                                                 o_mcmd_valid,
+    output mshr_cmd_t                                            o_mcmd,
+    output xreq_flit_t                                           o_mcmd_flit,
+    input  logic                                                 i_stage_valid,
+    input  op_t                                                  i_stage_op,
+    input  logic       [          SECTOR_W-1:0]                  i_stage_data,
+    output logic                                                 o_stage_accept,
     // Back end
-    output logic       [ NUM_SECTOR-1:0]                  o_bank_valid,
-    output bank_cmd_t  [ NUM_SECTOR-1:0]                  o_bank_cmd,
-    input  logic       [ NUM_SECTOR-1:0]                  i_bank_afull,
-    output logic                                          o_drsp_valid,
-    output xrsp_flit_t                                    o_drsp,
-    input  logic                                          i_drsp_afull,
-    output logic                                          o_wb_alloc_valid,
-    output wb_alloc_t                                     o_wb_alloc,
-    input  logic       [  WBB_IDX_W-1:0]                  i_wb_alloc_idx,
-    input  logic       [    WBB_IDX_W:0]                  i_wb_free_cnt,
-    output logic       [            1:0][LINE_ADDR_W-1:0] o_pw_line,
+    output logic       [        NUM_SECTOR-1:0]                  o_bank_valid,
+    output bank_cmd_t  [        NUM_SECTOR-1:0]                  o_bank_cmd,
+    input  logic       [        NUM_SECTOR-1:0]                  i_bank_afull,
+    output logic                                                 o_drsp_valid,
+    output xrsp_flit_t                                           o_drsp,
+    input  logic                                                 i_drsp_afull,
+    output logic                                                 o_wb_alloc_valid,
+    output wb_alloc_t                                            o_wb_alloc,
+    input  logic       [         WBB_IDX_W-1:0]                  i_wb_alloc_idx,
+    input  logic       [           WBB_IDX_W:0]                  i_wb_free_cnt,
+    output logic       [                   1:0][LINE_ADDR_W-1:0] o_pw_line,
     // The T1 result is left unused because a pending write can end before T3,
     // which repeats the lookup and decides alone
     // verilator lint_off UNUSEDSIGNAL
-    input  logic       [            1:0]                  i_pw_hit,
+    input  logic       [                   1:0]                  i_pw_hit,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                                          i_pw_release,
+    input  logic                                                 i_pw_release,
     // Partition configuration
-    input  logic       [   NUM_PART-1:0][    L2_WAYS-1:0] i_way_mask,
-    input  logic       [   NUM_PART-1:0][    QUOTA_W-1:0] i_quota,
-    input  logic       [    L2_WAYS-1:0]                  i_frozen_ways,
+    input  logic       [          NUM_PART-1:0][    L2_WAYS-1:0] i_way_mask,
+    input  logic       [          NUM_PART-1:0][    QUOTA_W-1:0] i_quota,
+    input  logic       [           L2_WAYS-1:0]                  i_frozen_ways,
     // Status
-    output logic                                          o_init_done,
-    output logic                                          o_done_valid,
-    output logic       [   BUCKET_W-1:0]                  o_done_bucket,
-    output logic       [   NUM_PART-1:0]                  o_paused,
-    output l2_evt_t                                       o_evt,
-    output logic                                          o_drain_seen
+    output logic                                                 o_init_done,
+    output logic                                                 o_done_valid,
+    output logic       [          BUCKET_W-1:0]                  o_done_bucket,
+    output logic       [          NUM_PART-1:0]                  o_paused,
+    output l2_evt_t                                              o_evt,
+    output logic                                                 o_drain_seen
 );
 
   localparam int SET_W = $clog2(SLICE_SETS);
@@ -116,6 +118,7 @@ module pbl_l2_tag
   op_t                      t2_op_r;
   logic     [ SECTOR_W-1:0] t2_data_r;
   logic     [ L2_MSHRS-1:0] t2_match_r;
+  logic     [  L2_WAYS-1:0] t2_owned_r;
 
   logic                     t3_valid_r;
   op_t                      t3_op_r;
@@ -354,6 +357,7 @@ module pbl_l2_tag
   end
 
   assign o_look_line  = t1_op_r.hdr.line;
+  assign o_look_set   = set_of(t1_op_r.hdr.line);
   assign o_pw_line[0] = t1_op_r.hdr.line;
 
   pbl_sram_2p #(
@@ -399,6 +403,7 @@ module pbl_l2_tag
     t2_op_r    <= t1_op_r;
     t2_data_r  <= (t1_op_r.src == OPSRC_QUEUE) ? i_issue_data : t1_data_r;
     t2_match_r <= match_update(i_look_match, t1_op_r.hdr.line);
+    t2_owned_r <= i_look_ways;
   end
 
   // ---------------------------------------------------------------------------
@@ -424,7 +429,7 @@ module pbl_l2_tag
   assign t2_bypass_t4  = t4_valid_r && t4_act_r.row_write && (set_of(t4_op_r.hdr.line) == t2_set);
   assign t2_bypass_r1  = r1_valid_r && (r1_set_r == t2_set);
   assign t2_bypass_row = t2_bypass_t4 ? t4_row_r : r1_row_r;
-  assign t2_allowed    = i_way_mask[t2_op_r.hdr.part] & ~i_frozen_ways;
+  assign t2_allowed    = i_way_mask[t2_op_r.hdr.part] & ~i_frozen_ways & ~t2_owned_r;
 
   always_comb begin
     t2_lru = lru_r[t2_set];
