@@ -281,7 +281,9 @@ finds the sector not valid fetches it again.
 A correctable tag entry error is written back corrected and the operation
 replays, so the hit path does not wait for correction. Every entry of the
 set with an uncorrectable error is invalidated (its dirty data is lost) and
-the operation replays. The fields of ``o_evt`` driven by the front end are
+the operation replays. A way owned by an MSHR stays out of victim selection
+even when its entry is lost, and the MSHR rewrites the entry when its fill
+completes. The fields of ``o_evt`` driven by the front end are
 listed below. The others come from the back end.
 
 ==================== ===========================================================
