@@ -58,7 +58,9 @@ The table lists the models and what each one does.
      - ``NUM_SLICE`` in-order queues in front of one flat memory image. The
        slice is ``bucket_of(line) mod NUM_SLICE``. A request acts on the image
        when its slice takes it, and its responses leave after a random latency,
-       in order per slice and in random order across slices.
+       in order per slice and in random order across slices. When a directed
+       test holds the responses of a line, later responses of that line wait
+       behind them and the slice's other responses and token answers pass.
    * - Responses to the L1
      - One flit per cycle, with random idle cycles. ``o_xrsp_ready`` low for
        more than 256 cycles fails the test.
@@ -221,6 +223,9 @@ every request is answered and every expected flit was sent.
        old MSHR) and return the new value. After the other old fill has
        returned, a later CTA load of that line must miss again (the fill was
        not installed) and return the new value.
+   * - ``dr01_sys``
+     - As ``dr01`` with SYS acquires, which in variant I go through the
+       SYS_ACQ token round trip while the old fills are still out
    * - ``dr02``
      - Acquire storm: CTA loads of 8 hot lines every cycle from 32 warps while
        16 other warps issue GPU acquires every 12 cycles, then every 3 cycles.
@@ -323,12 +328,12 @@ and 3 (75 runs per build).
      - Runs passed
      - Runs failed
    * - ``tb.f`` (D, 16 slices)
-     - 25
-     - 75
+     - 26
+     - 78
      - 0
    * - ``tb_i4.f`` (I, 4 slices)
-     - 25
-     - 75
+     - 26
+     - 78
      - 0
 
 The largest fence latencies measured in the seed 1 runs of both builds are

@@ -407,13 +407,21 @@ module pbl_l1_xbar_bfm
     endcase
   endfunction
 
-  function automatic bit eligible(int slice);
-    if (rsp_q[slice].size() == 0) return 0;
-    if (rsp_q[slice][0].ready > i_cycle) return 0;
-    if (freeze_rsp) return 0;
-    if (hold_line.exists(rsp_q[slice][0].line) && rsp_q[slice][0].flit.hdr.kind != XRSP_TOKEN)
-      return 0;
-    return 1;
+  // Index of the response a slice may send next, or -1. Responses of a held
+  // line wait and later responses of the same line wait behind them, while
+  // other responses of the slice pass, as a slice answers a hit or a token
+  // while an earlier miss is still at memory.
+  function automatic int next_rsp(int slice);
+    bit blocked[longint unsigned];
+    if (freeze_rsp) return -1;
+    foreach (rsp_q[slice][i]) begin
+      if (rsp_q[slice][i].ready > i_cycle) return -1;
+      if (rsp_q[slice][i].flit.hdr.kind == XRSP_TOKEN) return i;
+      if (hold_line.exists(rsp_q[slice][i].line) || blocked.exists(rsp_q[slice][i].line))
+        blocked[rsp_q[slice][i].line] = 1;
+      else return i;
+    end
+    return -1;
   endfunction
 
   // ===========================================================================
@@ -436,6 +444,7 @@ module pbl_l1_xbar_bfm
 
   always @(posedge i_clk) begin
     int candidates[$];
+    int index;
     int pick;
     bit credit;
     if (!i_rst_n) begin
@@ -480,10 +489,12 @@ module pbl_l1_xbar_bfm
       // response selection, random order across slices
       if (!rsp_busy) begin
         candidates.delete();
-        for (int s = 0; s < NUM_SLICE; s++) if (eligible(s)) candidates.push_back(s);
+        for (int s = 0; s < NUM_SLICE; s++) if (next_rsp(s) >= 0) candidates.push_back(s);
         if (candidates.size() != 0 && rng.chance(rsp_pct)) begin
-          pick     = candidates[rng.range(0, candidates.size()-1)];
-          cur_rsp  = rsp_q[pick].pop_front();
+          pick    = candidates[rng.range(0, candidates.size()-1)];
+          index   = next_rsp(pick);
+          cur_rsp = rsp_q[pick][index];
+          rsp_q[pick].delete(index);
           rsp_busy = 1;
         end
       end

@@ -1144,7 +1144,7 @@ module tb;
   // ===========================================================================
   // Acquires cycle the epoch while fills are out; no merge into and no
   // install from the MSHRs opened before them.
-  task automatic test_dr01();
+  task automatic test_dr01(logic [1:0] scope);
     longint unsigned              line_x;
     longint unsigned              line_y;
     int                           key_x;
@@ -1175,7 +1175,7 @@ module tb;
     xbar.ext_write(line_y, '1, random_line_data());
     fresh_x = mem.l2_line(line_x);
     fresh_y = mem.l2_line(line_y);
-    for (int w = 1; w <= 8; w++) wait_key(issue(mk_fence(w, SCOPE_GPU, FENCE_ACQ)));
+    for (int w = 1; w <= 8; w++) wait_key(issue(mk_fence(w, scope, FENCE_ACQ)));
 
     count = xbar.loads_to(line_x);
     key = issue(mk_load(8, line_x, 4'hF, SCOPE_CTA));
@@ -1700,7 +1700,8 @@ module tb;
     model_reset();
 
     case (kind)
-      "dr01":                     test_dr01();
+      "dr01":                     test_dr01(SCOPE_GPU);
+      "dr01_sys":                 test_dr01(SCOPE_SYS);
       "dr02":                     test_dr02();
       "dr06":                     test_dr06();
       "dr07":                     test_dr07();
