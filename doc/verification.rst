@@ -133,9 +133,10 @@ writes to it that were accepted before the answer and are not known to
 precede any floor write, plus the initial value when the floor is empty. A
 returned byte outside this set fails the test, and the message lists the legal
 set. Bytes outside the requested sectors must be zero. When exactly one write
-matches the returned byte, the load is recorded as having read that write; a
-value shared by several writes records nothing, which only weakens later
-floors.
+matches the returned byte, the load is recorded as having read that byte of
+that write; a value shared by several writes records nothing, which only
+weakens later floors. A read orders only the byte read, because a warp store
+is many thread stores and its sectors reach L2 as separate flits.
 
 2.5 Atomics and errors
 ----------------------
@@ -223,6 +224,10 @@ The settings below are plusargs, so one build serves every test.
    * - ``+max_cycles=<cycles>``
      - 400000
      - Watchdog of the whole test
+   * - ``+trace_line=<hex>``, ``+trace_byte=<n>``
+     - off, 0
+     - Print every request to one line, with byte ``n`` of each load and
+       store, for failure reports
 
 4. Tests
 ========
@@ -372,7 +377,9 @@ stalls.
    * - ``acq_latency``
      - At most 4 cycles
      - GPU and SYS acquires, some behind an outstanding load. Response cycle
-       minus the later of acceptance and the answer to the warp's load.
+       minus the later of acceptance and the answer to the warp's load. A SYS
+       acquire in variant I waits for every slice and is printed without a
+       target.
    * - ``rel_latency``
      - At most 10 cycles
      - One to four stores from different warps of one SM, then a GPU or SYS

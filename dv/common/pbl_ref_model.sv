@@ -41,6 +41,7 @@ package pbl_ref_model;
   longint warp_vc[int][int];
   bit warp_seen[int][int];
   int warp_seen_rel[int][$];
+  bit warp_seen_rel_set[int][int];
   int warp_last_rel[int];
   longint warp_fence_accept[int];
 
@@ -97,7 +98,7 @@ package pbl_ref_model;
       must_see = (wr.gid == gid);
       if (warp_vc.exists(gid) && warp_vc[gid].exists(wr.gid) && wr.t_accept < warp_vc[gid][wr.gid])
         must_see = 1;
-      if (warp_seen.exists(gid) && warp_seen[gid].exists(widx)) must_see = 1;
+      if (warp_seen.exists(gid) && warp_seen[gid].exists(seen_key(widx, addr))) must_see = 1;
       if (wr.t_ack < now && (scope != SCOPE_CTA || wr.sm == sm)) must_see = 1;
       if (must_see) begin
         floor.empty = 0;
@@ -239,11 +240,64 @@ package pbl_ref_model;
   // ---------------------------------------------------------------------------
   // Response check
   // ---------------------------------------------------------------------------
-  function automatic void note_seen(int gid, int widx);
-    if (widx < 0) return;
-    if (warp_seen.exists(gid) && warp_seen[gid].exists(widx)) return;
-    warp_seen[gid][widx] = 1;
-    if (writes[widx].release_idx >= 0) warp_seen_rel[gid].push_back(widx);
+  // Reading a byte of a write orders only that byte, because a warp store
+  // is many thread stores; seen entries are keyed by write and byte
+  function automatic int seen_key(int widx, longint addr);
+    return widx * LINE_BYTES + int'(addr & (LINE_BYTES - 1));
+  endfunction
+
+  function automatic void note_seen(int gid, int key);
+    int widx;
+    if (key < 0) return;
+    if (warp_seen.exists(gid) && warp_seen[gid].exists(key)) return;
+    warp_seen[gid][key] = 1;
+    widx = key / LINE_BYTES;
+    if (writes[widx].release_idx < 0) return;
+    if (warp_seen_rel_set.exists(gid) && warp_seen_rel_set[gid].exists(widx)) return;
+    warp_seen_rel_set[gid][widx] = 1;
+    warp_seen_rel[gid].push_back(widx);
+  endfunction
+
+  function automatic string scope_text(scope_e scope);
+    case (scope)
+      SCOPE_CTA: return "cta";
+      SCOPE_GPU: return "gpu";
+      SCOPE_SYS: return "sys";
+      default:   return "bad-scope";
+    endcase
+  endfunction
+
+  // Full history of one byte, for the failure report, with the rule that
+  // put each write in the load's floor as it stands now
+  function automatic void dump_byte(longint addr, floor_t floor, int gid, int sm, scope_e scope,
+                                    longint t_accept);
+    $display("  history of 0x%010x (init %02x), floor: last accept %0d overall", addr, mem_default(
+             addr), floor.any_accept);
+    if (!byte_hist.exists(addr)) return;
+    foreach (byte_hist[addr][k]) begin
+      int     widx;
+      string  why;
+      write_t wr;
+      widx = byte_hist[addr][k];
+      wr   = writes[widx];
+      why  = "";
+      if (wr.t_accept < t_accept) begin
+        if (wr.gid == gid) why = {why, " own-warp"};
+        if (warp_vc.exists(
+                gid
+            ) && warp_vc[gid].exists(
+                wr.gid
+            ) && wr.t_accept < warp_vc[gid][wr.gid])
+          why = {why, " released-to-warp"};
+        if (warp_seen.exists(gid) && warp_seen[gid].exists(seen_key(widx, addr)))
+          why = {why, " read-by-warp"};
+        if (wr.t_ack < t_accept && (scope != SCOPE_CTA || wr.sm == sm))
+          why = {why, " acknowledged"};
+      end
+      $display("    w%0d sm%0d warp %0d value %02x accepted %0d acknowledged %0d%s%s", widx, wr.sm,
+               wr.gid % NUM_WARP, write_byte(widx, addr), wr.t_accept, wr.t_ack, co_before_floor(
+               widx, floor) ? " [before floor]" : "", why == "" ? "" : {" floor:", why});
+    end
   endfunction
 
   function automatic void check_bytes(int id, logic [LINE_BYTES-1:0] bytes, logic [LINE_W-1:0] data,
@@ -263,9 +317,12 @@ package pbl_ref_model;
               base + i, data[i*8+:8], load_floor[id][i], ops[id].t_resp, match_idx, legal_text
           )) begin
         tb_error($sformatf(
-                 "sm%0d warp %0d %s 0x%010x byte %0d returned %02x, legal {%s } (accepted %0d, answered %0d)",
+                 "sm%0d warp %0d %s %s 0x%010x byte %0d returned %02x, legal {%s } (accepted %0d, answered %0d)",
                  ops[id].sm,
                  req.warp,
+                 scope_text(
+                     req.scope
+                 ),
                  what,
                  base,
                  i,
@@ -274,10 +331,12 @@ package pbl_ref_model;
                  ops[id].t_accept,
                  ops[id].t_resp
                  ));
+        dump_byte(base + i, load_floor[id][i], gid, ops[id].sm,
+                  (req.op == SM_ATOMIC) ? SCOPE_GPU : req.scope, ops[id].t_accept);
         return;
       end
       if (match_idx >= 0) bytes_unique++;
-      note_seen(gid, match_idx);
+      if (match_idx >= 0) note_seen(gid, seen_key(match_idx, base + i));
     end
   endfunction
 

@@ -61,6 +61,7 @@ module pbl_sm_bfm
       end else if (current_id >= 0 && ops.exists(current_id) && !ops[current_id].dropped) begin
         ops[current_id].accepted = 1;
         ops[current_id].t_accept = cycle;
+        trace(current_id, "accepted");
         on_accept(current_id);
       end
       current_id = -1;
@@ -133,6 +134,19 @@ module pbl_sm_bfm
     end
   end
 
+  // Every request to the traced line, with the traced byte of loads
+  task automatic trace(int id, string what);
+    sm_req_t req;
+    req = ops[id].req;
+    if (trace_line < 0 || req.op == SM_FENCE || line_base(req.addr) != trace_line) return;
+    $display(
+        "[%0d] trace sm%0d warp %0d tag %0d %s %s scope %0d sectors %b byte %0d: %s%02x", cycle,
+        SM_ID, req.warp, req.tag, req.op.name(), what, req.scope,
+        req.op == SM_LOAD ? req.sector_mask : 4'(0), trace_byte,
+        (what == "answered" && req.op == SM_LOAD) ? "read " : (req.op == SM_STORE && req.byte_mask[trace_byte]) ? "write " : "-- ",
+        (what == "answered" && req.op == SM_LOAD) ? ops[id].rsp.data[trace_byte*8+:8] : req.data[trace_byte*8+:8]);
+  endtask
+
   task automatic take_response(sm_rsp_t rsp);
     int key;
     int id;
@@ -170,6 +184,7 @@ module pbl_sm_bfm
     ops[id].rsp    = rsp;
     ops[id].t_resp = cycle;
     ops[id].done   = 1;
+    trace(id, "answered");
     sm_rsp_count[SM_ID]++;
     if (rsp.op == SM_LOAD)
       sm_rsp_bytes[SM_ID] += SECTOR_BYTES * longint'($countones(ops[id].req.sector_mask));

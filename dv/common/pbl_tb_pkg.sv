@@ -33,6 +33,8 @@ package pbl_tb_pkg;
   int mem_lat_min = 150;
   int mem_lat_max = 400;
   longint rsp_timeout = 20000;
+  longint trace_line = -1;
+  int     trace_byte = 0;
 
   // ---------------------------------------------------------------------------
   // Sparse memory image shared by every memory port

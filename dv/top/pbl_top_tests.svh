@@ -1082,7 +1082,9 @@ endtask
 // the warp's last earlier load
 task automatic test_acq_latency();
   int worst;
-  worst = 0;
+  int worst_sys_i;
+  worst         = 0;
+  worst_sys_i   = 0;
   rsp_stall_pct = 0;
   for (int round = 0; round < 40; round++) begin
     int     sm;
@@ -1091,21 +1093,29 @@ task automatic test_acq_latency();
     longint start;
     longint latency;
     longint addr;
+    scope_e scope;
     sm = $urandom_range(NUM_SM - 1);
     addr = alloc_lines(1);
+    scope = (round % 4 == 3) ? SCOPE_SYS : SCOPE_GPU;
     load_id = push_req(sm, load_req(round % 16, addr, 4'hf, SCOPE_CTA));
     if (round % 2 == 0) wait_done(load_id);
-    fence_id =
-        push_req(sm, fence_req(round % 16, round % 4 == 3 ? SCOPE_SYS : SCOPE_GPU, FENCE_ACQ));
+    fence_id = push_req(sm, fence_req(round % 16, scope, FENCE_ACQ));
     wait_done(load_id);
     wait_done(fence_id);
     start = ops[fence_id].t_accept > ops[load_id].t_resp ? ops[fence_id].t_accept
                                                             : ops[load_id].t_resp;
     latency = ops[fence_id].t_resp - start;
-    if (latency > worst) worst = int'(latency);
+
+    // A SYS acquire in variant I waits for every slice, so it has no target
+    if (VARIANT != 0 && scope == SCOPE_SYS) begin
+      if (latency > worst_sys_i) worst_sys_i = int'(latency);
+    end else if (latency > worst) begin
+      worst = int'(latency);
+    end
   end
   quiesce();
   $display("acquire latency: worst %0d cycles (target 4)", worst);
+  if (VARIANT != 0) $display("SYS acquire latency in variant I: worst %0d cycles", worst_sys_i);
   if (worst > 4) tb_error($sformatf("acquire latency %0d cycles, target 4", worst));
 endtask
 
@@ -1247,6 +1257,8 @@ initial begin
   void'($value$plusargs("max_cycles=%d", max_cycles));
   void'($value$plusargs("expect_error=%s", expect_error));
   void'($value$plusargs("rsp_timeout=%d", rsp_timeout));
+  void'($value$plusargs("trace_line=%h", trace_line));
+  void'($value$plusargs("trace_byte=%d", trace_byte));
   void'($value$plusargs("rsp_stall=%d", rsp_stall_pct));
   void'($value$plusargs("req_gap=%d", req_gap_pct));
   void'($value$plusargs("mem_stall=%d", mem_stall_pct));
