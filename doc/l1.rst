@@ -342,9 +342,9 @@ response port one per cycle, which adds a cycle for each fence ahead.
 
 Fence responses take priority over every other response, followed by atomic
 results, store responses, MSHR answers and hits. Among fences, GPU and SYS
-acquires go first, ahead of releases and CTA fences. Acquires answer oldest
-first, by the cycle in which their condition was met, and round-robin by warp
-among equals. When at most one acquire becomes ready per cycle and
+acquires go first, ahead of releases and CTA fences. Within each of the two
+groups, fences answer oldest first, by the cycle in which their condition was
+met, and round-robin by warp among equals. When at most one acquire becomes ready per cycle and
 ``i_sm_rsp_ready`` is high, every GPU acquire is answered within 4 cycles.
 
 In variant I a SYS-scope acquire, once its loads and atomics are answered, sends

@@ -53,7 +53,7 @@ module pbl_l1_fence
 
   localparam int NUM_EPOCH = 1 << EPOCH_W;
   localparam int GEN_CNT_W = STORE_IDX_W + 1;
-  localparam int ACQ_AGE_W = 3;
+  localparam int AGE_W = 3;
 
   typedef enum logic [2:0] {
     F_IDLE    = 3'd0,
@@ -94,8 +94,10 @@ module pbl_l1_fence
   logic    [     NUM_WARP-1:0]                                    acq_kind;
   logic    [     NUM_WARP-1:0]                                    acq_req;
   logic    [     NUM_WARP-1:0]                                    acq_oldest;
-  logic    [     NUM_WARP-1:0][   ACQ_AGE_W-1:0]                  acq_age_r;
-  logic    [    ACQ_AGE_W-1:0]                                    acq_top_age;
+  logic    [     NUM_WARP-1:0][       AGE_W-1:0]                  age_r;
+  logic    [        AGE_W-1:0]                                    acq_top_age;
+  logic    [        AGE_W-1:0]                                    other_top_age;
+  logic    [     NUM_WARP-1:0]                                    other_oldest;
   logic    [     NUM_WARP-1:0]                                    acq_grant;
   logic    [       WARP_W-1:0]                                    acq_idx;
   logic                                                           acq_valid;
@@ -166,29 +168,33 @@ module pbl_l1_fence
   assign acq_req      = done_req & acq_kind;
   assign other_req    = done_req & ~acq_kind;
 
-  // Acquires that share a bump answer oldest first. Each counts the cycles since
-  // it became ready, so the one whose loads finished first goes ahead.
+  // Fences that become ready together answer oldest first. Each counts the
+  // cycles since its condition was met, so the one whose loads or
+  // acknowledgements finished first goes ahead.
   always_comb begin
-    acq_top_age = '0;
-    for (int age = 0; age < (1 << ACQ_AGE_W); age++) begin
+    acq_top_age   = '0;
+    other_top_age = '0;
+    for (int age = 0; age < (1 << AGE_W); age++) begin
       for (int warp = 0; warp < NUM_WARP; warp++) begin
-        if (acq_req[warp] && (acq_age_r[warp] == ACQ_AGE_W'(age))) acq_top_age = ACQ_AGE_W'(age);
+        if (acq_req[warp] && (age_r[warp] == AGE_W'(age))) acq_top_age = AGE_W'(age);
+        if (other_req[warp] && (age_r[warp] == AGE_W'(age))) other_top_age = AGE_W'(age);
       end
     end
     for (int warp = 0; warp < NUM_WARP; warp++) begin
-      acq_oldest[warp] = acq_req[warp] && (acq_age_r[warp] == acq_top_age);
+      acq_oldest[warp]   = acq_req[warp] && (age_r[warp] == acq_top_age);
+      other_oldest[warp] = other_req[warp] && (age_r[warp] == other_top_age);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      acq_age_r <= '0;
+      age_r <= '0;
     end else begin
       for (int warp = 0; warp < NUM_WARP; warp++) begin
-        if (!(acq_kind[warp] && (bump_eligible[warp] || (fstate_r[warp] == F_DONE)))) begin
-          acq_age_r[warp] <= '0;
-        end else if (acq_age_r[warp] != '1) begin
-          acq_age_r[warp] <= acq_age_r[warp] + 1'b1;
+        if (!(bump_eligible[warp] || done_req[warp])) begin
+          age_r[warp] <= '0;
+        end else if (age_r[warp] != '1) begin
+          age_r[warp] <= age_r[warp] + 1'b1;
         end
       end
     end
@@ -211,7 +217,7 @@ module pbl_l1_fence
   ) u_other_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (other_req),
+      .i_req      (other_oldest),
       .i_advance  (i_rsp_grant && !acq_valid),
       .o_grant    (other_grant),
       .o_grant_idx(other_idx),
