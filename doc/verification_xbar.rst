@@ -74,9 +74,11 @@ The table lists the checks and how each expected value is obtained.
      - A source never holds more than 8 credits, and all 8 are back when the
        crossbar is empty. A slice partition queue never holds more than 16
        flits.
-   * - Header
+   * - Header and payload
      - ``src`` is the source port, ``part`` is ``i_sm_part[src]`` or
-       ``i_host_part``, ``bucket`` is ``bucket_of(line)``.
+       ``i_host_part``, ``bucket`` is ``bucket_of(line)``. Every other header
+       field and the 32 B payload arrive as sent (a token's payload is not
+       compared).
    * - Routing
      - A flit reaches slice ``i_bucket_slice[bucket_of(line)]`` under the
        table in force when it was sent.
@@ -159,19 +161,21 @@ and 3.
      - Runs failed
    * - ``tb.f`` (16 x 16, host port)
      - 14
-     - 39
-     - 3 (``drain_hold_full``)
+     - 42
+     - 0
    * - ``tb_4x4.f`` (4 x 4)
      - 14
-     - 39
-     - 3 (``drain_hold_full``)
+     - 42
+     - 0
 
-``drain_hold_full`` fails in every run and is listed as a known issue: a
-source whose hold queue is full stalls its input, its drain token cannot
-leave, and ``o_drain_sent`` never rises, so the migration cannot finish.
+Before the current design, ``drain_hold_full`` never completed: a source
+whose hold queue was full stalled its input with the drain token behind it,
+so ``o_drain_sent`` never rose. The drain token now passes a held flit that
+is stuck at a full hold queue.
 
 The ``uniform`` test delivered 96.0% of 16 x 32 B/clk in the 16 x 16 build and
-98.8% of 4 x 32 B/clk in the 4 x 4 build (seed 1).
+98.8% of 4 x 32 B/clk in the 4 x 4 build (seed 1). In ``hot_port`` (seed 1,
+16 x 16) the slices got between 404 and 407 flits each through the hot port.
 
 5. Limits
 =========

@@ -115,9 +115,10 @@ module tb;
   // Testbench state
   // ===========================================================================
   typedef struct {
-    int     seq;
-    bit     token;
-    longint sent;
+    int         seq;
+    bit         token;
+    longint     sent;
+    xreq_flit_t flit;
   } pending_t;
 
   typedef struct {
@@ -259,6 +260,7 @@ module tb;
     pending_t entry;
     entry.seq   = src_seq[src];
     entry.token = flit.hdr.kind == XREQ_TOKEN;
+    entry.flit  = flit;
     entry.sent  = cycle;
     if (trace_on)
       $display(
@@ -279,6 +281,29 @@ module tb;
     end else begin
       exp_req[src][route(flit.hdr.line)].push_back(entry);
     end
+  endfunction
+
+  // Every field but src, part and bucket passes unchanged; a token carries
+  // no payload
+  function automatic void check_fields(int slice, pending_t head, xreq_flit_t flit);
+    xreq_flit_t sent;
+    xreq_flit_t seen;
+    sent            = head.flit;
+    seen            = flit;
+    sent.hdr.src    = '0;
+    sent.hdr.part   = '0;
+    sent.hdr.bucket = '0;
+    seen.hdr.src    = '0;
+    seen.hdr.part   = '0;
+    seen.hdr.bucket = '0;
+    if (head.token) begin
+      sent.data = '0;
+      seen.data = '0;
+    end
+    if (seen != sent)
+      test_fail(
+          $sformatf(
+          "flit %0d of source %0d changed on its way to slice %0d", head.seq, flit.hdr.src, slice));
   endfunction
 
   // ===========================================================================
@@ -363,6 +388,7 @@ module tb;
         int'(flit.hdr.bucket) == held_bucket && exp_held[src].size() != 0 &&
         exp_held[src][0].seq == int'(flit.data[31:0])) begin
       head = exp_held[src].pop_front();
+      check_fields(slice, head, flit);
       if (slice == old_slice) begin
         if (drain_seen[src] != 0 || released)
           test_fail($sformatf(
@@ -416,6 +442,7 @@ module tb;
                 flit.data[31:0]
                 ));
     end
+    check_fields(slice, head, flit);
     if (cycle - head.sent > max_req_wait) max_req_wait = cycle - head.sent;
     delivered_total++;
   endfunction
