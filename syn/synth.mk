@@ -1,0 +1,72 @@
+# =============================================================================
+# synth.mk
+# Unit synthesis, timing and layout targets
+# =============================================================================
+
+SYN_DIR    := build/syn
+SYN_PERIOD := 1876
+SYN_UNITS  := l1 l2_slice xbar regs
+SYN_NLDM   := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYN_CELLS  := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 \
+              OA_RVT_SS_nldm_211120 SIMPLE_RVT_SS_nldm_211120
+SYN_LIBS   := $(foreach cell,$(SYN_CELLS),$(SYN_DIR)/lib/asap7sc7p5t_$(cell).lib)
+
+# Full-size units
+syn_top_l1          := pbl_l1
+syn_file_l1         := rtl/l1/pbl_l1.sv
+syn_params_l1       := -G VARIANT=VARIANT_D -G NUM_SLICE=16
+
+syn_top_l2_slice    := pbl_l2_slice
+syn_file_l2_slice   := rtl/l2/pbl_l2_slice.sv
+syn_params_l2_slice := -G SLICE_SETS=256
+
+syn_top_xbar        := pbl_xbar
+syn_file_xbar       := rtl/xbar/pbl_xbar.sv
+syn_params_xbar     := -G NUM_SM=16 -G NUM_SLICE=16 -G HOST_PORT=1
+
+syn_top_regs        := pbl_regs
+syn_file_regs       := rtl/top/pbl_regs.sv
+syn_params_regs     := -G NUM_SM=16 -G NUM_SLICE=16 -G SLICE_SETS=256
+
+.PHONY: synth $(addprefix synth-,$(SYN_UNITS)) pnr
+
+# -----------------------------------------------------------------------------
+# Synthesis and slow-corner timing
+# -----------------------------------------------------------------------------
+# Units run one after another to keep the memory peak to one Yosys run.
+synth:
+	for unit in $(SYN_UNITS); do $(MAKE) --no-print-directory synth-$$unit || exit 1; done
+	@for unit in $(SYN_UNITS); do \
+	  echo "== $$unit"; \
+	  grep -E "cells$$|Chip area" $(SYN_DIR)/$$unit/stat.txt; \
+	  grep -E "^(wns|tns)|failing endpoints" $(SYN_DIR)/$$unit/sta.txt; \
+	done
+
+$(addprefix synth-,$(SYN_UNITS)): synth-%: $(SYN_LIBS)
+	mkdir -p $(SYN_DIR)/$*
+	SYN_TOP=$(syn_top_$*) SYN_FILE=$(syn_file_$*) SYN_PARAMS="$(syn_params_$*)" \
+	  SYN_OUT=$(SYN_DIR)/$* SYN_LIB_DIR=$(SYN_DIR)/lib SYN_PERIOD=$(SYN_PERIOD) TMPDIR=/tmp \
+	  yosys -q -l $(SYN_DIR)/$*/yosys.log -c syn/synth.tcl
+	SYN_TOP=$(syn_top_$*) SYN_OUT=$(SYN_DIR)/$* SYN_LIB_DIR=$(SYN_DIR)/lib \
+	  SYN_PERIOD=$(SYN_PERIOD) sta -no_init -exit syn/sta.tcl > $(SYN_DIR)/$*/sta.txt
+
+# Cell libraries unpacked once for Yosys and OpenSTA
+$(SYN_DIR)/lib/%.lib: $(SYN_NLDM)/%.lib.gz
+	mkdir -p $(dir $@)
+	gzip -dc $< > $@
+
+# -----------------------------------------------------------------------------
+# Reduced unit layouts in the OpenROAD flow
+# -----------------------------------------------------------------------------
+# The crossbar has no variant, so it is laid out once.
+PNR_BUILDS ?= regs-D regs-I xbar-D l1-D l1-I l2_slice-D l2_slice-I
+PNR_CORES  ?= 2
+
+pnr:
+	for build in $(PNR_BUILDS); do \
+	  unit=$${build%-*}; variant=$${build##*-}; \
+	  mkdir -p $(SYN_DIR)/pnr/$$build; \
+	  $(MAKE) --no-print-directory -C $(SYN_DIR)/pnr/$$build -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(CURDIR)/syn/config.mk PBL_UNIT=$$unit PBL_VARIANT=$$variant \
+	    WORK_HOME=$(CURDIR)/$(SYN_DIR)/pnr/$$build NUM_CORES=$(PNR_CORES) || exit 1; \
+	done
