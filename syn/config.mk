@@ -1,0 +1,67 @@
+# =============================================================================
+# config.mk
+# OpenROAD flow set-up for the reduced unit layouts
+# =============================================================================
+
+PBL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+PBL_UNIT    ?= regs
+PBL_VARIANT ?= D
+ASAP7    := $(FLOW_HOME)/platforms/asap7
+
+export PLATFORM = asap7
+
+# -----------------------------------------------------------------------------
+# Units at the reduced build size
+# -----------------------------------------------------------------------------
+ifeq ($(PBL_UNIT),l1)
+export DESIGN_NAME        = pbl_l1
+export VERILOG_TOP_PARAMS = VARIANT VARIANT_$(PBL_VARIANT) NUM_SLICE 4
+else ifeq ($(PBL_UNIT),l2_slice)
+export DESIGN_NAME        = pbl_l2_slice
+export VERILOG_TOP_PARAMS = VARIANT VARIANT_$(PBL_VARIANT) SLICE_SETS 64
+else ifeq ($(PBL_UNIT),xbar)
+export DESIGN_NAME        = pbl_xbar
+export VERILOG_TOP_PARAMS = NUM_SM 4 NUM_SLICE 4 HOST_PORT 1
+else
+export DESIGN_NAME        = pbl_regs
+export VERILOG_TOP_PARAMS = VARIANT VARIANT_$(PBL_VARIANT) NUM_SM 4 NUM_SLICE 4 SLICE_SETS 64
+endif
+
+export DESIGN_NICKNAME = pbl_$(PBL_UNIT)_$(PBL_VARIANT)
+
+# -----------------------------------------------------------------------------
+# Sources
+# -----------------------------------------------------------------------------
+# Packages go first because slang reads every file in one pass.
+PBL_PACKAGES := $(addprefix $(PBL_ROOT)/rtl/, \
+                  common/pbl_pkg.sv l1/pbl_l1_pkg.sv l2/pbl_l2_tag_pkg.sv l2/pbl_l2_data_pkg.sv)
+PBL_MODULES  := $(filter-out $(PBL_PACKAGES), \
+                  $(wildcard $(addprefix $(PBL_ROOT)/rtl/,common/*.sv l1/*.sv l2/*.sv xbar/*.sv)) \
+                  $(PBL_ROOT)/rtl/top/pbl_regs.sv)
+
+export VERILOG_FILES      = $(PBL_PACKAGES) $(PBL_MODULES)
+export VERILOG_DEFINES    = -D PBL_MACROS
+export SDC_FILE           = $(PBL_ROOT)/syn/constraint.sdc
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE    :=
+
+# -----------------------------------------------------------------------------
+# Macros
+# -----------------------------------------------------------------------------
+export ADDITIONAL_LEFS  = $(wildcard $(ASAP7)/lef/fakeram7_*.lef) \
+                          $(wildcard $(ASAP7)/lef/fakeregfile_*.lef)
+export ADDITIONAL_LIBS  = $(wildcard $(ASAP7)/lib/NLDM/fakeram7_*.lib) \
+                          $(wildcard $(ASAP7)/lib/NLDM/fakeregfile_*.lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# -----------------------------------------------------------------------------
+# Corners and floorplan
+# -----------------------------------------------------------------------------
+export CORNER           = WC
+export CORNERS          = WC BC
+export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY    = 0.60
