@@ -144,6 +144,7 @@ module tb
   int                    hit_count;
   int                    miss_count;
   int                    drain_count;
+  int                    drain_issued;
   int                    traffic_src       [      4];
   int                    wr_err_count;
   int                    rd_err_count;
@@ -474,6 +475,13 @@ module tb
           end
         end
       end
+      XREQ_TOKEN: begin
+        // Drain tokens get no response, only an o_drain_seen pulse
+        if (flit.hdr.token == TOKEN_DRAIN) begin
+          drain_issued++;
+          complete(key, now);
+        end
+      end
       default: ;
     endcase
   endfunction
@@ -621,7 +629,10 @@ module tb
       if (evt.mem_rd_err) rd_err_count++;
       if (evt.hit) hit_count++;
       if (evt.miss) miss_count++;
-      if (drain_seen) drain_count++;
+      if (drain_seen) begin
+        if (drain_count >= drain_issued) fail("o_drain_seen pulse without a drain token");
+        drain_count++;
+      end
       if (evt.mem_wr_err) begin
         wr_err_count++;
         wr_err_line = longint'(evt.mem_err_addr >> LINE_OFF_W);
@@ -998,7 +1009,7 @@ module tb
         atomic(src, addr, amo_kind, is_64, rnd64(), (rnd(2) == 0) ? {2{latest_word32(addr
                )}} : rnd64(), gap, uid);
       end else begin
-        token(src, TOKEN_SYS_ACQ, uid);
+        token(src, token_e'(rnd(2)), uid);
       end
     end
   endtask
@@ -1528,6 +1539,9 @@ module tb
     pick_sets(set_count, sets);
     random_traffic(ops, 4, 64'h1000, tags, sets, load_pct, store_pct, amo_pct);
     wait_all();
+    repeat (100) @(posedge clk);
+    if (drain_count != drain_issued)
+      fail($sformatf("%0d o_drain_seen pulses for %0d drain tokens", drain_count, drain_issued));
     flush_by_eviction();
     check_memory();
   endtask
@@ -1809,6 +1823,7 @@ module tb
     hit_count = 0;
     miss_count = 0;
     drain_count = 0;
+    drain_issued = 0;
     traffic_src = '{0, 1, 2, 3};
     wr_err_count = 0;
     rd_err_count = 0;
@@ -1867,6 +1882,18 @@ module tb
       "amo_dr08":               test_amo_dr08();
       "way_masks":              test_way_masks();
       "mem_write_err":          test_mem_write_err();
+      "rand_one_way": begin
+        way_mask[0] = 16'h0001;
+        way_mask[1] = 16'h0100;
+        quota[0] = 7'd2;
+        quota[1] = 7'd2;
+        u_mem.read_lat_min = 150;
+        u_mem.read_lat_max = 150;
+        u_mem.ready_pct = 40;
+        u_mem.valid_pct = 50;
+        rsp_stall_pct = 50;
+        test_random(2000, 24, 2, 0);
+      end
       "rand_tight": begin
         way_mask[0] = 16'h0003;
         way_mask[1] = 16'h0300;
