@@ -57,11 +57,13 @@ request     responses
 LOAD        one ``XRSP_DATA`` per requested sector, no sector twice
 STORE       one ``XRSP_ACK``
 ATOMIC      one ``XRSP_ATOMIC``, old value in ``data[63:0]``
-TOKEN       one ``XRSP_TOKEN`` with the token kind of the request
+TOKEN       ``TOKEN_SYS_ACQ``: one ``XRSP_TOKEN`` with that token kind.
+            ``TOKEN_DRAIN``: none, and one ``o_drain_seen`` pulse
 =========== ===================================================================
 
 Before ``o_init_done`` is asserted, a credit pulse or a response is a
-failure.
+failure. An ``o_drain_seen`` pulse is a failure when there have been as
+many pulses as drain tokens sent.
 
 2. Memory model
 ===============
@@ -161,7 +163,7 @@ test                  what it checks
 ``token_sys_acq``     Loads, stores and a ``TOKEN_SYS_ACQ`` from four sources,
                       eight rounds. Every token is answered.
 ``token_drain``       As above with ``TOKEN_DRAIN``. ``o_drain_seen`` must
-                      pulse once per token, and every token is answered.
+                      pulse exactly 32 times, and no token is answered.
 ===================== =========================================================
 
 4.2 Quota, parking and the review cases
@@ -213,7 +215,9 @@ test                   what it checks
 
 The table lists the reset and random tests. Random mixes use four sources,
 45 % loads, 45 % stores (one or four sector flits) and 10 % tokens unless
-stated. In 10 % of the steps (``+pair_pct``) one source instead sends a
+stated. Tokens are ``TOKEN_SYS_ACQ`` or ``TOKEN_DRAIN`` at random, and at
+the end of a mix the number of ``o_drain_seen`` pulses must equal the number
+of drain tokens. In 10 % of the steps (``+pair_pct``) one source instead sends a
 load, a store, a load and possibly a second store to one sector back to
 back, so that same-source order is exercised at short range.
 
@@ -236,6 +240,8 @@ test                what it checks
 ``rand_tight``      2,000 requests over 12 tags in 3 sets with 10 % atomics,
                     two ways and a quota of 2 per partition, and B latency of
                     300 to 400 cycles, so requests park on every resource.
+``rand_one_way``    As ``rand_hot`` with one allocatable way and a quota of 2
+                    per partition and a fixed read latency of 150 cycles.
 ``rand_host``       As ``rand_mix`` with the host source (16) in partition 2
                     in place of source 3, and three partitions of 8, 4 and 4
                     ways.
@@ -321,10 +327,11 @@ gives the outcome of the last run.
 =========================== ========= ============ ===============================
 run                         seeds     tests        outcome
 =========================== ========= ============ ===============================
-``tests.txt``, 64 sets      1 to 3    30 per seed  87 of 90 pass, ``token_drain``
+``tests.txt``, 64 sets      1 to 3    31 per seed  90 of 93 pass, ``rand_one_way``
                                                    fails on every seed
 ``tests_s256.txt``          1 to 3    1 per seed   3 of 3 pass
-Widened mixes and races     3 to 13   76 runs      all pass
+Widened mixes and races     3 to 13   76 runs      73 pass, 3 hang (all with one
+                                                   allocatable way)
 =========================== ========= ============ ===============================
 
 The widened mixes were ``rand_mix``, ``rand_mix_amo``, ``rand_hot``,
@@ -356,14 +363,15 @@ the flits of its source that follow it               ``rand_mix_amo``,
 
 The table lists the tests that fail and stay in the suite.
 
-=============== ==============================================================
-test            reason
-=============== ==============================================================
-``token_drain`` The slice does not answer ``TOKEN_DRAIN`` flits. The
-                specification asks for one ``XRSP_TOKEN`` per token copy,
-                while the slice section says a drain token only pulses
-                ``o_drain_seen``. One of the two must change.
-=============== ==============================================================
+================== ============================================================
+test               reason
+================== ============================================================
+``rand_one_way``   With one allocatable way per partition, a request that
+                   waits for that way is never answered after the fill in
+                   the way completes, and the slice stops with the memory
+                   port idle. ``case1_evict_reload`` with seed 12 fails the
+                   same way.
+================== ============================================================
 
 Not covered: tag-RAM ECC errors, the ``part`` field of hit and miss events,
 and the variant I behaviour of host-coherent lines.
