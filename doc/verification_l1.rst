@@ -314,6 +314,10 @@ A test is run as ``Vtb +test=<name> +seed=<n> +verilator+seed+<n>
 and flit. The testbench prints one closing line, ``TEST PASSED <name>`` or
 ``TEST FAILED <name>: <reason>``.
 
+The Verilator lint waivers for the testbench files are in ``dv/l1/waivers.vlt``,
+each with its reason, and apply to those files only. slang reads the
+testbench with the L1 sources with no error or warning.
+
 5. Results
 ==========
 
@@ -336,6 +340,8 @@ and 3 (75 runs per build).
      - 78
      - 0
 
+Runner seeds 4 to 7 also pass on both builds.
+
 The largest fence latencies measured in the seed 1 runs of both builds are
 given below. Each is counted as section 2.4 describes.
 
@@ -355,13 +361,13 @@ given below. Each is counted as section 2.4 describes.
      - 5
      - none
    * - GPU release, after the last acknowledgement
-     - 8
-     - 10
-   * - SYS release, after the last acknowledgement
      - 7
      - 10
+   * - SYS release, after the last acknowledgement
+     - 6
+     - 10
    * - CTA acquire
-     - 8
+     - 6
      - none
    * - CTA release
      - 6

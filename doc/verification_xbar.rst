@@ -177,6 +177,12 @@ The ``uniform`` test delivered 96.0% of 16 x 32 B/clk in the 16 x 16 build and
 98.8% of 4 x 32 B/clk in the 4 x 4 build (seed 1). In ``hot_port`` (seed 1,
 16 x 16) the slices got between 404 and 407 flits each through the hot port.
 
+A test is run as ``Vtb +test=<name> +seed=<n> +verilator+seed+<n>
++verilator+rand+reset+2``, and ``+trace`` prints every flit sent and received
+and each migration step. The lint waivers for the testbench are in ``dv/xbar/waivers.vlt``, each with
+its reason, and slang reads the testbench with the crossbar sources with no
+error or warning.
+
 5. Limits
 =========
 
