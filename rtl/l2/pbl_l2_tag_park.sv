@@ -30,7 +30,8 @@ module pbl_l2_tag_park
   logic  [NUM_PART-1:0]              paused_r;
   park_e [NUM_PART-1:0]              reason_r;
   logic                              pw_release_last_r;
-  logic                              freed_last_r;
+  logic  [         2:0]              freed_hist_r;
+  logic  [         2:0]              cfg_hist_r;
   logic                              cfg_change;
   logic  [NUM_PART-1:0][L2_WAYS-1:0] way_mask_r;
   logic  [ L2_WAYS-1:0]              frozen_r;
@@ -41,15 +42,16 @@ module pbl_l2_tag_park
   // ---------------------------------------------------------------------------
   // Wake conditions
   // ---------------------------------------------------------------------------
-  // Edge-woken reasons also look one cycle back, because the event may fall
-  // between the T3 lookup and the park in T4
+  // Edge-woken reasons also look back over the cycles between the lookup and
+  // the park in T4: one cycle for pending writes (looked up in T3) and three
+  // for ways (MSHR-owned ways are looked up in T1)
   function automatic logic wake_for(input park_e reason, input int part);
     case (reason)
       PARK_QUOTA: return i_part_cnt[part] < (L2_MSHR_W + 1)'(i_quota[part]);
       PARK_MSHR:  return i_free_cnt != '0;
       PARK_POOL:  return i_tgt_free_cnt != '0;
       PARK_WBB:   return i_wb_free_cnt != '0;
-      PARK_NOWAY: return i_freed || freed_last_r || cfg_change;
+      PARK_NOWAY: return i_freed || cfg_change || (freed_hist_r != '0) || (cfg_hist_r != '0);
       default:    return i_pw_release || pw_release_last_r;
     endcase
   endfunction
@@ -65,10 +67,12 @@ module pbl_l2_tag_park
     if (!i_rst_n) begin
       paused_r          <= '0;
       pw_release_last_r <= 1'b0;
-      freed_last_r      <= 1'b0;
+      freed_hist_r      <= '0;
+      cfg_hist_r        <= '0;
     end else begin
       pw_release_last_r <= i_pw_release;
-      freed_last_r      <= i_freed;
+      freed_hist_r      <= {freed_hist_r[1:0], i_freed};
+      cfg_hist_r        <= {cfg_hist_r[1:0], cfg_change};
       for (int p = 0; p < NUM_PART; p++) begin
         if (paused_r[p] && wake[p]) paused_r[p] <= 1'b0;
       end
