@@ -322,7 +322,7 @@ testbench with the L1 sources with no error or warning.
 ==========
 
 The table gives the last recorded run of both builds with runner seeds 1, 2
-and 3 (75 runs per build).
+and 3 (78 runs per build).
 
 .. list-table:: Results
    :header-rows: 1
