@@ -4,7 +4,8 @@
 # Build and run every testbench listed under dv/
 # =============================================================================
 """Builds each dv/<area>/tb<suffix>.f with Verilator and runs the tests listed
-in the matching tests<suffix>.txt. A test passes only on its own closing line
+in the matching tests<suffix>.txt. Tests named *_long run only with --long, and
+a testbench with no other test is then not built. A test passes only on its own closing line
 'TEST PASSED <name>' with exit code 0. A build error, crash, time-out or a
 missing closing line is a failure. Lines marked '# known: <reason>' are run
 and reported, and do not fail the suite."""
@@ -115,6 +116,8 @@ def main():
             if not tests_file.exists():
                 print(f"FAIL {bench}: {tests_file.relative_to(ROOT)} missing")
                 failed += 1
+                continue
+            if not parse_tests(tests_file, opts.long):
                 continue
             futures[pool.submit(build, bench, tb_file, build_jobs, extra)] = (bench, tests_file)
         for future in concurrent.futures.as_completed(futures):
