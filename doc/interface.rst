@@ -15,13 +15,16 @@ active-low reset ``i_rst_n``. There is no second clock domain inside the block,
 so a reset of ``i_rst_n`` resets everything. The host port is synchronous to
 ``i_clk``; the clock crossing to the host fabric lives outside the block.
 
-While ``i_rst_n`` is low, and after it until the tag arrays of every L1 and L2
-slice have been cleared by their init walks, no port accepts a transfer:
-``o_sm_req_ready`` is low, the D host port holds its ready signals low, and
-``o_apb_pready`` is low. Memory-port and system-port outputs are idle (every
-valid low) while in reset. The init walk of an L2 slice takes ``SLICE_SETS``
-cycles and that of an L1 takes 128 cycles. The first request presented in the
-cycle after ``o_sm_req_ready`` rises is accepted and answered normally.
+While ``i_rst_n`` is low no port accepts a transfer, and memory-port and
+system-port outputs are idle (every valid low). After reset each L1 and each L2
+slice clears its tag array by an init walk. ``o_sm_req_ready`` of an SM stays
+low until that SM's L1 walk has ended, 128 cycles after reset. A slice accepts
+crossbar flits into its input queues during its walk (``SLICE_SETS`` cycles)
+but performs none until the walk ends, so early requests are delayed, never
+lost. ``STATUS[0]`` rises when every walk has ended. The first request
+presented in the cycle after ``o_sm_req_ready`` rises is accepted and answered
+normally. Note that in the first cycle of a synchronous reset the outputs still
+show the state from before the edge.
 
 The top parameters below select the build.
 
@@ -126,7 +129,8 @@ each operation are listed below; fields not listed are ignored.
        ``amo_64``, ``amo_operand``, ``amo_compare``
      - ``addr`` is the byte address of the word and must be aligned to 8 bytes
        when ``amo_64`` is set and to 4 bytes otherwise. ``AMO_FADD32`` and
-       ``AMO_FADD16X2`` are 32-bit only. 32-bit operands sit in bits 31:0.
+       ``AMO_FADD16X2`` are 32-bit only. ``amo_op`` values above
+       ``AMO_FADD16X2`` are malformed. 32-bit operands sit in bits 31:0.
    * - ``SM_FENCE``
      - ``warp``, ``tag``, ``scope``, ``fence``
      - ``fence`` selects acquire or release.
@@ -239,8 +243,11 @@ another warp of the same SM that this warp has read is ordered before the
 release. For fence purposes a malformed load or atomic counts as an earlier
 load, and a malformed store or fence counts as nothing. The latency bounds hold
 for one fence becoming ready in a cycle; fences that become ready in the same
-cycle are answered one per cycle, GPU and SYS acquires first, then the oldest. The legal values of a load follow from
-these rules, the per-address order of stores at L2, and happens-before through
+cycle are answered one per cycle, GPU and SYS acquires first, then the oldest. For an acquire, "what L2 held" means L2's
+contents at the later of the acquire's acceptance and the answer to the warp's
+last earlier load or atomic: every load the warp issues after the acquire's
+response returns that value or a later one. The legal values of a load follow
+from these rules, the per-address order of stores at L2, and happens-before through
 a release and a matching-scope acquire that reads the released value.
 
 3.3 Same address or resource
