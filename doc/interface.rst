@@ -243,10 +243,10 @@ another warp of the same SM that this warp has read is ordered before the
 release. For fence purposes a malformed load or atomic counts as an earlier
 load, and a malformed store or fence counts as nothing. The latency bounds hold
 for one fence becoming ready in a cycle; fences that become ready in the same
-cycle are answered one per cycle, GPU and SYS acquires first, then the oldest. For an acquire, "what L2 held" means L2's
-contents at the later of the acquire's acceptance and the answer to the warp's
-last earlier load or atomic: every load the warp issues after the acquire's
-response returns that value or a later one. The legal values of a load follow
+cycle are answered one per cycle, GPU and SYS acquires first, then the oldest. An acquire's reference point is the later of
+its acceptance and the answer to the warp's last earlier load or atomic. Every
+load that the warp issues after the acquire's response returns the value that
+L2 held at that point, or a later one. The legal values of a load follow
 from these rules, the per-address order of stores at L2, and happens-before through
 a release and a matching-scope acquire that reads the released value.
 
