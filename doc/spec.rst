@@ -75,7 +75,9 @@ A store updates the L1 only where it hits, and always leaves as one STORE flit
 per written sector. The slice merges it byte by byte without a fill and
 acknowledges each flit. The L1 answers the SM when every sector is
 acknowledged. An atomic invalidates its L1 sector and is performed by the
-slice's atomic unit on the bank data.
+atomic unit of the sector's bank. Each bank has its own atomic unit, so four
+per slice, because same-word chaining happens inside one bank queue and a
+shared unit would need arbitration for no gain.
 
 3. Address mapping
 ==================
