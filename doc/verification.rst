@@ -425,7 +425,56 @@ runs on the top level.
    * - 16 acquires in consecutive cycles under a hit stream
      - ``acq_storm``
 
-8. Not yet covered
+8. Results
+==========
+
+The table gives the last runs, at seed 1, of the reduced builds against the
+committed RTL. The full builds (``d16x16``, ``i16x16``) and ``i1x1`` were not
+run, and ``d1x1`` last ran (all 20 tests passed, seeds 1 to 6) before the
+reference model tracked reads per byte.
+
+.. list-table:: Results at seed 1
+   :header-rows: 1
+
+   * - Figure
+     - ``d4x4``
+     - ``i4x4``
+     - Target
+   * - Tests passed
+     - 21 of 22
+     - 21 of 22
+     - all
+   * - L2 hit bandwidth, fraction of 4 x 32 B/clk
+     - 93.6%
+     - 93.6%
+     - 85%
+   * - Miss path, fraction of 32 B/clk on one port, four SMs
+     - 100.0%
+     - 100.0%
+     - 80%
+   * - GPU acquire latency, worst
+     - 2 cycles
+     - 2 cycles
+     - 4 cycles
+   * - Acquire storm, worst
+     - 3 cycles
+     - 3 cycles
+     - 4 cycles
+   * - Release after the last store response, worst
+     - 0 cycles
+     - 0 cycles
+     - 10 cycles
+   * - SYS acquire in variant I, worst
+     - n/a
+     - 100 cycles
+     - none
+
+``rand_small`` fails in both builds and is listed as known: a CTA-scope load
+hits an L1 sector that is older than a value the same warp has already read
+from L2. The hit bandwidth is measured at four SMs; the 16-SM figure the
+target names needs the full build.
+
+9. Not yet covered
 ==================
 
 The host port of variant D and the system port of variant I are not built,
