@@ -327,12 +327,16 @@ gives the outcome of the last run.
 =========================== ========= ============ ===============================
 run                         seeds     tests        outcome
 =========================== ========= ============ ===============================
-``tests.txt``, 64 sets      1 to 3    31 per seed  90 of 93 pass, ``rand_one_way``
-                                                   fails on every seed
-``tests_s256.txt``          1 to 3    1 per seed   3 of 3 pass
-Widened mixes and races     3 to 13   76 runs      73 pass, 3 hang (all with one
-                                                   allocatable way)
+``tests.txt``, 64 sets      1 to 3    31 per seed  93 of 93 pass
+``tests_s256.txt``          1 to 3    1 per seed   3 of 3 pass, on the RTL before
+                                                   the last front-end change
+Widened mixes and races     3 to 13   76 runs      76 pass
 =========================== ========= ============ ===============================
+
+An earlier build of the front end stopped with one allocatable way per
+partition: a request waiting for that way was never answered after the fill
+in the way completed. ``rand_one_way`` and ``case1_evict_reload`` with seed
+12 found it, and both pass since the fix.
 
 The widened mixes were ``rand_mix``, ``rand_mix_amo``, ``rand_hot``,
 ``rand_parts`` and ``rand_tight``, together with ``reset_mid`` and the
@@ -361,17 +365,7 @@ the flits of its source that follow it               ``rand_mix_amo``,
 7. Known issues
 ===============
 
-The table lists the tests that fail and stay in the suite.
-
-================== ============================================================
-test               reason
-================== ============================================================
-``rand_one_way``   With one allocatable way per partition, a request that
-                   waits for that way is never answered after the fill in
-                   the way completes, and the slice stops with the memory
-                   port idle. ``case1_evict_reload`` with seed 12 fails the
-                   same way.
-================== ============================================================
+No test in ``tests.txt`` or ``tests_s256.txt`` fails at present.
 
 Not covered: tag-RAM ECC errors, the ``part`` field of hit and miss events,
 and the variant I behaviour of host-coherent lines.
