@@ -429,9 +429,9 @@ runs on the top level.
 ==========
 
 The table gives the last runs, at seed 1, of the reduced builds against the
-committed RTL. The full builds (``d16x16``, ``i16x16``) and ``i1x1`` were not
-run, and ``d1x1`` last ran (all 20 tests passed, seeds 1 to 6) before the
-reference model tracked reads per byte.
+committed RTL. ``d1x1`` passes all 20 of its tests at seed 1 (and passed
+seeds 2 to 6 on an earlier build). The full builds (``d16x16``, ``i16x16``)
+and ``i1x1`` were not run.
 
 .. list-table:: Results at seed 1
    :header-rows: 1
