@@ -4,8 +4,9 @@
 # Build and run every testbench listed under dv/
 # =============================================================================
 """Builds each dv/<area>/tb<suffix>.f with Verilator and runs the tests listed
-in the matching tests<suffix>.txt. Tests named *_long run only with --long, and
-a testbench with no other test is then not built. A test passes only on its own closing line
+in the matching tests<suffix>.txt. Tests named *_long, and every test of a list
+holding the line '# bench: long', run only with --long; a testbench with no
+other test is then not built. A test passes only on its own closing line
 'TEST PASSED <name>' with exit code 0. A build error, crash, time-out or a
 missing closing line is a failure. Lines marked '# known: <reason>' are run
 and reported, and do not fail the suite."""
@@ -40,7 +41,11 @@ def find_benches(areas):
 
 def parse_tests(path, include_long):
     tests = []
-    for raw in path.read_text().splitlines():
+    text = path.read_text()
+    # A list holding the line '# bench: long' is run only with --long
+    if re.search(r"^#\s*bench:\s*long\s*$", text, re.M) and not include_long:
+        return tests
+    for raw in text.splitlines():
         line, _, comment = raw.partition("#")
         words = shlex.split(line)
         if not words:
