@@ -17,6 +17,7 @@ import os
 import pathlib
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 
@@ -61,6 +62,16 @@ def parse_tests(path, include_long):
     return tests
 
 
+def build_env():
+    """Compiler cache for the generated C++, when ccache is installed."""
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        env["OBJCACHE"] = "ccache"
+        env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+        env.setdefault("CCACHE_MAXSIZE", "20G")
+    return env
+
+
 def build(bench, tb_file, jobs, extra):
     out = ROOT / "build" / "test" / bench
     out.mkdir(parents=True, exist_ok=True)
@@ -68,7 +79,7 @@ def build(bench, tb_file, jobs, extra):
            "-o", "sim", "-f", str(tb_file.relative_to(ROOT))]
     log = out / "build.log"
     with open(log, "w") as handle:
-        result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+        result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT, env=build_env())
     return result.returncode == 0, out / "obj" / "sim", log
 
 

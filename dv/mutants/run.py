@@ -66,7 +66,7 @@ def run_row(row, find, jobs, timeout):
     out = work / "obj"
     cmd = ["verilator", *runner.VERILATOR_FLAGS, "-j", str(jobs), "-Mdir", str(out), "-o", "sim",
            "-f", str(tb_file.relative_to(work))]
-    built = subprocess.run(cmd, cwd=work, capture_output=True, text=True)
+    built = subprocess.run(cmd, cwd=work, capture_output=True, text=True, env=runner.build_env())
     if built.returncode != 0:
         (work / "build.log").write_text(built.stdout + built.stderr)
         return row["id"], "no-build", "see build.log"
