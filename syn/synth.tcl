@@ -43,7 +43,7 @@ delete t:\$print
 opt -purge
 
 # Name each cell after the net it drives, so timing reports name registers
-rename -wire
+yosys rename -wire
 
 # -----------------------------------------------------------------------------
 # Mapping
