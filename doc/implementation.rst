@@ -276,8 +276,9 @@ The cell counts include the macros. The macro areas of the slice and the
 crossbar are computed from their macro lists. The L2 slice and crossbar runs
 did not complete within the time given to this measurement, so their cell
 counts and slack are still open and the DR-12 timing check of the slice stage
-T2 has not been made. Each unit took between 10 and 30 minutes of Yosys on a
-shared machine, most of it in ABC.
+T2 has not been made. The L1 took 11 minutes of Yosys on a shared machine,
+most of it in ABC. The slice spent more than 17 minutes in ABC alone, with a
+memory peak near 6 GB.
 
 Every slack figure above comes from an unbuffered netlist (section 2). In the
 L1, the pipeline advance net has 5,605 loads and a slew of 57 ns, which alone
