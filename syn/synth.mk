@@ -34,8 +34,9 @@ syn_params_regs     := -G NUM_SM=16 -G NUM_SLICE=16 -G SLICE_SETS=256
 # Synthesis and slow-corner timing
 # -----------------------------------------------------------------------------
 # Units run one after another to keep the memory peak to one Yosys run.
-synth:
-	for unit in $(SYN_UNITS); do $(MAKE) --no-print-directory synth-$$unit || exit 1; done
+.NOTPARALLEL: synth
+
+synth: $(addprefix synth-,$(SYN_UNITS))
 	@for unit in $(SYN_UNITS); do \
 	  echo "== $$unit"; \
 	  grep -E "cells$$|Chip area" $(SYN_DIR)/$$unit/stat.txt; \
