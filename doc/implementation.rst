@@ -248,13 +248,13 @@ macros. WNS is the worst setup slack at the slow corner.
      - -69,230
      - 38,831
    * - L2 slice
-     - not completed
-     - 
-     - 
+     - 323,439
+     - 61,866
+     - 56,251
      - 207
      - 349,214
-     - not completed
-     - 
+     - -167,999
+     - 60,176
    * - Crossbar
      - not completed
      - 
@@ -272,13 +272,12 @@ macros. WNS is the worst setup slack at the slow corner.
      - -3,284
      - 1,204
 
-The cell counts include the macros. The macro areas of the slice and the
-crossbar are computed from their macro lists. The L2 slice and crossbar runs
-did not complete within the time given to this measurement, so their cell
-counts and slack are still open and the DR-12 timing check of the slice stage
-T2 has not been made. The L1 took 11 minutes of Yosys on a shared machine,
-most of it in ABC. The slice spent more than 17 minutes in ABC alone, with a
-memory peak near 6 GB.
+The cell counts include the macros. The macro area of the crossbar is
+computed from its macro list. The crossbar run was stopped in generic
+synthesis after 21 minutes, so its cell count and slack are still open. The
+L1 took 11 minutes of Yosys on a shared machine and the slice 28 minutes, 15
+of them in ABC with a memory peak near 6 GB. The slice is past the 40,000
+cells above which the requirements lay a block out at reduced size.
 
 Every slack figure above comes from an unbuffered netlist (section 2). In the
 L1, the pipeline advance net has 5,605 loads and a slew of 57 ns, which alone
@@ -323,6 +322,12 @@ worst of the group.
      - Fill buffer macro write mask
      - -15,671
      - Response decode to the fill buffer write, after the 563 ps input budget
+   * - L2 slice
+     - ``u_tag.init_busy_r`` (tag init walk)
+     - Tag RAM macro ``wmask_in``
+     - -167,999
+     - One AOI21 driving all 1,440 mask bits of the tag RAM tiles. This is a
+       fan-out artefact of the unbuffered netlist, not deep logic.
    * - Registers
      - ``evt_r`` (registered slice events)
      - ``hit_count_r``, ``miss_count_r``
@@ -354,6 +359,10 @@ by any change to the clock.
    * - Registers
      - Slice event sums into ``hit_count_r`` and ``miss_count_r``
      - Failing. The sums need an adder tree or one more pipeline stage.
+
+The slice report is dominated by such fan-out artefacts, and its deep-logic
+paths (the DR-12 check of stage T2) have not yet been separated from them.
+That check needs a buffered netlist.
 
 The following points are open for the specification:
 
