@@ -67,7 +67,6 @@ module pbl_regs
   localparam int IRQ_MEM_WR_ERR = 3;
   localparam int NUM_IRQ = 4;
 
-  localparam int SUM_W = $clog2(NUM_SLICE + 1);
 
   // ---------------------------------------------------------------------------
   // State
@@ -205,24 +204,87 @@ module pbl_regs
     end
   end
 
-  logic [   SUM_W-1:0]            corr_sum;
-  logic [NUM_PART-1:0][SUM_W-1:0] hit_sum;
-  logic [NUM_PART-1:0][SUM_W-1:0] miss_sum;
-  logic                           any_data_uncorr;
-  logic                           any_tag_uncorr;
-  logic                           any_rd_err;
-  logic                           any_wr_err;
-  logic [    PA_W-1:0]            first_ecc_addr;
-  logic [         7:0]            first_ecc_syndrome;
-  logic                           first_ecc_is_tag;
-  logic [    PA_W-1:0]            first_mem_addr;
-  logic                           first_mem_is_write;
-  logic [ SLICE_W-1:0]            first_mem_slice;
+  localparam int TREE_IN = 16;
+  localparam int TREE_W = 5;
+
+  // Balanced four-level sum, so the count does not ripple through every slice
+  function automatic logic [TREE_W-1:0] count_ones(input logic [TREE_IN-1:0] bits);
+    logic [7:0][1:0] level1;
+    logic [3:0][2:0] level2;
+    logic [1:0][3:0] level3;
+    for (int idx = 0; idx < 8; idx++) level1[idx] = 2'(bits[2*idx]) + 2'(bits[2*idx+1]);
+    for (int idx = 0; idx < 4; idx++) level2[idx] = 3'(level1[2*idx]) + 3'(level1[2*idx+1]);
+    for (int idx = 0; idx < 2; idx++) level3[idx] = 4'(level2[2*idx]) + 4'(level2[2*idx+1]);
+    return TREE_W'(level3[0]) + TREE_W'(level3[1]);
+  endfunction
+
+  logic [ TREE_IN-1:0]              data_corr_vec;
+  logic [ TREE_IN-1:0]              tag_corr_vec;
+  logic [NUM_PART-1:0][TREE_IN-1:0] hit_vec;
+  logic [NUM_PART-1:0][TREE_IN-1:0] miss_vec;
+  logic [ TREE_IN-1:0]              data_corr_vec_r;
+  logic [ TREE_IN-1:0]              tag_corr_vec_r;
+  logic [NUM_PART-1:0][TREE_IN-1:0] hit_vec_r;
+  logic [NUM_PART-1:0][TREE_IN-1:0] miss_vec_r;
+  logic [    TREE_W:0]              corr_sum;
+  logic [NUM_PART-1:0][ TREE_W-1:0] hit_sum;
+  logic [NUM_PART-1:0][ TREE_W-1:0] miss_sum;
+  logic                             any_data_uncorr;
+  logic                             any_tag_uncorr;
+  logic                             any_rd_err;
+  logic                             any_wr_err;
+  logic [    PA_W-1:0]              first_ecc_addr;
+  logic [         7:0]              first_ecc_syndrome;
+  logic                             first_ecc_is_tag;
+  logic [    PA_W-1:0]              first_mem_addr;
+  logic                             first_mem_is_write;
+  logic [ SLICE_W-1:0]              first_mem_slice;
+
+  // ---------------------------------------------------------------------------
+  // Event counts, one more stage for the sums
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    data_corr_vec = '0;
+    tag_corr_vec  = '0;
+    hit_vec       = '0;
+    miss_vec      = '0;
+    for (int slice = 0; slice < NUM_SLICE; slice++) begin
+      data_corr_vec[slice] = evt_r[slice].data_corr;
+      tag_corr_vec[slice]  = evt_r[slice].tag_corr;
+      for (int part = 0; part < NUM_PART; part++) begin
+        hit_vec[part][slice]  = evt_r[slice].hit && (evt_r[slice].part == PART_W'(part));
+        miss_vec[part][slice] = evt_r[slice].miss && (evt_r[slice].part == PART_W'(part));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      data_corr_vec_r <= '0;
+      tag_corr_vec_r  <= '0;
+      hit_vec_r       <= '0;
+      miss_vec_r      <= '0;
+    end else begin
+      data_corr_vec_r <= data_corr_vec;
+      tag_corr_vec_r  <= tag_corr_vec;
+      hit_vec_r       <= hit_vec;
+      miss_vec_r      <= miss_vec;
+    end
+  end
 
   always_comb begin
-    corr_sum           = '0;
-    hit_sum            = '0;
-    miss_sum           = '0;
+    corr_sum = (TREE_W + 1)'(count_ones(data_corr_vec_r)) +
+        (TREE_W + 1)'(count_ones(tag_corr_vec_r));
+    for (int part = 0; part < NUM_PART; part++) begin
+      hit_sum[part]  = count_ones(hit_vec_r[part]);
+      miss_sum[part] = count_ones(miss_vec_r[part]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // First-error capture
+  // ---------------------------------------------------------------------------
+  always_comb begin
     any_data_uncorr    = 1'b0;
     any_tag_uncorr     = 1'b0;
     any_rd_err         = 1'b0;
@@ -234,9 +296,6 @@ module pbl_regs
     first_mem_is_write = 1'b0;
     first_mem_slice    = '0;
     for (int slice = NUM_SLICE - 1; slice >= 0; slice--) begin
-      corr_sum = corr_sum + SUM_W'(evt_r[slice].data_corr) + SUM_W'(evt_r[slice].tag_corr);
-      hit_sum[evt_r[slice].part] = hit_sum[evt_r[slice].part] + SUM_W'(evt_r[slice].hit);
-      miss_sum[evt_r[slice].part] = miss_sum[evt_r[slice].part] + SUM_W'(evt_r[slice].miss);
       any_data_uncorr = any_data_uncorr || evt_r[slice].data_uncorr;
       any_tag_uncorr = any_tag_uncorr || evt_r[slice].tag_uncorr;
       any_rd_err = any_rd_err || evt_r[slice].mem_rd_err;
