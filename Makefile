@@ -14,11 +14,12 @@ export TMPDIR ?= /tmp
 
 top_of = pbl_top_$(firstword $(subst _, ,$(1)))
 
-.PHONY: ci lint elab test test-long model clean
+.PHONY: ci lint elab test test-long mutants model clean
 
 ci:
 	$(MAKE) -j$(NPROC) lint elab
 	$(MAKE) test
+	$(MAKE) mutants
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on every shipped build
@@ -48,6 +49,10 @@ test:
 test-long:
 	python3 dv/run.py --long
 
+# Deliberate test bugs from dv/mutants/mutants.tsv, rows in state ci
+mutants:
+	python3 dv/mutants/run.py
+
 # -----------------------------------------------------------------------------
 # Protocol models, outside CI
 # -----------------------------------------------------------------------------
@@ -56,3 +61,5 @@ model:
 
 clean:
 	rm -rf build
+
+include syn/synth.mk

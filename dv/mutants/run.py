@@ -50,7 +50,12 @@ def apply(row, work):
     return None
 
 
-def bench_of(spec):
+DEFAULT_BENCH = {"l1": "l1", "xbar": "xbar@_4x4", "l2": "l2", "regs": "top/d1x1"}
+
+
+def bench_of(spec, unit):
+    if spec == "-":
+        spec = DEFAULT_BENCH[unit] + ":"
     bench, _, test = spec.partition(":")
     area, _, suffix = bench.partition("@")
     return area, suffix, test
@@ -61,10 +66,12 @@ def run_row(row, find, jobs, timeout):
     problem = apply(row, work)
     if problem:
         return row["id"], "gone", problem
-    area, suffix, test = bench_of(row["test"])
+    area, suffix, test = bench_of(row["test"], row["unit"])
     tb_file = work / "dv" / area / f"tb{suffix}.f"
     out = work / "obj"
+    # Unoptimised C++ builds several times faster, and the tests are short
     cmd = ["verilator", *runner.VERILATOR_FLAGS, "-j", str(jobs), "-Mdir", str(out), "-o", "sim",
+           "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
            "-f", str(tb_file.relative_to(work))]
     built = subprocess.run(cmd, cwd=work, capture_output=True, text=True, env=runner.build_env())
     if built.returncode != 0:
@@ -84,10 +91,12 @@ def run_row(row, find, jobs, timeout):
             text = result.stdout + result.stderr
             if result.returncode != 0 or not re.search(rf"^TEST PASSED {re.escape(name)}\s*$", text, re.M):
                 killers.append(name)
+                break
         except subprocess.TimeoutExpired:
             pass
     if killers:
-        return row["id"], "killed", ",".join(killers)
+        spec = row["test"] if row["test"] != "-" else DEFAULT_BENCH[row["unit"]] + ":" + killers[0]
+        return row["id"], "killed", spec
     return row["id"], "survived", ""
 
 
