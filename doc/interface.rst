@@ -176,8 +176,8 @@ must not make ``i_sm_req_valid`` depend on ``o_sm_req_ready``.
 Ways 0 to N-1 of the L1 data array belong to the shared-memory port, where N is
 0, 2, 4 or 6 for carveout codes 0 to 3 (register ``CARVEOUT``). The port reads
 or writes one 128 B row per cycle with no arbitration against the cache. A read
-(``i_smem_en`` high, ``i_smem_we`` zero) returns the row on ``o_smem_rdata``
-two cycles later. A write stores the sectors whose ``i_smem_we`` bit is set. An
+(``i_smem_en`` high, ``i_smem_we`` zero) in cycle t returns the row on
+``o_smem_rdata`` in cycle t+2, where it stays until the next read returns. A write stores the sectors whose ``i_smem_we`` bit is set. An
 access to a way outside the carveout is ignored and reads as zero. The contents
 of carveout ways are not initialised by reset.
 
@@ -237,7 +237,13 @@ before the fence from the same warp.
    * - SYS release
      - As GPU release, in both variants
 
-A warp issues no request after a fence until the fence has been answered; the
+A release followed by an acquire in one warp orders every earlier store of the
+warp before every later load, because the release waits for L2 to acknowledge
+the stores and the acquire then invalidates the L1. The 10-cycle release bound
+counts from the cycle in which the last acknowledgement reaches the L1; the
+response to the acknowledged store itself is sent no earlier than that cycle,
+so a release may be answered before it. A warp issues no request after a fence
+until the fence has been answered; the
 L1 does not hold such requests back. A release is cumulative: a store by
 another warp of the same SM that this warp has read is ordered before the
 release. For fence purposes a malformed load or atomic counts as an earlier
