@@ -177,7 +177,7 @@ Ways 0 to N-1 of the L1 data array belong to the shared-memory port, where N is
 0, 2, 4 or 6 for carveout codes 0 to 3 (register ``CARVEOUT``). The port reads
 or writes one 128 B row per cycle with no arbitration against the cache. A read
 (``i_smem_en`` high, ``i_smem_we`` zero) in cycle t returns the row on
-``o_smem_rdata`` in cycle t+2, where it stays until the next read returns. A write stores the sectors whose ``i_smem_we`` bit is set. An
+``o_smem_rdata`` in cycle t+2. A write stores the sectors whose ``i_smem_we`` bit is set. An
 access to a way outside the carveout is ignored and reads as zero. The contents
 of carveout ways are not initialised by reset.
 
