@@ -59,7 +59,7 @@ The documents are in `doc/` (reStructuredText, start at `doc/index.rst`):
 | `dv/` | Testbenches, BFMs, reference models, test lists, mutant table; `dv/tests/cases/` holds generated atomic vectors with their generator |
 | `model/` | Murphi protocol models (`make model`) |
 | `doc/` | Specification, interface, unit sections, verification plans |
-| `syn/` | Elaboration checks |
+| `syn/` | Elaboration checks, unit synthesis and timing (`make synth`), OpenROAD flow set-up (`make pnr`) |
 | `sw/` | Register header |
 
 ## Building and testing
@@ -80,8 +80,60 @@ models with rumur (Debian package `rumur`); it is not part of CI.
 
 ## Measured results
 
-MEASURED_RESULTS
+The figures below were printed by the tests named, on fixed seed 1. The
+top-level figures come from the reduced 4 SM x 4 slice builds; the full 16 x 16
+runs are in `make test-long` and were not run on this design.
+
+| Target (requirement) | Measured | Test (make target) |
+|---|---|---|
+| L2 hit bandwidth, 85% of 16 x 32 B/clk with 16 SMs | 93.6% of 4 x 32 B/clk with 4 SMs; 16 SMs not measured | `dv/top/d4x4` `hit_bw` (`make test`); `hit_bw_long` (`make test-long`, not run) |
+| Crossbar response network alone, uniform traffic | 96.0% of 16 x 32 B/clk | `dv/xbar` `uniform` (`make test`) |
+| Miss path, 80% of one port at 300 cycles | 100.0% with 4 SMs into one slice | `dv/top/d4x4` `miss_bw` (`make test`) |
+| GPU acquire, 4 cycles or fewer | worst 2 (top), 3 under an acquire storm, 4 in the L1 bench | `acq_latency`, `acq_storm` (`dv/top/d4x4`); `dr02`, `rand_warps` (`dv/l1`) |
+| Release, 10 cycles or fewer after the last write ack | worst 7 in the L1 bench | `rand_warps` (`dv/l1`, `make test`) |
+| Isolation during a shrink, 90% and 12,000 cycles | not measured: the reconfiguration sequencer is not built | none |
+| 533 MHz on ASAP7 | not met in the unplaced, unbuffered netlists; see `doc/implementation.rst` | `make synth` |
 
 ## Known issues
 
-KNOWN_ISSUES
+Each line gives the issue and its reason. The design is not ready for release.
+
+- The system-port bridges are not built. In `pbl_top_d` the AXI4 slave holds its
+  ready signals low and never responds; in `pbl_top_i` the ACE5-Lite master
+  never issues. Host and peer traffic, ReadOnce, write-through of
+  host-coherent lines and AXI5 atomics are therefore missing, and host-coherent
+  lines are backed by the memory port. A SYS acquire in variant I makes every
+  slice drop its clean host-coherent lines and write back dirty ones.
+- The L2 maintenance engine and the reconfiguration sequencer (shadow
+  registers, commit, way repartitioning, bucket migration, carveout changes)
+  are not built. The configuration registers are live and must be changed only
+  while the affected SMs are idle. The isolation target is not measured and
+  review case SR-4 is specified but not built.
+- Bucket migration: the crossbar's hold, drain and release are built and tested
+  at the crossbar. A slice's `o_bucket_busy` does not count commands still
+  waiting in its bank queues.
+- `dv/top/d4x4` and `dv/top/i4x4` test `rand_small` fails (listed as known): a
+  CTA-scope load can hit a stale L1 sector after the same warp read a newer
+  value from L2, when a store closed the MSHR that fetched it (read-read
+  coherence violation).
+- Timing: `make synth` shows negative slack at 1876 ps in every unit. The
+  netlists are unbuffered because ABC's buffering commands crash on this
+  machine, so most failures are fan-out artefacts, but the L1 path from the
+  fence epoch to the data-bank enable is real and not yet fixed. The register
+  block's event sums were rebuilt as a registered tree after that run and were
+  not re-timed. The crossbar synthesis did not finish. `make pnr` has not been
+  run and DR-12 is not confirmed.
+- The L1 data banks use byte write enables. The ASAP7 fakeram macros have no
+  write mask, so the macro mapping needs 1,024 macros per SM.
+- The 16 x 16 and 1 x 1 top-level lists run only in `make test-long`, because
+  their builds take longer than the CI budget; the 16-SM hit-bandwidth target
+  has not been measured.
+- Mutants: 30 rows are drawn in `dv/mutants/mutants.tsv`; 4 have been run
+  (all killed) and run in CI. The other 26 have not been run yet.
+- The coverage and formal targets are not built.
+- Requests waiting on one L2 MSHR replay one at a time, about 6 cycles each, so
+  many loads to one missing line are slow.
+- Not tested: tag-RAM ECC errors, host-coherent behaviour, errors on store
+  acknowledgements at the L1, and variant I with 16 slices at the L1.
+- CI time: the top-level 4 x 4 builds take about 10 minutes each to compile,
+  so `make ci` takes well over the ten-minute aim on a 2-core machine.
