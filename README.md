@@ -89,8 +89,8 @@ runs are in `make test-long` and were not run on this design.
 | L2 hit bandwidth, 85% of 16 x 32 B/clk with 16 SMs | 93.6% of 4 x 32 B/clk with 4 SMs; 16 SMs not measured | `dv/top/d4x4` `hit_bw` (`make test`); `hit_bw_long` (`make test-long`, not run) |
 | Crossbar response network alone, uniform traffic | 96.0% of 16 x 32 B/clk | `dv/xbar` `uniform` (`make test`) |
 | Miss path, 80% of one port at 300 cycles | 100.0% with 4 SMs into one slice | `dv/top/d4x4` `miss_bw` (`make test`) |
-| GPU acquire, 4 cycles or fewer | worst 2 (top), 3 under an acquire storm, 4 in the L1 bench | `acq_latency`, `acq_storm` (`dv/top/d4x4`); `dr02`, `rand_warps` (`dv/l1`) |
-| Release, 10 cycles or fewer after the last write ack | worst 7 in the L1 bench | `rand_warps` (`dv/l1`, `make test`) |
+| GPU acquire, 4 cycles or fewer | worst 2 (top), 3 under an acquire storm, 4 over all seed-1 L1 tests | `acq_latency`, `acq_storm` (`dv/top/d4x4`); every `dv/l1` test checks it (`make test`) |
+| Release, 10 cycles or fewer after the last write ack | worst 7 over all seed-1 L1 tests | every `dv/l1` test checks it (`make test`) |
 | Isolation during a shrink, 90% and 12,000 cycles | not measured: the reconfiguration sequencer is not built | none |
 | 533 MHz on ASAP7 | not met in the unplaced, unbuffered netlists; see `doc/implementation.rst` | `make synth` |
 
