@@ -103,7 +103,10 @@ Each line gives the issue and its reason. The design is not ready for release.
   never issues. Host and peer traffic, ReadOnce, write-through of
   host-coherent lines and AXI5 atomics are therefore missing, and host-coherent
   lines are backed by the memory port. A SYS acquire in variant I makes every
-  slice drop its clean host-coherent lines and write back dirty ones.
+  slice drop its clean host-coherent lines and write back dirty ones, but the
+  slice answers without waiting for host-coherent reads that were in flight
+  when the token arrived (the protocol model's `NO_FILL_WAIT` counterexample),
+  so second-review case 3 is closed in the L1 only.
 - The L2 maintenance engine and the reconfiguration sequencer (shadow
   registers, commit, way repartitioning, bucket migration, carveout changes)
   are not built. The configuration registers are live and must be changed only
