@@ -216,6 +216,13 @@ requested every sector the load needs, has not received all its fill data and
 has fewer than 8 waiting requests. Otherwise it allocates an MSHR, which closes
 every other MSHR of the line and sends one LOAD flit for the load's sectors.
 
+A CTA-scope load that does not hit clears the valid bits of all its requested
+sectors in P3, including those that hit. The load is answered from the fill,
+which can be newer than the L1 copy, and a later store, atomic, allocation or
+bump can close the MSHR so that the fill is never installed. Keeping the old
+copy would let a later load of the SM read a value older than one already
+returned.
+
 A GPU- or SYS-scope load never hits and never merges. It clears the valid bits
 of the sectors it requests in the L1, allocates an MSHR (closing older MSHRs of
 the line) and sends a LOAD flit with its scope and ``hc``. Later CTA-scope loads

@@ -486,7 +486,9 @@ module pbl_l1_pipe
     if (p3_op_r.op == OP_INSTALL) begin
       p3_tag_we    = p3_inst_open;
       p3_tag_entry = {p3_op_r.line[LINE_ADDR_W-1:L1_SET_W], p3_sectors_r | p3_op_r.sector_mask};
-    end else if ((p3_op_r.op == OP_ATOMIC) || ((p3_op_r.op == OP_LOAD) && !p3_cta)) begin
+    end else if ((p3_op_r.op == OP_ATOMIC) || ((p3_op_r.op == OP_LOAD) && !p3_hit_r)) begin
+      // A load that misses drops the sectors it reads, including those that hit. Its answer
+      // comes from the fill, which may be newer and may never be installed.
       p3_tag_we = p3_present_r && ((p3_sectors_r & p3_op_r.sector_mask) != '0);
     end
   end
