@@ -131,8 +131,9 @@ Each line gives the issue and its reason. The design is not ready for release.
 - The 16 x 16 and 1 x 1 top-level lists run only in `make test-long`, because
   their builds take longer than the CI budget; the 16-SM hit-bandwidth target
   has not been measured.
-- Mutants: 30 rows are drawn in `dv/mutants/mutants.tsv`; 4 have been run
-  (all killed) and run in CI. The other 26 have not been run yet.
+- Mutants: 30 rows are drawn in `dv/mutants/mutants.tsv`. Eight have been
+  run: seven were killed and run in CI, and M27 (tag ECC decision) survived
+  because no test injects tag-RAM errors yet. The other 22 have not been run.
 - The coverage and formal targets are not built.
 - Requests waiting on one L2 MSHR replay one at a time, about 6 cycles each, so
   many loads to one missing line are slow.

@@ -14,4 +14,4 @@ mutants` runs the rows in state `ci`.
 | `unit` | Unit whose RTL holds the line |
 | `file`, `old`, `new` | The line as it stands and its faulty form |
 | `test` | Catching test as `<dv area>[@<tb suffix>]:<test name>` |
-| `state` | `drawn` (not yet run), `ci` (run by `make mutants`), `waived: <reason>` |
+| `state` | `drawn` (not yet run), `ci` (run by `make mutants`), `survived: <reason>` (needs a new test), `waived: <reason>` |
