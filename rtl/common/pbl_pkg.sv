@@ -365,15 +365,10 @@ package pbl_pkg;
 
   // Codeword position of data bit idx, skipping powers of two
   function automatic int secded_data_pos(input int idx);
-    int count;
     int pos;
-    count = 0;
-    pos   = 0;
-    for (int cand = 3; cand < 4096; cand++) begin
-      if (((cand & (cand - 1)) != 0) && (pos == 0)) begin
-        if (count == idx) pos = cand;
-        count++;
-      end
+    pos = idx + 1;
+    for (int power = 0; power < 16; power++) begin
+      if ((1 << power) <= pos) pos++;
     end
     return pos;
   endfunction
