@@ -115,10 +115,6 @@ Each line gives the issue and its reason. The design is not ready for release.
 - Bucket migration: the crossbar's hold, drain and release are built and tested
   at the crossbar. A slice's `o_bucket_busy` does not count commands still
   waiting in its bank queues.
-- `dv/top/d4x4` and `dv/top/i4x4` test `rand_small` fails (listed as known): a
-  CTA-scope load can hit a stale L1 sector after the same warp read a newer
-  value from L2, when a store closed the MSHR that fetched it (read-read
-  coherence violation).
 - Timing: `make synth` shows negative slack at 1876 ps in every unit. The
   netlists are unbuffered because ABC's buffering commands crash on this
   machine, so most failures are fan-out artefacts, but the L1 path from the
@@ -139,5 +135,6 @@ Each line gives the issue and its reason. The design is not ready for release.
   many loads to one missing line are slow.
 - Not tested: tag-RAM ECC errors, host-coherent behaviour, errors on store
   acknowledgements at the L1, and variant I with 16 slices at the L1.
-- CI time: the top-level 4 x 4 builds take about 10 minutes each to compile,
-  so `make ci` takes well over the ten-minute aim on a 2-core machine.
+- CI time: `make ci` took 20 minutes on an 8-core machine, over the
+  ten-minute aim, because each top-level 4 x 4 build takes about 11 minutes to
+  compile. A 2-core machine will take considerably longer.
