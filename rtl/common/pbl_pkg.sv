@@ -84,6 +84,7 @@ package pbl_pkg;
   localparam int MEM_ID_W = 8;
   localparam int HOST_ID_W = 8;
   localparam int SYS_ID_W = 8;
+  localparam int SYS_LID_W = SYS_ID_W - SLICE_W;
 
   // ---------------------------------------------------------------------------
   // APB
@@ -264,6 +265,64 @@ package pbl_pkg;
     logic [1:0]            resp;
     logic                  last;
   } mem_r_t;
+
+  // ---------------------------------------------------------------------------
+  // System port channels of one slice (variant I)
+  // ---------------------------------------------------------------------------
+  // The slice uses local IDs; the block-level master prefixes the slice number
+  localparam logic [3:0] ACE_ARSNOOP_READ_ONCE = 4'b0000;
+  localparam logic [3:0] ACE_AWSNOOP_WRITE_UNIQUE_PTL = 4'b0000;
+  localparam logic [3:0] ACE_AWSNOOP_WRITE_UNIQUE_FULL = 4'b0001;
+  localparam logic [1:0] ACE_DOMAIN_INNER = 2'b01;
+
+  typedef struct packed {
+    logic [SYS_LID_W-1:0] id;
+    logic [PA_W-1:0]      addr;
+    logic [7:0]           len;
+    logic [2:0]           size;
+    logic [1:0]           burst;
+    logic [3:0]           snoop;
+    logic [5:0]           atop;
+  } sys_ax_t;
+
+  typedef struct packed {
+    logic [SYS_LID_W-1:0] id;
+    logic [1:0]           resp;
+  } sys_b_t;
+
+  typedef struct packed {
+    logic [SYS_LID_W-1:0]  id;
+    logic [AXI_DATA_W-1:0] data;
+    logic [1:0]            resp;
+    logic                  last;
+  } sys_r_t;
+
+  // ---------------------------------------------------------------------------
+  // Maintenance command, broadcast to every slice
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    MSEL_PART   = 3'd0,
+    MSEL_RANGE  = 3'd1,
+    MSEL_HC     = 3'd2,
+    MSEL_BUCKET = 3'd3,
+    MSEL_WAYS   = 3'd4
+  } maint_sel_e;
+
+  typedef enum logic {
+    MACT_CLEAN     = 1'b0,
+    MACT_CLEAN_INV = 1'b1
+  } maint_act_e;
+
+  // Range bounds are line addresses, both inclusive
+  typedef struct packed {
+    maint_sel_e             sel;
+    maint_act_e             act;
+    logic [PART_W-1:0]      part;
+    logic [LINE_ADDR_W-1:0] line_lo;
+    logic [LINE_ADDR_W-1:0] line_hi;
+    logic [NUM_BUCKET-1:0]  buckets;
+    logic [L2_WAYS-1:0]     ways;
+  } maint_cmd_t;
 
   // ---------------------------------------------------------------------------
   // L2 slice internal: tag pipeline to data banks

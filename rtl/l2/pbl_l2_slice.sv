@@ -37,6 +37,26 @@ module pbl_l2_slice
     input  logic                                      i_mem_rvalid,
     input  mem_r_t                                    i_mem_r,
     output logic                                      o_mem_rready,
+    // System port, variant I only
+    output logic                                      o_sys_arvalid,
+    output sys_ax_t                                   o_sys_ar,
+    input  logic                                      i_sys_arready,
+    output logic                                      o_sys_awvalid,
+    output sys_ax_t                                   o_sys_aw,
+    input  logic                                      i_sys_awready,
+    output logic                                      o_sys_wvalid,
+    output mem_w_t                                    o_sys_w,
+    input  logic                                      i_sys_wready,
+    input  logic                                      i_sys_bvalid,
+    input  sys_b_t                                    i_sys_b,
+    output logic                                      o_sys_bready,
+    input  logic                                      i_sys_rvalid,
+    input  sys_r_t                                    i_sys_r,
+    output logic                                      o_sys_rready,
+    // Maintenance command
+    input  logic                                      i_maint_start,
+    input  maint_cmd_t                                i_maint_cmd,
+    output logic                                      o_maint_busy,
     // Partition configuration
     input  logic       [   NUM_PART-1:0][L2_WAYS-1:0] i_way_mask,
     input  logic       [   NUM_PART-1:0][QUOTA_W-1:0] i_quota,
@@ -267,6 +287,24 @@ module pbl_l2_slice
       .o_bucket_busy   (back_bucket_busy),
       .o_evt           (back_evt)
   );
+
+  // ---------------------------------------------------------------------------
+  // System port and maintenance, not yet connected
+  // ---------------------------------------------------------------------------
+  // verilator lint_off UNUSEDSIGNAL
+  logic sys_unused;
+  assign sys_unused = i_sys_arready ^ i_sys_awready ^ i_sys_wready ^ i_sys_bvalid ^ (^i_sys_b) ^
+      i_sys_rvalid ^ (^i_sys_r) ^ i_maint_start ^ (^i_maint_cmd);
+  // verilator lint_on UNUSEDSIGNAL
+  assign o_sys_arvalid = 1'b0;
+  assign o_sys_ar      = '0;
+  assign o_sys_awvalid = 1'b0;
+  assign o_sys_aw      = '0;
+  assign o_sys_wvalid  = 1'b0;
+  assign o_sys_w       = '0;
+  assign o_sys_bready  = 1'b1;
+  assign o_sys_rready  = 1'b1;
+  assign o_maint_busy  = 1'b0;
 
   // ---------------------------------------------------------------------------
   // Requests held per bucket
