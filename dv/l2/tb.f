@@ -5,6 +5,7 @@
 dv/l2/tb.vlt
 dv/l2/pbl_l2_ecc_tb_pkg.sv
 dv/l2/pbl_l2_ecc_inject.sv
+dv/l2/pbl_l2_tag_inject.sv
 dv/l2/pbl_l2_axi_mem.sv
 dv/l2/tb.sv
 --top-module tb

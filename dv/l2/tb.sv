@@ -52,6 +52,9 @@ module tb
   l2_evt_t                                   evt;
   logic       [ NUM_BUCKET-1:0]              bucket_busy;
   logic                                      drain_seen;
+  logic                                      maint_start;
+  maint_cmd_t                                maint_cmd;
+  logic                                      maint_busy;
 
   pbl_l2_slice #(
       .VARIANT   (VARIANT_D),
@@ -96,9 +99,9 @@ module tb
       .i_sys_rvalid (1'b0),
       .i_sys_r      ('0),
       .o_sys_rready (),
-      .i_maint_start(1'b0),
-      .i_maint_cmd  ('0),
-      .o_maint_busy (),
+      .i_maint_start(maint_start),
+      .i_maint_cmd  (maint_cmd),
+      .o_maint_busy (maint_busy),
       .i_way_mask   (way_mask),
       .i_quota      (quota),
       .i_frozen_ways(frozen_ways),
@@ -126,6 +129,13 @@ module tb
       .o_rvalid (mem_rvalid),
       .o_r      (mem_r),
       .i_rready (mem_rready)
+  );
+
+  bind pbl_sram_2p pbl_l2_tag_inject #(
+      .WIDTH (WIDTH),
+      .ADDR_W(ADDR_W)
+  ) u_tag_inject (
+      .i_clk(i_clk)
   );
 
   bind pbl_sram_sp pbl_l2_ecc_inject #(
@@ -171,6 +181,16 @@ module tb
   logic            [3:0] ecc_sectors;
   int                    corrected_count;
   int                    uncorrected_count;
+  bit                    hc_by_tag;
+  int                    tag_corr_count;
+  int                    tag_uncorr_count;
+  longint                tag_ecc_addr;
+  int                    held_bucket;
+  bit                    maint_start_prev;
+  longint                maint_end;
+  longint                last_b_cycle;
+  longint                last_aw_cycle;
+  int                    aw_during_maint;
 
   // ---------------------------------------------------------------------------
   // Driver state
@@ -261,6 +281,11 @@ module tb
 
   function automatic longint make_line(longint tag, int set);
     return (tag << SET_W) | longint'(set % SLICE_SETS);
+  endfunction
+
+  // Host-coherent attribute of a line, fixed per line as a page attribute would be
+  function automatic bit hc_of(longint line);
+    return line[SET_W];
   endfunction
 
   function automatic int set_of(longint line);
@@ -644,12 +669,24 @@ module tb
       if (rsp_valid && rsp_ready) check_response(rsp_flit, cycle);
       if (evt.data_corr) corrected_count++;
       if (evt.data_uncorr) uncorrected_count++;
+      if (evt.tag_corr) tag_corr_count++;
+      if (evt.tag_uncorr) tag_uncorr_count++;
+      if (evt.tag_corr || evt.tag_uncorr) tag_ecc_addr = longint'(evt.ecc_addr);
       if (evt.mem_rd_err) rd_err_count++;
       if (evt.hit) hit_count++;
       if (evt.miss) miss_count++;
       if (drain_seen) begin
         if (drain_count >= drain_issued) fail("o_drain_seen pulse without a drain token");
         drain_count++;
+      end
+      if (maint_start_prev && !maint_busy)
+        fail("o_maint_busy did not rise in the cycle after the start pulse");
+      if (maint_start && maint_busy) fail("testbench error: start pulse while busy");
+      maint_start_prev = maint_start;
+      if (mem_bvalid && mem_bready) last_b_cycle = cycle;
+      if (mem_awvalid && mem_awready) begin
+        last_aw_cycle = cycle;
+        if (maint_busy) aw_during_maint++;
       end
       if (evt.mem_wr_err) begin
         wr_err_count++;
@@ -713,7 +750,7 @@ module tb
     flit.hdr.bucket    = bucket_of(flit.hdr.line);
     flit.hdr.txn       = txn[XTXN_W-1:0];
     flit.hdr.scope     = SCOPE_GPU;
-    flit.hdr.hc        = 1'b0;
+    flit.hdr.hc        = hc_by_tag && hc_of(longint'(flit.hdr.line));
     key                = src * TXN_COUNT + txn;
     uid                = uid_count++;
     entry.uid          = uid;
@@ -976,6 +1013,10 @@ module tb
       slot = int'(rnd(sources));
       src  = traffic_src[slot];
       line = make_line(tag_base + longint'(rnd(tags)), sets[rnd(sets.size())]);
+      if (held_bucket >= 0 && int'(bucket_of(line[LINE_ADDR_W-1:0])) == held_bucket) begin
+        @(posedge clk);
+        continue;
+      end
       pick = int'(rnd(100));
       gap  = (rnd(8) == 0) ? int'(rnd(20)) + 1 : 1;
       while (send_q[src].size() > 12 && !stop_traffic) @(posedge clk);
@@ -1767,6 +1808,442 @@ module tb
   endtask
 
   // ===========================================================================
+  // Maintenance tests
+  // ===========================================================================
+  function automatic maint_cmd_t make_cmd(maint_sel_e sel, maint_act_e act);
+    maint_cmd_t cmd;
+    cmd     = '0;
+    cmd.sel = sel;
+    cmd.act = act;
+    return cmd;
+  endfunction
+
+  // Reference selection; part is the partition that allocated the line
+  function automatic bit maint_selects(maint_cmd_t cmd, longint line, int part);
+    case (cmd.sel)
+      MSEL_PART:   return int'(cmd.part) == part;
+      MSEL_RANGE:  return line >= longint'(cmd.line_lo) && line <= longint'(cmd.line_hi);
+      MSEL_HC:     return hc_of(line);
+      MSEL_BUCKET: return cmd.buckets[bucket_of(line[LINE_ADDR_W-1:0])];
+      default:     return (cmd.ways & way_mask[part]) != '0;
+    endcase
+  endfunction
+
+  // Start pulse, then wait for o_maint_busy to fall
+  task automatic maint_run(maint_cmd_t cmd);
+    longint start;
+    while (maint_busy) @(posedge clk);
+    maint_cmd   <= cmd;
+    maint_start <= 1'b1;
+    @(posedge clk);
+    maint_start <= 1'b0;
+    start = cycle;
+    @(posedge clk);
+    while (maint_busy) begin
+      @(posedge clk);
+      if (cycle - start > 100000) fail("maintenance command still busy after 100000 cycles");
+    end
+    maint_end = cycle;
+  endtask
+
+  // Memory must hold the last version of every stored byte of the line
+  function automatic void check_line_memory(longint line);
+    for (int offset = 0; offset < LINE_BYTES; offset++) begin
+      longint addr;
+      addr = line * LINE_BYTES + offset;
+      if (history.exists(addr) && u_mem.peek(addr) != history[addr][history[addr].size()-1].value)
+        fail($sformatf(
+             "after the command, memory %h holds %h, last store wrote %h",
+             addr,
+             u_mem.peek(
+                 addr
+             ),
+             history[addr][history[addr].size()-1].value
+             ));
+    end
+  endfunction
+
+  // Whole-line loads and one partial store per line, from the line's own source
+  task automatic dirty_lines(longint lines[$], int srcs[$]);
+    int uid;
+    foreach (lines[idx]) load(srcs[idx], lines[idx], 4'hF, 1, uid);
+    wait_all();
+    foreach (lines[idx]) begin
+      logic [SECTOR_BYTES-1:0] bytes;
+      bytes = 32'(rnd(32'hFFFF_FFFF)) | 32'h0000_0100;
+      store(srcs[idx], lines[idx], int'(rnd(NUM_SECTOR)), bytes, rnd_sector(), 1, uid);
+    end
+    wait_quiet();
+  endtask
+
+  // Every selection on a quiet slice: exactly the chosen dirty lines are
+  // written back once, and only clean-invalidate makes their next load miss
+  task automatic test_maint_sel(maint_act_e act);
+    longint     lines    [$];
+    int         srcs     [$];
+    int         parts    [$];
+    int         sets     [$];
+    int         writes   [$];
+    int         reads    [$];
+    maint_cmd_t cmds     [$];
+    maint_cmd_t cmd;
+    int         uid;
+    int         chosen;
+    hc_by_tag = 1'b1;
+    way_mask  = '0;
+    for (int part = 0; part < 4; part++) begin
+      way_mask[part] = 16'h000F << (4 * part);
+      quota[part] = 7'd12;
+    end
+    for (int src = 0; src < NUM_SRC; src++) src_part[src] = src % 4;
+    pick_sets(6, sets);
+    foreach (sets[idx]) sets[idx] = (sets[idx] & ~3) + idx % 4;
+    for (int part = 0; part < 4; part++) begin
+      foreach (sets[idx]) begin
+        for (int tag = 0; tag < 3; tag++) begin
+          lines.push_back(make_line(64'h2000 + 16 * part + tag, sets[idx]));
+          srcs.push_back(part);
+          parts.push_back(part);
+        end
+      end
+    end
+
+    cmd = make_cmd(MSEL_PART, act);
+    cmd.part = 3'd1;
+    cmds.push_back(cmd);
+    cmd = make_cmd(MSEL_RANGE, act);
+    cmd.line_lo = make_line(64'h2011, 0);
+    cmd.line_hi = make_line(64'h2021, SLICE_SETS / 2);
+    cmds.push_back(cmd);
+    cmds.push_back(make_cmd(MSEL_HC, act));
+    cmd = make_cmd(MSEL_BUCKET, act);
+    cmd.buckets = {rnd(32'hFFFF_FFFF), rnd(32'hFFFF_FFFF)};
+    cmds.push_back(cmd);
+    cmd = make_cmd(MSEL_WAYS, act);
+    cmd.ways = 16'h0F0F;
+    cmds.push_back(cmd);
+    cmd = make_cmd(MSEL_PART, act);
+    cmd.part = 3'd2;
+    cmds.push_back(cmd);
+
+    foreach (cmds[round]) begin
+      dirty_lines(lines, srcs);
+      writes.delete();
+      reads.delete();
+      foreach (lines[idx]) begin
+        writes.push_back(writes_of(lines[idx]));
+        reads.push_back(reads_of(lines[idx]));
+      end
+      maint_run(cmds[round]);
+      wait_quiet();
+      chosen = 0;
+      foreach (lines[idx]) begin
+        bit sel;
+        sel = maint_selects(cmds[round], lines[idx], parts[idx]);
+        chosen += int'(sel);
+        if (writes_of(lines[idx]) != writes[idx] + int'(sel))
+          fail($sformatf(
+               "command %0d selection %0d: line %h (partition %0d, selected %0d) written back %0d times",
+               round,
+               cmds[round].sel,
+               lines[idx],
+               parts[idx],
+               sel,
+               writes_of(
+                   lines[idx]
+               ) - writes[idx]
+               ));
+        if (sel) check_line_memory(lines[idx]);
+      end
+      foreach (lines[idx]) load(srcs[idx], lines[idx], 4'hF, 1, uid);
+      wait_all();
+      foreach (lines[idx]) begin
+        bit missed;
+        missed = maint_selects(cmds[round], lines[idx], parts[idx]) && act == MACT_CLEAN_INV;
+        if (reads_of(lines[idx]) != reads[idx] + int'(missed))
+          fail($sformatf(
+               "command %0d selection %0d: line %h read %0d times after the command, expected %0d",
+               round,
+               cmds[round].sel,
+               lines[idx],
+               reads_of(
+                   lines[idx]
+               ) - reads[idx],
+               missed
+               ));
+      end
+      $display("command %0d selection %0d: %0d of %0d lines chosen", round, cmds[round].sel,
+               chosen, lines.size());
+      if (chosen == 0 || chosen == lines.size())
+        fail($sformatf("command %0d chose %0d of %0d lines", round, chosen, lines.size()));
+    end
+    flush_by_eviction();
+    check_memory();
+  endtask
+
+  function automatic maint_cmd_t random_cmd();
+    maint_cmd_t cmd;
+    cmd = make_cmd(maint_sel_e'(rnd(5)), maint_act_e'(rnd(2)));
+    cmd.part = 3'(rnd(2));
+    cmd.line_lo = LINE_ADDR_W'(make_line(64'h1000 + rnd(20), int'(rnd(SLICE_SETS))));
+    cmd.line_hi = cmd.line_lo + LINE_ADDR_W'(rnd(40 * SLICE_SETS));
+    cmd.buckets = {rnd(32'hFFFF_FFFF), rnd(32'hFFFF_FFFF)};
+    cmd.ways = 16'(rnd(32'hFFFF));
+    return cmd;
+  endfunction
+
+  // Commands of every kind while random traffic runs; a last clean of every
+  // way must leave memory holding every stored byte without a flush
+  task automatic test_maint_rand(int ops);
+    int sets[$];
+    int commands;
+    hc_by_tag = 1'b1;
+    pick_sets(8, sets);
+    commands = 0;
+    fork
+      begin
+        random_traffic(ops, 4, 64'h1000, 40, sets, 45, 45, 5);
+        stop_traffic = 1'b1;
+      end
+      begin
+        while (!stop_traffic) begin
+          repeat (int'(rnd(300))) @(posedge clk);
+          if (!stop_traffic) begin
+            longint start;
+            maint_cmd_t cmd;
+            start = cycle;
+            cmd = random_cmd();
+            maint_run(cmd);
+            $display("command selection %0d action %0d took %0d cycles", cmd.sel, cmd.act,
+                     maint_end - start);
+            commands++;
+          end
+        end
+      end
+    join
+    stop_traffic = 1'b0;
+    wait_all();
+    $display("%0d maintenance commands under traffic", commands);
+    if (commands < 5) fail($sformatf("only %0d commands ran", commands));
+    maint_run(make_cmd(MSEL_WAYS, MACT_CLEAN));
+    begin
+      maint_cmd_t cmd;
+      cmd = make_cmd(MSEL_WAYS, MACT_CLEAN);
+      cmd.ways = '1;
+      maint_run(cmd);
+    end
+    wait_quiet();
+    check_memory();
+    flush_by_eviction();
+    check_memory();
+  endtask
+
+  // A way leaves its partition while its MSHR waits for memory: the walk holds
+  // at that set until the fill and its targets are done, then writes the line back
+  task automatic test_maint_pend();
+    int         uid_load;
+    int         uid;
+    longint     line;
+    longint     start;
+    maint_cmd_t cmd;
+    u_mem.read_lat_min = 400;
+    u_mem.read_lat_max = 400;
+    gap_pct = 0;
+    for (int trial = 0; trial < 3; trial++) begin
+      line = make_line(64'h2100 + trial, 5 + 17 * trial);
+      load(0, line, 4'hF, 1, uid_load);
+      store(0, line, trial, 32'h00FF_FF00, rnd_sector(), 1, uid);
+      repeat (60) @(posedge clk);
+      frozen_ways = way_mask[0];
+      cmd = make_cmd(MSEL_WAYS, MACT_CLEAN_INV);
+      cmd.ways = way_mask[0];
+      start = cycle;
+      maint_run(cmd);
+      if (!done_at.exists(uid_load) || done_at[uid_load] > maint_end)
+        fail("the command ended before the fill of a pending way in its selection");
+      if (maint_end - start < 300) fail("the command did not wait for the pending way");
+      wait_quiet();
+      if (writes_of(line) != 1)
+        fail($sformatf("line %h with a store on its target list written back %0d times", line,
+                       writes_of(line)));
+      check_line_memory(line);
+      frozen_ways = '0;
+      load(0, line, 4'hF, 1, uid);
+      wait_all();
+      if (reads_of(line) != 2) fail($sformatf("line %h not invalidated by the command", line));
+    end
+    flush_by_eviction();
+    check_memory();
+  endtask
+
+  // o_maint_busy falls only after the B of the last write-back it issued
+  task automatic test_maint_slow_b();
+    longint     lines[$];
+    int         srcs [$];
+    longint     start;
+    maint_cmd_t cmd;
+    u_mem.b_lat_min = 800;
+    u_mem.b_lat_max = 900;
+    for (int idx = 0; idx < 24; idx++) begin
+      lines.push_back(make_line(64'h2300 + idx, idx * 2));
+      srcs.push_back(0);
+    end
+    dirty_lines(lines, srcs);
+    aw_during_maint = 0;
+    cmd = make_cmd(MSEL_PART, MACT_CLEAN);
+    cmd.part = 3'd0;
+    start = cycle;
+    maint_run(cmd);
+    $display("command took %0d cycles, %0d write-backs, last B %0d cycles before busy fell",
+             maint_end - start, aw_during_maint, maint_end - last_b_cycle);
+    if (aw_during_maint != 24)
+      fail($sformatf("%0d write-backs for 24 dirty lines", aw_during_maint));
+    if (last_b_cycle >= maint_end) fail("o_maint_busy fell before the last B response");
+    if (maint_end - last_b_cycle > 8)
+      fail($sformatf("o_maint_busy fell %0d cycles after the last B", maint_end - last_b_cycle));
+    if (u_mem.b_q.size() != 0 || u_mem.aw_q.size() != 0)
+      fail("write-backs still open when o_maint_busy fell");
+    foreach (lines[idx]) check_line_memory(lines[idx]);
+    check_memory();
+  endtask
+
+  // A store and loads meet the walk on one line at every offset around the
+  // walk's visit to its set
+  task automatic test_maint_race();
+    int         uid;
+    int         ahead;
+    int         behind;
+    maint_cmd_t cmd;
+    gap_pct = 0;
+    rsp_stall_pct = 0;
+    ahead = 0;
+    behind = 0;
+    for (int offset = 0; offset < 48; offset++) begin
+      longint                  line;
+      logic [SECTOR_BYTES-1:0] bytes;
+      int                      writes;
+      bit                      stored_before;
+      line = make_line(64'h2400 + offset, 24);
+      load(0, line, 4'hF, 1, uid);
+      store(0, line, 0, 32'h0000_00FF, rnd_sector(), 1, uid);
+      wait_quiet();
+      writes = writes_of(line);
+      cmd = make_cmd(MSEL_RANGE, (offset % 2 == 0) ? MACT_CLEAN_INV : MACT_CLEAN);
+      cmd.line_lo = LINE_ADDR_W'(line);
+      cmd.line_hi = LINE_ADDR_W'(line);
+      fork
+        maint_run(cmd);
+        begin
+          repeat (offset) @(posedge clk);
+          bytes = 32'h00FF_0000;
+          load(0, line, 4'b0001, 1, uid);
+          store(0, line, 0, bytes, rnd_sector(), 1, uid);
+          load(0, line, 4'b0001, 1, uid);
+          load(1, line, 4'b0001, 1, uid);
+        end
+      join
+      wait_quiet();
+      if (writes_of(line) != writes + 1)
+        fail($sformatf("line %h written back %0d times by one command", line, writes_of(line) -
+                       writes));
+      stored_before = 1'b1;
+      for (int idx = 16; idx < 24; idx++) begin
+        longint addr;
+        addr = line * LINE_BYTES + idx;
+        if (u_mem.peek(addr) != history[addr][history[addr].size()-1].value) stored_before = 1'b0;
+      end
+      if (stored_before) ahead++;
+      else behind++;
+    end
+    $display("store ahead of the walk %0d times, behind it %0d times", ahead, behind);
+    if (ahead == 0 || behind == 0) fail("the sweep did not cross the walk");
+    flush_by_eviction();
+    check_memory();
+  endtask
+
+  // Migration steps seen by one slice: hold, drain tokens, clean-invalidate of
+  // the bucket, then o_bucket_busy must fall with memory holding every byte
+  task automatic test_bucket_drain();
+    int         sets    [$];
+    int         bucket;
+    int         uid;
+    int         drained;
+    int         tokens  [$];
+    longint     start;
+    maint_cmd_t cmd;
+    pick_sets(6, sets);
+    for (int round = 0; round < 4; round++) begin
+      longint lines[$];
+      stop_traffic = 1'b0;
+      held_bucket = -1;
+      fork
+        random_traffic(100000, 4, 64'h3000, 24, sets, 45, 50, 5);
+      join_none
+      repeat (1500) @(posedge clk);
+      bucket = int'(bucket_of(LINE_ADDR_W'(make_line(64'h3000 + rnd(24), sets[rnd(6)]))));
+      held_bucket = bucket;
+      // Flits already queued at a source still go out ahead of its token
+      tokens.delete();
+      for (int src = 0; src < 4; src++) begin
+        token(src, TOKEN_DRAIN, uid);
+        tokens.push_back(uid);
+      end
+      start = cycle;
+      foreach (tokens[idx]) begin
+        while (!done_at.exists(tokens[idx])) @(posedge clk);
+      end
+      while (drain_count != drain_issued) begin
+        @(posedge clk);
+        if (cycle - start > 20000) fail("drain tokens not seen");
+      end
+      if (!queues_empty_of(bucket)) fail("testbench error: held flit still queued");
+      cmd = make_cmd(MSEL_BUCKET, MACT_CLEAN_INV);
+      cmd.buckets = 64'd1 << bucket;
+      maint_run(cmd);
+      start = cycle;
+      while (bucket_busy[bucket]) begin
+        @(posedge clk);
+        if (cycle - start > 20000) fail($sformatf("bucket %0d still busy", bucket));
+      end
+      drained = 0;
+      foreach (pending[key]) begin
+        if (int'(bucket_of(LINE_ADDR_W'(pending[key].line))) == bucket &&
+            pending[key].kind != XREQ_TOKEN)
+          fail($sformatf("bucket %0d idle with a request of line %h open", bucket,
+                         pending[key].line));
+      end
+      foreach (history[addr]) begin
+        if (int'(bucket_of(LINE_ADDR_W'(addr / LINE_BYTES))) == bucket) begin
+          if (u_mem.peek(addr) != history[addr][history[addr].size()-1].value)
+            fail($sformatf("bucket %0d drained but memory %h holds %h, last store %h", bucket, addr,
+                           u_mem.peek(addr), history[addr][history[addr].size()-1].value));
+          drained++;
+        end
+      end
+      $display("round %0d: bucket %0d drained with %0d stored bytes in memory", round, bucket,
+               drained);
+      stop_traffic = 1'b1;
+      @(posedge clk);
+      wait_all();
+    end
+    stop_traffic = 1'b0;
+    held_bucket = -1;
+    flush_by_eviction();
+    check_memory();
+  endtask
+
+  function automatic bit queues_empty_of(int bucket);
+    for (int src = 0; src < NUM_SRC; src++) begin
+      foreach (send_q[src][idx]) begin
+        if (send_q[src][idx].flit.hdr.kind != XREQ_TOKEN &&
+            int'(send_q[src][idx].flit.hdr.bucket) == bucket)
+          return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // ===========================================================================
   // ECC injection
   // ===========================================================================
   task automatic test_ecc(bit double_error);
@@ -1815,6 +2292,169 @@ module tb
   endtask
 
   // ===========================================================================
+  // Target replay
+  // ===========================================================================
+  // Cycle of the last fill completion inside the slice, and of the last R beat
+  longint last_fill_cycle;
+  longint last_r_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n && u_slice.fill_valid) last_fill_cycle = cycle;
+    if (rst_n && mem_rvalid && mem_rready && mem_r.last) last_r_cycle = cycle;
+  end
+
+  // DR-20: 16 sources load one sector of one missing line; the last answer
+  // must leave within 40 cycles of the fill
+  task automatic test_replay_burst();
+    int     uids [$];
+    longint worst;
+    gap_pct = 0;
+    rsp_stall_pct = 0;
+    u_mem.read_lat_min = 300;
+    u_mem.read_lat_max = 300;
+    u_mem.valid_pct = 100;
+    for (int src = 0; src < 16; src++) src_part[src] = 0;
+    quota[0] = 7'd96;
+    way_mask[0] = '1;
+    worst = 0;
+    for (int trial = 0; trial < 6; trial++) begin
+      longint line;
+      longint last_rsp;
+      line = make_line(64'h2600 + trial, 7 * trial);
+      uids.delete();
+      for (int src = 0; src < 16; src++) begin
+        int uid;
+        load(src, line, 4'b0001 << (trial % 4), 0, uid);
+        uids.push_back(uid);
+      end
+      wait_all();
+      last_rsp = 0;
+      foreach (uids[idx]) if (done_at[uids[idx]] > last_rsp) last_rsp = done_at[uids[idx]];
+      if (reads_of(line) != 1) fail($sformatf("16 loads of one line made %0d reads", reads_of(line)));
+      $display("trial %0d: last answer %0d cycles after the fill completion, %0d after the R beat",
+               trial, last_rsp - last_fill_cycle, last_rsp - last_r_cycle);
+      if (last_rsp - last_fill_cycle > worst) worst = last_rsp - last_fill_cycle;
+    end
+    $display("worst case: %0d cycles from the fill to the last answer", worst);
+    if (worst > 40) fail($sformatf("last of 16 answers left %0d cycles after the fill", worst));
+  endtask
+
+  // DR-17: fifteen loads and a store wait on one fill; the storing source's
+  // load and a second store arrive while the targets replay
+  task automatic test_replay_dr17();
+    gap_pct = 0;
+    rsp_stall_pct = 0;
+    u_mem.read_lat_min = 200;
+    u_mem.read_lat_max = 200;
+    for (int trial = 0; trial < 10; trial++) begin
+      longint line;
+      int     sector;
+      int     uid;
+      int     store_uid;
+      int     first_uid;
+      line = make_line(64'h2700 + trial, 3 * trial + 1);
+      sector = trial % 4;
+      for (int src = 0; src < 15; src++) begin
+        load(src, line, 4'b0001 << sector, 0, uid);
+        if (src == 0) first_uid = uid;
+      end
+      store(15, line, sector, 32'hFFFF_FFFF, rnd_sector(), 0, store_uid);
+      // The first answer comes early in the replays, which last about 30 cycles
+      while (!done_at.exists(first_uid)) @(posedge clk);
+      repeat (2 * trial) @(posedge clk);
+      load(15, line, 4'b0001 << sector, 0, uid);
+      store(15, line, sector, 32'h0000_FF0F, rnd_sector(), 0, uid);
+      load(15, line, 4'b0001 << sector, 0, uid);
+      load(3, line, 4'b0001 << sector, 0, uid);
+      wait_all();
+    end
+    flush_by_eviction();
+    check_memory();
+  endtask
+
+  // Way of the set that holds the line, read from the tag RAM itself
+  function automatic int find_way(longint line);
+    logic [pbl_l2_ecc_tb_pkg::TAG_ROW_W-1:0] row;
+    row = u_slice.u_tag.u_tag_ram.mem_r[set_of(line)];
+    for (int way = 0; way < L2_WAYS; way++) begin
+      logic [37:0] entry;
+      entry = row[way*pbl_l2_ecc_tb_pkg::TAG_CODE_W+:38];
+      if (entry[9] && longint'(entry[37:11]) == (line >> SET_W)) return way;
+    end
+    return -1;
+  endfunction
+
+  // Tag entry errors: one flipped bit is corrected in place and the request
+  // goes on; two invalidate the way, so a clean line is read again from memory
+  task automatic test_tag_ecc(bit double_error);
+    int positions[$];
+    int uid;
+    // Entry bits: dirty 3:0, valid 7:4, pend 8, lv 9, hc 10, tag 37:11, check 44:38
+    positions = '{20, 9, 5, 1, 41, 36};
+    foreach (positions[trial]) begin
+      longint line;
+      int     way;
+      int     reads;
+      line = make_line(64'h2500 + trial, 10 + 3 * trial);
+      load(0, line, 4'hF, 1, uid);
+      wait_all();
+      if (!double_error) store(0, line, trial % 4, 32'h0FF0_0FF0, rnd_sector(), 1, uid);
+      wait_quiet();
+      way = find_way(line);
+      if (way < 0) fail($sformatf("line %h not found in the tag RAM", line));
+      pbl_l2_ecc_tb_pkg::tag_set = set_of(line);
+      pbl_l2_ecc_tb_pkg::tag_flip_bit.delete();
+      pbl_l2_ecc_tb_pkg::tag_flip_bit.push_back(way * pbl_l2_ecc_tb_pkg::TAG_CODE_W +
+                                                positions[trial]);
+      if (double_error)
+        pbl_l2_ecc_tb_pkg::tag_flip_bit.push_back(way * pbl_l2_ecc_tb_pkg::TAG_CODE_W +
+                                                  (positions[trial] + 13) % 45);
+      pbl_l2_ecc_tb_pkg::tag_injected = 0;
+      pbl_l2_ecc_tb_pkg::tag_armed = 1'b1;
+      repeat (4) @(posedge clk);
+      if (pbl_l2_ecc_tb_pkg::tag_injected != 1) fail("tag row not rewritten for injection");
+      tag_corr_count = 0;
+      tag_uncorr_count = 0;
+      reads = reads_of(line);
+      load(1, line, 4'hF, 1, uid);
+      wait_all();
+      repeat (10) @(posedge clk);
+      if (!double_error) begin
+        if (tag_corr_count != 1 || tag_uncorr_count != 0)
+          fail($sformatf(
+               "bit %0d of way %0d: %0d corrected and %0d uncorrectable tag events, expected 1 and 0",
+               positions[trial],
+               way,
+               tag_corr_count,
+               tag_uncorr_count
+               ));
+        if (tag_ecc_addr != line * LINE_BYTES)
+          fail($sformatf("tag error logged at %h, expected %h", tag_ecc_addr, line * LINE_BYTES));
+        if (reads_of(line) != reads) fail("a corrected tag entry lost its line");
+        // Corrected in place: the next access finds no error
+        load(2, line, 4'hF, 1, uid);
+        wait_all();
+        repeat (10) @(posedge clk);
+        if (tag_corr_count != 1) fail("the corrected tag entry was not written back");
+      end else begin
+        if (tag_uncorr_count != 1 || tag_corr_count != 0)
+          fail($sformatf(
+               "bits %0d of way %0d: %0d corrected and %0d uncorrectable tag events, expected 0 and 1",
+               positions[trial],
+               way,
+               tag_corr_count,
+               tag_uncorr_count
+               ));
+        if (reads_of(line) != reads + 1)
+          fail($sformatf("line %h with a lost tag entry read %0d times, expected once", line,
+                         reads_of(line) - reads));
+      end
+    end
+    flush_by_eviction();
+    check_memory();
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
   initial begin
@@ -1850,6 +2490,18 @@ module tb
     ecc_sectors = '0;
     corrected_count = 0;
     uncorrected_count = 0;
+    hc_by_tag = 1'b0;
+    tag_corr_count = 0;
+    tag_uncorr_count = 0;
+    tag_ecc_addr = -1;
+    held_bucket = -1;
+    maint_start = 1'b0;
+    maint_cmd = '0;
+    maint_start_prev = 1'b0;
+    maint_end = 0;
+    last_b_cycle = 0;
+    last_aw_cycle = 0;
+    aw_during_maint = 0;
     rst_n = 1'b0;
     default_config();
     clear_model();
@@ -1931,6 +2583,17 @@ module tb
       end
       "token_sys_acq":          test_tokens(TOKEN_SYS_ACQ);
       "token_drain":            test_tokens(TOKEN_DRAIN);
+      "maint_clean":            test_maint_sel(MACT_CLEAN);
+      "maint_clean_inv":        test_maint_sel(MACT_CLEAN_INV);
+      "maint_rand", "maint_rand_b": test_maint_rand(4000);
+      "maint_pend":             test_maint_pend();
+      "maint_slow_b":           test_maint_slow_b();
+      "maint_race":             test_maint_race();
+      "bucket_drain":           test_bucket_drain();
+      "replay_burst_dr20":      test_replay_burst();
+      "replay_dr17":            test_replay_dr17();
+      "tag_ecc_single":         test_tag_ecc(1'b0);
+      "tag_ecc_double":         test_tag_ecc(1'b1);
       "ecc_single":             test_ecc(1'b0);
       "ecc_double":             test_ecc(1'b1);
       default:                  fail("unknown test");

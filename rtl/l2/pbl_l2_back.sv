@@ -28,6 +28,7 @@ module pbl_l2_back
     input  logic       [           1:0][LINE_ADDR_W-1:0] i_pw_line,
     output logic       [           1:0]                  o_pw_hit,
     output logic                                         o_pw_release,
+    output logic       [  PW_DEPTH-1:0]                  o_pw_valid,
     // Memory reads from the MSHRs and sector fills back
     input  logic                                         i_mrd_valid,
     input  mem_rd_t                                      i_mrd,
@@ -127,6 +128,7 @@ module pbl_l2_back
       .i_pw_line    (i_pw_line),
       .o_pw_hit     (o_pw_hit),
       .o_pw_release (o_pw_release),
+      .o_pw_valid   (o_pw_valid),
       .o_wr_valid   (wr_valid),
       .o_wr         (wr_req),
       .i_wr_ready   (wr_ready),

@@ -121,6 +121,7 @@ module pbl_l2_slice
   logic       [                   1:0][LINE_ADDR_W-1:0] pw_line;
   logic       [                   1:0]                  pw_hit;
   logic                                                 pw_release;
+  logic       [          PW_DEPTH-1:0]                  pw_valid;
   logic       [        NUM_BUCKET-1:0]                  back_bucket_busy;
   l2_evt_t                                              back_evt;
   // The data and memory fields of the front-end record are always zero
@@ -204,6 +205,10 @@ module pbl_l2_slice
       .i_way_mask      (i_way_mask),
       .i_quota         (i_quota),
       .i_frozen_ways   (i_frozen_ways),
+      .i_maint_start   (i_maint_start),
+      .i_maint_cmd     (i_maint_cmd),
+      .o_maint_busy    (o_maint_busy),
+      .i_pw_valid      (pw_valid),
       .o_init_done     (o_init_done),
       .o_done_valid    (done_valid),
       .o_done_bucket   (done_bucket),
@@ -261,6 +266,7 @@ module pbl_l2_slice
       .i_pw_line       (pw_line),
       .o_pw_hit        (pw_hit),
       .o_pw_release    (pw_release),
+      .o_pw_valid      (pw_valid),
       .i_mrd_valid     (mrd_valid),
       .i_mrd           (mrd),
       .o_mrd_ready     (mrd_ready),
@@ -289,12 +295,12 @@ module pbl_l2_slice
   );
 
   // ---------------------------------------------------------------------------
-  // System port and maintenance, not yet connected
+  // System port, not yet connected
   // ---------------------------------------------------------------------------
   // verilator lint_off UNUSEDSIGNAL
   logic sys_unused;
   assign sys_unused = i_sys_arready ^ i_sys_awready ^ i_sys_wready ^ i_sys_bvalid ^ (^i_sys_b) ^
-      i_sys_rvalid ^ (^i_sys_r) ^ i_maint_start ^ (^i_maint_cmd);
+      i_sys_rvalid ^ (^i_sys_r);
   // verilator lint_on UNUSEDSIGNAL
   assign o_sys_arvalid = 1'b0;
   assign o_sys_ar      = '0;
@@ -304,7 +310,6 @@ module pbl_l2_slice
   assign o_sys_w       = '0;
   assign o_sys_bready  = 1'b1;
   assign o_sys_rready  = 1'b1;
-  assign o_maint_busy  = 1'b0;
 
   // ---------------------------------------------------------------------------
   // Requests held per bucket

@@ -64,6 +64,11 @@ module pbl_l2_tag
     input  logic       [          NUM_PART-1:0][    L2_WAYS-1:0] i_way_mask,
     input  logic       [          NUM_PART-1:0][    QUOTA_W-1:0] i_quota,
     input  logic       [           L2_WAYS-1:0]                  i_frozen_ways,
+    // Maintenance command
+    input  logic                                                 i_maint_start,
+    input  maint_cmd_t                                           i_maint_cmd,
+    output logic                                                 o_maint_busy,
+    input  logic       [          PW_DEPTH-1:0]                  i_pw_valid,
     // Status
     output logic                                                 o_init_done,
     output logic                                                 o_done_valid,
@@ -133,6 +138,7 @@ module pbl_l2_tag
   logic                     t3_victim_valid_r;
   logic     [ L2_WAY_W-1:0] t3_victim_r;
   logic     [    LRU_W-1:0] t3_lru_r;
+  logic     [  L2_WAYS-1:0] t3_msel_r;
 
   logic                     t4_valid_r;
   // The MSHR fields are consumed by the decision in T3
@@ -150,19 +156,22 @@ module pbl_l2_tag
   logic     [    SET_W-1:0] r1_set_r;
   tag_row_t                 r1_row_r;
 
-  // System acquire walk
+  // Set walker for maintenance and system acquire
   logic                     walk_ready;
   logic                     walk_set_want;
   logic                     walk_answer_want;
-  logic                     walk_answer;
   logic     [    SET_W-1:0] walk_set;
+  logic     [   WALK_N-1:0] walk_tags;
   logic                     walk_turn;
   logic                     tok_push;
   logic                     tok_pop;
   logic     [    SRC_W-1:0] tok_dst;
   logic     [   XTXN_W-1:0] tok_txn;
   logic     [TOK_CNT_W-1:0] tok_count;
-  logic                     t4_walk_last;
+  logic                     t4_walk_pass;
+  maint_cmd_t               maint_cmd;
+  logic                     walk_wait_valid;
+  logic     [  L2_WAYS-1:0] walk_wait_ways;
 
   // ---------------------------------------------------------------------------
   // Init walk
@@ -193,13 +202,14 @@ module pbl_l2_tag
       ((t4_act_r.qact == QACT_REWIND) || (t4_act_r.qact == QACT_PARK));
   assign squash_part = t4_op_r.hdr.part;
 
-  // A walk pass that must run again restarts the walk at its own set
+  // A walk pass that must run again restarts the walk at its own set. Token
+  // answers from the walker are not squashed.
   assign walk_squash = t4_valid_r && t4_act_r.walk_again;
 
   function automatic logic squashed(input logic valid, input op_src_e src,
-                                    input logic [PART_W-1:0] part);
+                                    input logic [PART_W-1:0] part, input xreq_kind_e kind);
     return valid && ((squash && (src == OPSRC_QUEUE) && (part == squash_part)) ||
-                     (walk_squash && (src == OPSRC_WALK)));
+                     (walk_squash && (src == OPSRC_WALK) && (kind != XREQ_TOKEN)));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -286,31 +296,29 @@ module pbl_l2_tag
       t0_op           = '0;
       t0_op.src       = OPSRC_WALK;
       t0_op.hdr.line  = LINE_ADDR_W'(walk_set);
-      t0_op.hdr.kind  = walk_answer ? XREQ_TOKEN : XREQ_LOAD;
+      t0_op.hdr.kind  = walk_answer_want ? XREQ_TOKEN : XREQ_LOAD;
       t0_op.hdr.token = TOKEN_SYS_ACQ;
+      t0_op.walk      = walk_answer_want ? '0 : walk_tags;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // System acquire walk (variant I)
+  // Set walker
   // ---------------------------------------------------------------------------
-  // Each SYS_ACQ token is queued at T4. A walk then visits every set, drops
-  // the clean host-coherent lines and writes back the dirty ones, and the
-  // tokens queued before the walk started are answered after it.
+  // SYS_ACQ tokens (variant I) are queued at T4; a walk then drops the
+  // host-coherent lines and the tokens queued before it are answered after
+  // it. A maintenance command walks the same sets, sharing each operation.
   assign walk_ready = !walk_squash && ((walk_set_want && set_clear(
       LINE_ADDR_W'(walk_set), 1'b0
   )) || walk_answer_want);
   assign tok_push = t4_valid_r && t4_act_r.tok_push;
   assign tok_pop = t4_valid_r && t4_act_r.tok_pop;
-  assign t4_walk_last = t4_valid_r && (t4_op_r.src == OPSRC_WALK) &&
-      (t4_op_r.hdr.kind != XREQ_TOKEN) && !t4_act_r.walk_again &&
-      (set_of(
-      t4_op_r.hdr.line
-  ) == SET_W'(SLICE_SETS - 1));
+  assign t4_walk_pass = t4_valid_r && (t4_op_r.src == OPSRC_WALK) &&
+      (t4_op_r.hdr.kind != XREQ_TOKEN) && !t4_act_r.walk_again;
 
-  pbl_l2_tag_walk #(
+  pbl_l2_maint #(
       .SLICE_SETS(SLICE_SETS)
-  ) u_walk (
+  ) u_maint (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_tok_push   (tok_push),
@@ -320,16 +328,28 @@ module pbl_l2_tag
       .o_tok_src    (tok_dst),
       .o_tok_txn    (tok_txn),
       .o_tok_count  (tok_count),
+      .i_start      (i_maint_start),
+      .i_cmd        (i_maint_cmd),
+      .i_way_mask   (i_way_mask),
+      .o_cmd        (maint_cmd),
+      .o_busy       (o_maint_busy),
+      .i_pw_valid   (i_pw_valid),
       .i_issue_walk (issue_walk),
       .i_issue_queue(issue_queue),
-      .i_again      (walk_squash),
-      .i_again_set  (set_of(t4_op_r.hdr.line)),
-      .i_last_done  (t4_walk_last),
       .o_set_want   (walk_set_want),
       .o_answer_want(walk_answer_want),
-      .o_answer     (walk_answer),
       .o_set        (walk_set),
-      .o_turn       (walk_turn)
+      .o_walk       (walk_tags),
+      .o_turn       (walk_turn),
+      .i_again      (walk_squash),
+      .i_again_wait (t4_act_r.walk_wait),
+      .i_again_set  (set_of(t4_op_r.hdr.line)),
+      .i_again_ways (t4_act_r.wait_ways),
+      .i_look_set   (set_of(t3_op_r.hdr.line)),
+      .o_wait_valid (walk_wait_valid),
+      .o_wait_ways  (walk_wait_ways),
+      .i_pass       (t4_walk_pass),
+      .i_pass_walk  (t4_op_r.walk)
   );
 
   // ---------------------------------------------------------------------------
@@ -395,7 +415,7 @@ module pbl_l2_tag
     if (!i_rst_n) begin
       t2_valid_r <= 1'b0;
     end else begin
-      t2_valid_r <= t1_valid_r && !squashed(t1_valid_r, t1_op_r.src, t1_op_r.hdr.part);
+      t2_valid_r <= t1_valid_r && !squashed(t1_valid_r, t1_op_r.src, t1_op_r.hdr.part, t1_op_r.hdr.kind);
     end
   end
 
@@ -424,6 +444,8 @@ module pbl_l2_tag
   logic                                 t2_victim_valid;
   logic     [  L2_WAY_W-1:0]            t2_victim;
   logic     [SLICE_SETS-1:0][LRU_W-1:0] lru_r;
+  tag_row_t                             t2_compare_row;
+  logic     [   L2_WAYS-1:0]            t2_msel;
 
   assign t2_set        = set_of(t2_op_r.hdr.line);
   assign t2_bypass_t4  = t4_valid_r && t4_act_r.row_write && (set_of(t4_op_r.hdr.line) == t2_set);
@@ -446,6 +468,7 @@ module pbl_l2_tag
       .i_allowed     (t2_allowed),
       .i_lru         (t2_lru),
       .o_row         (t2_row),
+      .o_compare_row (t2_compare_row),
       .o_corr_any    (t2_corr),
       .o_uncorr      (t2_uncorr),
       .o_syndrome    (t2_synd),
@@ -455,11 +478,20 @@ module pbl_l2_tag
       .o_victim      (t2_victim)
   );
 
+  pbl_l2_maint_sel #(
+      .SET_W(SET_W)
+  ) u_maint_sel (
+      .i_row(t2_compare_row),
+      .i_set(t2_set),
+      .i_cmd(maint_cmd),
+      .o_sel(t2_msel)
+  );
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       t3_valid_r <= 1'b0;
     end else begin
-      t3_valid_r <= t2_valid_r && !squashed(t2_valid_r, t2_op_r.src, t2_op_r.hdr.part);
+      t3_valid_r <= t2_valid_r && !squashed(t2_valid_r, t2_op_r.src, t2_op_r.hdr.part, t2_op_r.hdr.kind);
     end
   end
 
@@ -476,6 +508,7 @@ module pbl_l2_tag
     t3_victim_valid_r <= t2_victim_valid;
     t3_victim_r       <= t2_victim;
     t3_lru_r          <= t2_lru;
+    t3_msel_r         <= t2_msel;
   end
 
   // ---------------------------------------------------------------------------
@@ -532,6 +565,10 @@ module pbl_l2_tag
       .i_wbb_free    (t3_wbb_free),
       .i_last        (i_query_last),
       .i_tok_full    (t3_tok_full),
+      .i_msel        (t3_msel_r),
+      .i_mact        (maint_cmd.act),
+      .i_wait_valid  (walk_wait_valid),
+      .i_wait_ways   (walk_wait_ways),
       .o_act         (t3_act),
       .o_row         (t3_new_row),
       .o_lru         (t3_new_lru)
@@ -541,7 +578,7 @@ module pbl_l2_tag
     if (!i_rst_n) begin
       t4_valid_r <= 1'b0;
     end else begin
-      t4_valid_r <= t3_valid_r && !squashed(t3_valid_r, t3_op_r.src, t3_op_r.hdr.part);
+      t4_valid_r <= t3_valid_r && !squashed(t3_valid_r, t3_op_r.src, t3_op_r.hdr.part, t3_op_r.hdr.kind);
     end
   end
 

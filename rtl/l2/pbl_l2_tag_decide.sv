@@ -26,6 +26,10 @@ module pbl_l2_tag_decide
     input  logic                    i_wbb_free,
     input  logic                    i_last,
     input  logic                    i_tok_full,
+    input  logic     [ L2_WAYS-1:0] i_msel,
+    input  maint_act_e              i_mact,
+    input  logic                    i_wait_valid,
+    input  logic     [ L2_WAYS-1:0] i_wait_ways,
     output t4_act_t                 o_act,
     output tag_row_t                o_row,
     output logic     [   LRU_W-1:0] o_lru
@@ -66,9 +70,12 @@ module pbl_l2_tag_decide
     logic       [NUM_SECTOR-1:0] missing;
     logic       [NUM_SECTOR-1:0] rest;
     logic       [NUM_SECTOR-1:0] victim_dirty;
-    logic       [   L2_WAYS-1:0] hc_clean;
-    logic       [   L2_WAYS-1:0] hc_dirty;
-    logic       [  L2_WAY_W-1:0] hc_first;
+    logic       [   L2_WAYS-1:0] pick_sys;
+    logic       [   L2_WAYS-1:0] pick_maint;
+    logic       [   L2_WAYS-1:0] drop;
+    logic       [   L2_WAYS-1:0] write;
+    logic       [   L2_WAYS-1:0] wait_way;
+    logic       [  L2_WAY_W-1:0] first;
 
     o_act            = '0;
     o_row            = i_row;
@@ -96,9 +103,12 @@ module pbl_l2_tag_decide
     missing          = '0;
     rest             = '0;
     victim_dirty     = i_row[i_victim].lv ? i_row[i_victim].dirty : '0;
-    hc_clean         = '0;
-    hc_dirty         = '0;
-    hc_first         = '0;
+    pick_sys         = '0;
+    pick_maint       = '0;
+    drop             = '0;
+    write            = '0;
+    wait_way         = '0;
+    first            = '0;
 
     if ((i_op.src == OPSRC_QUEUE) && (i_op.hdr.kind == XREQ_TOKEN)) begin
       // Tokens
@@ -135,33 +145,51 @@ module pbl_l2_tag_decide
       else o_act.mcmd.kind = MCMD_RECHECK;
 
     end else if (i_op.src == OPSRC_WALK) begin
-      // Drop clean host-coherent lines and write back one dirty line per pass
-      hc_clean = '0;
-      hc_dirty = '0;
+      // Write back one dirty chosen line per pass and drop the clean ones to
+      // invalidate. A line chosen by the command with its fill pending holds
+      // the walk at this set; the system acquire walk skips such lines.
       for (int w = 0; w < L2_WAYS; w++) begin
-        if (i_row[w].lv && i_row[w].hc && !i_row[w].pend) begin
-          if (i_row[w].dirty == '0) hc_clean[w] = 1'b1;
-          else hc_dirty[w] = 1'b1;
+        pick_sys[w]   = i_op.walk[WALK_SYS] && i_row[w].lv && i_row[w].hc;
+        pick_maint[w] = i_op.walk[WALK_MAINT] && i_row[w].lv && i_msel[w];
+        if (i_row[w].pend) begin
+          pick_sys[w]   = 1'b0;
+          pick_maint[w] = 1'b0;
         end
+        drop[w]  = pick_sys[w] || (pick_maint[w] && (i_mact == MACT_CLEAN_INV));
+        write[w] = (pick_sys[w] || pick_maint[w]) && (i_row[w].dirty != '0);
+        wait_way[w] = i_op.walk[WALK_MAINT] && i_row[w].lv && i_msel[w] && i_row[w].pend;
       end
-      hc_first = '0;
+      // A retry waits only for ways that were pending at the first visit
+      if (i_wait_valid) wait_way = wait_way & i_wait_ways;
+      first = '0;
       for (int w = L2_WAYS - 1; w >= 0; w--) begin
-        if (hc_dirty[w]) hc_first = L2_WAY_W'(w);
+        if (write[w]) first = L2_WAY_W'(w);
       end
       for (int w = 0; w < L2_WAYS; w++) begin
-        if (hc_clean[w]) o_row[w] = '0;
+        if (drop[w] && !write[w]) o_row[w] = '0;
       end
-      o_act.row_write = (hc_clean != '0);
-      if (hc_dirty != '0) begin
+      o_act.row_write = ((drop & ~write) != '0);
+      if (write != '0) begin
         o_act.walk_again = 1'b1;
         if (i_wbb_free) begin
-          o_act.victim     = hc_first;
-          o_act.victim_tag = i_row[hc_first].tag;
-          o_act.evict      = i_row[hc_first].dirty;
+          o_act.victim     = first;
+          o_act.victim_tag = i_row[first].tag;
+          o_act.evict      = i_row[first].dirty;
           o_act.wb_alloc   = 1'b1;
           o_act.row_write  = 1'b1;
-          o_row[hc_first]  = '0;
+          o_row[first]     = '0;
+          // A cleaned line keeps its valid sectors; partial ones become invalid
+          if (!drop[first] && (i_row[first].valid != '0)) begin
+            o_row[first]       = i_row[first];
+            o_row[first].dirty = '0;
+          end
+        end else begin
+          o_act.walk_wait = 1'b1;
         end
+      end else if (wait_way != '0) begin
+        o_act.walk_again = 1'b1;
+        o_act.walk_wait  = 1'b1;
+        o_act.wait_ways  = wait_way;
       end
 
     end else if (i_op.src == OPSRC_COMPLETE) begin
@@ -272,7 +300,14 @@ module pbl_l2_tag_decide
         XREQ_ATOMIC: missing = sect & ~entry.valid;
         default: missing = '0;
       endcase
-      if (missing == '0) begin
+      if (i_pw_hit && ((missing != '0) || (i_op.hdr.kind != XREQ_LOAD))) begin
+        // A cleaned line is written back while it stays present; it is not
+        // dirtied or fetched again before the B, so a line is never written
+        // back twice at once and no read passes its write
+        o_act.qact = QACT_PARK;
+        o_act.park = PARK_PW;
+        o_act.lru_write = 1'b0;
+      end else if (missing == '0) begin
         o_act.qact = QACT_POP;
         o_act.hit = 1'b1;
         o_act.done = 1'b1;

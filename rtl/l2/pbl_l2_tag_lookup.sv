@@ -14,6 +14,7 @@ module pbl_l2_tag_lookup
     input  logic     [ L2_WAYS-1:0] i_allowed,
     input  logic     [   LRU_W-1:0] i_lru,
     output tag_row_t                o_row,
+    output tag_row_t                o_compare_row,
     output logic                    o_corr_any,
     output logic     [ L2_WAYS-1:0] o_uncorr,
     output logic     [  SYND_W-1:0] o_syndrome,
@@ -58,6 +59,7 @@ module pbl_l2_tag_lookup
   // A forwarded row was built by the pipeline, so its check bits are not read
   assign use_row    = i_bypass_valid ? i_bypass_row : raw_row;
   assign o_row      = i_bypass_valid ? i_bypass_row : fixed_row;
+  assign o_compare_row  = use_row;
   assign o_corr_any = !i_bypass_valid && (corr != '0);
   assign o_uncorr   = i_bypass_valid ? '0 : uncorr;
 

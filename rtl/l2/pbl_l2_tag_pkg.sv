@@ -24,6 +24,11 @@ package pbl_l2_tag_pkg;
   localparam int TOK_DEPTH = 16;
   localparam int TOK_CNT_W = $clog2(TOK_DEPTH + 1);
 
+  // Walks sharing the set walker
+  localparam int WALK_N = 2;
+  localparam int WALK_SYS = 0;
+  localparam int WALK_MAINT = 1;
+
   // ---------------------------------------------------------------------------
   // Tag entry, one per way
   // ---------------------------------------------------------------------------
@@ -56,6 +61,7 @@ package pbl_l2_tag_pkg;
     logic [NUM_SECTOR-1:0] marrived;
     logic [NUM_SECTOR-1:0] merr;
     logic [NUM_SECTOR-1:0] mdone;
+    logic [WALK_N-1:0]     walk;
   } op_t;
 
   // ---------------------------------------------------------------------------
@@ -133,6 +139,8 @@ package pbl_l2_tag_pkg;
     logic                          tok_push;
     logic                          tok_pop;
     logic                          walk_again;
+    logic                          walk_wait;
+    logic [L2_WAYS-1:0]            wait_ways;
   } t4_act_t;
 
   // ---------------------------------------------------------------------------

@@ -21,6 +21,7 @@ module pbl_l2_wbb
     input  logic        [             1:0][LINE_ADDR_W-1:0] i_pw_line,
     output logic        [             1:0]                  o_pw_hit,
     output logic                                            o_pw_release,
+    output logic        [    PW_DEPTH-1:0]                  o_pw_valid,
     // Write-back requests to the memory port
     output logic                                            o_wr_valid,
     output wr_req_t                                         o_wr,
@@ -87,6 +88,8 @@ module pbl_l2_wbb
   end
 
   // Both tables must have room, so the smaller count is reported
+  assign o_pw_valid = pw_valid_r;
+
   assign o_free_cnt = (pw_free_r < (PW_IDX_W + 1)'(wb_free_r)) ? (WBB_IDX_W + 1)'(pw_free_r) : wb_free_r;
 
   // ---------------------------------------------------------------------------
