@@ -174,16 +174,18 @@ must not make ``i_sm_req_valid`` depend on ``o_sm_req_ready``.
 ----------------------
 
 Ways 0 to N-1 of the L1 data array belong to the shared-memory port, where N is
-0, 2, 4 or 6 for carveout codes 0 to 3 (register ``CARVEOUT``). The port reads
+0, 2, 4 or 6 for carveout codes 0 to 3 (registers ``CARVEOUT0`` and
+``CARVEOUT1``). The port reads
 or writes one 128 B row per cycle with no arbitration against the cache. A read
 (``i_smem_en`` high, ``i_smem_we`` zero) in cycle t returns the row on
 ``o_smem_rdata`` in cycle t+2. A write stores the sectors whose ``i_smem_we`` bit is set. An
 access to a way outside the carveout is ignored and reads as zero. The contents
 of carveout ways are not initialised by reset.
 
-A carveout change is made while the SM is idle. Lines in ways that move between
-the cache and the shared memory are invalidated, and the shared-memory contents
-of a way that leaves the carveout are lost.
+A carveout change is made by a commit (section 6.4) while the SM is idle.
+Lines in ways that move between the cache and the shared memory are
+invalidated, and the shared-memory contents of a way that leaves the carveout
+are lost.
 
 3. Memory model
 ===============
@@ -354,20 +356,29 @@ a valid signal.
 
 The APB4 slave has a 12-bit address and 32-bit data. ``o_apb_pready`` is high
 in every cycle after reset, so every access takes two cycles. ``PSTRB`` selects
-the bytes written. An access to an address not in the map, or a write to a
-read-only register, completes with ``PSLVERR`` and has no effect. ``PPROT`` is
-not checked. The software view is the C header ``sw/pbl_regs.h``.
+the bytes written. An access to an address not in the map, a write to a
+read-only register, and a write to a shadow register while a commit runs
+complete with ``PSLVERR`` and have no effect. A read of a write-only register
+returns zero. ``PPROT`` is not checked. Bits not listed in a register read as
+zero and ignore writes. The software view is the C header ``sw/pbl_regs.h``.
 
 6.2 Register map
 ----------------
 
-The configuration registers (``HOST_PART`` to ``BUCKET``) are live: a write
-takes effect at once. Software must change them only while the affected SMs are
-idle and the affected lines have been cleaned, because the reconfiguration
-sequencer that does this in hardware is not built yet.
+The configuration is held twice. Software writes the shadow registers (offsets
+0x020 to 0x0BC) and then writes ``COMMIT``. The reconfiguration sequencer checks
+the shadow set and, if it is legal, moves the block to it step by step (section
+6.4). The live registers (offsets 0x420 to 0x4BC) are read-only copies of the
+configuration in force, each at its shadow offset plus 0x400. Shadow and live
+registers have the same reset values, which are the configuration in force
+after reset. Fields of SMs at or above ``NUM_SM`` read as zero and ignore
+writes.
+
+The register map is given below.
 
 .. list-table:: Register map
    :header-rows: 1
+   :widths: 14 20 8 16 42
 
    * - Offset
      - Name
@@ -388,48 +399,75 @@ sequencer that does this in hardware is not built yet.
      - ``STATUS``
      - RO
      - 0
-     - [0] init done (every tag array cleared)
+     - [0] ``INIT_DONE`` (every tag array cleared), [1] ``BUSY`` (a commit or
+       maintenance command runs), [7:4] ``STEP``, [11:8] ``ERROR`` (section 6.3)
+   * - 0x00C
+     - ``COMMIT``
+     - WO
+     - 0
+     - [0] write 1 to commit the shadow set; a write of 0 has no effect
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
      - 0
      - [0] uncorrectable data error, [1] uncorrectable tag error,
-       [2] memory read error, [3] memory write error
+       [2] memory read error, [3] memory write error, [4] ``COMMIT_DONE``,
+       [5] ``MAINT_DONE``, [6] ``REJECT``
    * - 0x014
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - Enable per ``IRQ_STATUS`` bit; ``o_irq`` is the OR of enabled set bits
+     - [6:0] enable per ``IRQ_STATUS`` bit
    * - 0x020
      - ``HOST_PART``
-     - RW
+     - RW shadow
      - 0
-     - [2:0] partition of host requests (D)
-   * - 0x024
-     - ``CARVEOUT``
-     - RW
-     - 0
-     - Bits [2s+1:2s] carveout code of SM s (0, 1, 2, 3 for 0, 2, 4, 6 ways)
+     - [2:0] partition of host requests
    * - 0x028, 0x02C
      - ``SM_PART0``, ``SM_PART1``
-     - RW
+     - RW shadow
      - 0
      - Bits [4k+2:4k] partition of SM k (``SM_PART0``) or SM 8+k (``SM_PART1``)
+   * - 0x030, 0x034
+     - ``CARVEOUT0``, ``CARVEOUT1``
+     - RW shadow
+     - 0
+     - Bits [4k+3:4k] carveout code of SM k (``CARVEOUT0``) or SM 8+k
+       (``CARVEOUT1``). Codes 0, 1, 2, 3 give 0, 2, 4, 6 ways; codes 4 to 15
+       are illegal.
    * - 0x040 + 4p
      - ``WAY_MASK[p]``
-     - RW
+     - RW shadow
      - 0xFFFF for p = 0, else 0
      - [15:0] ways partition p may allocate in, in every slice
    * - 0x060 + 4p
      - ``QUOTA[p]``
-     - RW
+     - RW shadow
      - 96 for p = 0, else 0
      - [6:0] MSHRs partition p may hold in each slice
    * - 0x080 + 4r
      - ``BUCKET[r]``
-     - RW
+     - RW shadow
      - bucket b maps to slice b mod ``NUM_SLICE``
      - Bits [4k+3:4k] slice of bucket 8r+k, r = 0 to 7
+   * - 0x0C0, 0x0C4
+     - ``MAINT_LO_LO``, ``MAINT_LO_HI``
+     - RW
+     - 0
+     - First line of an address range: [31:7] byte address bits 31:7, then
+       [7:0] bits 39:32
+   * - 0x0C8, 0x0CC
+     - ``MAINT_HI_LO``, ``MAINT_HI_HI``
+     - RW
+     - 0
+     - Last line of an address range, same layout
+   * - 0x0D0
+     - ``MAINT_CMD``
+     - RW
+     - 0
+     - [2:0] ``SEL`` (0 partition, 1 address range, 2 host-coherent lines),
+       [4] ``ACT`` (0 clean, 1 clean-invalidate), [10:8] ``PART``. A write
+       starts the command (section 6.5).
    * - 0x100
      - ``ECC_COUNT``
      - RW
@@ -465,12 +503,246 @@ sequencer that does this in hardware is not built yet.
      - RO
      - 0
      - L2 misses of partition p, wrapping
+   * - 0x420 to 0x4BC
+     - ``LIVE_*``
+     - RO
+     - as the shadow
+     - Live copy of the shadow register at offset minus 0x400, same fields
+       (``LIVE_HOST_PART``, ``LIVE_SM_PART0`` and so on)
 
 The first-error logs keep the first error after their valid bit was cleared.
 When several slices report in one cycle, the lowest-numbered slice is logged.
 
-6.3 Interrupt
+6.3 Status and error codes
+--------------------------
+
+``STATUS.BUSY`` is set from the cycle after a ``COMMIT`` or ``MAINT_CMD`` write
+that is accepted until the command has ended, and ``STATUS.STEP`` then names the
+step in progress. The steps are listed below in the order a commit runs them. A
+commit skips every step that it has nothing to do in.
+
+.. list-table:: STATUS.STEP values
+   :header-rows: 1
+   :widths: 8 18 74
+
+   * - Value
+     - Step
+     - Work in progress
+   * - 0
+     - ``IDLE``
+     - Nothing runs
+   * - 1
+     - ``QUIESCE``
+     - The SMs that change partition are being idled and drained
+   * - 2
+     - ``WAYS``
+     - The moving ways are frozen and clean-invalidated in every slice; the
+       new way masks and quotas are installed at the end of the step
+   * - 3
+     - ``DRAIN``
+     - The moving buckets are held in the crossbar; drain tokens are sent to
+       their old slices, which answer every earlier request of those buckets
+   * - 4
+     - ``BUCKET_CLEAN``
+     - The lines of the moving buckets are clean-invalidated in their old
+       slices, and the old slices finish every write of those buckets
+   * - 5
+     - ``RELEASE``
+     - The bucket table has flipped and the held requests are released
+   * - 6
+     - ``SMS``
+     - The SMs that change partition or carveout are idled, given their new
+       settings and released
+   * - 7
+     - ``MAINT``
+     - A maintenance command runs in every slice
+
+``STATUS.ERROR`` holds the outcome of the latest ``COMMIT`` or ``MAINT_CMD``
+write: 0 when it was accepted, otherwise the code of the rule it broke. A
+rejected request changes nothing else: the live configuration, the shadow
+registers and a command already running are unaffected, and ``STATUS.BUSY``
+does not rise. When a shadow set breaks several rules, the lowest code is
+shown. The codes are listed below.
+
+.. list-table:: Error codes
+   :header-rows: 1
+   :widths: 8 18 74
+
+   * - Code
+     - Name
+     - Rejected request
+   * - 0
+     - ``OK``
+     - None; the latest request was accepted
+   * - 1
+     - ``COMMIT_BUSY``
+     - ``COMMIT`` while a commit or a maintenance command runs
+   * - 2
+     - ``WAY_OVERLAP``
+     - ``COMMIT`` with a way set in the shadow ``WAY_MASK`` of two partitions
+   * - 3
+     - ``EMPTY_MASK``
+     - ``COMMIT`` with an empty ``WAY_MASK`` for a partition that owns an SM in
+       the shadow ``SM_PART`` registers or, in variant D, the shadow
+       ``HOST_PART``
+   * - 4
+     - ``QUOTA_RANGE``
+     - ``COMMIT`` with a ``QUOTA`` above 96
+   * - 5
+     - ``QUOTA_ZERO``
+     - ``COMMIT`` with a ``QUOTA`` of 0 for a partition that owns an SM or, in
+       variant D, the host
+   * - 6
+     - ``BUCKET_SLICE``
+     - ``COMMIT`` with a bucket mapped to a slice at or above ``NUM_SLICE``
+   * - 7
+     - ``CARVEOUT_CODE``
+     - ``COMMIT`` with a carveout code above 3
+   * - 8
+     - ``MAINT_BUSY``
+     - ``MAINT_CMD`` while a commit or a maintenance command runs
+   * - 9
+     - ``MAINT_SEL``
+     - ``MAINT_CMD`` with a ``SEL`` value above 2
+
+A rejected request sets ``IRQ_STATUS.REJECT``. Software can read the outcome in
+any access after the write, because the check takes one cycle and ``BUSY`` or
+``ERROR`` is updated before the next access can complete.
+
+6.4 Commit sequence
+-------------------
+
+A legal commit moves the block from the live configuration to the shadow
+configuration. Only what differs moves: a way moves when its owning partition
+differs (including a way that leaves every partition or joins one), a bucket
+moves when its slice differs, and an SM changes when its partition or its
+carveout code differs. The steps run in the order below. Each starts when the
+previous one has ended, and the partitions, buckets and SMs that do not move
+keep running throughout.
+
+.. list-table:: Commit steps
+   :header-rows: 1
+   :widths: 6 16 78
+
+   * - Order
+     - Step
+     - Actions and end condition
+   * - 1
+     - Start
+     - ``LIVE_HOST_PART`` takes the shadow value. The quiesce request of every
+       SM that changes partition is raised.
+   * - 2
+     - ``QUIESCE``
+     - Ends when every such SM has acknowledged idle and its L1 holds no
+       request, MSHR, unacknowledged store or unreturned credit.
+   * - 3
+     - ``WAYS``
+     - The moving ways are frozen: no partition allocates a new line in them.
+       Every slice then clean-invalidates the lines in those ways, writing every
+       dirty byte back and waiting for each write's B response. Then the new
+       ``WAY_MASK`` and ``QUOTA`` values are installed in one cycle and the
+       ways are unfrozen. When no way moves, the freeze and the clean are
+       skipped and the values are installed at once.
+   * - 4
+     - ``DRAIN``
+     - The moving buckets are held at every crossbar input: their new requests
+       wait in hold queues. One drain token is sent from every input to each
+       old slice. Ends when the old slices have taken every drain token and
+       hold no request of a moving bucket.
+   * - 5
+     - ``BUCKET_CLEAN``
+     - Each old slice clean-invalidates the lines of the moving buckets. Ends
+       when no old slice holds a line, request, write-back, pending write,
+       write-through or system-port atomic of them.
+   * - 6
+     - ``RELEASE``
+     - The ``BUCKET`` entries of the moving buckets take the shadow values in
+       one cycle and the held requests are released, in order, to the new
+       slices. Ends when every hold queue is empty.
+   * - 7
+     - ``SMS``
+     - The quiesce request of every SM that changes carveout is raised as well.
+       When every SM that changes is quiesced, its ``SM_PART`` and ``CARVEOUT``
+       entries take the shadow values in one cycle, and two cycles later the
+       quiesce requests fall.
+   * - 8
+     - End
+     - ``BUSY`` falls, ``STEP`` returns to 0 and ``IRQ_STATUS.COMMIT_DONE`` is
+       set.
+
+Software sees the following during a commit.
+
+* Shadow registers keep the values written. A write to a shadow register while
+  ``BUSY`` is set by a commit completes with ``PSLVERR``; the live registers are
+  read-only. Every other register can be read and written as usual, and a
+  ``MAINT_CMD`` write is rejected with code 8.
+* The live registers change only at the points in the table above, each group
+  in a single cycle. Entries that do not move never change. After the end,
+  every live register equals its shadow.
+* An SM that changes partition sees ``o_sm_idle_req`` high from step 1 until
+  step 7 ends. An SM that changes only its carveout sees it during step 7. The
+  SM must stop issuing new requests while ``o_sm_idle_req`` is high and answer
+  with ``i_sm_idle_ack``. Its outstanding requests are answered normally. The
+  carveout ways of an SM whose carveout changes lose their contents
+  (section 2.4).
+* Requests of every source to a moving bucket are held from step 4 until step 6
+  and are then performed in order at the new slice; none is lost or
+  duplicated. A source whose hold queue is full (8 flits) stalls until the
+  release. Requests to other buckets pass the held ones.
+* Lines of moving ways and of moving buckets are not in L2 after the commit, so
+  the next access to them misses. Every store acknowledged before the commit
+  remains visible.
+* A partition whose ways move may park its misses while it has no allocatable
+  way in a set; they resume when the masks are installed.
+* A commit in which nothing differs runs no step and ends within a few cycles.
+
+The host port cannot be idled by the block. Host requests that are in flight
+when ``LIVE_HOST_PART`` changes keep the partition they were given. If the old
+host partition loses every way in the same commit, such a request can wait
+forever, so software must keep the host port idle during a commit that changes
+``HOST_PART``.
+
+The time a commit takes is set by the maintenance walks and the write-backs in
+steps 3 and 5, plus the drains of the SMs that change. With the block otherwise
+idle, the sequencer adds a few cycles per step.
+
+6.5 Maintenance commands
+------------------------
+
+A write to ``MAINT_CMD`` starts a maintenance command in every slice. The
+command selects lines by partition (the lines in the ways of ``PART``'s live
+way mask), by address range (every line from ``MAINT_LO`` to ``MAINT_HI``
+inclusive; a range with ``MAINT_LO`` above ``MAINT_HI`` selects nothing) or by
+the host-coherent attribute. A clean writes the dirty bytes of every selected
+line back to memory and leaves the line valid and clean. A clean-invalidate
+also invalidates it. ``MAINT_LO_*`` and ``MAINT_HI_*`` must be written before
+``MAINT_CMD``.
+
+``STATUS.BUSY`` is set and ``STATUS.STEP`` reads 7 until every slice has ended
+the command, which includes the B response of every write-back it issued. Then
+``BUSY`` falls and ``IRQ_STATUS.MAINT_DONE`` is set. Every byte that L2 had
+acknowledged before the ``MAINT_CMD`` write and that the command selects is then
+in memory. SM and host traffic keeps running during the command; a store that
+meets the command on one line may be performed before or after the line is
+cleaned, so the line may be dirty again at the end. A ``COMMIT`` write while a
+maintenance command runs is rejected with code 1.
+
+6.6 Interrupt
 -------------
 
 ``o_irq`` is a level output, high while any bit of ``IRQ_STATUS`` is set with
 its enable bit. It falls the cycle after software clears the bit.
+``COMMIT_DONE`` is set in the cycle a commit ends, ``MAINT_DONE`` in the cycle a
+maintenance command ends, and ``REJECT`` in the cycle after a rejected
+``COMMIT`` or ``MAINT_CMD`` write.
+
+6.7 Reset
+---------
+
+A reset during a commit or a maintenance command ends it at once. Every
+register, shadow and live, returns to its reset value, the crossbar holds and
+the slice freezes are dropped, and every unit returns to its reset state, as
+in section 1. Dirty data that had not been written back is lost with the rest
+of the L2 contents, and write-backs in flight on the memory ports are
+abandoned. An APB transfer whose setup phase is in the first cycle after reset
+completes normally in the next cycle.
