@@ -339,12 +339,186 @@ logged and raises the interrupt; the data is not retried.
 
 In ``pbl_top_d`` the system port is an AXI4 256-bit slave (``i_host_*`` /
 ``o_host_*``) for host and peer traffic, whose requests enter the slices
-through the same address hash. In ``pbl_top_i`` it is an ACE5-Lite 256-bit
-master (``o_sys_*`` / ``i_sys_*``) to the coherent host fabric. The bridges
-behind both ports are not built yet. Until they are, the D slave holds
-``o_host_awready``, ``o_host_wready`` and ``o_host_arready`` low and never
-asserts ``o_host_bvalid`` or ``o_host_rvalid``, and the I master never asserts
-a valid signal.
+through the same address hash as SM requests, so L2 is the point of coherence
+for the host as well. In ``pbl_top_i`` it is an ACE5-Lite 256-bit master
+(``o_sys_*`` / ``i_sys_*``) to the coherent host fabric. The bridge behind the
+I master is not built yet, and until it is, the I master never asserts a valid
+signal.
+
+5.1 Variant D signals
+---------------------
+
+The AXI4 slave carries the signals below. ``AxLOCK``, ``AxCACHE`` and
+``AxPROT`` are accepted and have no effect other than the one stated for
+``AxLOCK`` in section 5.4.
+
+.. list-table:: Host port signals
+   :header-rows: 1
+
+   * - Channel
+     - Signals
+   * - AW
+     - ``i_host_awvalid``, ``o_host_awready``, ``i_host_awid`` (8), ``i_host_awaddr`` (40),
+       ``i_host_awlen``, ``i_host_awsize``, ``i_host_awburst``, ``i_host_awlock``,
+       ``i_host_awcache``, ``i_host_awprot``
+   * - W
+     - ``i_host_wvalid``, ``o_host_wready``, ``i_host_wdata`` (256), ``i_host_wstrb`` (32),
+       ``i_host_wlast``
+   * - B
+     - ``o_host_bvalid``, ``i_host_bready``, ``o_host_bid``, ``o_host_bresp``
+   * - AR
+     - ``i_host_arvalid``, ``o_host_arready``, ``i_host_arid``, ``i_host_araddr``,
+       ``i_host_arlen``, ``i_host_arsize``, ``i_host_arburst``, ``i_host_arlock``,
+       ``i_host_arcache``, ``i_host_arprot``
+   * - R
+     - ``o_host_rvalid``, ``i_host_rready``, ``o_host_rid``, ``o_host_rdata``,
+       ``o_host_rresp``, ``o_host_rlast``
+
+5.2 Bursts and beats
+--------------------
+
+FIXED, INCR and WRAP bursts of 1 to 256 beats are supported, with beats of 1
+to 32 B (``AxSIZE`` 0 to 5) and any strobe pattern. The address of every beat
+follows the AXI4 rules. A WRAP burst must have 2, 4, 8 or 16 beats and a start
+address aligned to the beat size. ``AxSIZE`` above 5 is performed as 5.
+
+Every beat becomes one request for the 32 B sector that holds the beat
+address, in beat order:
+
+* a read beat sends one load for that sector, and the R beat carries the
+  whole sector on all 32 byte lanes, so lanes outside the transfer hold the
+  neighbouring bytes of memory;
+* a write beat sends one store for that sector whose byte mask is ``WSTRB``
+  restricted to the byte lanes of the beat (the ``2^AxSIZE`` bytes of the
+  size-aligned container of the beat address). Strobes outside those lanes
+  are ignored, and a beat with no remaining strobe sends no store.
+
+Only the strobed bytes are written in L2, so a host write to a line that holds
+partial dirty bytes merges byte by byte and needs no fill. The number of W
+beats is taken from ``AWLEN`` and ``WLAST`` is not checked. ``RLAST`` is high
+on the last beat of each read burst.
+
+A burst that crosses a 4 KiB boundary is performed as addressed: the beat
+addresses continue across the boundary, every beat is performed, and the
+responses are those of an ordinary burst.
+
+5.3 Ordering and responses
+--------------------------
+
+Reads enter the block in ``AR`` acceptance order and writes in ``AW``
+acceptance order, each burst beat by beat. Read and write beats are
+interleaved, and the order between the read and write channels is not
+defined. The responses follow the rules below.
+
+* R beats of one ID return in ``AR`` order, and B responses of one ID in
+  ``AW`` order. The host must accept R bursts and B responses of different
+  IDs in any order, and R beats of different IDs interleaved.
+* B is sent only after every W beat of the burst has been accepted and every
+  store of the burst has been acknowledged by L2.
+* A read is issued to L2 only when its data has a reserved place in the read
+  buffer, so responses never wait on requests.
+
+The table gives the outcome wherever host requests meet each other or SM
+requests on one address.
+
+.. list-table:: Outcomes of host requests that meet
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Two host writes to one byte
+     - Performed in ``AW`` acceptance order, whatever their IDs; the later
+       value remains
+   * - Host read and host write to one byte, the read accepted after the B
+     - The read returns the write's value or a later one
+   * - Host read and host write to one byte, neither waiting for the other
+     - Order is free; the read returns the old or the new value
+   * - Host write and SM store to one byte
+     - Order is free; L2 picks one order, which every later reader sees
+   * - Host write to a line with partial dirty bytes in L2
+     - Merged byte by byte; the later write wins per byte
+   * - Host write and SM atomic to one word
+     - Performed in L2 arrival order; the atomic's old value reflects every
+       write performed before it
+   * - SM load after the B of a host write
+     - A GPU- or SYS-scope load returns the written value or a later one. A
+       CTA-scope load does so only after a GPU or SYS acquire of its warp
+       that completed after the B, because the L1 may hold an older copy.
+   * - Host read after an SM store
+     - Returns the stored value or a later one when the read is accepted
+       after a GPU or SYS release of the storing warp has completed;
+       otherwise the old or the new value
+   * - Host request to a bucket that is migrating
+     - Held and released in order after the move; none is lost or duplicated
+
+Host requests are of system scope and belong to partition ``HOST_PART``, so
+they use that partition's input queue, MSHR quota and way mask in every slice.
+The way mask of ``HOST_PART`` must not be empty, or a host read miss waits
+until it is given ways.
+
+5.4 Errors and exclusive accesses
+---------------------------------
+
+The table gives the response for each case. ``DECERR`` is never returned.
+
+.. list-table:: Host port responses
+   :header-rows: 1
+
+   * - Case
+     - Response
+   * - Read beat whose sector is read without error
+     - ``RRESP`` OKAY
+   * - Read beat whose sector has an uncorrectable data error in L2, or whose
+       fill from memory failed
+     - ``RRESP`` SLVERR on that beat only, data undefined; the other beats
+       of the burst are unaffected
+   * - Write burst whose stores are all acknowledged without error
+     - ``BRESP`` OKAY
+   * - Write burst in which a store meets an uncorrectable data error
+     - ``BRESP`` SLVERR; every strobed byte is still written
+   * - Exclusive read or write (``AxLOCK`` = 1)
+     - Performed as a normal access, with OKAY; EXOKAY is never returned
+   * - Burst crossing a 4 KiB boundary
+     - Performed as addressed (section 5.2), with the ordinary responses
+
+The port has no exclusive monitor. An exclusive write therefore always updates
+memory, and the OKAY to an exclusive read tells the host that exclusive access
+is not supported.
+
+5.5 Capacity, throughput and reset
+----------------------------------
+
+The table gives the sizes that bound the traffic in flight.
+
+.. list-table:: Host port capacity
+   :header-rows: 1
+
+   * - Resource
+     - Size
+   * - Read address queue
+     - 8 bursts
+   * - Read data buffer
+     - 64 beats, reserved one beat at a time as each load is issued
+   * - Write address queue
+     - 8 bursts
+   * - Write bursts awaiting B
+     - 16, counted from ``AW`` acceptance to the B handshake
+
+``AWREADY`` is low while 16 write bursts await their B or the write address
+queue is full, and ``ARREADY`` while the read address queue is full. A read
+burst longer than the buffer streams through it. When sectors hit in L2 and
+``RREADY`` is high, R beats stream at one per cycle. ``WREADY`` is high only
+while the burst that the next W beat belongs to has been accepted on AW, so a
+W beat sent ahead of its AW waits. One request enters the crossbar per cycle,
+and read and write beats share it round-robin.
+
+While ``i_rst_n`` is low and until the tag init walks have ended
+(``STATUS[0]``), ``o_host_awready``, ``o_host_wready`` and ``o_host_arready``
+are low. They can rise in the cycle after ``STATUS[0]`` rises, and a transfer
+presented in that cycle is accepted and answered normally. ``o_host_bvalid``
+and ``o_host_rvalid`` are low during reset. A reset in the middle of traffic
+abandons every transfer in flight: no B or R follows for it, and the bytes of
+an unfinished write burst may or may not have been written.
 
 6. APB registers
 ================
