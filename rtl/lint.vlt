@@ -10,6 +10,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/common/pbl_pkg.sv"
 // Outputs that nothing reads yet are connected by name with an empty reference
 lint_off -rule PINCONNECTEMPTY
 
-// The system-port bridges are not built, so their top-level inputs are unread
+
+// The D system-port bridge is not built, so its top-level inputs are unread
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/pbl_top_d.sv" -match "*i_host_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/pbl_top_i.sv" -match "*i_sys_*"

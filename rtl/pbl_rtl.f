@@ -7,4 +7,5 @@ rtl/l2/pbl_l2_data_pkg.sv
 -y rtl/xbar
 -y rtl/l2
 -y rtl/top
+-y rtl/sys
 +libext+.sv

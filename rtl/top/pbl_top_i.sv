@@ -146,6 +146,25 @@ module pbl_top_i
   end
 
   // ---------------------------------------------------------------------------
+  // System port channels per slice
+  // ---------------------------------------------------------------------------
+  logic    [NUM_SLICE-1:0] slc_arvalid;
+  sys_ax_t [NUM_SLICE-1:0] slc_ar;
+  logic    [NUM_SLICE-1:0] slc_arready;
+  logic    [NUM_SLICE-1:0] slc_awvalid;
+  sys_ax_t [NUM_SLICE-1:0] slc_aw;
+  logic    [NUM_SLICE-1:0] slc_awready;
+  logic    [NUM_SLICE-1:0] slc_wvalid;
+  mem_w_t  [NUM_SLICE-1:0] slc_w;
+  logic    [NUM_SLICE-1:0] slc_wready;
+  logic    [NUM_SLICE-1:0] slc_bvalid;
+  sys_b_t  [NUM_SLICE-1:0] slc_b;
+  logic    [NUM_SLICE-1:0] slc_bready;
+  logic    [NUM_SLICE-1:0] slc_rvalid;
+  sys_r_t  [NUM_SLICE-1:0] slc_r;
+  logic    [NUM_SLICE-1:0] slc_rready;
+
+  // ---------------------------------------------------------------------------
   // Core
   // ---------------------------------------------------------------------------
   pbl_core #(
@@ -184,21 +203,21 @@ module pbl_top_i
       .i_mem_rvalid     (i_mem_rvalid),
       .i_mem_r          (mem_r),
       .o_mem_rready     (o_mem_rready),
-      .o_sys_arvalid    (),
-      .o_sys_ar         (),
-      .i_sys_arready    ('0),
-      .o_sys_awvalid    (),
-      .o_sys_aw         (),
-      .i_sys_awready    ('0),
-      .o_sys_wvalid     (),
-      .o_sys_w          (),
-      .i_sys_wready     ('0),
-      .i_sys_bvalid     ('0),
-      .i_sys_b          ('0),
-      .o_sys_bready     (),
-      .i_sys_rvalid     ('0),
-      .i_sys_r          ('0),
-      .o_sys_rready     (),
+      .o_sys_arvalid    (slc_arvalid),
+      .o_sys_ar         (slc_ar),
+      .i_sys_arready    (slc_arready),
+      .o_sys_awvalid    (slc_awvalid),
+      .o_sys_aw         (slc_aw),
+      .i_sys_awready    (slc_awready),
+      .o_sys_wvalid     (slc_wvalid),
+      .o_sys_w          (slc_w),
+      .i_sys_wready     (slc_wready),
+      .i_sys_bvalid     (slc_bvalid),
+      .i_sys_b          (slc_b),
+      .o_sys_bready     (slc_bready),
+      .i_sys_rvalid     (slc_rvalid),
+      .i_sys_r          (slc_r),
+      .o_sys_rready     (slc_rready),
       .i_host_req_valid (1'b0),
       .i_host_req       ('0),
       .o_host_req_credit(),
@@ -222,34 +241,65 @@ module pbl_top_i
   // ---------------------------------------------------------------------------
   // System port
   // ---------------------------------------------------------------------------
-  // The ACE5-Lite master is not built yet: it issues nothing.
-  assign o_sys_awvalid  = 1'b0;
-  assign o_sys_awid     = '0;
-  assign o_sys_awaddr   = '0;
-  assign o_sys_awlen    = '0;
-  assign o_sys_awsize   = AXI_SIZE_32B;
-  assign o_sys_awburst  = AXI_BURST_INCR;
-  assign o_sys_awlock   = 1'b0;
-  assign o_sys_awcache  = '0;
-  assign o_sys_awprot   = '0;
-  assign o_sys_awsnoop  = '0;
-  assign o_sys_awdomain = '0;
-  assign o_sys_awatop   = '0;
-  assign o_sys_wvalid   = 1'b0;
-  assign o_sys_wdata    = '0;
-  assign o_sys_wstrb    = '0;
-  assign o_sys_wlast    = 1'b0;
-  assign o_sys_bready   = 1'b1;
-  assign o_sys_arvalid  = 1'b0;
-  assign o_sys_arid     = '0;
-  assign o_sys_araddr   = '0;
-  assign o_sys_arlen    = '0;
-  assign o_sys_arsize   = AXI_SIZE_32B;
-  assign o_sys_arburst  = AXI_BURST_INCR;
-  assign o_sys_arlock   = 1'b0;
-  assign o_sys_arcache  = '0;
-  assign o_sys_arprot   = '0;
-  assign o_sys_arsnoop  = '0;
-  assign o_sys_ardomain = '0;
-  assign o_sys_rready   = 1'b1;
+  pbl_sys_i #(
+      .NUM_SLICE(NUM_SLICE)
+  ) u_sys (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_slc_arvalid (slc_arvalid),
+      .i_slc_ar      (slc_ar),
+      .o_slc_arready (slc_arready),
+      .i_slc_awvalid (slc_awvalid),
+      .i_slc_aw      (slc_aw),
+      .o_slc_awready (slc_awready),
+      .i_slc_wvalid  (slc_wvalid),
+      .i_slc_w       (slc_w),
+      .o_slc_wready  (slc_wready),
+      .o_slc_bvalid  (slc_bvalid),
+      .o_slc_b       (slc_b),
+      .i_slc_bready  (slc_bready),
+      .o_slc_rvalid  (slc_rvalid),
+      .o_slc_r       (slc_r),
+      .i_slc_rready  (slc_rready),
+      .o_sys_awvalid (o_sys_awvalid),
+      .i_sys_awready (i_sys_awready),
+      .o_sys_awid    (o_sys_awid),
+      .o_sys_awaddr  (o_sys_awaddr),
+      .o_sys_awlen   (o_sys_awlen),
+      .o_sys_awsize  (o_sys_awsize),
+      .o_sys_awburst (o_sys_awburst),
+      .o_sys_awlock  (o_sys_awlock),
+      .o_sys_awcache (o_sys_awcache),
+      .o_sys_awprot  (o_sys_awprot),
+      .o_sys_awsnoop (o_sys_awsnoop),
+      .o_sys_awdomain(o_sys_awdomain),
+      .o_sys_awatop  (o_sys_awatop),
+      .o_sys_wvalid  (o_sys_wvalid),
+      .i_sys_wready  (i_sys_wready),
+      .o_sys_wdata   (o_sys_wdata),
+      .o_sys_wstrb   (o_sys_wstrb),
+      .o_sys_wlast   (o_sys_wlast),
+      .i_sys_bvalid  (i_sys_bvalid),
+      .o_sys_bready  (o_sys_bready),
+      .i_sys_bid     (i_sys_bid),
+      .i_sys_bresp   (i_sys_bresp),
+      .o_sys_arvalid (o_sys_arvalid),
+      .i_sys_arready (i_sys_arready),
+      .o_sys_arid    (o_sys_arid),
+      .o_sys_araddr  (o_sys_araddr),
+      .o_sys_arlen   (o_sys_arlen),
+      .o_sys_arsize  (o_sys_arsize),
+      .o_sys_arburst (o_sys_arburst),
+      .o_sys_arlock  (o_sys_arlock),
+      .o_sys_arcache (o_sys_arcache),
+      .o_sys_arprot  (o_sys_arprot),
+      .o_sys_arsnoop (o_sys_arsnoop),
+      .o_sys_ardomain(o_sys_ardomain),
+      .i_sys_rvalid  (i_sys_rvalid),
+      .o_sys_rready  (o_sys_rready),
+      .i_sys_rid     (i_sys_rid),
+      .i_sys_rdata   (i_sys_rdata),
+      .i_sys_rresp   (i_sys_rresp),
+      .i_sys_rlast   (i_sys_rlast)
+  );
 endmodule
