@@ -340,11 +340,198 @@ logged and raises the interrupt; the data is not retried.
 In ``pbl_top_d`` the system port is an AXI4 256-bit slave (``i_host_*`` /
 ``o_host_*``) for host and peer traffic, whose requests enter the slices
 through the same address hash. In ``pbl_top_i`` it is an ACE5-Lite 256-bit
-master (``o_sys_*`` / ``i_sys_*``) to the coherent host fabric. The bridges
-behind both ports are not built yet. Until they are, the D slave holds
+master (``o_sys_*`` / ``i_sys_*``) to the coherent host fabric, specified in
+section 5.2. The D bridge is not built yet. Until it is, the D slave holds
 ``o_host_awready``, ``o_host_wready`` and ``o_host_arready`` low and never
-asserts ``o_host_bvalid`` or ``o_host_rvalid``, and the I master never asserts
-a valid signal.
+asserts ``o_host_bvalid`` or ``o_host_rvalid``.
+
+5.2 ACE5-Lite master (variant I)
+--------------------------------
+
+Every line has a host-coherent attribute, taken from the ``hc`` bit of the
+request. In ``pbl_top_i`` a line with ``hc`` set is backed by host memory
+through the system port, and every other line by device memory through the
+memory ports. Software must give every access to one page the same ``hc``
+value; mixing the two on one line leaves its contents undefined. In
+``pbl_top_d`` the ``hc`` bit is ignored.
+
+Host-coherent lines are write-through and never dirty in L2. The table gives
+the transaction that each kind of request makes on the system port.
+
+.. list-table:: System-port transactions
+   :header-rows: 1
+
+   * - Request to an ``hc`` line
+     - Transaction
+     - Channels
+     - Size and length
+   * - Load that misses in L2
+     - ReadOnce (``ARSNOOP = 0000``)
+     - AR, R
+     - ``ARSIZE = 5``, INCR from the lowest to the highest missing sector
+   * - Store
+     - WriteUniqueFull (``AWSNOOP = 0001``) when all 32 strobes are set,
+       else WriteUniquePtl (``AWSNOOP = 0000``)
+     - AW, W, B
+     - One 32 B beat, ``AWSIZE = 5``, ``WSTRB`` from the byte mask
+   * - Integer atomic, exchange, CAS
+     - AtomicLoad, AtomicSwap or AtomicCompare (``AWSNOOP = 0000``)
+     - AW, W, R, B
+     - One beat, ``AWLEN = 0``; ``AWSIZE`` 2 or 3, or 3 or 4 for
+       AtomicCompare
+   * - fp32 or fp16x2 add
+     - ReadOnce of the word, then AtomicCompare, repeated until the compare
+       succeeds
+     - as above
+     - as above
+
+The atomic opcodes are those of the AMBA AXI5 specification, little-endian.
+Because AXI5 has no AND, the AND operation is sent as AtomicLoad CLR with the
+operand inverted.
+
+.. list-table:: Atomic opcodes
+   :header-rows: 1
+
+   * - ``amo_op``
+     - Transaction
+     - ``AWATOP``
+   * - ``AMO_ADD``
+     - AtomicLoad ADD
+     - ``100000``
+   * - ``AMO_AND``
+     - AtomicLoad CLR, operand inverted
+     - ``100001``
+   * - ``AMO_XOR``
+     - AtomicLoad EOR
+     - ``100010``
+   * - ``AMO_OR``
+     - AtomicLoad SET
+     - ``100011``
+   * - ``AMO_SMAX``, ``AMO_SMIN``
+     - AtomicLoad SMAX, SMIN
+     - ``100100``, ``100101``
+   * - ``AMO_UMAX``, ``AMO_UMIN``
+     - AtomicLoad UMAX, UMIN
+     - ``100110``, ``100111``
+   * - ``AMO_EXCH``
+     - AtomicSwap
+     - ``110000``
+   * - ``AMO_CAS``, and the fp add loop
+     - AtomicCompare
+     - ``110001``
+
+Write data sits on the byte lanes of the addressed word. An AtomicCompare
+sends twice the operand size, aligned to that size: the compare value is on
+the lanes of the addressed word and the swap value on the other half. The old
+value returns in R on the lanes of the addressed word.
+
+Every atomic to an ``hc`` line is performed by the host, whatever its scope,
+and the slice invalidates its own copy of the sector first. An atomic to a
+line without ``hc`` is performed in L2 at every scope. Performing a CTA- or
+GPU-scope atomic in L2 on an ``hc`` line would make the line dirty, and a
+dirty ``hc`` line has no path back to the host.
+
+5.2.1 Signals and attributes
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The port carries the AXI4 signals of the memory port (section 4) on all five
+channels with an 8-bit ID, plus the signals below. The attributes are the same
+for every transaction.
+
+.. list-table:: ACE5-Lite attributes
+   :header-rows: 1
+
+   * - Signal
+     - Value
+   * - ``o_sys_arsnoop``, ``o_sys_awsnoop``
+     - per transaction, as above
+   * - ``o_sys_ardomain``, ``o_sys_awdomain``
+     - ``01`` (inner shareable)
+   * - ``o_sys_arcache``, ``o_sys_awcache``
+     - ``1111`` (write-back, read and write allocate)
+   * - ``o_sys_arprot``, ``o_sys_awprot``
+     - ``010`` (unprivileged, non-secure, data)
+   * - ``o_sys_arlock``, ``o_sys_awlock``
+     - 0
+   * - ``o_sys_awatop``
+     - per transaction, as above; zero on writes
+   * - ``o_sys_arburst``, ``o_sys_awburst``
+     - INCR
+
+5.2.2 IDs and ordering
+^^^^^^^^^^^^^^^^^^^^^^
+
+Bits 7:4 of ``ARID`` and ``AWID`` hold the slice number and bits 3:0 a local ID
+chosen by the slice. A slice never reuses a local ID while a transaction with
+that ID is outstanding, so up to 16 transactions per slice, and 256 in all, can
+be in flight, and the fabric may answer them in any order and interleave R
+beats of different IDs. An atomic returns its R and B with its ``AWID``, in
+either order. ``RID`` and ``BID`` are routed back by bits 7:4; a response to a
+slice that does not exist, or to an ID that is not outstanding, is a protocol
+error of the fabric.
+
+AR and AW requests of the slices are arbitrated round-robin, each channel on
+its own, and leave through two-entry buffers, so a slice that keeps requesting
+waits behind at most ``NUM_SLICE - 1`` grants to other slices. W beats leave
+in the order of the AW handshakes at the slices, which is the order of
+``AWVALID`` on the port, and may precede their AW on the port. ``BREADY`` is
+high outside reset. ``RREADY`` is low while the slice addressed by ``RID``
+cannot take the beat into its fill buffer, which stalls R for every slice
+until that buffer drains on its own.
+
+A slice has at most one transaction per line on the system port: a read, a
+write-through or an atomic. Later requests to the line wait in L2 behind the
+outstanding one. No order is kept between transactions to different lines.
+
+5.2.3 Outcomes
+^^^^^^^^^^^^^^
+
+The table states the outcome wherever host traffic and SM requests meet on one
+line, and for system-port errors. "Host write" means a write by any other
+agent of the coherent fabric, made visible there.
+
+.. list-table:: Outcomes on host-coherent lines
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - SM load while a host write is in flight
+     - Returns the old or the new bytes, per ReadOnce
+   * - Host write after an SM load filled the line in L2
+     - Later SM loads may keep returning the L2 copy until a SYS-scope
+       acquire; after the acquire they return the host write or a later value
+   * - SM store, then a host read
+     - The SM's store response is sent only after the B response, so a host
+       read ordered after the SM's release sees the store
+   * - SM store, then a load or atomic of any SM to the line
+     - The later request waits in L2 for the B response and sees the store
+   * - Two SM stores to one line
+     - Written through one at a time in L2 arrival order; the second is sent
+       after the B of the first
+   * - SM atomic and host write or atomic to one word
+     - Ordered by the host; the SM's result is the value the host held just
+       before the atomic
+   * - fp add while the host changes the word
+     - The AtomicCompare fails and the slice adds again to the value returned;
+       no update is lost and the result returned is the old value of the
+       successful compare
+   * - SYS-scope acquire while a ReadOnce of the slice is outstanding
+     - The slice answers the acquire token only after every ReadOnce that
+       was outstanding when the token arrived has returned, and installs none
+       of them as valid; the loads waiting on them are answered from a new
+       ReadOnce issued after the token
+   * - ReadOnce with SLVERR or DECERR
+     - The sectors are not installed; the waiting loads get ``ERR_DATA``
+   * - Write-through with a B error
+     - The store response carries ``ERR_DATA``, the L2 copy is not updated,
+       the error is logged in ``MEM_*`` as a write error and raises
+       ``IRQ_STATUS[3]``
+   * - Atomic with an error in R or B
+     - The atomic response carries ``ERR_DATA``; the host word is as the host
+       left it
+
+A SYS-scope release behaves as a GPU-scope release, because every store to an
+``hc`` line is acknowledged only after its B response.
 
 6. APB registers
 ================
