@@ -1088,6 +1088,18 @@ meets the command on one line may be performed before or after the line is
 cleaned, so the line may be dirty again at the end. A ``COMMIT`` write while a
 maintenance command runs is rejected with code 1.
 
+Each slice walks its sets one at a time in the background. A line that is
+filled into the selection after the walk has passed its set is outside the
+command, and so is a write to a selected line after that pass. A request that
+meets the walk on one line is performed either before the line is cleaned,
+and is then part of the write-back, or after it. After a clean-invalidate
+such a request waits for the write-back's B response and then finds the line
+absent, so a load returns the written-back bytes from memory. After a clean a
+load of a valid sector hits, and a store, an atomic or a load that must fetch
+waits for the B response. A selected line with a fill outstanding holds the
+walk until the fill and the requests waiting on it are done, and is then
+cleaned.
+
 6.6 Interrupt
 -------------
 

@@ -24,7 +24,9 @@ module                   contents
 ``pbl_l2_tag_lookup``    T2 tag check, compare and victim select
 ``pbl_l2_tag_decide``    T3 decision
 ``pbl_l2_tag_park``      park state and wake conditions of the queues
-``pbl_l2_tag_walk``      system acquire walk and token queue (variant I)
+``pbl_l2_maint_sel``     ways of a set chosen by a maintenance command
+``pbl_l2_maint``         set walker for maintenance and system acquire, token
+                         queue
 ``pbl_l2_tag``           stage registers, T0 select, tag RAM, T4 actions
 ``pbl_l2_mshr``          MSHRs, target pool, replay source, memory reads
 ``pbl_l2_slice``         wrapper with the back end and the bucket counters
@@ -67,6 +69,10 @@ port                 dir    description
 ``i_way_mask[p]``    in     ways partition ``p`` may allocate into
 ``i_quota[p]``       in     MSHRs partition ``p`` may hold
 ``i_frozen_ways``    in     ways no partition may allocate into
+``i_maint_start``    in     one-cycle pulse that starts a maintenance command,
+                            only while ``o_maint_busy`` is low
+``i_maint_cmd``      in     ``maint_cmd_t``, sampled with ``i_maint_start``
+``o_maint_busy``     out    a maintenance command runs (section 12)
 ``o_init_done``      out    tag array initialised, pipeline running
 ``o_evt``            out    one-cycle event record (section 11)
 ``o_bucket_busy[b]`` out    the slice holds work of bucket ``b``
@@ -103,7 +109,7 @@ stage work
 ===== =========================================================================
 T0    select one operation: MSHR fill completions and target replays first,
       then the partition queues round-robin over queues that are not paused,
-      taking turns with the system acquire walk in variant I
+      taking turns with the set walker (section 12)
 T1    tag RAM read of the set, MSHR line lookup, pending-write lookup (port 0)
 T2    SECDED check of the 16 entries, raw tag compare, pseudo-LRU victim within
       the partition's way mask minus frozen ways and ways with a fill pending
@@ -168,6 +174,9 @@ condition                             action in T4
 tag entry error in the set            correct or invalidate entries, replay
 line has a live MSHR                  join its target list (park if the target
                                       pool is full)
+line hit with a pending write-back,   park until a pending write ends
+and a store, an atomic or a sector
+that is not valid
 line hit, every needed sector valid   bank command per sector, answer
 line hit, load or atomic needs a      allocate an MSHR on the hit way, fetch
 sector that is not valid              the missing sectors
@@ -204,13 +213,27 @@ has been replayed.
 The MSHR sends one memory read with the sectors to fetch (requested and not
 valid) and, in ``dirty_mask``, those of them that hold dirty bytes. The back
 end pulses ``o_fill`` once per sector. When every fetched sector has
-arrived, a fill completion passes through the pipeline and sets the valid
-bits of the sectors that arrived without error. The waiting requests then
-replay through T0 in list order, one at a time per MSHR, and act on the
-owned way. A replayed load that needs a sector that is still not valid and
-did not fail makes the same MSHR fetch again and waits at the head of its
-list. The MSHR is freed when its last request has acted, and the way is
-released for replacement in the same cycle.
+arrived, the waiting requests replay through T0 in list order and act on the
+owned way. The first replay also sets the valid bits of the sectors that
+arrived without error.
+
+The targets of one MSHR replay back to back. The MSHR streams its list into
+T0 one target per slot, and the same-set rule spaces them two cycles apart,
+without waiting for the previous target to act. One MSHR streams at a time,
+and MSHRs whose fills are complete wait in arrival order. A request that
+matches the MSHR while the list replays joins the end of the list and is
+streamed in turn, so the MSHR stays visible to lookups until its last
+target has acted and no request overtakes a waiting target (DR-17). With no
+other traffic, 16 loads of one sector are answered within 40 cycles of the
+fill completion (DR-20).
+
+A replayed target that cannot act stops the stream: a load that needs a
+sector that is still not valid and did not fail makes the same MSHR fetch
+again, and a load that answers one failed sector per pass or finds a tag
+error replays again. The later targets of that MSHR already in T0 to T3 are
+squashed, and the stream starts again from the stopped target, which stays
+at the head of the list. The MSHR is freed when its last target has acted,
+and the way is released for replacement in the same cycle.
 
 A partition holds at most ``i_quota[p]`` MSHRs, counted from allocation to
 release, whichever partitions the waiting requests belong to.
@@ -234,6 +257,9 @@ write-back buffer full         ``o_wb_free_cnt`` of the back end is not zero
 no allocatable way             an MSHR is freed or the way masks change
 pending write to the line      the back end ends any pending write
 ============================== =================================================
+
+A pending write to a line that is present exists only after a maintenance
+clean (section 12.3).
 
 The write-back check counts an allocation made in T4 in the same cycle, and
 the pending-write check covers the line evicted by the operation in T4. The
@@ -291,7 +317,8 @@ field                meaning
 ==================== ===========================================================
 ``tag_corr``         a tag entry error was corrected
 ``tag_uncorr``       an uncorrectable tag entry was invalidated
-``ecc_addr``         byte address from the failing entry's raw tag and the set
+``ecc_addr``         byte address from the failing entry's tag and the set,
+                     corrected when the error is correctable
                      (taken from the back end when it reports a data error in
                      the same cycle)
 ``ecc_syndrome``     syndrome of the failing entry
@@ -303,29 +330,157 @@ A request counts once, when its queue entry is popped. It is a hit when its
 line and every needed sector were present, and a miss when it allocated a
 line or an MSHR or joined a target list. Tokens are not counted.
 
-``o_bucket_busy[b]`` is set while the back end holds a write-back entry or
-pending write of bucket ``b``, or while the front end holds a request of
-bucket ``b``: from its arrival in a queue until T4 issues its last bank
-command or direct response, including time on a target list. Tokens are not
-counted.
+``o_bucket_busy[b]`` is set while the slice holds any work of bucket ``b``.
+The table lists what is counted. Tokens are not counted.
 
-12. System acquire in variant I
-===============================
+=============================== ==============================================
+work                            counted
+=============================== ==============================================
+request in a partition queue,   from its arrival until T4 issues its last bank
+the tag pipeline or an MSHR     command or direct response
+target list
+bank commands of that request   until every T4 command that was in a bank
+                                queue when the next drain epoch closed has
+                                left its queue; an epoch closes as soon as the
+                                previous one has drained, so this adds at most
+                                two bank-queue drain times
+write-back entry, pending write from allocation until the B response
+write-through, system-port      from issue until the response (variant I,
+atomic                          input ``sys_bucket_busy`` inside the slice)
+=============================== ==============================================
+
+MSHRs are covered by their targets, because an MSHR lives only while its
+list is not empty. A line held in the tag array is not counted; the
+migration sequence removes those lines with a maintenance command (section
+12.5).
+
+12. Set walker
+==============
+
+12.1 Walk
+---------
+
+One set walker per slice serves the maintenance command and, in variant I,
+the system acquire. It sends one operation per set through T0, taking turns
+with the partition queues when both are ready, and it gives way to MSHR
+replays. A walk joins the walker's set pointer where it stands and ends when
+SLICE_SETS consecutive sets have passed T4 for it. Each walk operation names
+the walks it serves, so one visit of a set serves a maintenance command and a
+system acquire together, and a ``TOKEN_SYS_ACQ`` that arrives during a
+maintenance command is answered after one pass over the sets.
+
+An operation writes back at most one line, because the eviction occupies the
+banks of every dirty sector of that line. A set with k lines to write back
+therefore takes k + 1 operations. When an operation must run again, the later
+walk operations in T1 to T3 are squashed and the walk restarts at its set.
+
+12.2 Maintenance command
+------------------------
+
+``i_maint_cmd`` is sampled with ``i_maint_start``. The selections are listed
+below. A partition selection is turned into the way mask of that partition
+at the start pulse.
+
+=============== ===============================================================
+``sel``         lines chosen
+=============== ===============================================================
+``MSEL_PART``   lines in the ways set in ``i_way_mask[part]`` at the start
+``MSEL_RANGE``  lines with a line address from ``line_lo`` to ``line_hi``
+                inclusive
+``MSEL_HC``     lines with ``hc`` set
+``MSEL_BUCKET`` lines whose bucket (``bucket_of``) has its bit set in
+                ``buckets``
+``MSEL_WAYS``   lines in the ways set in ``ways``
+=============== ===============================================================
+
+The actions are listed below. A write-back takes a write-back entry and a
+pending-write entry like an eviction, and its WSTRB marks the dirty bytes, so
+no dirty byte is dropped and no other byte reaches memory.
+
+================== ============================================================
+``act``            effect on a chosen line
+================== ============================================================
+``MACT_CLEAN``     dirty sectors written back; the line stays valid with its
+                   dirty bits cleared; a sector that held only dirty bytes
+                   becomes invalid, and a line left with no valid sector is
+                   invalidated
+``MACT_CLEAN_INV`` dirty sectors written back, the line invalidated; a clean
+                   line is invalidated without a write
+================== ============================================================
+
+A chosen way whose fill is pending holds the walk at its set. The walk tries
+the set again every 16 cycles until the ways that were pending at its first
+visit have been released by their MSHRs (after the fill and the last target
+replay), and then cleans them. A way that becomes pending while the walk
+waits is not waited for, and its line is outside the command. This is how a
+way that leaves a partition with an MSHR outstanding is handled: the way is
+frozen, so no new line enters it, and the walk waits for the one in flight.
+
+``o_maint_busy`` rises in the cycle after ``i_maint_start``. It falls when
+the walk has passed every set and every pending write that existed when the
+last set passed has had its B response. That covers every write-back the
+command issued, and may include evictions of other lines, but never a
+write-back allocated after the walk ended.
+
+12.3 Requests that meet the walk
+--------------------------------
+
+Traffic continues while the walk runs, and the walk operation of a set is
+ordered with the requests to that set like any other operation. The outcome
+for a request that meets the walk on one line is given below.
+
+* A request that reaches T3 before the walk operation of its set acts on the
+  line first, and a store's bytes are part of the write-back.
+* A request that reaches T3 after it sees the cleaned line. After a
+  clean-invalidate the line is absent and its write-back pending, so the
+  request parks until the B response and then allocates the line again: a
+  load reads memory, which then holds the written-back bytes, and a store
+  writes without a fill.
+* After a clean the line is present and clean. A load of valid sectors hits.
+  A store, an atomic or a load of a sector that is not valid parks until the
+  B response and then proceeds. A line is therefore never dirty while its
+  write-back is pending, and never has two write-backs at once.
+* A line filled into the selection after the walk has passed its set is
+  outside the command, and so is a write made to a chosen line after that
+  pass. Such a line may be dirty when ``o_maint_busy`` falls.
+
+Every byte that the slice acknowledged before the start pulse and that the
+command selects is in memory when ``o_maint_busy`` falls.
+
+12.4 System acquire in variant I
+--------------------------------
 
 In variant I a ``TOKEN_SYS_ACQ`` token that reaches T4 is popped from its
 queue and held in a token queue of 16 entries (a token that finds it full
-replays). A walk then sends one operation per set through T0, taking turns
-with the partition queues. In every set it invalidates the host-coherent
-lines (``hc`` set) that have no fill pending, and a line with dirty sectors
-is first written back through a write-back entry and ``BANK_EVICT``
-commands, one line per pass over the set. When the walk has passed the last
-set, every token that was queued before the walk began is answered with one
-``XRSP_TOKEN`` flit, oldest first. Tokens queued during a walk are answered
-after the next walk. The answer therefore follows every write-back of a
-host-coherent line that the slice held when the token reached T4.
+replays). A walk then visits every set and treats the host-coherent lines
+(``hc`` set) that have no fill pending as a clean-invalidate would. When the
+walk has passed the last set, every token that was queued before the walk
+began is answered with one ``XRSP_TOKEN`` flit, oldest first. Tokens queued
+during a walk are answered after the next walk. The answer therefore follows
+every write-back of a host-coherent line that the slice held when the token
+reached T4. A host-coherent line with a fill pending is skipped by the walk,
+and its data is installed when the fill returns.
 
-A host-coherent line with a fill pending is skipped by the walk, and its
-data is installed when the fill returns.
+12.5 Bucket drain for migration
+-------------------------------
+
+The reconfiguration sequencer empties a slice of one bucket in three steps,
+while the crossbar holds the bucket's new flits.
+
+1. A ``TOKEN_DRAIN`` from every crossbar input reaches T4 after every earlier
+   flit of its source at this slice has been popped, and pulses
+   ``o_drain_seen``.
+2. When every drain token has been seen, a ``MSEL_BUCKET`` clean-invalidate
+   with the bucket's bit is started.
+3. When ``o_maint_busy`` has fallen, the sequencer waits for
+   ``o_bucket_busy[b]`` to fall.
+
+The slice then holds no line of the bucket, because every line present or
+pending at the walk's visit was invalidated and no flit of the bucket has
+arrived since. It also holds no request, target, bank command, write-back or
+pending write of the bucket (section 11), so memory has every byte of the
+bucket and the table can flip. ``bucket_drain`` in the slice testbench runs
+this sequence under traffic to other buckets.
 
 13. Reset and initialisation
 ============================
@@ -338,6 +493,11 @@ during the walk are queued, but no queue entry is popped and no credit is
 returned until ``o_init_done`` is high. A flit may arrive in the first cycle
 after reset ends.
 
+A maintenance command that runs at reset is abandoned with the rest of the
+slice state, and ``o_maint_busy`` is low while ``i_rst_n`` is low. A start
+pulse during the init walk is taken, and the walk begins when
+``o_init_done`` rises.
+
 14. Limitations
 ===============
 
@@ -345,3 +505,10 @@ The write-through handling of host-coherent lines in variant I, with stores
 acknowledged only at the host's B response, is not built. Host-coherent
 lines are therefore written back like other lines, and the system acquire
 walk writes back the dirty ones.
+The ``sys_bucket_busy`` input of the bucket counters is therefore tied to
+zero.
+
+A maintenance command that selects lines with fills pending waits at each
+such set for those fills. Under heavy miss traffic into the selection, a
+command over a few hot sets took 1,200 to 3,800 cycles in the slice
+testbench (``maint_rand``).

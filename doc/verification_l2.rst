@@ -305,6 +305,98 @@ test            what it checks
                 correct, and ``o_evt.data_uncorr`` pulses exactly twice.
 =============== ===============================================================
 
+Tag errors are injected by ``pbl_l2_tag_inject``, bound into every
+``pbl_sram_2p`` and acting only on the tag RAM (720-bit rows). On request it
+writes one row again for one cycle, through the wrapper's write port while
+the slice is idle, with chosen bits of one way's 45-bit code flipped. The way
+that holds a line is found by decoding the row in the testbench.
+
+=================== ===========================================================
+test                what it checks
+=================== ===========================================================
+``tag_ecc_single``  Six lines, each dirty, get one flipped bit in their tag
+                    entry (tag, ``lv``, ``valid``, ``dirty`` and check bits).
+                    A load from another source returns the stored data with
+                    no memory read, ``o_evt.tag_corr`` pulses once with
+                    ``ecc_addr`` at the line, and a second load sees no error,
+                    so the entry was corrected in place.
+``tag_ecc_double``  Six clean lines get two flipped bits. The load raises
+                    ``o_evt.tag_uncorr`` once, the way is invalidated, and the
+                    line is read from memory exactly once more.
+=================== ===========================================================
+
+4.6 Maintenance and bucket drain
+--------------------------------
+
+The testbench drives ``i_maint_start`` and ``i_maint_cmd`` and checks, in
+every test, that ``o_maint_busy`` is high in the cycle after the start
+pulse. Its reference selection is computed from the command, the partition
+that allocated each line and a host-coherent attribute fixed per line
+(``hc`` is tag bit 0 of the line address in these tests).
+
+==================== ==========================================================
+test                 what it checks
+==================== ==========================================================
+``maint_clean``,     Four partitions of four ways hold 72 lines in six sets,
+``maint_clean_inv``  each loaded whole and then partly stored. Six commands
+                     run on the quiet slice: partition 1, a range, ``hc``,
+                     random buckets, ways ``0x0F0F`` and partition 2. Every
+                     chosen line is written back exactly once and memory holds
+                     its bytes, every other line is not written, and a reload
+                     reads memory exactly for the chosen lines after a
+                     clean-invalidate and for none after a clean. Each command
+                     must choose some lines and not all.
+``maint_rand``,      4,000 random requests with 5 % atomics over 40 tags in 8
+``maint_rand_b``     sets, while commands of random selection and action run
+                     one after another. Every load is checked by the
+                     reference. A last clean of every way must leave memory
+                     holding every stored byte without a flush.
+``maint_pend``       A miss with 400 cycles of latency and a store behind it
+                     on its target list; then partition 0's ways are frozen
+                     and cleaned and invalidated. The command must last past
+                     the fill, the line is written back exactly once with the
+                     store, and a reload reads memory.
+``maint_slow_b``     24 dirty lines cleaned with B latency of 800 to 900
+                     cycles. Exactly 24 write-backs; ``o_maint_busy`` falls
+                     after the last B and within 8 cycles of it, with no
+                     write open at the memory model.
+``maint_race``       48 trials: a dirty line is cleaned (or cleaned and
+                     invalidated) by a one-line range while the same source
+                     sends load, store, load and another source a load, 0 to
+                     47 cycles after the start pulse. The line is written back
+                     exactly once by the command, the loads are checked by the
+                     reference, and the sweep must see the store both ahead
+                     of the walk (its bytes in memory at the end) and behind
+                     it.
+``bucket_drain``     Four rounds under random traffic: the testbench holds one
+                     bucket, sends a drain token from every source, waits for
+                     the ``o_drain_seen`` pulses, runs a bucket
+                     clean-invalidate and waits for ``o_bucket_busy[b]`` to
+                     fall. No request of the bucket may then be open, and
+                     memory must hold the last version of every stored byte
+                     of the bucket.
+==================== ==========================================================
+
+4.7 Target replay
+-----------------
+
+=====================  ========================================================
+test                   what it checks
+=====================  ========================================================
+``replay_burst_dr20``  16 sources load one sector of one missing line, at 300
+                       cycles of latency and with no response backpressure,
+                       six times. One memory read per line, and the last
+                       answer leaves within 40 cycles of the fill completion
+                       (the cycle the back end reports the last sector to the
+                       MSHRs, 8 cycles after the R beat).
+``replay_dr17``        15 loads and then a store from source 15 wait on one
+                       fill. While the targets replay (0 to 18 cycles after
+                       the first answer) source 15 sends a load, a second
+                       store and a load, and source 3 a load. Source 15's
+                       loads must return its own stores, and memory the
+                       second store after the flush.
+=====================  ========================================================
+
 5. Atomic vectors
 =================
 

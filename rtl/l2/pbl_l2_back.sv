@@ -15,6 +15,7 @@ module pbl_l2_back
     input  logic       [NUM_SECTOR-1:0]                  i_bank_valid,
     input  bank_cmd_t  [NUM_SECTOR-1:0]                  i_bank_cmd,
     output logic       [NUM_SECTOR-1:0]                  o_bank_afull,
+    output logic       [NUM_SECTOR-1:0]                  o_bank_issue,
     // Responses made by T4 without a bank access
     input  logic                                         i_drsp_valid,
     input  xrsp_flit_t                                   i_drsp,
@@ -110,6 +111,7 @@ module pbl_l2_back
       .o_rsp_valid  (o_rsp_valid),
       .o_rsp_flit   (o_rsp_flit),
       .i_rsp_ready  (i_rsp_ready),
+      .o_cmd_issue  (o_bank_issue),
       .o_ecc        (ecc)
   );
 

@@ -33,6 +33,8 @@ module pbl_l2_data
     output logic                         o_rsp_valid,
     output xrsp_flit_t                   o_rsp_flit,
     input  logic                         i_rsp_ready,
+    // Commands leaving the bank queues
+    output logic        [NUM_SECTOR-1:0] o_cmd_issue,
     // Data errors
     output ecc_evt_t                     o_ecc
 );
@@ -74,6 +76,7 @@ module pbl_l2_data
         .o_rb_data    (rb_data[bank]),
         .o_evict_valid(o_evict_valid[bank]),
         .o_evict      (o_evict[bank]),
+        .o_cmd_issue  (o_cmd_issue[bank]),
         .o_ecc        (bank_ecc[bank])
     );
   end

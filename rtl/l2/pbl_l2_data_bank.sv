@@ -33,6 +33,7 @@ module pbl_l2_data_bank
     output logic                       o_evict_valid,
     output evict_beat_t                o_evict,
     // Status
+    output logic                       o_cmd_issue,
     output ecc_evt_t                   o_ecc
 );
 
@@ -300,6 +301,7 @@ module pbl_l2_data_bank
   assign fd_block   = head.fill && ((fd_count + fd_inflight) >= FD_CNT_W'(FDONE_DEPTH));
   assign issue      = head_valid && !hazard && !port_busy && !rb_block && !fd_block;
   assign fill_issue = issue && (head_entry.kind == DOP_FILL);
+  assign o_cmd_issue = issue && (head_entry.kind != DOP_FILL);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

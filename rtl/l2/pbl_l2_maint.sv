@@ -27,6 +27,7 @@ module pbl_l2_maint
     output maint_cmd_t                             o_cmd,
     output logic                                   o_busy,
     input  logic       [ PW_DEPTH-1:0]             i_pw_valid,
+    input  logic                                   i_answer_hold,
     // Issue at T0
     input  logic                                   i_issue_walk,
     input  logic                                   i_issue_queue,
@@ -130,7 +131,7 @@ module pbl_l2_maint
   end
 
   assign o_set_want    = (o_walk != '0) && (backoff_r == '0) && !i_again;
-  assign o_answer_want = (sys_state_r == SYS_ANSWER) && (answer_issue_r != '0);
+  assign o_answer_want = (sys_state_r == SYS_ANSWER) && (answer_issue_r != '0) && !i_answer_hold;
   assign o_set         = set_r;
   assign o_turn        = turn_r;
   assign issue_set     = i_issue_walk && !o_answer_want;

@@ -45,13 +45,11 @@ module pbl_l2_mshr
   localparam int SET_W = $clog2(SLICE_SETS);
   localparam int FLIT_W = $bits(xreq_flit_t);
 
-  typedef enum logic [2:0] {
-    MS_IDLE     = 3'd0,
-    MS_FETCH    = 3'd1,
-    MS_READY    = 3'd2,
-    MS_COMPLETE = 3'd3,
-    MS_REPLAY   = 3'd4,
-    MS_INFLIGHT = 3'd5
+  typedef enum logic [1:0] {
+    MS_IDLE   = 2'd0,
+    MS_FETCH  = 2'd1,
+    MS_WAIT   = 2'd2,
+    MS_STREAM = 2'd3
   } mshr_state_e;
 
   // ---------------------------------------------------------------------------
@@ -95,8 +93,7 @@ module pbl_l2_mshr
   logic                                         cmd_pop;
   logic                                         cmd_rearm;
   logic                                         cmd_again;
-  logic                                         cmd_complete;
-  logic                                         cmd_recheck;
+  logic                                         cmd_stop;
   logic        [L2_MSHR_W-1:0]                  cmd_idx;
   logic                                         pop_last;
   logic                                         free_now;
@@ -105,11 +102,25 @@ module pbl_l2_mshr
   // Staging
   logic                                         stage_valid_r;
   logic        [L2_MSHR_W-1:0]                  stage_idx_r;
+  logic                                         stage_first_r;
   logic                                         stage_load;
   logic                                         stage_free;
+  logic                                         stage_drop;
   logic                                         take_ready;
   logic                                         prefer_ready_r;
+  logic        [L2_MSHR_W-1:0]                  start_idx;
+  logic                                         start_stream;
+  logic                                         start_fill;
+  logic                                         next_stream;
+
+  // Stream of the MSHR whose targets replay back to back
+  logic                                         cur_valid_r;
+  logic        [L2_MSHR_W-1:0]                  cur_idx_r;
+  logic        [    TGT_W-1:0]                  cur_ptr_r;
+  logic                                         cur_ptr_valid_r;
+  logic        [    TGT_W-1:0]                  load_ptr;
   logic        [L2_MSHR_W-1:0]                  load_idx;
+  logic                                         cur_end;
   logic                                         ready_push;
   logic                                         ready_pop;
   logic        [L2_MSHR_W-1:0]                  ready_head;
@@ -186,11 +197,10 @@ module pbl_l2_mshr
   assign cmd_pop        = i_cmd_valid && (i_cmd.kind == MCMD_POP);
   assign cmd_rearm      = i_cmd_valid && (i_cmd.kind == MCMD_REARM);
   assign cmd_again      = i_cmd_valid && (i_cmd.kind == MCMD_AGAIN);
-  assign cmd_complete   = i_cmd_valid && (i_cmd.kind == MCMD_COMPLETE);
-  assign cmd_recheck    = i_cmd_valid && (i_cmd.kind == MCMD_RECHECK);
+  assign cmd_stop       = cmd_again || cmd_rearm;
   assign cmd_idx        = cmd_alloc ? free_idx_r : i_cmd.mshr;
   assign pop_last       = (tcount_r[cmd_idx] == TGT_CNT_W'(1));
-  assign free_now       = (cmd_pop || cmd_complete) && (tcount_r[cmd_idx] <= TGT_CNT_W'(cmd_pop));
+  assign free_now       = cmd_pop && pop_last;
   assign free_part      = part_r[cmd_idx];
   assign o_freed        = free_now;
 
@@ -204,23 +214,18 @@ module pbl_l2_mshr
       // Fills
       for (int m = 0; m < L2_MSHRS; m++) begin
         if (state_r[m] == MS_FETCH) begin
-          if ((fill_arrived(m) & fetch_r[m]) == fetch_r[m]) state_r[m] <= MS_READY;
+          if ((fill_arrived(m) & fetch_r[m]) == fetch_r[m]) state_r[m] <= MS_WAIT;
         end
       end
 
-      // Hand-off to T0
-      if (stage_valid_r && i_stage_accept) begin
-        if (state_r[stage_idx_r] == MS_READY) state_r[stage_idx_r] <= MS_COMPLETE;
-        else state_r[stage_idx_r] <= MS_INFLIGHT;
-      end
+      // Stream start
+      if (start_stream) state_r[start_idx] <= MS_STREAM;
 
       // T4 results
       if (cmd_alloc) state_r[cmd_idx] <= MS_FETCH;
       if (cmd_rearm) state_r[cmd_idx] <= MS_FETCH;
-      if (cmd_again) state_r[cmd_idx] <= MS_REPLAY;
-      if (cmd_recheck) state_r[cmd_idx] <= MS_READY;
-      if (cmd_complete) state_r[cmd_idx] <= free_now ? MS_IDLE : MS_REPLAY;
-      if (cmd_pop) state_r[cmd_idx] <= free_now ? MS_IDLE : MS_REPLAY;
+      if (cmd_again) state_r[cmd_idx] <= MS_WAIT;
+      if (free_now) state_r[cmd_idx] <= MS_IDLE;
     end
   end
 
@@ -315,11 +320,15 @@ module pbl_l2_mshr
   // Replay staging
   // ---------------------------------------------------------------------------
   // MSHRs that need T0 wait in two index queues, one filled by the last fill
-  // of a fetch and one by T4 results. An MSHR sits in at most one of them.
+  // of a fetch and one by replays that must start again. One MSHR at a time
+  // streams its targets in list order, one per T0 slot, so the targets of a
+  // line follow each other at the same-set rate. A target that cannot act
+  // stops the stream; T4 squashes the later targets in flight and the MSHR
+  // queues again or fetches, starting from that target.
   assign ready_push = i_fill_valid && (state_r[i_fill.mshr] == MS_FETCH) && ((fill_arrived(
       int'(i_fill.mshr)
   ) & fetch_r[i_fill.mshr]) == fetch_r[i_fill.mshr]);
-  assign again_push = cmd_again || cmd_recheck || ((cmd_pop || cmd_complete) && !free_now);
+  assign again_push = cmd_again;
 
   pbl_fifo #(
       .WIDTH(L2_MSHR_W),
@@ -327,7 +336,7 @@ module pbl_l2_mshr
   ) u_readyq (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (ready_push),
+      .i_push (ready_push && !start_fill),
       .i_data (i_fill.mshr),
       .i_pop  (ready_pop),
       .o_data (ready_head),
@@ -351,22 +360,66 @@ module pbl_l2_mshr
       .o_count()
   );
 
-  // The two queues take turns when both hold work
-  assign stage_free = !stage_valid_r || i_stage_accept;
-  assign take_ready = !ready_empty && (again_empty || prefer_ready_r);
-  assign ready_pop  = stage_free && take_ready;
-  assign again_pop  = stage_free && !take_ready && !again_empty;
-  assign stage_load = ready_pop || again_pop;
-  assign load_idx   = take_ready ? ready_head : again_head;
-  assign tgt_ren    = stage_load;
-  assign tgt_raddr  = head_r[load_idx];
+  // The stream ends when its MSHR frees, or stops on a target that must wait
+  assign cur_end = cur_valid_r && (cmd_pop || cmd_stop) && (cmd_idx == cur_idx_r) &&
+      (free_now || cmd_stop);
+
+  // A staged target behind one that stops is dropped before T0 takes it
+  assign stage_drop = stage_valid_r && cmd_stop && (cmd_idx == stage_idx_r);
+  assign stage_free = !stage_valid_r || i_stage_accept || stage_drop;
+
+  // The two queues take turns when both hold work. With both empty, an MSHR
+  // whose last sector arrives now starts at once.
+  assign take_ready   = !ready_empty && (again_empty || prefer_ready_r);
+  assign start_fill   = ready_push && ready_empty && again_empty && stage_free &&
+      (!cur_valid_r || cur_end);
+  assign start_idx    = start_fill ? i_fill.mshr : take_ready ? ready_head : again_head;
+  assign start_stream = stage_free && (!cur_valid_r || cur_end) &&
+      (!(ready_empty && again_empty) || ready_push);
+  assign next_stream  = stage_free && cur_valid_r && !cur_end && cur_ptr_valid_r;
+  assign ready_pop    = start_stream && !start_fill && take_ready;
+  assign again_pop    = start_stream && !start_fill && !take_ready;
+  assign stage_load   = start_stream || next_stream;
+  assign load_idx     = start_stream ? start_idx : cur_idx_r;
+  assign load_ptr     = start_stream ? head_r[start_idx] : cur_ptr_r;
+  assign tgt_ren      = stage_load;
+  assign tgt_raddr    = load_ptr;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       prefer_ready_r <= 1'b0;
-    end else if (stage_load) begin
+    end else if (start_stream) begin
       prefer_ready_r <= !take_ready;
     end
+  end
+
+  // Stream pointer; a target joining the list behind the last staged one
+  // becomes the next to stage
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cur_valid_r     <= 1'b0;
+      cur_ptr_valid_r <= 1'b0;
+    end else begin
+      if (cur_end) cur_valid_r <= 1'b0;
+      if (start_stream) cur_valid_r <= 1'b1;
+      if (stage_load) begin
+        cur_ptr_valid_r <= (load_ptr != tail_r[load_idx]);
+        cur_ptr_r       <= next_r[load_ptr];
+      end
+      if (cmd_join && (cmd_idx == load_idx) && stage_load && (load_ptr == tail_r[load_idx])) begin
+        cur_ptr_valid_r <= 1'b1;
+        cur_ptr_r       <= tgt_free_idx;
+      end
+      if (cmd_join && cur_valid_r && !cur_end && (cmd_idx == cur_idx_r) && !stage_load &&
+          !cur_ptr_valid_r) begin
+        cur_ptr_valid_r <= 1'b1;
+        cur_ptr_r       <= tgt_free_idx;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start_stream) cur_idx_r <= start_idx;
   end
 
   always_ff @(posedge i_clk) begin
@@ -374,35 +427,32 @@ module pbl_l2_mshr
       stage_valid_r <= 1'b0;
     end else if (stage_load) begin
       stage_valid_r <= 1'b1;
-    end else if (i_stage_accept) begin
+    end else if (i_stage_accept || stage_drop) begin
       stage_valid_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (stage_load) stage_idx_r <= load_idx;
+    if (stage_load) begin
+      stage_idx_r   <= load_idx;
+      stage_first_r <= start_stream;
+    end
   end
 
+  // Only the head target carries the sectors already answered
   always_comb begin
     xreq_flit_t flit;
     flit                = tgt_rdata;
     o_stage_valid       = stage_valid_r;
     o_stage_op          = '0;
+    o_stage_op.src      = OPSRC_REPLAY;
+    o_stage_op.hdr      = flit.hdr;
     o_stage_op.mshr     = stage_idx_r;
     o_stage_op.mway     = way_r[stage_idx_r];
     o_stage_op.marrived = arrived_r[stage_idx_r];
     o_stage_op.merr     = err_r[stage_idx_r];
-    o_stage_op.mdone    = done_r[stage_idx_r];
-    if (state_r[stage_idx_r] == MS_READY) begin
-      o_stage_op.src      = OPSRC_COMPLETE;
-      o_stage_op.hdr.kind = XREQ_LOAD;
-      o_stage_op.hdr.part = part_r[stage_idx_r];
-      o_stage_op.hdr.line = line_r[stage_idx_r];
-    end else begin
-      o_stage_op.src = OPSRC_REPLAY;
-      o_stage_op.hdr = flit.hdr;
-    end
-    o_stage_data = flit.data;
+    o_stage_op.mdone    = stage_first_r ? done_r[stage_idx_r] : '0;
+    o_stage_data        = flit.data;
   end
 
   // ---------------------------------------------------------------------------
@@ -450,9 +500,15 @@ module pbl_l2_mshr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_alloc |-> !busy[free_idx_r]);
   a_tgt_idx_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tgt_take |-> tgt_free_r[tgt_free_idx]);
-  a_staged_wants_t0 :
+  a_staged_streams :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      stage_valid_r |-> ((state_r[stage_idx_r] == MS_READY) || (state_r[stage_idx_r] == MS_REPLAY)));
+      stage_valid_r |-> (state_r[stage_idx_r] == MS_STREAM));
+  a_stream_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cur_valid_r |-> (state_r[cur_idx_r] == MS_STREAM));
+  a_start_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (start_stream && !start_fill) |-> (state_r[start_idx] == MS_WAIT));
   a_mrdq_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mrdq_push |-> !mrdq_full);
   a_alloc_has_room :
@@ -464,12 +520,9 @@ module pbl_l2_mshr
   a_fill_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_fill_valid |-> ((state_r[i_fill.mshr] == MS_FETCH) && fetch_r[i_fill.mshr][i_fill.sector]));
-  a_pop_inflight :
+  a_pop_streaming :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (cmd_pop || cmd_again || cmd_rearm) |-> (state_r[cmd_idx] == MS_INFLIGHT));
-  a_complete_inflight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (cmd_complete || cmd_recheck) |-> (state_r[cmd_idx] == MS_COMPLETE));
+      (cmd_pop || cmd_again || cmd_rearm) |-> (cur_valid_r && (cmd_idx == cur_idx_r)));
   a_line_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_look_match));
   a_stage_accept_valid :

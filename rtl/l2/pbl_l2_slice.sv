@@ -69,6 +69,7 @@ module pbl_l2_slice
 );
 
   localparam int BUSY_CNT_W = 9;
+  localparam int QUEUED_CNT_W = 5;
 
   // Input queues
   logic       [          NUM_PART-1:0]                  head_valid;
@@ -111,6 +112,7 @@ module pbl_l2_slice
   logic       [        NUM_SECTOR-1:0]                  bank_valid;
   bank_cmd_t  [        NUM_SECTOR-1:0]                  bank_cmd;
   logic       [        NUM_SECTOR-1:0]                  bank_afull;
+  logic       [        NUM_SECTOR-1:0]                  bank_issue;
   logic                                                 drsp_valid;
   xrsp_flit_t                                           drsp;
   logic                                                 drsp_afull;
@@ -209,6 +211,8 @@ module pbl_l2_slice
       .i_maint_cmd     (i_maint_cmd),
       .o_maint_busy    (o_maint_busy),
       .i_pw_valid      (pw_valid),
+      // host-coherent: reads in flight at a SYS_ACQ, not built yet
+      .i_answer_hold   (1'b0),
       .o_init_done     (o_init_done),
       .o_done_valid    (done_valid),
       .o_done_bucket   (done_bucket),
@@ -256,6 +260,7 @@ module pbl_l2_slice
       .i_bank_valid    (bank_valid),
       .i_bank_cmd      (bank_cmd),
       .o_bank_afull    (bank_afull),
+      .o_bank_issue    (bank_issue),
       .i_drsp_valid    (drsp_valid),
       .i_drsp          (drsp),
       .o_drsp_afull    (drsp_afull),
@@ -312,7 +317,7 @@ module pbl_l2_slice
   assign o_sys_rready  = 1'b1;
 
   // ---------------------------------------------------------------------------
-  // Requests held per bucket
+  // Work held per bucket
   // ---------------------------------------------------------------------------
   // A request counts from its arrival until T4 issues its last bank command or
   // direct response, including time spent on an MSHR target list.
@@ -336,9 +341,55 @@ module pbl_l2_slice
     end
   end
 
+  // Its bank commands are then followed through the bank queues in two
+  // epochs. A request finished in the open epoch keeps its bucket busy until
+  // that epoch closes and every T4 command queued at the close has left its
+  // bank queue. An epoch closes as soon as the other one has drained.
+  logic                                      epoch_r;
+  logic [           1:0][    NUM_BUCKET-1:0] epoch_busy_r;
+  logic [NUM_SECTOR-1:0][QUEUED_CNT_W-1:0] queued_r;
+  logic [NUM_SECTOR-1:0][QUEUED_CNT_W-1:0] queued_nxt;
+  logic [NUM_SECTOR-1:0][QUEUED_CNT_W-1:0] closing_r;
+  logic                                      closing_done;
+
+  always_comb begin
+    for (int b = 0; b < NUM_SECTOR; b++) begin
+      queued_nxt[b] = queued_r[b] + QUEUED_CNT_W'(bank_valid[b]) - QUEUED_CNT_W'(bank_issue[b]);
+    end
+  end
+
+  assign closing_done = (closing_r == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      epoch_r      <= 1'b0;
+      epoch_busy_r <= '0;
+      queued_r     <= '0;
+      closing_r    <= '0;
+    end else begin
+      queued_r <= queued_nxt;
+      if (closing_done) begin
+        epoch_r                <= !epoch_r;
+        epoch_busy_r[!epoch_r] <= '0;
+        closing_r              <= queued_nxt;
+      end else begin
+        for (int b = 0; b < NUM_SECTOR; b++) begin
+          if (bank_issue[b] && (closing_r[b] != '0)) closing_r[b] <= closing_r[b] - 1'b1;
+        end
+      end
+      if (done_valid) epoch_busy_r[epoch_r][done_bucket] <= 1'b1;
+    end
+  end
+
+  // Write-throughs and system-port atomics of variant I, per bucket
+  logic [NUM_BUCKET-1:0] sys_bucket_busy;
+
+  assign sys_bucket_busy = '0;
+
   always_comb begin
     for (int b = 0; b < NUM_BUCKET; b++) begin
-      o_bucket_busy[b] = back_bucket_busy[b] || (busy_cnt_r[b] != '0);
+      o_bucket_busy[b] = back_bucket_busy[b] || (busy_cnt_r[b] != '0) || epoch_busy_r[0][b] ||
+          epoch_busy_r[1][b] || sys_bucket_busy[b];
     end
   end
 
@@ -369,6 +420,12 @@ module pbl_l2_slice
       done_valid |-> (busy_cnt_r[done_bucket] != '0));
   a_paused_has_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (paused & ~queue_nonempty) == '0);
+  for (genvar b = 0; b < NUM_SECTOR; b++) begin : g_queued_check
+    a_issue_queued :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_issue[b] |-> (queued_r[b] != '0));
+    a_closing_within_queued :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) closing_r[b] <= queued_r[b]);
+  end
   a_variant_known :
   assert property (@(posedge i_clk) (VARIANT == VARIANT_D) || (VARIANT == VARIANT_I));
 `endif

@@ -69,6 +69,8 @@ module pbl_l2_tag
     input  maint_cmd_t                                           i_maint_cmd,
     output logic                                                 o_maint_busy,
     input  logic       [          PW_DEPTH-1:0]                  i_pw_valid,
+    // Host-coherent reads still in flight hold the SYS_ACQ answers
+    input  logic                                                 i_answer_hold,
     // Status
     output logic                                                 o_init_done,
     output logic                                                 o_done_valid,
@@ -197,6 +199,7 @@ module pbl_l2_tag
   logic              squash;
   logic [PART_W-1:0] squash_part;
   logic              walk_squash;
+  logic              replay_squash;
 
   assign squash = t4_valid_r && (t4_op_r.src == OPSRC_QUEUE) &&
       ((t4_act_r.qact == QACT_REWIND) || (t4_act_r.qact == QACT_PARK));
@@ -206,11 +209,19 @@ module pbl_l2_tag
   // answers from the walker are not squashed.
   assign walk_squash = t4_valid_r && t4_act_r.walk_again;
 
-  function automatic logic squashed(input logic valid, input op_src_e src,
-                                    input logic [PART_W-1:0] part, input xreq_kind_e kind);
-    return valid && ((squash && (src == OPSRC_QUEUE) && (part == squash_part)) ||
-                     (walk_squash && (src == OPSRC_WALK) && (kind != XREQ_TOKEN)));
+  // A replayed target that cannot act stops its MSHR's stream, and the later
+  // targets of that MSHR already issued are squashed
+  assign replay_squash = t4_valid_r && (t4_op_r.src == OPSRC_REPLAY) && t4_act_r.mcmd_valid &&
+      ((t4_act_r.mcmd.kind == MCMD_AGAIN) || (t4_act_r.mcmd.kind == MCMD_REARM));
+
+  // Only the source, partition, kind and MSHR of an operation decide
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic squashed(input logic valid, input op_t op);
+    return valid && ((squash && (op.src == OPSRC_QUEUE) && (op.hdr.part == squash_part)) ||
+                     (walk_squash && (op.src == OPSRC_WALK) && (op.hdr.kind != XREQ_TOKEN)) ||
+                     (replay_squash && (op.src == OPSRC_REPLAY) && (op.mshr == t4_op_r.mshr)));
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
   // Park state per partition
@@ -279,7 +290,8 @@ module pbl_l2_tag
   );
 
   // Walk and queues take turns when both are ready
-  assign issue_mshr     = can_issue && i_stage_valid && stage_set_ok;
+  assign issue_mshr     = can_issue && i_stage_valid && stage_set_ok &&
+      !squashed(i_stage_valid, i_stage_op);
   assign issue_walk     = can_issue && !issue_mshr && walk_ready && (!part_any || walk_turn);
   assign issue_queue    = can_issue && !issue_mshr && !issue_walk && part_any;
   assign o_stage_accept = issue_mshr;
@@ -334,6 +346,7 @@ module pbl_l2_tag
       .o_cmd        (maint_cmd),
       .o_busy       (o_maint_busy),
       .i_pw_valid   (i_pw_valid),
+      .i_answer_hold(i_answer_hold),
       .i_issue_walk (issue_walk),
       .i_issue_queue(issue_queue),
       .o_set_want   (walk_set_want),
@@ -415,7 +428,7 @@ module pbl_l2_tag
     if (!i_rst_n) begin
       t2_valid_r <= 1'b0;
     end else begin
-      t2_valid_r <= t1_valid_r && !squashed(t1_valid_r, t1_op_r.src, t1_op_r.hdr.part, t1_op_r.hdr.kind);
+      t2_valid_r <= t1_valid_r && !squashed(t1_valid_r, t1_op_r);
     end
   end
 
@@ -491,7 +504,7 @@ module pbl_l2_tag
     if (!i_rst_n) begin
       t3_valid_r <= 1'b0;
     end else begin
-      t3_valid_r <= t2_valid_r && !squashed(t2_valid_r, t2_op_r.src, t2_op_r.hdr.part, t2_op_r.hdr.kind);
+      t3_valid_r <= t2_valid_r && !squashed(t2_valid_r, t2_op_r);
     end
   end
 
@@ -578,7 +591,7 @@ module pbl_l2_tag
     if (!i_rst_n) begin
       t4_valid_r <= 1'b0;
     end else begin
-      t4_valid_r <= t3_valid_r && !squashed(t3_valid_r, t3_op_r.src, t3_op_r.hdr.part, t3_op_r.hdr.kind);
+      t4_valid_r <= t3_valid_r && !squashed(t3_valid_r, t3_op_r);
     end
   end
 
@@ -800,15 +813,50 @@ module pbl_l2_tag
       t4_row_r
   ));
 
-  // Allocation stays inside the partition mask, off frozen and pending ways
-  a_alloc_in_mask :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (t4_valid_r && t4_act_r.fresh) |->
-      (i_way_mask[t4_op_r.hdr.part][t4_act_r.victim] && !i_frozen_ways[t4_act_r.victim]));
+  // Allocation stays off pending ways
   a_alloc_not_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (t3_valid_r && t3_act.fresh) |->
       !(t3_row_r[t3_act.victim].lv && t3_row_r[t3_act.victim].pend));
+
+  // Masks as T2 used them, carried to T4 for the checks below
+  logic     [L2_WAYS-1:0] t3_mask_r;
+  logic     [L2_WAYS-1:0] t4_mask_r;
+  logic     [L2_WAYS-1:0] t3_frozen_r;
+  logic     [L2_WAYS-1:0] t4_frozen_r;
+  tag_row_t               t4_old_row_r;
+
+  always_ff @(posedge i_clk) begin
+    t3_mask_r    <= i_way_mask[t2_op_r.hdr.part];
+    t4_mask_r    <= t3_mask_r;
+    t3_frozen_r  <= i_frozen_ways;
+    t4_frozen_r  <= t3_frozen_r;
+    t4_old_row_r <= t3_row_r;
+  end
+
+  // Ways where a row write places a line that the way did not hold before
+  function automatic logic [L2_WAYS-1:0] placed(input tag_row_t old_row, input tag_row_t new_row);
+    logic [L2_WAYS-1:0] ways;
+    for (int w = 0; w < L2_WAYS; w++) begin
+      ways[w] = new_row[w].lv && !(old_row[w].lv && (old_row[w].tag == new_row[w].tag));
+    end
+    return ways;
+  endfunction
+
+  // A partition places lines only in its own ways and never in a frozen way
+  a_place_in_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (t4_valid_r && (t4_op_r.src == OPSRC_QUEUE) && t4_act_r.row_write) |->
+      ((placed(t4_old_row_r, t4_row_r) & ~t4_mask_r) == '0));
+  a_place_not_frozen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (t4_valid_r && t4_act_r.row_write) |-> ((placed(t4_old_row_r, t4_row_r) & t4_frozen_r) == '0));
+  a_victim_in_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (t4_valid_r && t4_act_r.fresh) |-> t4_mask_r[t4_act_r.victim]);
+  a_victim_not_frozen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (t4_valid_r && t4_act_r.fresh) |-> !t4_frozen_r[t4_act_r.victim]);
 `endif
 
 endmodule

@@ -75,6 +75,7 @@ module pbl_l2_tag_decide
     logic       [   L2_WAYS-1:0] drop;
     logic       [   L2_WAYS-1:0] write;
     logic       [   L2_WAYS-1:0] wait_way;
+    logic       [   L2_WAYS-1:0] stale;
     logic       [  L2_WAY_W-1:0] first;
 
     o_act            = '0;
@@ -108,6 +109,7 @@ module pbl_l2_tag_decide
     drop             = '0;
     write            = '0;
     wait_way         = '0;
+    stale            = '0;
     first            = '0;
 
     if ((i_op.src == OPSRC_QUEUE) && (i_op.hdr.kind == XREQ_TOKEN)) begin
@@ -138,11 +140,10 @@ module pbl_l2_tag_decide
       o_act.row_write  = 1'b1;
       o_act.tag_corr   = i_corr_any;
       o_act.tag_uncorr = (i_uncorr != '0);
-      o_act.mcmd_valid = (i_op.src == OPSRC_REPLAY) || (i_op.src == OPSRC_COMPLETE);
+      o_act.mcmd_valid = (i_op.src == OPSRC_REPLAY);
       o_act.walk_again = (i_op.src == OPSRC_WALK);
+      o_act.mcmd.kind  = MCMD_AGAIN;
       if (i_op.src == OPSRC_QUEUE) o_act.qact = QACT_REWIND;
-      else if (i_op.src == OPSRC_REPLAY) o_act.mcmd.kind = MCMD_AGAIN;
-      else o_act.mcmd.kind = MCMD_RECHECK;
 
     end else if (i_op.src == OPSRC_WALK) begin
       // Write back one dirty chosen line per pass and drop the clean ones to
@@ -167,8 +168,13 @@ module pbl_l2_tag_decide
       end
       for (int w = 0; w < L2_WAYS; w++) begin
         if (drop[w] && !write[w]) o_row[w] = '0;
+        // host-coherent: a pending line keeps its way but loses its data
+        if (i_op.walk[WALK_SYS] && i_row[w].lv && i_row[w].hc && i_row[w].pend) begin
+          o_row[w].valid = '0;
+          stale[w]       = 1'b1;
+        end
       end
-      o_act.row_write = ((drop & ~write) != '0);
+      o_act.row_write = (((drop & ~write) | stale) != '0);
       if (write != '0) begin
         o_act.walk_again = 1'b1;
         if (i_wbb_free) begin
@@ -192,24 +198,14 @@ module pbl_l2_tag_decide
         o_act.wait_ways  = wait_way;
       end
 
-    end else if (i_op.src == OPSRC_COMPLETE) begin
-      // Fill completion
+    end else if (i_op.src == OPSRC_REPLAY) begin
+      // Target replay on the pinned way; the fetched sectors become valid at
+      // the first replay after the fill
       entry            = i_row[i_op.mway];
       entry.tag        = i_tag;
       entry.lv         = 1'b1;
       entry.pend       = 1'b1;
       entry.valid      = entry.valid | (i_op.marrived & ~i_op.merr);
-      o_row[i_op.mway] = entry;
-      o_act.row_write  = 1'b1;
-      o_act.mcmd_valid = 1'b1;
-      o_act.mcmd.kind  = MCMD_COMPLETE;
-
-    end else if (i_op.src == OPSRC_REPLAY) begin
-      // Target replay on the pinned way
-      entry            = i_row[i_op.mway];
-      entry.tag        = i_tag;
-      entry.lv         = 1'b1;
-      entry.pend       = 1'b1;
       o_act.way        = i_op.mway;
       o_act.mcmd_valid = 1'b1;
       o_act.lru_write  = 1'b1;

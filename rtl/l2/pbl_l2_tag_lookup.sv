@@ -69,7 +69,7 @@ module pbl_l2_tag_lookup
     for (int w = L2_WAYS - 1; w >= 0; w--) begin
       if (corr[w] || uncorr[w]) begin
         o_syndrome = syndrome[w];
-        o_bad_tag  = raw_row[w].tag;
+        o_bad_tag  = corr[w] ? fixed_row[w].tag : raw_row[w].tag;
       end
     end
   end

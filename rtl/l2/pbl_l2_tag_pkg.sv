@@ -47,10 +47,9 @@ package pbl_l2_tag_pkg;
   // Pipeline operation
   // ---------------------------------------------------------------------------
   typedef enum logic [1:0] {
-    OPSRC_QUEUE    = 2'd0,
-    OPSRC_REPLAY   = 2'd1,
-    OPSRC_COMPLETE = 2'd2,
-    OPSRC_WALK     = 2'd3
+    OPSRC_QUEUE  = 2'd0,
+    OPSRC_REPLAY = 2'd1,
+    OPSRC_WALK   = 2'd3
   } op_src_e;
 
   typedef struct packed {
@@ -87,13 +86,11 @@ package pbl_l2_tag_pkg;
   // MSHR commands from T4
   // ---------------------------------------------------------------------------
   typedef enum logic [2:0] {
-    MCMD_ALLOC    = 3'd0,
-    MCMD_JOIN     = 3'd1,
-    MCMD_POP      = 3'd2,
-    MCMD_REARM    = 3'd3,
-    MCMD_AGAIN    = 3'd4,
-    MCMD_COMPLETE = 3'd5,
-    MCMD_RECHECK  = 3'd6
+    MCMD_ALLOC = 3'd0,
+    MCMD_JOIN  = 3'd1,
+    MCMD_POP   = 3'd2,
+    MCMD_REARM = 3'd3,
+    MCMD_AGAIN = 3'd4
   } mcmd_e;
 
   typedef struct packed {
