@@ -368,6 +368,13 @@ test                 what it checks
                      reference, and the sweep must see the store both ahead
                      of the walk (its bytes in memory at the end) and behind
                      it.
+``bucket_queued``    With ``i_rsp_ready`` held low, twenty loads of one
+                     sector fill that bank's result buffer and part of its
+                     queue, and a store to a line of another bucket, which
+                     has passed T4 (every credit is back), waits in the bank
+                     queue.
+                     ``o_bucket_busy`` of the store's bucket must stay high
+                     for 300 cycles, three times.
 ``bucket_drain``     Four rounds under random traffic: the testbench holds one
                      bucket, sends a drain token from every source, waits for
                      the ``o_drain_seen`` pulses, runs a bucket
@@ -413,17 +420,26 @@ overflow, exact cancellation and 80 random pairs of each format.
 ==========
 
 The suite was run by hand with Verilator 5.052 on the RTL in the repository,
-two simulations at a time, each with ``+verilator+rand+reset+2``. The table
-gives the outcome of the last run.
+four to six simulations at a time, each with ``+verilator+rand+reset+2``.
+The table gives the outcome of the last run.
 
 =========================== ========= ============ ===============================
 run                         seeds     tests        outcome
 =========================== ========= ============ ===============================
-``tests.txt``, 64 sets      1 to 3    31 per seed  93 of 93 pass
-``tests_s256.txt``          1 to 3    1 per seed   3 of 3 pass, on the RTL before
-                                                   the last front-end change
-Widened mixes and races     3 to 13   76 runs      76 pass
+``tests.txt``, 64 sets      1 and 2   43 per seed  42 of 43 pass per seed;
+                                                   ``replay_burst_dr20`` fails
+                                                   (section 7)
+``tests_s256.txt``          1 and 2   1 per seed   2 of 2 pass
+Widened mixes and races     3 to 13   76 runs      76 passed on the RTL before
+                                                   the maintenance engine and
+                                                   target streaming; not rerun
 =========================== ========= ============ ===============================
+
+Mutant M27 of the mutant table (``ecc_bad`` computed with ``&&`` in
+``pbl_l2_tag_decide``) was applied by hand to a copy of the RTL and run once:
+``tag_ecc_single`` fails on it (assertion ``a_tags_unique``, because the
+uncorrected entry misses and the line is placed twice) and
+``tag_ecc_double`` fails on the missing ``o_evt.tag_uncorr`` pulse.
 
 An earlier build of the front end stopped with one allocatable way per
 partition: a request waiting for that way was never answered after the fill
@@ -457,7 +473,11 @@ the flits of its source that follow it               ``rand_mix_amo``,
 7. Known issues
 ===============
 
-No test in ``tests.txt`` or ``tests_s256.txt`` fails at present.
+``replay_burst_dr20`` fails: the last of 16 one-sector answers leaves 43
+cycles after the fill completion, against 40. The targets are spaced by the
+same-set rule (15 gaps of 2 cycles), and T0 to T4 (4 cycles), the bank read
+to the response (7 cycles) and the staging of the first target (2 cycles)
+add 13. The test stays in ``tests.txt`` marked as known.
 
-Not covered: tag-RAM ECC errors, the ``part`` field of hit and miss events,
-and the variant I behaviour of host-coherent lines.
+Not covered: the ``part`` field of hit and miss events and the variant I
+behaviour of host-coherent lines.

@@ -2232,6 +2232,64 @@ module tb
     check_memory();
   endtask
 
+  // A store that has passed T4 but whose bank command cannot leave its bank
+  // queue, because the crossbar takes no responses, keeps its bucket busy
+  task automatic test_bucket_bank_queue();
+    longint line_other;
+    longint line_held;
+    int     bucket;
+    int     uid;
+    int     store_uid;
+    gap_pct = 0;
+    line_other = make_line(64'h2800, 9);
+    line_held  = make_line(64'h2801, 10);
+    if (bucket_of(LINE_ADDR_W'(line_other)) == bucket_of(LINE_ADDR_W'(line_held)))
+      line_held = make_line(64'h2803, 10);
+    bucket = int'(bucket_of(LINE_ADDR_W'(line_held)));
+    for (int trial = 0; trial < 3; trial++) begin
+      load(0, line_other, 4'hF, 1, uid);
+      load(1, line_held, 4'hF, 1, uid);
+      wait_quiet();
+      rsp_stall_pct = 100;
+      repeat (2) @(posedge clk);
+      // Twelve flits fill the bank's result buffer and the response merge; the
+      // rest wait in the bank queue ahead of the store
+      for (int idx = 0; idx < 20; idx++) load(idx % 16, line_other, 4'b0001, 0, uid);
+      while (!queues_empty()) @(posedge clk);
+      repeat (20) @(posedge clk);
+      store(12, line_held, 0, 32'h0000_FF00 << trial, rnd_sector(), 0, store_uid);
+      repeat (100) @(posedge clk);
+      if (done_at.exists(store_uid)) fail("testbench error: store answered during the stall");
+      // Every queue entry has been popped, so the store has passed T4
+      if (credit[0] != PARTQ_DEPTH || credit[1] != PARTQ_DEPTH || !queues_empty())
+        fail("testbench error: the store did not reach T4 during the stall");
+      if (!store_queued(line_held))
+        fail("testbench error: the store is not in its bank queue during the stall");
+      for (int idx = 0; idx < 300; idx++) begin
+        @(posedge clk);
+        if (!bucket_busy[bucket])
+          fail($sformatf("bucket %0d idle while its store waits in a bank queue", bucket));
+      end
+      rsp_stall_pct = 0;
+      wait_quiet();
+    end
+    flush_by_eviction();
+    check_memory();
+  endtask
+
+  // The bank 0 queue holds a command for the line
+  function automatic bit store_queued(longint line);
+    int count;
+    int head;
+    count = int'(u_slice.u_back.u_data.g_bank[0].u_bank.q_count_r);
+    head  = int'(u_slice.u_back.u_data.g_bank[0].u_bank.q_rd_r);
+    for (int idx = 0; idx < count; idx++) begin
+      if (longint'(u_slice.u_back.u_data.g_bank[0].u_bank.q_entry_r[(head+idx)%16].line) == line)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic bit queues_empty_of(int bucket);
     for (int src = 0; src < NUM_SRC; src++) begin
       foreach (send_q[src][idx]) begin
@@ -2590,6 +2648,7 @@ module tb
       "maint_slow_b":           test_maint_slow_b();
       "maint_race":             test_maint_race();
       "bucket_drain":           test_bucket_drain();
+      "bucket_queued":          test_bucket_bank_queue();
       "replay_burst_dr20":      test_replay_burst();
       "replay_dr17":            test_replay_dr17();
       "tag_ecc_single":         test_tag_ecc(1'b0);
