@@ -22,9 +22,42 @@ export VERILOG_TOP_PARAMS = VARIANT VARIANT_$(PBL_VARIANT) SLICE_SETS 64
 else ifeq ($(PBL_UNIT),xbar)
 export DESIGN_NAME        = pbl_xbar
 export VERILOG_TOP_PARAMS = NUM_SM 4 NUM_SLICE 4 HOST_PORT 1
-else
+else ifeq ($(PBL_UNIT),regs)
 export DESIGN_NAME        = pbl_regs
 export VERILOG_TOP_PARAMS = VARIANT VARIANT_$(PBL_VARIANT) NUM_SM 4 NUM_SLICE 4 SLICE_SETS 64
+endif
+
+# Sub-units of the units that are past 40,000 cells at the reduced size. Each
+# takes the parameters that its parent passes in the reduced build.
+ifeq ($(PBL_UNIT),l2_tag)
+export DESIGN_NAME        = pbl_l2_tag
+export VERILOG_TOP_PARAMS = VARIANT VARIANT_$(PBL_VARIANT) SLICE_SETS 64
+else ifeq ($(PBL_UNIT),l2_inq)
+export DESIGN_NAME        = pbl_l2_inq
+else ifeq ($(PBL_UNIT),l2_mshr)
+export DESIGN_NAME        = pbl_l2_mshr
+export VERILOG_TOP_PARAMS = SLICE_SETS 64
+else ifeq ($(PBL_UNIT),l2_data_bank)
+export DESIGN_NAME        = pbl_l2_data_bank
+export VERILOG_TOP_PARAMS = SLICE_SETS 64
+else ifeq ($(PBL_UNIT),l2_wbb)
+export DESIGN_NAME        = pbl_l2_wbb
+else ifeq ($(PBL_UNIT),l2_mem_axi)
+export DESIGN_NAME        = pbl_l2_mem_axi
+else ifeq ($(PBL_UNIT),xbar_in)
+export DESIGN_NAME        = pbl_xbar_in
+export VERILOG_TOP_PARAMS = NUM_SLICE 4
+else ifeq ($(PBL_UNIT),xbar_out)
+export DESIGN_NAME        = pbl_xbar_out
+export VERILOG_TOP_PARAMS = NUM_SRC 5
+else ifeq ($(PBL_UNIT),xbar_voq)
+export DESIGN_NAME        = pbl_xbar_voq
+export VERILOG_TOP_PARAMS = NUM_DST 5 DEPTH 64
+else ifeq ($(PBL_UNIT),xbar_alloc)
+export DESIGN_NAME        = pbl_xbar_alloc
+export VERILOG_TOP_PARAMS = NUM_IN 4 NUM_OUT 5
+else ifeq ($(PBL_UNIT),xbar_dst)
+export DESIGN_NAME        = pbl_xbar_dst
 endif
 
 export DESIGN_NICKNAME = pbl_$(PBL_UNIT)_$(PBL_VARIANT)

@@ -28,7 +28,7 @@ syn_top_regs        := pbl_regs
 syn_file_regs       := rtl/top/pbl_regs.sv
 syn_params_regs     := -G NUM_SM=16 -G NUM_SLICE=16 -G SLICE_SETS=256
 
-.PHONY: synth $(addprefix synth-,$(SYN_UNITS)) pnr
+.PHONY: synth $(addprefix synth-,$(SYN_UNITS))
 
 # -----------------------------------------------------------------------------
 # Synthesis and slow-corner timing
@@ -59,15 +59,31 @@ $(SYN_DIR)/lib/%.lib: $(SYN_NLDM)/%.lib.gz
 # -----------------------------------------------------------------------------
 # Reduced unit layouts in the OpenROAD flow
 # -----------------------------------------------------------------------------
-# The crossbar has no variant, so it is laid out once.
-PNR_BUILDS ?= regs-D regs-I xbar-D l1-D l1-I l2_slice-D l2_slice-I
+# The crossbar and the slice are past 40,000 cells at the reduced size, so they
+# are laid out by their sub-units. Units without a variant parameter are laid
+# out once, as variant D.
+PNR_BUILDS ?= regs-D regs-I l1-D l1-I \
+              l2_tag-D l2_tag-I l2_inq-D l2_mshr-D l2_data_bank-D l2_wbb-D l2_mem_axi-D \
+              xbar_in-D xbar_out-D xbar_voq-D xbar_alloc-D xbar_dst-D
 PNR_CORES  ?= 2
+PNR_TARGET ?= finish
+PNR_FLOW    = $(MAKE) --no-print-directory -C $(SYN_DIR)/pnr/$$build -f $(FLOW_HOME)/Makefile \
+                DESIGN_CONFIG=$(CURDIR)/syn/config.mk PBL_UNIT=$${build%-*} \
+                PBL_VARIANT=$${build\#\#*-} WORK_HOME=$(CURDIR)/$(SYN_DIR)/pnr/$$build \
+                NUM_CORES=$(PNR_CORES)
 
+.PHONY: pnr pnr-place-timing
+
+# Builds run one after another, each in build/syn/pnr/<unit>-<variant>
 pnr:
 	for build in $(PNR_BUILDS); do \
-	  unit=$${build%-*}; variant=$${build##*-}; \
 	  mkdir -p $(SYN_DIR)/pnr/$$build; \
-	  $(MAKE) --no-print-directory -C $(SYN_DIR)/pnr/$$build -f $(FLOW_HOME)/Makefile \
-	    DESIGN_CONFIG=$(CURDIR)/syn/config.mk PBL_UNIT=$$unit PBL_VARIANT=$$variant \
-	    WORK_HOME=$(CURDIR)/$(SYN_DIR)/pnr/$$build NUM_CORES=$(PNR_CORES) || exit 1; \
+	  $(PNR_FLOW) $(PNR_TARGET) || exit 1; \
+	done
+
+# Slow-corner timing with placement parasitics, after `make pnr PNR_TARGET=place`
+pnr-place-timing:
+	for build in $(PNR_BUILDS); do \
+	  $(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/place_sta.tcl PBL_PLACE_ODB=3_place.odb \
+	    RUN_LOG_NAME_STEM=place_sta || exit 1; \
 	done

@@ -4,11 +4,12 @@
 // =============================================================================
 
 module pbl_sram_2p #(
-    parameter int DEPTH   = 64,
-    parameter int WIDTH   = 64,
-    parameter int GRANULE = WIDTH,
-    parameter int ADDR_W  = (DEPTH <= 1) ? 1 : $clog2(DEPTH),
-    parameter int NUM_GR  = WIDTH / GRANULE
+    parameter int DEPTH         = 64,
+    parameter int WIDTH         = 64,
+    parameter int GRANULE       = WIDTH,
+    parameter int ADDR_W        = (DEPTH <= 1) ? 1 : $clog2(DEPTH),
+    parameter int NUM_GR        = WIDTH / GRANULE,
+    parameter int FLOP_MAX_BITS = 4096
 ) (
     input  logic              i_clk,
     input  logic              i_ren,
@@ -19,7 +20,11 @@ module pbl_sram_2p #(
     input  logic [ WIDTH-1:0] i_wdata
 );
 
+  // Arrays of FLOP_MAX_BITS or fewer stay in flops in every build, and larger
+  // ones become platform macros when PBL_MACROS is defined.
 `ifdef PBL_MACROS
+  localparam bit MACRO_BUILD = 1'b1;
+
   // ---------------------------------------------------------------------------
   // ASAP7 fakeregfile tiling
   // ---------------------------------------------------------------------------
@@ -59,94 +64,103 @@ module pbl_sram_2p #(
   localparam int PAD_W = COL_TILES * MACRO_WIDTH;
   localparam int EXT_W = MACRO_ADDR_W + TILE_W + ADDR_W;
 
-  logic [    EXT_W-1:0]            raddr_ext;
-  logic [    EXT_W-1:0]            waddr_ext;
-  logic [   TILE_W-1:0]            rtile;
-  logic [   TILE_W-1:0]            wtile;
-  logic [   TILE_W-1:0]            rtile_r;
-  logic [    PAD_W-1:0]            wdata_pad;
-  logic [    PAD_W-1:0]            wmask_pad;
-  logic [ROW_TILES-1:0][PAD_W-1:0] tile_rdata;
-
-  assign raddr_ext = EXT_W'(i_raddr);
-  assign waddr_ext = EXT_W'(i_waddr);
-  assign rtile     = raddr_ext[MACRO_ADDR_W+:TILE_W];
-  assign wtile     = waddr_ext[MACRO_ADDR_W+:TILE_W];
-  assign wdata_pad = PAD_W'(i_wdata);
-
-  // Granule enables to bit mask
-  for (genvar bit_index = 0; bit_index < PAD_W; bit_index++) begin : g_mask
-    if (bit_index < WIDTH) begin : g_used
-      assign wmask_pad[bit_index] = i_wen[bit_index/GRANULE];
-    end else begin : g_pad
-      assign wmask_pad[bit_index] = 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_ren) rtile_r <= rtile;
-  end
-
-  `define PBL_FAKEREGFILE(NAME)                                   \
-  NAME u_macro (                                                 \
-      .rclk     (i_clk),                                         \
-      .ren_in   (read_enable),                                   \
-      .raddr_in (raddr_ext[MACRO_ADDR_W-1:0]),                   \
-      .rdata_out(tile_rdata[row][col*MACRO_WIDTH+:MACRO_WIDTH]), \
-      .wclk     (i_clk),                                         \
-      .wen_in   (write_enable),                                  \
-      .waddr_in (waddr_ext[MACRO_ADDR_W-1:0]),                   \
-      .wdata_in (wdata_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),       \
-      .wmask_in (wmask_pad[col*MACRO_WIDTH+:MACRO_WIDTH])        \
-  );
-
-  // Macro array
-  for (genvar row = 0; row < ROW_TILES; row++) begin : g_row
-    logic read_enable;
-    logic write_enable;
-
-    assign read_enable  = i_ren && (rtile == TILE_W'(row));
-    assign write_enable = (i_wen != '0) && (wtile == TILE_W'(row));
-
-    for (genvar col = 0; col < COL_TILES; col++) begin : g_col
-      case (SHAPE)
-        0: begin : g_macro
-          `PBL_FAKEREGFILE(fakeregfile_32x46)
-        end
-        1: begin : g_macro
-          `PBL_FAKEREGFILE(fakeregfile_64x64)
-        end
-        2: begin : g_macro
-          `PBL_FAKEREGFILE(fakeregfile_128x64)
-        end
-      endcase
-    end
-  end
-
-  `undef PBL_FAKEREGFILE
-
-  assign o_rdata = tile_rdata[rtile_r][WIDTH-1:0];
 `else
-  // Behavioural model. Contents are not reset. A read of the row written in the
-  // same cycle returns undefined data, which the model makes random.
-  logic [WIDTH-1:0] mem_r[DEPTH];
-  logic [WIDTH-1:0] rdata_r;
+  localparam bit MACRO_BUILD = 1'b0;
+`endif
+  localparam bit USE_MACRO = MACRO_BUILD && ((DEPTH * WIDTH) > FLOP_MAX_BITS);
 
-  always_ff @(posedge i_clk) begin
-    if (i_ren) begin
-      if ((i_wen != '0) && (i_waddr == i_raddr)) begin
-        rdata_r <= 'x;
-      end else begin
-        rdata_r <= mem_r[i_raddr];
+  if (USE_MACRO) begin : g_macro
+`ifdef PBL_MACROS
+    logic [    EXT_W-1:0]            raddr_ext;
+    logic [    EXT_W-1:0]            waddr_ext;
+    logic [   TILE_W-1:0]            rtile;
+    logic [   TILE_W-1:0]            wtile;
+    logic [   TILE_W-1:0]            rtile_r;
+    logic [    PAD_W-1:0]            wdata_pad;
+    logic [    PAD_W-1:0]            wmask_pad;
+    logic [ROW_TILES-1:0][PAD_W-1:0] tile_rdata;
+
+    assign raddr_ext = EXT_W'(i_raddr);
+    assign waddr_ext = EXT_W'(i_waddr);
+    assign rtile     = raddr_ext[MACRO_ADDR_W+:TILE_W];
+    assign wtile     = waddr_ext[MACRO_ADDR_W+:TILE_W];
+    assign wdata_pad = PAD_W'(i_wdata);
+
+    // Granule enables to bit mask
+    for (genvar bit_index = 0; bit_index < PAD_W; bit_index++) begin : g_mask
+      if (bit_index < WIDTH) begin : g_used
+        assign wmask_pad[bit_index] = i_wen[bit_index/GRANULE];
+      end else begin : g_pad
+        assign wmask_pad[bit_index] = 1'b0;
       end
     end
-    for (int gr = 0; gr < NUM_GR; gr++) begin
-      if (i_wen[gr]) mem_r[i_waddr][gr*GRANULE+:GRANULE] <= i_wdata[gr*GRANULE+:GRANULE];
-    end
-  end
 
-  assign o_rdata = rdata_r;
+    always_ff @(posedge i_clk) begin
+      if (i_ren) rtile_r <= rtile;
+    end
+
+    `define PBL_FAKEREGFILE(NAME)                                   \
+    NAME u_macro (                                                 \
+        .rclk     (i_clk),                                         \
+        .ren_in   (read_enable),                                   \
+        .raddr_in (raddr_ext[MACRO_ADDR_W-1:0]),                   \
+        .rdata_out(tile_rdata[row][col*MACRO_WIDTH+:MACRO_WIDTH]), \
+        .wclk     (i_clk),                                         \
+        .wen_in   (write_enable),                                  \
+        .waddr_in (waddr_ext[MACRO_ADDR_W-1:0]),                   \
+        .wdata_in (wdata_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),       \
+        .wmask_in (wmask_pad[col*MACRO_WIDTH+:MACRO_WIDTH])        \
+    );
+
+    // Macro array
+    for (genvar row = 0; row < ROW_TILES; row++) begin : g_row
+      logic read_enable;
+      logic write_enable;
+
+      assign read_enable  = i_ren && (rtile == TILE_W'(row));
+      assign write_enable = (i_wen != '0) && (wtile == TILE_W'(row));
+
+      for (genvar col = 0; col < COL_TILES; col++) begin : g_col
+        case (SHAPE)
+          0: begin : g_shape
+            `PBL_FAKEREGFILE(fakeregfile_32x46)
+          end
+          1: begin : g_shape
+            `PBL_FAKEREGFILE(fakeregfile_64x64)
+          end
+          2: begin : g_shape
+            `PBL_FAKEREGFILE(fakeregfile_128x64)
+          end
+        endcase
+      end
+    end
+
+    `undef PBL_FAKEREGFILE
+
+    assign o_rdata = tile_rdata[rtile_r][WIDTH-1:0];
 `endif
+  end else begin : g_model
+    // Behavioural model, also used as the flop array. Contents are not reset.
+    // A read of the row written in the same cycle returns undefined data,
+    // which the model makes random.
+    logic [WIDTH-1:0] mem_r[DEPTH];
+    logic [WIDTH-1:0] rdata_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_ren) begin
+        if ((i_wen != '0) && (i_waddr == i_raddr)) begin
+          rdata_r <= 'x;
+        end else begin
+          rdata_r <= mem_r[i_raddr];
+        end
+      end
+      for (int gr = 0; gr < NUM_GR; gr++) begin
+        if (i_wen[gr]) mem_r[i_waddr][gr*GRANULE+:GRANULE] <= i_wdata[gr*GRANULE+:GRANULE];
+      end
+    end
+
+    assign o_rdata = rdata_r;
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions

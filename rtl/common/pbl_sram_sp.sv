@@ -4,11 +4,12 @@
 // =============================================================================
 
 module pbl_sram_sp #(
-    parameter int DEPTH   = 256,
-    parameter int WIDTH   = 64,
-    parameter int GRANULE = WIDTH,
-    parameter int ADDR_W  = (DEPTH <= 1) ? 1 : $clog2(DEPTH),
-    parameter int NUM_GR  = WIDTH / GRANULE
+    parameter int DEPTH         = 256,
+    parameter int WIDTH         = 64,
+    parameter int GRANULE       = WIDTH,
+    parameter int ADDR_W        = (DEPTH <= 1) ? 1 : $clog2(DEPTH),
+    parameter int NUM_GR        = WIDTH / GRANULE,
+    parameter int FLOP_MAX_BITS = 4096
 ) (
     input  logic              i_clk,
     input  logic              i_en,
@@ -18,7 +19,11 @@ module pbl_sram_sp #(
     output logic [ WIDTH-1:0] o_rdata
 );
 
+  // Arrays of FLOP_MAX_BITS or fewer stay in flops in every build, and larger
+  // ones become platform macros when PBL_MACROS is defined.
 `ifdef PBL_MACROS
+  localparam bit MACRO_BUILD = 1'b1;
+
   // ---------------------------------------------------------------------------
   // ASAP7 fakeram7 tiling
   // ---------------------------------------------------------------------------
@@ -70,100 +75,108 @@ module pbl_sram_sp #(
   localparam int PAD_W = COL_TILES * MACRO_WIDTH;
   localparam int EXT_W = MACRO_ADDR_W + TILE_W + ADDR_W;
 
-  logic [       EXT_W-1:0]                        addr_ext;
-  logic [MACRO_ADDR_W-1:0]                        macro_addr;
-  logic [      TILE_W-1:0]                        tile;
-  logic [      TILE_W-1:0]                        tile_r;
-  logic [   ROW_TILES-1:0][NUM_GR-1:0][PAD_W-1:0] tile_rdata;
-
-  assign addr_ext   = EXT_W'(i_addr);
-  assign macro_addr = addr_ext[MACRO_ADDR_W-1:0];
-  assign tile       = addr_ext[MACRO_ADDR_W+:TILE_W];
-
-  always_ff @(posedge i_clk) begin
-    if (i_en) tile_r <= tile;
-  end
-
-  `define PBL_FAKERAM(NAME)                                  \
-  NAME u_macro (                                            \
-      .clk    (i_clk),                                      \
-      .ce_in  (enable),                                     \
-      .we_in  (i_we[gr]),                                   \
-      .addr_in(macro_addr),                                 \
-      .wd_in  (wdata_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),    \
-      .rd_out (tile_rdata[row][gr][col*MACRO_WIDTH+:MACRO_WIDTH]) \
-  );
-
-  // Macro array
-  for (genvar row = 0; row < ROW_TILES; row++) begin : g_row
-    for (genvar gr = 0; gr < NUM_GR; gr++) begin : g_gr
-      logic             enable;
-      logic [PAD_W-1:0] wdata_pad;
-
-      assign enable    = i_en && (tile == TILE_W'(row)) && ((i_we == '0) || i_we[gr]);
-      assign wdata_pad = PAD_W'(i_wdata[gr*GRANULE+:GRANULE]);
-
-      for (genvar col = 0; col < COL_TILES; col++) begin : g_col
-        case (SHAPE)
-          0: begin : g_macro
-            `PBL_FAKERAM(fakeram7_64x21)
-          end
-          1: begin : g_macro
-            `PBL_FAKERAM(fakeram7_64x25)
-          end
-          2: begin : g_macro
-            `PBL_FAKERAM(fakeram7_64x28)
-          end
-          3: begin : g_macro
-            `PBL_FAKERAM(fakeram7_128x64)
-          end
-          4: begin : g_macro
-            `PBL_FAKERAM(fakeram7_256x32)
-          end
-          5: begin : g_macro
-            `PBL_FAKERAM(fakeram7_256x34)
-          end
-          6: begin : g_macro
-            `PBL_FAKERAM(fakeram7_64x256)
-          end
-          7: begin : g_macro
-            `PBL_FAKERAM(fakeram7_256x256)
-          end
-          8: begin : g_macro
-            `PBL_FAKERAM(fakeram7_2048x39)
-          end
-        endcase
-      end
-    end
-  end
-
-  `undef PBL_FAKERAM
-
-  // Read select
-  for (genvar gr = 0; gr < NUM_GR; gr++) begin : g_read
-    assign o_rdata[gr*GRANULE+:GRANULE] = tile_rdata[tile_r][gr][GRANULE-1:0];
-  end
 `else
-  // Behavioural model. Contents are not reset, and read data is undefined in a
-  // cycle after a write.
-  logic [WIDTH-1:0] mem_r[DEPTH];
-  logic [WIDTH-1:0] rdata_r;
+  localparam bit MACRO_BUILD = 1'b0;
+`endif
+  localparam bit USE_MACRO = MACRO_BUILD && ((DEPTH * WIDTH) > FLOP_MAX_BITS);
 
-  always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      if (i_we == '0) begin
-        rdata_r <= mem_r[i_addr];
-      end else begin
-        for (int gr = 0; gr < NUM_GR; gr++) begin
-          if (i_we[gr]) mem_r[i_addr][gr*GRANULE+:GRANULE] <= i_wdata[gr*GRANULE+:GRANULE];
+  if (USE_MACRO) begin : g_macro
+`ifdef PBL_MACROS
+    logic [       EXT_W-1:0]                        addr_ext;
+    logic [MACRO_ADDR_W-1:0]                        macro_addr;
+    logic [      TILE_W-1:0]                        tile;
+    logic [      TILE_W-1:0]                        tile_r;
+    logic [   ROW_TILES-1:0][NUM_GR-1:0][PAD_W-1:0] tile_rdata;
+
+    assign addr_ext   = EXT_W'(i_addr);
+    assign macro_addr = addr_ext[MACRO_ADDR_W-1:0];
+    assign tile       = addr_ext[MACRO_ADDR_W+:TILE_W];
+
+    always_ff @(posedge i_clk) begin
+      if (i_en) tile_r <= tile;
+    end
+
+    `define PBL_FAKERAM(NAME)                                  \
+    NAME u_macro (                                            \
+        .clk    (i_clk),                                      \
+        .ce_in  (enable),                                     \
+        .we_in  (i_we[gr]),                                   \
+        .addr_in(macro_addr),                                 \
+        .wd_in  (wdata_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),    \
+        .rd_out (tile_rdata[row][gr][col*MACRO_WIDTH+:MACRO_WIDTH]) \
+    );
+
+    // Macro array
+    for (genvar row = 0; row < ROW_TILES; row++) begin : g_row
+      for (genvar gr = 0; gr < NUM_GR; gr++) begin : g_gr
+        logic             enable;
+        logic [PAD_W-1:0] wdata_pad;
+
+        assign enable    = i_en && (tile == TILE_W'(row)) && ((i_we == '0) || i_we[gr]);
+        assign wdata_pad = PAD_W'(i_wdata[gr*GRANULE+:GRANULE]);
+
+        for (genvar col = 0; col < COL_TILES; col++) begin : g_col
+          case (SHAPE)
+            0: begin : g_shape
+              `PBL_FAKERAM(fakeram7_64x21)
+            end
+            1: begin : g_shape
+              `PBL_FAKERAM(fakeram7_64x25)
+            end
+            2: begin : g_shape
+              `PBL_FAKERAM(fakeram7_64x28)
+            end
+            3: begin : g_shape
+              `PBL_FAKERAM(fakeram7_128x64)
+            end
+            4: begin : g_shape
+              `PBL_FAKERAM(fakeram7_256x32)
+            end
+            5: begin : g_shape
+              `PBL_FAKERAM(fakeram7_256x34)
+            end
+            6: begin : g_shape
+              `PBL_FAKERAM(fakeram7_64x256)
+            end
+            7: begin : g_shape
+              `PBL_FAKERAM(fakeram7_256x256)
+            end
+            8: begin : g_shape
+              `PBL_FAKERAM(fakeram7_2048x39)
+            end
+          endcase
         end
-        rdata_r <= 'x;
       end
     end
-  end
 
-  assign o_rdata = rdata_r;
+    `undef PBL_FAKERAM
+
+    // Read select
+    for (genvar gr = 0; gr < NUM_GR; gr++) begin : g_read
+      assign o_rdata[gr*GRANULE+:GRANULE] = tile_rdata[tile_r][gr][GRANULE-1:0];
+    end
 `endif
+  end else begin : g_model
+    // Behavioural model, also used as the flop array. Contents are not reset,
+    // and read data is undefined in a cycle after a write.
+    logic [WIDTH-1:0] mem_r[DEPTH];
+    logic [WIDTH-1:0] rdata_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        if (i_we == '0) begin
+          rdata_r <= mem_r[i_addr];
+        end else begin
+          for (int gr = 0; gr < NUM_GR; gr++) begin
+            if (i_we[gr]) mem_r[i_addr][gr*GRANULE+:GRANULE] <= i_wdata[gr*GRANULE+:GRANULE];
+          end
+          rdata_r <= 'x;
+        end
+      end
+    end
+
+    assign o_rdata = rdata_r;
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -27,26 +27,66 @@ module pbl_l2_inq
     output logic       [   NUM_PART-1:0] o_nonempty
 );
 
+  // Six head entries cover the four issued operations in T1 to T4, the one
+  // issuing at T0 and the two-cycle refill from the header RAM, so one
+  // partition can issue every cycle from a backlog.
+  localparam int HEAD_DEPTH = 6;
+  localparam int HEAD_W = $clog2(HEAD_DEPTH);
+  localparam int HEAD_CNT_W = HEAD_W + 1;
   localparam int SLOT_W = $clog2(PARTQ_DEPTH);
   localparam int CNT_W = SLOT_W + 1;
   localparam int PAY_DEPTH = NUM_PART * PARTQ_DEPTH;
   localparam int PAY_ADDR_W = PART_W + SLOT_W;
+  localparam int HDR_W = $bits(xreq_hdr_t);
 
-  logic [   NUM_PART-1:0][    SLOT_W-1:0] tail_all;
-  logic [   NUM_PART-1:0][    SLOT_W-1:0] issue_slot_all;
-  logic                                   same_part;
-  logic [SLICE_LANES-1:0][PAY_ADDR_W-1:0] pay_waddr;
-  logic [SLICE_LANES-1:0]                 pay_wen;
-  logic [SLICE_LANES-1:0][  SECTOR_W-1:0] pay_rdata;
-  logic [ PAY_ADDR_W-1:0]                 pay_raddr;
-  logic [   NUM_PART-1:0]                 issue_bank;
-  logic                                   read_bank_r;
+  logic      [   NUM_PART-1:0][    SLOT_W-1:0] tail_all;
+  logic      [   NUM_PART-1:0][    SLOT_W-1:0] issue_slot_all;
+  logic                                        same_part;
+  logic      [SLICE_LANES-1:0][PAY_ADDR_W-1:0] pay_waddr;
+  logic      [SLICE_LANES-1:0]                 pay_wen;
+  logic      [SLICE_LANES-1:0][  SECTOR_W-1:0] pay_rdata;
+  logic      [ PAY_ADDR_W-1:0]                 pay_raddr;
+  logic      [   NUM_PART-1:0]                 issue_bank;
+  logic                                        read_bank_r;
+
+  logic      [   NUM_PART-1:0]                 refill_want;
+  logic      [   NUM_PART-1:0]                 refill_grant;
+  logic      [     PART_W-1:0]                 refill_part;
+  logic                                        refill_any;
+  logic      [   NUM_PART-1:0][    SLOT_W-1:0] refill_slot_all;
+  logic      [   NUM_PART-1:0][    HEAD_W-1:0] refill_index_all;
+  logic      [   NUM_PART-1:0]                 refill_bank_all;
+  logic      [ PAY_ADDR_W-1:0]                 hdr_raddr;
+  logic      [SLICE_LANES-1:0]                 hdr_ren;
+  logic      [SLICE_LANES-1:0][     HDR_W-1:0] hdr_rdata;
+
+  logic                                        land_valid_r;
+  logic      [     PART_W-1:0]                 land_part_r;
+  logic      [     HEAD_W-1:0]                 land_index_r;
+  logic                                        land_bank_r;
+  xreq_hdr_t                                   land_hdr;
+
+  function automatic logic [HEAD_W-1:0] head_index(input logic [HEAD_W-1:0] base,
+                                                   input logic [HEAD_CNT_W-1:0] offset);
+    logic [HEAD_CNT_W:0] sum;
+    sum = (HEAD_CNT_W + 1)'(base) + (HEAD_CNT_W + 1)'(offset);
+    if (sum >= (HEAD_CNT_W + 1)'(HEAD_DEPTH)) sum = sum - (HEAD_CNT_W + 1)'(HEAD_DEPTH);
+    return sum[HEAD_W-1:0];
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Per-partition queues
   // ---------------------------------------------------------------------------
+  // Each queue keeps its oldest entries, issued or not, in a window of head
+  // flops. A push goes straight into the window while the queue has nothing
+  // waiting in the header RAM, and older entries come back from the RAM in
+  // order as the window drains.
   for (genvar p = 0; p < NUM_PART; p++) begin : g_queue
-    xreq_hdr_t                   hdr_r      [PARTQ_DEPTH];
+    xreq_hdr_t                   win_hdr_r     [HEAD_DEPTH];
+    logic      [ HEAD_DEPTH-1:0] win_valid_r;
+    logic      [     HEAD_W-1:0] win_first_r;
+    logic      [ HEAD_CNT_W-1:0] win_count_r;
+    logic      [     HEAD_W-1:0] issue_index_r;
     logic      [PARTQ_DEPTH-1:0] bank_r;
     logic      [     SLOT_W-1:0] head_r;
     logic      [     SLOT_W-1:0] tail_r;
@@ -60,6 +100,15 @@ module pbl_l2_inq
     logic                        issue;
     logic                        rewind;
     logic      [     SLOT_W-1:0] issue_slot;
+    logic                        backlog;
+    logic      [ HEAD_CNT_W-1:0] room;
+    logic                        room_two;
+    logic                        direct0;
+    logic                        direct1;
+    logic      [     HEAD_W-1:0] direct_index0;
+    logic      [     HEAD_W-1:0] direct_index1;
+    logic                        refill;
+    logic                        land;
 
     assign push0      = i_push_valid[0] && (i_push_flit[0].hdr.part == PART_W'(p));
     assign push1      = i_push_valid[1] && (i_push_flit[1].hdr.part == PART_W'(p));
@@ -70,24 +119,24 @@ module pbl_l2_inq
     assign rewind     = i_rewind_valid && (i_rewind_part == PART_W'(p));
     assign issue_slot = head_r + SLOT_W'(issued_r);
 
-    // Lane 0 is the older flit when both lanes target this queue
     always_ff @(posedge i_clk) begin
-      if (push0) begin
-        hdr_r[slot0]  <= i_push_flit[0].hdr;
-        bank_r[slot0] <= 1'b0;
-      end
-      if (push1) begin
-        hdr_r[slot1]  <= i_push_flit[1].hdr;
-        bank_r[slot1] <= 1'b1;
-      end
+      if (push0) bank_r[slot0] <= 1'b0;
+      if (push1) bank_r[slot1] <= 1'b1;
+      if (direct0) win_hdr_r[direct_index0] <= i_push_flit[0].hdr;
+      if (direct1) win_hdr_r[direct_index1] <= i_push_flit[1].hdr;
+      if (land) win_hdr_r[land_index_r] <= land_hdr;
     end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        head_r   <= '0;
-        tail_r   <= '0;
-        count_r  <= '0;
-        issued_r <= '0;
+        head_r        <= '0;
+        tail_r        <= '0;
+        count_r       <= '0;
+        issued_r      <= '0;
+        win_valid_r   <= '0;
+        win_first_r   <= '0;
+        win_count_r   <= '0;
+        issue_index_r <= '0;
       end else begin
         tail_r  <= tail_r + SLOT_W'(push0) + SLOT_W'(push1);
         count_r <= count_r + CNT_W'(push0) + CNT_W'(push1) - CNT_W'(pop);
@@ -97,16 +146,50 @@ module pbl_l2_inq
         end else begin
           issued_r <= issued_r + CNT_W'(issue) - CNT_W'(pop);
         end
+
+        // Window
+        win_count_r <= win_count_r + HEAD_CNT_W'(direct0) + HEAD_CNT_W'(direct1) +
+            HEAD_CNT_W'(refill) - HEAD_CNT_W'(pop);
+        if (pop) begin
+          win_first_r              <= head_index(win_first_r, HEAD_CNT_W'(1));
+          win_valid_r[win_first_r] <= 1'b0;
+        end
+        if (direct0) win_valid_r[direct_index0] <= 1'b1;
+        if (direct1) win_valid_r[direct_index1] <= 1'b1;
+        if (land) win_valid_r[land_index_r] <= 1'b1;
+        if (rewind) begin
+          issue_index_r <= win_first_r;
+        end else if (issue) begin
+          issue_index_r <= head_index(issue_index_r, HEAD_CNT_W'(1));
+        end
       end
     end
 
-    assign o_head_valid[p]   = (count_r > issued_r);
-    assign o_head_hdr[p]     = hdr_r[issue_slot];
-    assign o_nonempty[p]     = (count_r != '0);
-    assign o_req_credit[p]   = pop;
-    assign issue_bank[p]     = bank_r[issue_slot];
+    // Window placement: lane 0 is the older flit, so lane 1 follows it into
+    // the RAM whenever lane 0 of this queue had to go there
+    assign backlog = (count_r != CNT_W'(win_count_r));
+    assign room = HEAD_CNT_W'(HEAD_DEPTH) - win_count_r + HEAD_CNT_W'(pop);
+    assign room_two = (room >= HEAD_CNT_W'(2));
+    assign direct0 = push0 && !backlog && (room != '0);
+    assign direct1 = push1 && !backlog && (push0 ? (direct0 && room_two) : (room != '0));
+    assign direct_index0 = head_index(win_first_r, win_count_r);
+    assign direct_index1 = head_index(win_first_r, win_count_r + HEAD_CNT_W'(direct0));
 
-    assign tail_all[p]       = tail_r;
+    // Refill from the header RAM
+    assign refill_want[p] = backlog && ((win_count_r != HEAD_CNT_W'(HEAD_DEPTH)) || pop);
+    assign refill = refill_grant[p];
+    assign refill_slot_all[p] = head_r + SLOT_W'(win_count_r);
+    assign refill_index_all[p] = head_index(win_first_r, win_count_r);
+    assign refill_bank_all[p] = bank_r[refill_slot_all[p]];
+    assign land = land_valid_r && (land_part_r == PART_W'(p));
+
+    assign o_head_valid[p] = (issued_r < CNT_W'(HEAD_DEPTH)) && win_valid_r[issue_index_r];
+    assign o_head_hdr[p] = win_hdr_r[issue_index_r];
+    assign o_nonempty[p] = (count_r != '0);
+    assign o_req_credit[p] = pop;
+    assign issue_bank[p] = bank_r[issue_slot];
+
+    assign tail_all[p] = tail_r;
     assign issue_slot_all[p] = issue_slot;
 
 `ifndef SYNTHESIS
@@ -121,6 +204,18 @@ module pbl_l2_inq
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(issue && rewind));
     a_pop_not_rewound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pop && rewind));
+    a_window_bounded :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (int'(win_count_r) <= HEAD_DEPTH) && (CNT_W'(win_count_r) <= count_r));
+    a_issued_in_window :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        CNT_W'(issued_r) <= CNT_W'(win_count_r));
+    a_pop_from_window :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> win_valid_r[win_first_r]);
+    a_land_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) land |-> !win_valid_r[land_index_r]);
+    a_refill_has_backlog :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) refill |-> backlog);
 `endif
   end
 
@@ -158,11 +253,67 @@ module pbl_l2_inq
   assign o_issue_data = pay_rdata[read_bank_r];
 
   // ---------------------------------------------------------------------------
+  // Header banks, one per lane
+  // ---------------------------------------------------------------------------
+  // Every header is written at its payload address. Only entries that found
+  // the window full or a backlog ahead of them are read back, one per cycle.
+  pbl_rr_arb #(
+      .N(NUM_PART)
+  ) u_refill_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (refill_want),
+      .i_advance  (1'b1),
+      .o_grant    (refill_grant),
+      .o_grant_idx(refill_part),
+      .o_valid    (refill_any)
+  );
+
+  assign hdr_raddr = {refill_part, refill_slot_all[refill_part]};
+
+  for (genvar lane = 0; lane < SLICE_LANES; lane++) begin : g_hdr
+    assign hdr_ren[lane] = refill_any && (refill_bank_all[refill_part] == 1'(lane));
+
+    pbl_sram_2p #(
+        .DEPTH(PAY_DEPTH),
+        .WIDTH(HDR_W)
+    ) u_hdr (
+        .i_clk  (i_clk),
+        .i_ren  (hdr_ren[lane]),
+        .i_raddr(hdr_raddr),
+        .o_rdata(hdr_rdata[lane]),
+        .i_wen  (pay_wen[lane]),
+        .i_waddr(pay_waddr[lane]),
+        .i_wdata(i_push_flit[lane].hdr)
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      land_valid_r <= 1'b0;
+    end else begin
+      land_valid_r <= refill_any;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (refill_any) begin
+      land_part_r  <= refill_part;
+      land_index_r <= refill_index_all[refill_part];
+      land_bank_r  <= refill_bank_all[refill_part];
+    end
+  end
+
+  assign land_hdr = xreq_hdr_t'(hdr_rdata[land_bank_r]);
+
+  // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   a_credit_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_req_credit));
+  a_refill_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(refill_grant));
 `endif
 
 endmodule
