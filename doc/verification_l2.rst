@@ -420,13 +420,14 @@ overflow, exact cancellation and 80 random pairs of each format.
 ==========
 
 The suite was run by hand with Verilator 5.052 on the RTL in the repository,
-four to six simulations at a time, each with ``+verilator+rand+reset+2``.
-The table gives the outcome of the last run.
+with the flags of ``dv/run.py`` and the generated C++ compiled at ``-O0``,
+four simulations at a time, each with ``+verilator+rand+reset+2``. The table
+gives the outcome of the last run.
 
 =========================== ========= ============ ===============================
 run                         seeds     tests        outcome
 =========================== ========= ============ ===============================
-``tests.txt``, 64 sets      1 and 2   43 per seed  42 of 43 pass per seed;
+``tests.txt``, 64 sets      1 to 3    44 per seed  43 of 44 pass per seed;
                                                    ``replay_burst_dr20`` fails
                                                    (section 7)
 ``tests_s256.txt``          1 and 2   1 per seed   2 of 2 pass
@@ -440,6 +441,8 @@ Mutant M27 of the mutant table (``ecc_bad`` computed with ``&&`` in
 ``tag_ecc_single`` fails on it (assertion ``a_tags_unique``, because the
 uncorrected entry misses and the line is placed twice) and
 ``tag_ecc_double`` fails on the missing ``o_evt.tag_uncorr`` pulse.
+In the same way, ``bucket_queued`` fails on a copy of the slice whose
+``o_bucket_busy`` leaves out the bank-queue epochs (seeds 1 and 2).
 
 An earlier build of the front end stopped with one allocatable way per
 partition: a request waiting for that way was never answered after the fill
