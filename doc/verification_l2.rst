@@ -375,6 +375,12 @@ test                 what it checks
                      queue.
                      ``o_bucket_busy`` of the store's bucket must stay high
                      for 300 cycles, three times.
+``maint_reset``      Three times, a clean-invalidate of every way is cut by a
+                     reset of 2 to 9 cycles. ``o_maint_busy`` is low from the
+                     second cycle of the reset. A start pulse in the first
+                     cycle after reset is taken, and the command ends at least
+                     SLICE_SETS cycles after ``o_init_done``. A later command
+                     writes back new stores.
 ``bucket_drain``     Four rounds under random traffic: the testbench holds one
                      bucket, sends a drain token from every source, waits for
                      the ``o_drain_seen`` pulses, runs a bucket
@@ -429,7 +435,10 @@ run                         seeds     tests        outcome
 =========================== ========= ============ ===============================
 ``tests.txt``, 64 sets      1 to 3    44 per seed  43 of 44 pass per seed;
                                                    ``replay_burst_dr20`` fails
-                                                   (section 7)
+                                                   (section 7); ``maint_reset``,
+                                                   added last, ran on seeds 1
+                                                   to 3 and the full list again
+                                                   on seed 1 (44 of 45)
 ``tests_s256.txt``          1 and 2   1 per seed   2 of 2 pass
 Widened mixes and races     3 to 13   76 runs      76 passed on the RTL before
                                                    the maintenance engine and

@@ -191,6 +191,7 @@ module tb
   longint                last_b_cycle;
   longint                last_aw_cycle;
   int                    aw_during_maint;
+  int                    uid_dummy;
 
   // ---------------------------------------------------------------------------
   // Driver state
@@ -2232,6 +2233,58 @@ module tb
     check_memory();
   endtask
 
+  // Reset in the middle of a command, then a start pulse in the first cycle
+  // after reset, during the init walk
+  task automatic test_maint_reset();
+    longint     lines  [$];
+    int         srcs   [$];
+    maint_cmd_t cmd;
+    longint     init_cycle;
+    u_mem.b_lat_min = 300;
+    u_mem.b_lat_max = 400;
+    for (int round = 0; round < 3; round++) begin
+      lines.delete();
+      srcs.delete();
+      for (int idx = 0; idx < 12; idx++) begin
+        lines.push_back(make_line(64'h2900 + 16 * round + idx, 5 * idx));
+        srcs.push_back(idx % 2);
+      end
+      dirty_lines(lines, srcs);
+      cmd = make_cmd(MSEL_WAYS, MACT_CLEAN_INV);
+      cmd.ways = '1;
+      fork
+        maint_run(cmd);
+      join_none
+      repeat (3 + rnd(120)) @(posedge clk);
+      if (!maint_busy) fail("testbench error: command ended before the reset");
+      // The first cycle of a synchronous reset still shows the old state
+      rst_n <= 1'b0;
+      @(posedge clk);
+      repeat (2 + rnd(8)) begin
+        @(posedge clk);
+        if (maint_busy) fail("o_maint_busy high during reset");
+      end
+      clear_model();
+      rst_n <= 1'b1;
+      fork
+        maint_run(cmd);
+      join_none
+      @(posedge clk);
+      while (!init_done) @(posedge clk);
+      init_cycle = cycle;
+      while (maint_busy) @(posedge clk);
+      if (cycle - init_cycle < SLICE_SETS)
+        fail($sformatf("a command started in the init walk ended %0d cycles after it",
+                       cycle - init_cycle));
+      last_progress = cycle;
+      foreach (lines[idx]) store(srcs[idx], lines[idx], 1, 32'hF0F0_0000, rnd_sector(), 1, uid_dummy);
+      wait_quiet();
+      maint_run(cmd);
+      wait_quiet();
+      foreach (lines[idx]) check_line_memory(lines[idx]);
+    end
+  endtask
+
   // A store that has passed T4 but whose bank command cannot leave its bank
   // queue, because the crossbar takes no responses, keeps its bucket busy
   task automatic test_bucket_bank_queue();
@@ -2648,6 +2701,7 @@ module tb
       "maint_slow_b":           test_maint_slow_b();
       "maint_race":             test_maint_race();
       "bucket_drain":           test_bucket_drain();
+      "maint_reset":            test_maint_reset();
       "bucket_queued":          test_bucket_bank_queue();
       "replay_burst_dr20":      test_replay_burst();
       "replay_dr17":            test_replay_dr17();
