@@ -239,7 +239,7 @@ module pbl_mem_model
     if (i_wlast || w_beat == aw_q[0].len) begin
       txn_t txn;
       txn     = aw_q.pop_front();
-      txn.due = cycle + latency();
+      txn.due = cycle + latency() + mem_b_extra[PORT];
       b_q.push_back(txn);
       w_beat = 0;
     end else begin

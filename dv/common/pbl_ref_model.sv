@@ -29,7 +29,7 @@ package pbl_ref_model;
   // write the load must not precede, overall and per SM
   typedef struct {
     longint any_accept;
-    longint sm_accept[MAX_SM];
+    longint sm_accept[NUM_AGENT];
     bit     empty;
   } floor_t;
 
@@ -44,6 +44,7 @@ package pbl_ref_model;
   bit warp_seen_rel_set[int][int];
   int warp_last_rel[int];
   longint warp_fence_accept[int];
+  longint warp_sys_acq[int];
 
   longint rel_vc[int][int];
   bit rel_seen[int][int];
@@ -59,7 +60,9 @@ package pbl_ref_model;
     return sm * NUM_WARP + int'(warp);
   endfunction
 
+  // The host is reached by system scope only
   function automatic bit scopes_meet(scope_e scope_a, int sm_a, scope_e scope_b, int sm_b);
+    if (sm_a == HOST_SM || sm_b == HOST_SM) return scope_a == SCOPE_SYS && scope_b == SCOPE_SYS;
     if (scope_a == SCOPE_CTA || scope_b == SCOPE_CTA) return sm_a == sm_b;
     return 1;
   endfunction
@@ -71,12 +74,31 @@ package pbl_ref_model;
   endfunction
 
   // Known coherence order: acknowledged before the other was accepted, or
-  // both from one SM, which keeps same-address order
+  // both from one SM, which keeps same-address order. Host writes of
+  // different AXI IDs may pass each other, so the host is ordered only by
+  // its B responses.
   function automatic bit co_before_floor(int widx, floor_t floor);
     if (floor.empty) return 0;
     if (writes[widx].t_ack < floor.any_accept) return 1;
-    if (writes[widx].t_accept < floor.sm_accept[writes[widx].sm]) return 1;
+    if (writes[widx].sm != HOST_SM && writes[widx].t_accept < floor.sm_accept[writes[widx].sm])
+      return 1;
     return 0;
+  endfunction
+
+  function automatic bit co_before(int first, int second);
+    if (writes[first].t_ack < writes[second].t_accept) return 1;
+    return writes[first].sm == writes[second].sm && writes[first].sm != HOST_SM &&
+        writes[first].t_accept < writes[second].t_accept;
+  endfunction
+
+  // In variant I the L2 keeps host-coherent lines without snooping, so a
+  // host write reaches an SM load only through a SYS acquire accepted after
+  // it; in D the host writes through L2 like any agent
+  function automatic bit ack_visible(write_t wr, int gid, int sm, scope_e scope, longint now);
+    if (wr.t_ack >= now) return 0;
+    if (variant_i && wr.sm == HOST_SM && sm != HOST_SM)
+      return warp_sys_acq.exists(gid) && wr.t_ack < warp_sys_acq[gid];
+    return scope != SCOPE_CTA || wr.sm == sm;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -95,11 +117,12 @@ package pbl_ref_model;
       widx = byte_hist[addr][k];
       wr   = writes[widx];
       if (wr.t_accept >= now) continue;
-      must_see = (wr.gid == gid);
+      // AXI orders a host read after a host write only through the B
+      must_see = (wr.gid == gid) && sm != HOST_SM;
       if (warp_vc.exists(gid) && warp_vc[gid].exists(wr.gid) && wr.t_accept < warp_vc[gid][wr.gid])
         must_see = 1;
       if (warp_seen.exists(gid) && warp_seen[gid].exists(seen_key(widx, addr))) must_see = 1;
-      if (wr.t_ack < now && (scope != SCOPE_CTA || wr.sm == sm)) must_see = 1;
+      if (ack_visible(wr, gid, sm, scope, now)) must_see = 1;
       if (must_see) begin
         floor.empty = 0;
         if (wr.t_accept > floor.any_accept) floor.any_accept = wr.t_accept;
@@ -291,8 +314,7 @@ package pbl_ref_model;
           why = {why, " released-to-warp"};
         if (warp_seen.exists(gid) && warp_seen[gid].exists(seen_key(widx, addr)))
           why = {why, " read-by-warp"};
-        if (wr.t_ack < t_accept && (scope != SCOPE_CTA || wr.sm == sm))
-          why = {why, " acknowledged"};
+        if (ack_visible(wr, gid, sm, scope, t_accept)) why = {why, " acknowledged"};
       end
       $display("    w%0d sm%0d warp %0d value %02x accepted %0d acknowledged %0d%s%s", widx, wr.sm,
                wr.gid % NUM_WARP, write_byte(widx, addr), wr.t_accept, wr.t_ack, co_before_floor(
@@ -352,6 +374,7 @@ package pbl_ref_model;
   endfunction
 
   function automatic void on_acquire_done(int gid, int sm, scope_e scope);
+    if (scope == SCOPE_SYS && warp_fence_accept.exists(gid)) warp_sys_acq[gid] = warp_fence_accept[gid];
     if (!warp_seen_rel.exists(gid)) return;
     foreach (warp_seen_rel[gid][k]) begin
       int r;
@@ -494,6 +517,105 @@ package pbl_ref_model;
       if (write_byte(widx, addr) == value) return 1;
     end
     return 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Host agent: threads of the host at system scope
+  // ---------------------------------------------------------------------------
+  function automatic int host_gid(int thread);
+    return gid_of(HOST_SM, WARP_W'(thread));
+  endfunction
+
+  function automatic int host_write(int thread, longint t_accept, longint base,
+                                    logic [LINE_BYTES-1:0] mask, logic [LINE_W-1:0] data);
+    return new_write(host_gid(thread), HOST_SM, t_accept, base, mask, data, 0);
+  endfunction
+
+  function automatic void host_write_done(int widx, longint t_ack);
+    writes[widx].t_ack = t_ack;
+  endfunction
+
+  // A host fence takes effect at once; the test program issues it only
+  // after the thread's earlier accesses have completed
+  function automatic void host_fence(int thread, fence_e kind);
+    int gid;
+    gid = host_gid(thread);
+    warp_fence_accept[gid] = cycle;
+    if (kind == FENCE_REL) on_release_done(gid, HOST_SM, SCOPE_SYS);
+    else on_acquire_done(gid, HOST_SM, SCOPE_SYS);
+  endfunction
+
+  function automatic floor_t host_floor(int thread, longint addr);
+    return floor_of(host_gid(thread), HOST_SM, SCOPE_SYS, addr, cycle);
+  endfunction
+
+  // Checks one byte a host read returned; 1 when legal
+  function automatic bit host_check(int thread, longint addr, byte unsigned value, floor_t floor,
+                                    longint t_accept, string what);
+    int    match_idx;
+    string legal_text;
+    bytes_checked++;
+    if (!byte_legal(addr, value, floor, cycle, match_idx, legal_text)) begin
+      tb_error($sformatf("host thread %0d %s 0x%010x returned %02x, legal {%s } (accepted %0d)",
+                         thread, what, addr, value, legal_text, t_accept));
+      dump_byte(addr, floor, host_gid(thread), HOST_SM, SCOPE_SYS, t_accept);
+      return 0;
+    end
+    if (match_idx >= 0) begin
+      bytes_unique++;
+      note_seen(host_gid(thread), seen_key(match_idx, addr));
+    end
+    return 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Final memory image: once every write is acknowledged, each byte must
+  // hold a write that no other write is known to follow
+  // ---------------------------------------------------------------------------
+  function automatic bit final_legal(longint addr, byte unsigned value, output string legal_text);
+    bit legal;
+    legal_text = "";
+    if (!byte_hist.exists(addr) || byte_hist[addr].size() == 0) begin
+      legal_text = $sformatf("init %02x", mem_default(addr));
+      return value == mem_default(addr);
+    end
+    legal = 0;
+    foreach (byte_hist[addr][k]) begin
+      int widx;
+      bit later;
+      widx  = byte_hist[addr][k];
+      later = 0;
+      foreach (byte_hist[addr][j]) begin
+        if (j != k && co_before(widx, byte_hist[addr][j])) begin
+          later = 1;
+          break;
+        end
+      end
+      if (later) continue;
+      if (writes[widx].value_open) return 1;
+      legal_text = {legal_text, $sformatf(" w%0d:%02x", widx, write_byte(widx, addr))};
+      if (write_byte(widx, addr) == value) legal = 1;
+    end
+    return legal;
+  endfunction
+
+  // Compares count bytes from base in device memory (or host memory) with
+  // the model; returns the number of wrong bytes and reports the first
+  function automatic int check_image(longint base, int count, bit host_memory, string what);
+    int wrong;
+    wrong = 0;
+    for (longint addr = base; addr < base + count; addr++) begin
+      byte unsigned value;
+      string        legal_text;
+      value = host_memory ? host_read_byte(addr) : mem_read_byte(addr);
+      if (!final_legal(addr, value, legal_text)) begin
+        if (wrong == 0)
+          tb_error($sformatf("%s: %s memory 0x%010x holds %02x, legal {%s }", what,
+                             host_memory ? "host" : "device", addr, value, legal_text));
+        wrong++;
+      end
+    end
+    return wrong;
   endfunction
 
 endpackage

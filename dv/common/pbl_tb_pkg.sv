@@ -33,6 +33,9 @@ package pbl_tb_pkg;
   int mem_lat_min = 150;
   int mem_lat_max = 400;
   longint rsp_timeout = 20000;
+  // Extra B latency per memory port, for slow write responses on one port
+  int mem_b_extra[MAX_SLICE];
+  bit variant_i = 0;
   longint trace_line = -1;
   int     trace_byte = 0;
 
@@ -53,6 +56,22 @@ package pbl_tb_pkg;
     if (mem_image.exists(addr)) return mem_image[addr];
     return mem_default(addr);
   endfunction
+
+  // Host memory behind the variant I system port, with the same initial
+  // values as device memory
+  byte unsigned host_image[longint];
+
+  function automatic byte unsigned host_read_byte(longint addr);
+    if (host_image.exists(addr)) return host_image[addr];
+    return mem_default(addr);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Host agent
+  // ---------------------------------------------------------------------------
+  // The host takes the SM index after the last SM in the reference model
+  localparam int HOST_SM = MAX_SM;
+  localparam int NUM_AGENT = MAX_SM + 1;
 
   // ---------------------------------------------------------------------------
   // Error injection ranges
@@ -264,10 +283,105 @@ package pbl_tb_pkg;
     return real_to_f32(f32_to_real(a) + f32_to_real(b));
   endfunction
 
-  function automatic int slice_of_line(longint line_base_addr, int num_slice);
+
+  // ---------------------------------------------------------------------------
+  // Host transactions (AXI4 master in D, host agent in I)
+  // ---------------------------------------------------------------------------
+  int host_stall_pct = 0;
+  int host_lat_min = 40;
+  int host_lat_max = 200;
+  longint host_timeout = 20000;
+  err_range_t host_err_ranges[$];
+  longint sys_reads_once;
+  longint sys_writes_unique;
+  longint sys_atomics_done[string];
+
+  function automatic logic [1:0] host_resp_of(longint addr);
+    foreach (host_err_ranges[i]) begin
+      if (addr >= host_err_ranges[i].base && addr < host_err_ranges[i].limit)
+        return host_err_ranges[i].resp;
+    end
+    return AXI_RESP_OKAY;
+  endfunction
+
+  class host_txn;
+    bit                    write;
+    int                    thread;
+    logic [7:0]            id;
+    longint                addr;
+    int                    len;
+    logic [2:0]            size;
+    logic [1:0]            burst;
+    bit                    lock;
+    logic [AXI_STRB_W-1:0] strb[$];
+    logic [AXI_DATA_W-1:0] data[$];
+    logic [1:0]            resp[$];
+    int                    widx[$];
+    longint                t_push;
+    longint                t_accept;
+    longint                t_done;
+    bit                    accepted;
+    bit                    done;
+    bit                    dropped;
+  endclass
+
+  // Byte address of one beat (AXI4 address rules)
+  function automatic longint axi_beat_addr(longint start, int len, logic [2:0] size,
+                                           logic [1:0] burst, int beat);
+    longint bytes;
+    longint aligned;
+    longint wrap_bytes;
+    longint boundary;
+    longint addr;
+    bytes   = longint'(1) << size;
+    aligned = start & ~(bytes - 1);
+    case (burst)
+      AXI_BURST_FIXED: return start;
+      AXI_BURST_WRAP: begin
+        wrap_bytes = bytes * longint'(len + 1);
+        boundary   = start & ~(wrap_bytes - 1);
+        addr       = aligned + longint'(beat) * bytes;
+        if (addr >= boundary + wrap_bytes) addr -= wrap_bytes;
+        return addr;
+      end
+      default: return beat == 0 ? start : aligned + longint'(beat) * bytes;
+    endcase
+  endfunction
+
+  // Byte lanes of one beat on the 32 B bus
+  function automatic logic [AXI_STRB_W-1:0] axi_beat_lanes(longint start, int len, logic [2:0] size,
+                                                           logic [1:0] burst, int beat);
+    longint                addr;
+    longint                bytes;
+    logic [AXI_STRB_W-1:0] lanes;
+    bytes = longint'(1) << size;
+    addr  = axi_beat_addr(start, len, size, burst, beat);
+    lanes = '0;
+    for (longint b = addr; b < ((addr & ~(bytes - 1)) + bytes); b++) lanes[b%AXI_STRB_W] = 1'b1;
+    return lanes;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Address hash and the bucket table as last committed
+  // ---------------------------------------------------------------------------
+  // Bit i of the line address goes to bucket bit i mod 6
+  function automatic int bucket_hash(longint line_base_addr);
     logic [LINE_ADDR_W-1:0] line;
+    logic [BUCKET_W-1:0]    hash;
     line = LINE_ADDR_W'(line_base_addr >> LINE_OFF_W);
-    return int'(bucket_of(line)) % num_slice;
+    hash = '0;
+    for (int i = 0; i < LINE_ADDR_W; i++) hash[i%BUCKET_W] ^= line[i];
+    return int'(hash);
+  endfunction
+
+  int bucket_slice[NUM_BUCKET];
+  bit bucket_table_set;
+
+  function automatic int slice_of_line(longint line_base_addr, int num_slice);
+    int bucket;
+    bucket = bucket_hash(line_base_addr);
+    if (!bucket_table_set) return bucket % num_slice;
+    return bucket_slice[bucket];
   endfunction
 
 endpackage

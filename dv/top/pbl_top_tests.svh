@@ -15,6 +15,9 @@ longint next_line_addr = 64'h00_0010_0000;
 // Self-test runs inject a fault and pass only if the checkers report it
 string  expect_error = "";
 
+// Rounds of a litmus run, each covering every scope pair once per placement
+int     litmus_rounds_ci = 50;
+
 function automatic bit contains(string text, string part);
   for (int i = 0; i + part.len() <= text.len(); i++) begin
     if (text.substr(i, i + part.len() - 1) == part) return 1;
@@ -82,6 +85,9 @@ endfunction
 // ===========================================================================
 // Request builders and blocking operations
 // ===========================================================================
+// Lines that carry the host-coherent attribute in every request
+bit hc_line[longint];
+
 function automatic sm_req_t make_req(sm_op_e op, int warp, longint addr, scope_e scope);
   sm_req_t req;
   req       = '0;
@@ -89,6 +95,7 @@ function automatic sm_req_t make_req(sm_op_e op, int warp, longint addr, scope_e
   req.warp  = WARP_W'(warp);
   req.scope = scope;
   req.addr  = PA_W'(addr);
+  req.hc    = op != SM_FENCE && hc_line.exists(line_base(PA_W'(addr)));
   return req;
 endfunction
 
@@ -720,10 +727,44 @@ function automatic bit litmus_forbidden(string name, int inst, scope_e scope_a, 
   endcase
 endfunction
 
-// Each round runs all nine scope pairs at once, on separate warps
+// Background traffic on other lines, on warps the litmus threads do not use
+bit background_stop;
+int litmus_finished;
+
+task automatic background_traffic(int sm);
+  while (!background_stop) random_worker(sm, 60 + sm % 4, 20, 2, 5);
+endtask
+
+task automatic start_background();
+  longint base;
+  base = alloc_lines(16);
+  rand_lines.delete();
+  for (int k = 0; k < 16; k++) rand_lines.push_back(base + k * LINE_BYTES);
+  background_stop = 0;
+  for (int sm = 0; sm < NUM_SM; sm++) begin
+    fork
+      automatic int fork_sm = sm;
+      background_traffic(fork_sm);
+    join_none
+  end
+endtask
+
+// Each round runs all nine scope pairs at once, on separate warps, beside
+// background traffic; memory latency is short so rounds are cheap
 task automatic test_litmus(string name, int rounds);
   int threads;
-  threads = litmus_threads(name);
+  threads     = litmus_threads(name);
+  mem_lat_min = 20;
+  mem_lat_max = 120;
+  start_background();
+  litmus_rounds(name, rounds, threads);
+  background_stop = 1;
+  wait fork;
+  quiesce();
+  print_litmus();
+endtask
+
+task automatic litmus_rounds(string name, int rounds, int threads);
   for (int round = 0; round < rounds; round++) begin
     for (int spread = 0; spread < (NUM_SM > 1 ? 2 : 1); spread++) begin
       for (int inst = 0; inst < 9; inst++) begin
@@ -736,6 +777,9 @@ task automatic test_litmus(string name, int rounds);
           litmus_result[inst][t] = '0;
         end
       end
+      // Counted rather than joined, because the background traffic is
+      // also a child of this process
+      litmus_finished = 0;
       for (int inst = 0; inst < 9; inst++) begin
         for (int t = 0; t < threads; t++) begin
           fork
@@ -744,11 +788,14 @@ task automatic test_litmus(string name, int rounds);
             automatic scope_e fork_a = scope_e'(inst / 3);
             automatic scope_e fork_b = scope_e'(inst % 3);
             automatic int fork_warp = inst * threads + t;
-            litmus_thread(name, fork_inst, fork_thread, fork_a, fork_b, fork_warp);
+            begin
+              litmus_thread(name, fork_inst, fork_thread, fork_a, fork_b, fork_warp);
+              litmus_finished++;
+            end
           join_none
         end
       end
-      wait fork;
+      while (litmus_finished < 9 * threads) @(posedge clk);
       for (int inst = 0; inst < 9; inst++) begin
         string  outcome;
         string  key;
@@ -772,15 +819,17 @@ task automatic test_litmus(string name, int rounds);
       end
     end
   end
-  quiesce();
+endtask
+
+function automatic void print_litmus();
   foreach (litmus_hist[key]) begin
     string line;
-    line = $sformatf("  %-20s", key);
+    line = $sformatf("  %-24s", key);
     foreach (litmus_hist[key][outcome])
     line = {line, $sformatf(" %s:%0d", outcome, litmus_hist[key][outcome])};
     $display("%s", line);
   end
-endtask
+endfunction
 
 // ===========================================================================
 // Second-review cases at the top level
@@ -1263,6 +1312,9 @@ initial begin
   void'($value$plusargs("req_gap=%d", req_gap_pct));
   void'($value$plusargs("mem_stall=%d", mem_stall_pct));
   if ($test$plusargs("mem_fixed")) mem_fixed_lat = 1;
+  void'($value$plusargs("host_stall=%d", host_stall_pct));
+  void'($value$plusargs("litmus_rounds=%d", litmus_rounds_ci));
+  variant_i = VARIANT != 0;
   void'($urandom(seed));
   $display("test %s seed %0d: %0d SM x %0d slice, %0d sets, variant %s", test_name, seed, NUM_SM,
            NUM_SLICE, SLICE_SETS, VARIANT ? "I" : "D");
@@ -1276,11 +1328,16 @@ initial begin
     "rand_large":                                test_random(48, 1, 150, 4, 3);
     "rand_bp":                                   test_random(8, 0, 120, 4, 5);
     "reset_mid":                                 test_reset_mid();
-    "litmus_mp":                                 test_litmus("mp", 6);
-    "litmus_sb":                                 test_litmus("sb", 6);
-    "litmus_wrc":                                test_litmus("wrc", 6);
-    "litmus_iriw":                               test_litmus("iriw", 6);
-    "litmus_corr":                               test_litmus("corr", 6);
+    "litmus_mp":                                 test_litmus("mp", litmus_rounds_ci);
+    "litmus_sb":                                 test_litmus("sb", litmus_rounds_ci);
+    "litmus_wrc":                                test_litmus("wrc", litmus_rounds_ci);
+    "litmus_iriw":                               test_litmus("iriw", litmus_rounds_ci);
+    "litmus_corr":                               test_litmus("corr", litmus_rounds_ci);
+    "litmus_mp_long":                            test_litmus("mp", 500);
+    "litmus_sb_long":                            test_litmus("sb", 500);
+    "litmus_wrc_long":                           test_litmus("wrc", 500);
+    "litmus_iriw_long":                          test_litmus("iriw", 500);
+    "litmus_corr_long":                          test_litmus("corr", 500);
     "poll_flag":                                 test_poll_flag();
     "acq_storm":                                 test_acq_storm();
     "mp_interleave":                             test_mp_interleave();
@@ -1291,6 +1348,25 @@ initial begin
     "rel_latency":                               test_rel_latency();
     "smem":                                      test_smem();
     "regs":                                      test_regs();
+    "host_rand":                                 test_host_rand();
+    "host_mp":                                   test_host_mp(12);
+    "host_mp_long":                              test_host_mp(200);
+    "host_partial":                              test_host_partial();
+    "host_err":                                  test_host_err();
+    "host_reset":                                test_host_reset();
+    "sys_acq_fill":                              test_sys_acq_fill();
+    "sys_atomic":                                test_sys_atomic();
+    "isolation", "isolation_long":               test_isolation();
+    "reconf_atomic_migrate":                     test_reconf_atomic_migrate();
+    "reconf_way_mshr":                           test_reconf_way_mshr();
+    "reconf_empty_part":                         test_reconf_empty_part();
+    "reconf_hold_full":                          test_reconf_hold_full();
+    "reconf_illegal":                            test_reconf_illegal();
+    "reconf_reset":                              test_reconf_reset();
+    "reconf_dr04":                               test_reconf_dr04();
+    "reconf_rand":                               test_reconf_rand(12);
+    "reconf_rand_long":                          test_reconf_rand(60);
+    "maint":                                     test_maint();
     "detect_stale", "detect_dup", "detect_drop": test_random(4, 0, 150, 4, 3);
     default:                                     tb_error($sformatf("unknown test %s", test_name));
   endcase

@@ -98,16 +98,84 @@ module tb
   end
 
   // ===========================================================================
+  // Host port of variant D, idle in variant I
+  // ===========================================================================
+  logic                  host_awvalid;
+  logic                  host_awready;
+  logic [ HOST_ID_W-1:0] host_awid;
+  logic [      PA_W-1:0] host_awaddr;
+  logic [           7:0] host_awlen;
+  logic [           2:0] host_awsize;
+  logic [           1:0] host_awburst;
+  logic                  host_awlock;
+  logic                  host_wvalid;
+  logic                  host_wready;
+  logic [AXI_DATA_W-1:0] host_wdata;
+  logic [AXI_STRB_W-1:0] host_wstrb;
+  logic                  host_wlast;
+  logic                  host_bvalid;
+  logic                  host_bready;
+  logic [ HOST_ID_W-1:0] host_bid;
+  logic [           1:0] host_bresp;
+  logic                  host_arvalid;
+  logic                  host_arready;
+  logic [ HOST_ID_W-1:0] host_arid;
+  logic [      PA_W-1:0] host_araddr;
+  logic [           7:0] host_arlen;
+  logic [           2:0] host_arsize;
+  logic [           1:0] host_arburst;
+  logic                  host_arlock;
+  logic                  host_rvalid;
+  logic                  host_rready;
+  logic [ HOST_ID_W-1:0] host_rid;
+  logic [AXI_DATA_W-1:0] host_rdata;
+  logic [           1:0] host_rresp;
+  logic                  host_rlast;
+
+  pbl_host_axi_bfm u_host (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_enable (VARIANT == 0),
+      .o_awvalid(host_awvalid),
+      .i_awready(host_awready),
+      .o_awid   (host_awid),
+      .o_awaddr (host_awaddr),
+      .o_awlen  (host_awlen),
+      .o_awsize (host_awsize),
+      .o_awburst(host_awburst),
+      .o_awlock (host_awlock),
+      .o_wvalid (host_wvalid),
+      .i_wready (host_wready),
+      .o_wdata  (host_wdata),
+      .o_wstrb  (host_wstrb),
+      .o_wlast  (host_wlast),
+      .i_bvalid (host_bvalid),
+      .o_bready (host_bready),
+      .i_bid    (host_bid),
+      .i_bresp  (host_bresp),
+      .o_arvalid(host_arvalid),
+      .i_arready(host_arready),
+      .o_arid   (host_arid),
+      .o_araddr (host_araddr),
+      .o_arlen  (host_arlen),
+      .o_arsize (host_arsize),
+      .o_arburst(host_arburst),
+      .o_arlock (host_arlock),
+      .i_rvalid (host_rvalid),
+      .o_rready (host_rready),
+      .i_rid    (host_rid),
+      .i_rdata  (host_rdata),
+      .i_rresp  (host_rresp),
+      .i_rlast  (host_rlast)
+  );
+
+  // ===========================================================================
   // Block under test
   // ===========================================================================
   if (VARIANT == 0) begin : g_variant_d
     // The host port is offered a transfer until the first SM port opens,
     // and must not take it
     logic host_probe;
-    logic host_awready;
-    logic host_wready;
-    logic host_arready;
-
     assign host_probe = !ports_open;
 
     always @(posedge clk) begin
@@ -164,41 +232,41 @@ module tb
         .i_mem_rdata   (mem_rdata),
         .i_mem_rresp   (mem_rresp),
         .i_mem_rlast   (mem_rlast),
-        .i_host_awvalid(host_probe),
+        .i_host_awvalid(host_awvalid || host_probe),
         .o_host_awready(host_awready),
-        .i_host_awid   ('0),
-        .i_host_awaddr ('0),
-        .i_host_awlen  ('0),
-        .i_host_awsize ('0),
-        .i_host_awburst('0),
-        .i_host_awlock (1'b0),
+        .i_host_awid   (host_awid),
+        .i_host_awaddr (host_awaddr),
+        .i_host_awlen  (host_awlen),
+        .i_host_awsize (host_awsize),
+        .i_host_awburst(host_awburst),
+        .i_host_awlock (host_awlock),
         .i_host_awcache('0),
         .i_host_awprot ('0),
-        .i_host_wvalid (host_probe),
+        .i_host_wvalid (host_wvalid || host_probe),
         .o_host_wready (host_wready),
-        .i_host_wdata  ('0),
-        .i_host_wstrb  ('0),
-        .i_host_wlast  (1'b0),
-        .o_host_bvalid (),
-        .i_host_bready (1'b1),
-        .o_host_bid    (),
-        .o_host_bresp  (),
-        .i_host_arvalid(host_probe),
+        .i_host_wdata  (host_wdata),
+        .i_host_wstrb  (host_wstrb),
+        .i_host_wlast  (host_wlast),
+        .o_host_bvalid (host_bvalid),
+        .i_host_bready (host_bready),
+        .o_host_bid    (host_bid),
+        .o_host_bresp  (host_bresp),
+        .i_host_arvalid(host_arvalid || host_probe),
         .o_host_arready(host_arready),
-        .i_host_arid   ('0),
-        .i_host_araddr ('0),
-        .i_host_arlen  ('0),
-        .i_host_arsize ('0),
-        .i_host_arburst('0),
-        .i_host_arlock (1'b0),
+        .i_host_arid   (host_arid),
+        .i_host_araddr (host_araddr),
+        .i_host_arlen  (host_arlen),
+        .i_host_arsize (host_arsize),
+        .i_host_arburst(host_arburst),
+        .i_host_arlock (host_arlock),
         .i_host_arcache('0),
         .i_host_arprot ('0),
-        .o_host_rvalid (),
-        .i_host_rready (1'b1),
-        .o_host_rid    (),
-        .o_host_rdata  (),
-        .o_host_rresp  (),
-        .o_host_rlast  (),
+        .o_host_rvalid (host_rvalid),
+        .i_host_rready (host_rready),
+        .o_host_rid    (host_rid),
+        .o_host_rdata  (host_rdata),
+        .o_host_rresp  (host_rresp),
+        .o_host_rlast  (host_rlast),
         .i_apb_psel    (apb_psel),
         .i_apb_penable (apb_penable),
         .i_apb_pwrite  (apb_pwrite),
@@ -212,6 +280,18 @@ module tb
         .o_irq         (irq)
     );
   end else begin : g_variant_i
+    assign host_awready = 1'b0;
+    assign host_wready  = 1'b0;
+    assign host_bvalid  = 1'b0;
+    assign host_bid     = '0;
+    assign host_bresp   = '0;
+    assign host_arready = 1'b0;
+    assign host_rvalid  = 1'b0;
+    assign host_rid     = '0;
+    assign host_rdata   = '0;
+    assign host_rresp   = '0;
+    assign host_rlast   = 1'b0;
+
     logic                  sys_awvalid;
     logic                  sys_awready;
     logic [  SYS_ID_W-1:0] sys_awid;
@@ -220,6 +300,8 @@ module tb
     logic [           2:0] sys_awsize;
     logic [           1:0] sys_awburst;
     logic [           5:0] sys_awatop;
+    logic [           3:0] sys_awsnoop;
+    logic [           3:0] sys_arsnoop;
     logic                  sys_wvalid;
     logic                  sys_wready;
     logic [AXI_DATA_W-1:0] sys_wdata;
@@ -302,7 +384,7 @@ module tb
         .o_sys_awlock  (),
         .o_sys_awcache (),
         .o_sys_awprot  (),
-        .o_sys_awsnoop (),
+        .o_sys_awsnoop (sys_awsnoop),
         .o_sys_awdomain(),
         .o_sys_awatop  (sys_awatop),
         .o_sys_wvalid  (sys_wvalid),
@@ -324,7 +406,7 @@ module tb
         .o_sys_arlock  (),
         .o_sys_arcache (),
         .o_sys_arprot  (),
-        .o_sys_arsnoop (),
+        .o_sys_arsnoop (sys_arsnoop),
         .o_sys_ardomain(),
         .i_sys_rvalid  (sys_rvalid),
         .o_sys_rready  (sys_rready),
@@ -345,17 +427,7 @@ module tb
         .o_irq         (irq)
     );
 
-    // Host memory behind the coherent fabric shares the one image; AXI5
-    // atomics are not modelled, so any that leave are reported
-    always @(posedge clk) begin
-      if (rst_n && sys_awvalid && sys_awready && sys_awatop != 6'd0)
-        tb_error($sformatf("system port atomic (AWATOP %02x) is not modelled", sys_awatop));
-    end
-
-    pbl_mem_model #(
-        .PORT(MAX_SLICE - 1),
-        .ID_W(SYS_ID_W)
-    ) u_host_mem (
+    pbl_ace_slave_model u_host_mem (
         .i_clk    (clk),
         .i_rst_n  (rst_n),
         .i_awvalid(sys_awvalid),
@@ -365,6 +437,8 @@ module tb
         .i_awlen  (sys_awlen),
         .i_awsize (sys_awsize),
         .i_awburst(sys_awburst),
+        .i_awsnoop(sys_awsnoop),
+        .i_awatop (sys_awatop),
         .i_wvalid (sys_wvalid),
         .o_wready (sys_wready),
         .i_wdata  (sys_wdata),
@@ -381,6 +455,7 @@ module tb
         .i_arlen  (sys_arlen),
         .i_arsize (sys_arsize),
         .i_arburst(sys_arburst),
+        .i_arsnoop(sys_arsnoop),
         .o_rvalid (sys_rvalid),
         .i_rready (sys_rready),
         .o_rid    (sys_rid),
@@ -472,5 +547,7 @@ module tb
   // Test scenarios
   // ===========================================================================
   `include "pbl_top_tests.svh"
+  `include "pbl_top_host_tests.svh"
+  `include "pbl_top_reconf_tests.svh"
 
 endmodule

@@ -1,0 +1,787 @@
+// =============================================================================
+// pbl_top_host_tests.svh
+// System-port tests of both variants, included in module tb
+// =============================================================================
+
+// ===========================================================================
+// Host requests, variant D
+// ===========================================================================
+function automatic host_txn new_host_txn(bit write, int id, longint addr, int len,
+                                         logic [2:0] size, logic [1:0] burst);
+  host_txn txn;
+  txn        = new();
+  txn.write  = write;
+  txn.id     = 8'(id);
+  txn.thread = id;
+  txn.addr   = addr;
+  txn.len    = len;
+  txn.size   = size;
+  txn.burst  = burst;
+  return txn;
+endfunction
+
+function automatic logic [AXI_STRB_W-1:0] random_strobe(logic [AXI_STRB_W-1:0] lanes);
+  case ($urandom_range(5))
+    0: return lanes;
+    1: return lanes & {$urandom()};
+    2: return lanes & (AXI_STRB_W'(1) << $urandom_range(AXI_STRB_W - 1));
+    3: return '0;
+    default: return {$urandom()};
+  endcase
+endfunction
+
+// A random burst of any type and size that stays inside [base, limit)
+function automatic host_txn random_host_txn(bit write, int id, longint base, longint limit);
+  host_txn    txn;
+  logic [1:0] burst;
+  logic [2:0] size;
+  int         len;
+  longint     bytes;
+  longint     addr;
+  bytes = 0;
+  case ($urandom_range(3))
+    0: burst = AXI_BURST_WRAP;
+    1: burst = AXI_BURST_FIXED;
+    default: burst = AXI_BURST_INCR;
+  endcase
+  size = 3'($urandom_range(5));
+  case (burst)
+    AXI_BURST_WRAP:  len = (2 << $urandom_range(3)) - 1;
+    AXI_BURST_FIXED: len = $urandom_range(3);
+    default:         len = $urandom_range(15);
+  endcase
+  bytes = longint'(len + 1) << size;
+  if (burst == AXI_BURST_FIXED) bytes = longint'(1) << size;
+  while (bytes > limit - base) begin
+    if (burst == AXI_BURST_WRAP && len > 1) len = (len + 1) / 2 - 1;
+    else if (burst == AXI_BURST_INCR && len > 0) len = len / 2;
+    else size--;
+    bytes = (burst == AXI_BURST_FIXED) ? longint'(1) << size : longint'(len + 1) << size;
+  end
+
+  // Aligned for WRAP; INCR and FIXED may start anywhere in their first beat
+  addr = base + (longint'($urandom()) % ((limit - base) - bytes + 1));
+  if (burst == AXI_BURST_WRAP || $urandom_range(1) == 0) addr &= ~((longint'(1) << size) - 1);
+  if (burst == AXI_BURST_INCR) begin
+    // Keep the burst in one 4 KiB page
+    while ((addr & 64'hfff) + bytes > 4096) addr -= longint'(1) << size;
+  end
+  if (addr < base) addr = base;
+  txn = new_host_txn(write, id, addr, len, size, burst);
+  if (write) begin
+    for (int beat = 0; beat <= len; beat++) begin
+      logic [AXI_DATA_W-1:0] data;
+      for (int w = 0; w < AXI_DATA_W / 32; w++) data[w*32+:32] = $urandom();
+      txn.data.push_back(data);
+      txn.strb.push_back(random_strobe(axi_beat_lanes(addr, len, size, burst, beat)));
+    end
+  end
+  return txn;
+endfunction
+
+task automatic host_run(host_txn txn);
+  wait_host(u_host.issue(txn));
+endtask
+
+task automatic wait_host(int handle);
+  u_host.wait_txn(handle);
+endtask
+
+// One byte written by a single-beat burst, waiting for its B
+task automatic host_write_byte(int thread, longint addr, byte unsigned value);
+  host_txn               txn;
+  logic [AXI_DATA_W-1:0] data;
+  txn = new_host_txn(1, thread, addr, 0, 3'd0, AXI_BURST_INCR);
+  data = '0;
+  data[(addr%AXI_STRB_W)*8+:8] = value;
+  txn.data.push_back(data);
+  txn.strb.push_back(AXI_STRB_W'(1) << (addr % AXI_STRB_W));
+  host_run(txn);
+endtask
+
+task automatic host_read_byte_d(int thread, longint addr, output byte unsigned value);
+  host_txn txn;
+  txn = new_host_txn(0, thread, addr, 0, 3'd0, AXI_BURST_INCR);
+  host_run(txn);
+  value = txn.data.size() != 0 ? txn.data[0][(addr%AXI_STRB_W)*8+:8] : 8'd0;
+endtask
+
+task automatic host_read_lines(int thread, longint lines[$]);
+  int handles[$];
+  foreach (lines[k])
+    handles.push_back(u_host.issue(new_host_txn(0, thread, lines[k], 3, 3'd5, AXI_BURST_INCR)));
+  foreach (handles[k]) wait_host(handles[k]);
+endtask
+
+task automatic host_quiesce();
+  while (u_host.outstanding_txns() != 0) @(posedge clk);
+endtask
+
+// ===========================================================================
+// Host agent of variant I: direct accesses to host memory
+// ===========================================================================
+task automatic agent_write(int thread, longint addr, logic [LINE_BYTES-1:0] mask,
+                           logic [LINE_W-1:0] data);
+  int     widx;
+  longint base;
+  base = line_base(PA_W'(addr));
+  widx = host_write(thread, cycle, base, mask, data);
+  host_write_done(widx, cycle);
+  for (int i = 0; i < LINE_BYTES; i++) if (mask[i]) host_image[base+i] = data[i*8+:8];
+endtask
+
+task automatic agent_write_byte(int thread, longint addr, byte unsigned value);
+  logic [LINE_BYTES-1:0] mask;
+  logic [    LINE_W-1:0] data;
+  mask = '0;
+  data = '0;
+  mask[addr%LINE_BYTES] = 1'b1;
+  data[(addr%LINE_BYTES)*8+:8] = value;
+  agent_write(thread, addr, mask, data);
+endtask
+
+task automatic agent_read_byte(int thread, longint addr, output byte unsigned value);
+  floor_t floor;
+  floor = host_floor(thread, addr);
+  value = host_read_byte(addr);
+  void'(host_check(thread, addr, value, floor, cycle, "agent read"));
+endtask
+
+// Read-modify-write of one word of host memory in one step, as the host's
+// own atomics are; returns the old value
+task automatic agent_rmw(int thread, longint addr, int bytes, bit fp, logic [63:0] operand,
+                         output logic [63:0] old_value);
+  logic [63:0]           result;
+  logic [LINE_BYTES-1:0] mask;
+  logic [    LINE_W-1:0] data;
+  old_value = '0;
+  for (int i = 0; i < bytes; i++) begin
+    byte unsigned value;
+    agent_read_byte(thread, addr + i, value);
+    old_value[i*8+:8] = value;
+  end
+  result = fp ? {32'd0, f32_add(old_value[31:0], operand[31:0])} : old_value + operand;
+  mask = '0;
+  data = '0;
+  for (int i = 0; i < bytes; i++) begin
+    mask[(addr+i)%LINE_BYTES] = 1'b1;
+    data[((addr+i)%LINE_BYTES)*8+:8] = result[i*8+:8];
+  end
+  agent_write(thread, addr, mask, data);
+endtask
+
+// ===========================================================================
+// Host and SM traffic on the same lines
+// ===========================================================================
+bit host_stop;
+
+task automatic host_random_worker(int id, longint base, longint limit, int count);
+  int live[$];
+  for (int k = 0; k < count && !host_stop; k++) begin
+    while (live.size() >= 3) begin
+      wait_host(live[0]);
+      void'(live.pop_front());
+    end
+    live.push_back(u_host.issue(random_host_txn($urandom_range(1), id, base, limit)));
+    if ($urandom_range(3) == 0) wait_cycles($urandom_range(20));
+  end
+  foreach (live[k]) wait_host(live[k]);
+endtask
+
+task automatic agent_random_worker(int thread, int count);
+  for (int k = 0; k < count && !host_stop; k++) begin
+    longint addr;
+    addr = rand_lines[$urandom_range(rand_lines.size()-1)] + $urandom_range(LINE_BYTES - 1);
+    if ($urandom_range(1) == 0) agent_write_byte(thread, addr, 8'($urandom()));
+    else begin
+      byte unsigned value;
+      agent_read_byte(thread, addr, value);
+    end
+    wait_cycles($urandom_range(30, 1));
+  end
+endtask
+
+task automatic test_host_rand();
+  longint base;
+  int     lines;
+  lines = 8;
+  rand_lines.delete();
+  base = alloc_lines(lines);
+  for (int k = 0; k < lines; k++) begin
+    rand_lines.push_back(base + k * LINE_BYTES);
+    if (VARIANT != 0) hc_line[base+k*LINE_BYTES] = 1;
+  end
+  host_stall_pct = 20;
+  host_stop      = 0;
+  for (int sm = 0; sm < NUM_SM; sm++) begin
+    fork
+      automatic int fork_sm = sm;
+      random_worker(fork_sm, 0, 120, 4, 4);
+    join_none
+  end
+  for (int id = 0; id < 4; id++) begin
+    fork
+      automatic int fork_id = id;
+      if (VARIANT == 0) host_random_worker(fork_id, base, base + lines * LINE_BYTES, 60);
+      else agent_random_worker(fork_id, 150);
+    join_none
+  end
+  wait fork;
+  quiesce();
+
+  // Final values: SM read-back, host read-back, and in I the host memory
+  // itself, which write-through keeps current
+  read_back();
+  quiesce();
+  if (VARIANT == 0) begin
+    host_read_lines(9, rand_lines);
+    $display("host: %0d bursts, %0d bytes written, %0d bytes read and checked",
+             u_host.host_txn_count, u_host.host_bytes_written, u_host.host_bytes_read);
+  end else begin
+    void'(check_image(base, lines * LINE_BYTES, 1, "host memory after traffic"));
+    $display("system port: %0d ReadOnce, %0d WriteUnique", sys_reads_once, sys_writes_unique);
+  end
+endtask
+
+// ===========================================================================
+// Message passing between the host and the SMs at system scope
+// ===========================================================================
+task automatic host_mp_host_to_gpu(int inst, int sm, int warp, scope_e scope);
+  longint       x;
+  longint       y;
+  byte unsigned flag;
+  byte unsigned data;
+  string        outcome;
+  x = alloc_lines(1) + $urandom_range(LINE_BYTES - 1);
+  y = alloc_lines(1) + $urandom_range(LINE_BYTES - 1);
+  if (VARIANT != 0) begin
+    hc_line[line_base(PA_W'(x))] = 1;
+    hc_line[line_base(PA_W'(y))] = 1;
+  end
+  fork
+    begin
+      wait_cycles($urandom_range(40));
+      if (VARIANT == 0) begin
+        host_write_byte(inst, x, new_value(x));
+        host_fence(inst, FENCE_REL);
+        host_write_byte(inst, y, new_value(y));
+      end else begin
+        agent_write_byte(inst, x, new_value(x));
+        wait_cycles($urandom_range(4));
+        host_fence(inst, FENCE_REL);
+        agent_write_byte(inst, y, new_value(y));
+      end
+    end
+    begin
+      warm(sm, warp, x);
+      wait_cycles($urandom_range(80));
+      load_byte(sm, warp, y, scope, flag);
+      fence(sm, warp, scope, FENCE_ACQ);
+      load_byte(sm, warp, x, scope, data);
+    end
+  join
+  outcome = $sformatf("%0d%0d", flag == new_value(y), data == new_value(x));
+  record($sformatf("host-to-sm mp %s", scope_text(scope)), outcome,
+         outcome == "10" && scope == SCOPE_SYS);
+endtask
+
+task automatic host_mp_gpu_to_host(int inst, int sm, int warp, scope_e scope);
+  longint       x;
+  longint       y;
+  byte unsigned flag;
+  byte unsigned data;
+  string        outcome;
+  x = alloc_lines(1) + $urandom_range(LINE_BYTES - 1);
+  y = alloc_lines(1) + $urandom_range(LINE_BYTES - 1);
+  if (VARIANT != 0) begin
+    hc_line[line_base(PA_W'(x))] = 1;
+    hc_line[line_base(PA_W'(y))] = 1;
+  end
+  fork
+    begin
+      wait_cycles($urandom_range(40));
+      store_byte(sm, warp, x, new_value(x), scope);
+      fence(sm, warp, scope, FENCE_REL);
+      store_byte(sm, warp, y, new_value(y), scope);
+    end
+    begin
+      wait_cycles($urandom_range(120));
+      if (VARIANT == 0) begin
+        host_read_byte_d(inst, y, flag);
+        host_fence(inst, FENCE_ACQ);
+        host_read_byte_d(inst, x, data);
+      end else begin
+        agent_read_byte(inst, y, flag);
+        host_fence(inst, FENCE_ACQ);
+        wait_cycles($urandom_range(4));
+        agent_read_byte(inst, x, data);
+      end
+    end
+  join
+  outcome = $sformatf("%0d%0d", flag == new_value(y), data == new_value(x));
+  record($sformatf("sm-to-host mp %s", scope_text(scope)), outcome,
+         outcome == "10" && scope == SCOPE_SYS);
+endtask
+
+// Three instances per direction run side by side, one per SM scope, with
+// background SM traffic on other lines
+task automatic test_host_mp(int rounds);
+  longint background;
+  background = alloc_lines(8);
+  rand_lines.delete();
+  for (int k = 0; k < 8; k++) rand_lines.push_back(background + k * LINE_BYTES);
+  for (int round = 0; round < rounds; round++) begin
+    for (int inst = 0; inst < 6; inst++) begin
+      fork
+        automatic int fork_inst = inst;
+        automatic int fork_sm = (round + inst) % NUM_SM;
+        automatic scope_e fork_scope = scope_e'(inst % 3);
+        if (fork_inst < 3) host_mp_host_to_gpu(fork_inst, fork_sm, 10 + fork_inst, fork_scope);
+        else host_mp_gpu_to_host(fork_inst, fork_sm, 10 + fork_inst, fork_scope);
+      join_none
+    end
+    fork
+      random_worker(round % NUM_SM, 40, 6, 2, 0);
+    join_none
+    wait fork;
+  end
+  quiesce();
+  print_litmus();
+endtask
+
+// ===========================================================================
+// Host write to a line with partial dirty bytes in L2 (D)
+// ===========================================================================
+task automatic test_host_partial();
+  for (int round = 0; round < 24; round++) begin
+    longint                line;
+    logic [LINE_BYTES-1:0] sm_mask;
+    logic [    LINE_W-1:0] sm_data;
+    logic [    LINE_W-1:0] rdata;
+    host_txn               txn;
+    line    = alloc_lines(1);
+    sm_mask = random_byte_mask();
+    sm_data = random_line();
+
+    // Partial dirty bytes in L2, no fill
+    store(round % NUM_SM, 0, line, sm_mask, sm_data, SCOPE_GPU);
+
+    // Host write over part of them, any burst, with its B awaited or not
+    txn = random_host_txn(1, round % 8, line, line + LINE_BYTES);
+    if (round % 2 == 0) host_run(txn);
+    else void'(u_host.issue(txn));
+    if (round % 3 == 0) store(round % NUM_SM, 0, line, random_byte_mask(), random_line(), SCOPE_GPU);
+    host_quiesce();
+
+    // Both sides read the merged line
+    load((round + 1) % NUM_SM, 1, line, 4'hf, SCOPE_GPU, rdata);
+    host_read_lines(9, '{line});
+
+    // A later eviction writes back exactly the merged bytes
+    if (round % 4 == 3) begin
+      test_evict_set(line);
+      void'(check_image(line, LINE_BYTES, 0, "line after host merge and eviction"));
+    end
+  end
+  quiesce();
+endtask
+
+// Loads 20 lines of the same set and slice from far memory, so the line
+// leaves its 16 ways
+task automatic test_evict_set(longint line);
+  logic [LINE_W-1:0] rdata;
+  longint            stride;
+  longint            other;
+  int                found;
+  stride = longint'(SLICE_SETS) * LINE_BYTES;
+  other  = line + (longint'(1) << 34);
+  found  = 0;
+  while (found < 20) begin
+    other += stride;
+    if (slice_of_line(other, NUM_SLICE) != slice_of_line(line, NUM_SLICE)) continue;
+    load(0, 2, other, 4'hf, SCOPE_GPU, rdata);
+    found++;
+  end
+endtask
+
+// ===========================================================================
+// Error responses
+// ===========================================================================
+task automatic test_host_err();
+  longint              base;
+  logic   [LINE_W-1:0] rdata;
+  int                  id;
+  base = alloc_lines(8);
+  if (VARIANT == 0) begin
+    err_ranges.push_back('{base: base, limit: base + 2 * LINE_BYTES, resp: AXI_RESP_SLVERR});
+    err_ranges.push_back('{base: base + 2 * LINE_BYTES, limit: base + 4 * LINE_BYTES,
+                         resp: AXI_RESP_DECERR});
+
+    // A host read of a line whose memory read fails answers SLVERR
+    for (int k = 0; k < 4; k++) begin
+      host_txn txn;
+      txn = new_host_txn(0, k, base + k * LINE_BYTES, 3, 3'd5, AXI_BURST_INCR);
+      host_run(txn);
+      if (txn.resp.size() == 0 || txn.resp[0] != AXI_RESP_SLVERR)
+        tb_error($sformatf("host read of a failing line 0x%010x answered %0d", txn.addr,
+                           txn.resp.size() ? txn.resp[0] : 2'bxx));
+    end
+
+    // Exclusive accesses answer OKAY, and good lines still work
+    begin
+      host_txn txn;
+      txn = random_host_txn(1, 5, base + 4 * LINE_BYTES, base + 6 * LINE_BYTES);
+      txn.lock = 1;
+      host_run(txn);
+      txn = new_host_txn(0, 5, base + 4 * LINE_BYTES, 3, 3'd5, AXI_BURST_INCR);
+      txn.lock = 1;
+      host_run(txn);
+    end
+    load(0, 0, base + 4 * LINE_BYTES, 4'hf, SCOPE_GPU, rdata);
+  end else begin
+    for (int k = 0; k < 8; k++) hc_line[base+k*LINE_BYTES] = 1;
+    host_err_ranges.push_back('{base: base, limit: base + 2 * LINE_BYTES,
+                              resp: AXI_RESP_SLVERR});
+    host_err_ranges.push_back('{base: base + 2 * LINE_BYTES, limit: base + 4 * LINE_BYTES,
+                              resp: AXI_RESP_DECERR});
+    err_ranges.push_back('{base: base, limit: base + 4 * LINE_BYTES, resp: AXI_RESP_OKAY});
+
+    // ReadOnce errors answer ERR_DATA and leave nothing installed
+    for (int k = 0; k < 4; k++) begin
+      run_op(0, load_req(0, base + k * LINE_BYTES, 4'hf, SCOPE_SYS), id);
+      if (ops[id].rsp.err != ERR_DATA)
+        tb_error($sformatf("hc load of a failing host line answered err %0d", ops[id].rsp.err));
+      run_op(1 % NUM_SM, atomic_req(1, base + k * LINE_BYTES + 8, AMO_ADD, 1, 1, 0, SCOPE_SYS),
+             id);
+      if (ops[id].rsp.err != ERR_DATA)
+        tb_error($sformatf("hc atomic on a failing host line answered err %0d", ops[id].rsp.err));
+    end
+  end
+  quiesce();
+  begin
+    logic [APB_DATA_W-1:0] status;
+    u_apb.read(REG_IRQ_STATUS, status);
+    $display("IRQ_STATUS after the host errors: %08x", status);
+  end
+endtask
+
+// ===========================================================================
+// Variant I: SYS acquire racing a host-coherent fill
+// ===========================================================================
+// The host writes the line while an SM's ReadOnce of it is in flight, and
+// a SYS acquire arrives at a swept offset; loads after the acquire must
+// see the host write, which the model requires
+task automatic test_sys_acq_fill();
+  for (int round = 0; round < 40; round++) begin
+    longint       addr;
+    int           sm;
+    int           load_id;
+    byte unsigned value;
+    addr = alloc_lines(1) + $urandom_range(LINE_BYTES - 1);
+    hc_line[line_base(PA_W'(addr))] = 1;
+    sm = round % NUM_SM;
+    host_lat_min = 150;
+    host_lat_max = 300;
+    load_id = push_req(sm, load_req(0, addr, 4'hf, SCOPE_SYS));
+    wait_cycles(2 + round * 5 % 200);
+    agent_write_byte(0, addr, 8'(round + 1));
+    wait_cycles(round % 3);
+    fence(sm, 1, SCOPE_SYS, FENCE_ACQ);
+    load_byte(sm, 1, addr, SCOPE_SYS, value);
+    load_byte((sm + 1) % NUM_SM, 2, addr, SCOPE_CTA, value);
+    wait_done(load_id);
+    if (value != 8'(round + 1) && ops[load_id].done)
+      $display("round %0d: CTA load of another SM read %02x (allowed)", round, value);
+  end
+  host_lat_min = 40;
+  host_lat_max = 200;
+  quiesce();
+endtask
+
+// ===========================================================================
+// Variant I: AXI5 atomics on host-coherent words under host contention
+// ===========================================================================
+typedef struct {
+  amo_op_e     op;
+  logic [31:0] old_value;
+  logic [31:0] operand;
+  logic [31:0] new_value;
+} fp_vector_t;
+
+fp_vector_t fp_vectors[$];
+
+task automatic load_fp_vectors();
+  int    file;
+  string line;
+  file = $fopen("dv/tests/cases/amo_fp_vectors.txt", "r");
+  if (file == 0) begin
+    tb_error("dv/tests/cases/amo_fp_vectors.txt not found");
+    return;
+  end
+  while (!$feof(file)) begin
+    string       name;
+    fp_vector_t  vector;
+    int          count;
+    void'($fgets(line, file));
+    if (line.len() < 4 || line.substr(0, 0) == "#") continue;
+    name  = "";
+    count = $sscanf(line, "%s %h %h %h", name, vector.old_value, vector.operand, vector.new_value);
+    if (count != 4) continue;
+    vector.op = (name == "FADD32") ? AMO_FADD32 : AMO_FADD16X2;
+    fp_vectors.push_back(vector);
+  end
+  $fclose(file);
+endtask
+
+bit agent_stop;
+
+task automatic agent_hammer(int thread, longint line);
+  while (!agent_stop) begin
+    logic [63:0] old_value;
+    agent_rmw(thread, line + 64 + 8 * $urandom_range(7), 8, 0, 64'($urandom()), old_value);
+    wait_cycles($urandom_range(12, 1));
+  end
+endtask
+
+task automatic test_sys_atomic();
+  longint      base;
+  int          id;
+  logic [63:0] expect_word;
+  logic [63:0] operand;
+  logic [63:0] compare;
+  int          vector_fails;
+  base = alloc_lines(4);
+  for (int k = 0; k < 4; k++) hc_line[base+k*LINE_BYTES] = 1;
+  check_f32_add();
+
+  // Every integer op at both widths, step by step, while the host agent
+  // updates other words of the same lines
+  agent_stop = 0;
+  fork
+    agent_hammer(3, base);
+  join_none
+  for (int width = 0; width < 2; width++) begin
+    longint addr;
+    addr = base + 8 * width;
+    expect_word = 0;
+    for (int k = 0; k < (width ? 8 : 4); k++) expect_word[k*8+:8] = mem_default(addr + k);
+    for (int step = 0; step < 40; step++) begin
+      amo_op_e op;
+      op      = amo_op_e'(step % (int'(AMO_CAS) + 1));
+      operand = {$urandom(), $urandom()};
+      compare = ($urandom_range(1) == 1) ? expect_word : {$urandom(), $urandom()};
+      run_op(step % NUM_SM, atomic_req(0, addr, op, width == 1, operand, compare, SCOPE_SYS), id);
+      if (ops[id].rsp.err == ERR_NONE && ops[id].rsp.data[63:0] != expect_word)
+        tb_error($sformatf("hc %s (%0d-bit) returned %016x, expected %016x", op.name(),
+                           width ? 64 : 32, ops[id].rsp.data[63:0], expect_word));
+      expect_word = amo_apply(op, width == 1, expect_word, operand, compare);
+    end
+  end
+
+  // fp32 and fp16x2 add against the softfloat vectors, one word each
+  load_fp_vectors();
+  vector_fails = 0;
+  foreach (fp_vectors[v]) begin
+    longint addr;
+    // The special cases lead the file; a sample of the random ones follows
+    if (v >= 16 && v % 8 != 0) continue;
+    addr = base + LINE_BYTES + 4 * (v % 16);
+    run_op(v % NUM_SM, atomic_req(1, addr, AMO_EXCH, 0, {32'd0, fp_vectors[v].old_value}, 0,
+                                  SCOPE_SYS), id);
+    run_op(v % NUM_SM, atomic_req(1, addr, fp_vectors[v].op, 0, {32'd0, fp_vectors[v].operand}, 0,
+                                  SCOPE_SYS), id);
+    if (ops[id].rsp.data[31:0] != fp_vectors[v].old_value) vector_fails++;
+    run_op(v % NUM_SM, atomic_req(1, addr, AMO_OR, 0, 0, 0, SCOPE_SYS), id);
+    if (ops[id].rsp.data[31:0] != fp_vectors[v].new_value) begin
+      if (vector_fails++ == 0)
+        tb_error($sformatf("%s %08x + %08x left %08x, softfloat gives %08x",
+                           fp_vectors[v].op.name(), fp_vectors[v].old_value,
+                           fp_vectors[v].operand, ops[id].rsp.data[31:0],
+                           fp_vectors[v].new_value));
+    end
+  end
+  $display("fp vectors: %0d run, %0d wrong", fp_vectors.size(), vector_fails);
+  agent_stop = 1;
+  wait fork;
+
+  // Integer and fp32 add chains on one word shared with the host agent
+  test_shared_chain(base + 2 * LINE_BYTES, 0);
+  test_shared_chain(base + 3 * LINE_BYTES + 4, 1);
+  quiesce();
+  foreach (sys_atomics_done[name]) $display("  system port %-20s %0d", name, sys_atomics_done[name]);
+endtask
+
+// SM adds and host agent adds to one word; the old values must chain into
+// one order that covers every add exactly once
+typedef struct {
+  logic [63:0] old_value;
+  logic [63:0] operand;
+  bit          from_host;
+} chain_link_t;
+
+chain_link_t chain_links[$];
+
+task automatic test_shared_chain(longint addr, bit fp);
+  int          ids[$];
+  logic [63:0] start;
+  logic [63:0] value;
+  int          id;
+  int          bytes;
+  bytes = fp ? 4 : 8;
+  chain_links.delete();
+  if (fp) begin
+    run_op(0, atomic_req(0, addr, AMO_EXCH, 0, {32'd0, 32'h3f80_0000}, 0, SCOPE_SYS), id);
+    start = {32'd0, 32'h3f80_0000};
+  end else begin
+    start = 0;
+    for (int k = 0; k < 8; k++) start[k*8+:8] = mem_default(addr + k);
+  end
+  agent_stop = 0;
+  fork
+    begin
+      for (int k = 0; k < 24; k++) begin
+        logic [63:0] old_value;
+        logic [63:0] operand;
+        // Powers of two keep fp sums exact and distinct
+        operand = fp ? {32'd0, 1'b0, 8'(127 + $urandom_range(6)), 23'd0} : 64'(k * 2 + 1) << 32;
+        if (VARIANT != 0) begin
+          agent_rmw(7, addr, bytes, fp, operand, old_value);
+          chain_links.push_back('{old_value: old_value, operand: operand, from_host: 1});
+        end
+        wait_cycles($urandom_range(40, 5));
+      end
+    end
+  join_none
+  for (int round = 0; round < 6; round++) begin
+    for (int sm = 0; sm < NUM_SM; sm++) begin
+      for (int warp = 0; warp < 2; warp++) begin
+        logic [63:0] operand;
+        operand = fp ? {32'd0, 1'b0, 8'(120 + $urandom_range(6)), 23'd0} :
+            64'(ids.size() * 2 + 1) << 8;
+        ids.push_back(push_req(sm, atomic_req(8 + warp, addr, fp ? AMO_FADD32 : AMO_ADD, !fp,
+                                              operand, 0, SCOPE_SYS)));
+      end
+    end
+  end
+  foreach (ids[k]) wait_done(ids[k]);
+  wait fork;
+  foreach (ids[k])
+    chain_links.push_back('{old_value: fp ? {32'd0, ops[ids[k]].rsp.data[31:0]} :
+                                            ops[ids[k]].rsp.data[63:0],
+                            operand: ops[ids[k]].req.amo_operand, from_host: 0});
+  value = start;
+  while (chain_links.size() != 0) begin
+    int found;
+    found = -1;
+    foreach (chain_links[k]) begin
+      if (chain_links[k].old_value == value) begin
+        found = k;
+        break;
+      end
+    end
+    if (found < 0) begin
+      tb_error($sformatf("%s add chain with the host broken at %016x, %0d adds left",
+                         fp ? "fp32" : "integer", value, chain_links.size()));
+      return;
+    end
+    value = fp ? {32'd0, f32_add(value[31:0], chain_links[found].operand[31:0])} :
+        value + chain_links[found].operand;
+    chain_links.delete(found);
+  end
+  run_op(0, atomic_req(0, addr, AMO_OR, !fp, 0, 0, SCOPE_SYS), id);
+  if ((fp ? {32'd0, ops[id].rsp.data[31:0]} : ops[id].rsp.data[63:0]) != value)
+    tb_error($sformatf("shared %s chain left %016x, expected %016x", fp ? "fp32" : "integer",
+                       ops[id].rsp.data[63:0], value));
+  $display("%s add chain: %0d SM adds and the host's chained to %016x", fp ? "fp32" : "integer",
+           ids.size(), value);
+endtask
+
+// f32_add of the testbench agrees with softfloat on every fp32 vector
+task automatic check_f32_add();
+  int wrong;
+  wrong = 0;
+  load_fp_vectors();
+  foreach (fp_vectors[v]) begin
+    if (fp_vectors[v].op != AMO_FADD32) continue;
+    if (fp_vectors[v].new_value[30:23] == 8'hff && fp_vectors[v].new_value[22:0] != 0) continue;
+    if (f32_add(fp_vectors[v].old_value, fp_vectors[v].operand) != fp_vectors[v].new_value)
+      wrong++;
+  end
+  if (wrong != 0) tb_error($sformatf("testbench fp32 add disagrees with %0d softfloat vectors", wrong));
+endtask
+
+// ===========================================================================
+// Reset in mid host traffic, then host and SM accesses in the first cycle
+// ===========================================================================
+task automatic test_host_reset();
+  longint  base;
+  int      handle;
+  int      first_sm;
+  longint  reset_end;
+  base = alloc_lines(8);
+  rand_lines.delete();
+  for (int k = 0; k < 8; k++) begin
+    rand_lines.push_back(base + k * LINE_BYTES);
+    if (VARIANT != 0) hc_line[base+k*LINE_BYTES] = 1;
+  end
+  host_stop = 0;
+  for (int sm = 0; sm < NUM_SM; sm++) begin
+    fork
+      automatic int fork_sm = sm;
+      random_worker(fork_sm, 0, 1000, 4, 0);
+    join_none
+  end
+  for (int id = 0; id < 2; id++) begin
+    fork
+      automatic int fork_id = id;
+      if (VARIANT == 0) host_random_worker(fork_id, base, base + 8 * LINE_BYTES, 1000);
+      else agent_random_worker(fork_id, 1000);
+    join_none
+  end
+  wait_cycles(600 + $urandom_range(400));
+  rst_n <= 1'b0;
+  wait_cycles(2);
+  host_stop = 1;
+  disable fork;
+  wait_cycles(8);
+  for (int sm = 0; sm < NUM_SM; sm++) drop_all(sm);
+  u_host.drop_all_txns();
+
+  // Fresh lines: dirty data of the old ones went with the reset
+  base = alloc_lines(8);
+  rand_lines.delete();
+  for (int k = 0; k < 8; k++) begin
+    rand_lines.push_back(base + k * LINE_BYTES);
+    if (VARIANT != 0) hc_line[base+k*LINE_BYTES] = 1;
+  end
+  first_sm = push_req(0, load_req(1, base, 4'hf, SCOPE_SYS));
+  handle = -1;
+  if (VARIANT == 0) handle = u_host.issue(new_host_txn(0, 3, base + LINE_BYTES, 3, 3'd5,
+                                                      AXI_BURST_INCR));
+  @(negedge clk);
+  rst_n <= 1'b1;
+  reset_end = cycle;
+  wait_done(first_sm);
+  if (handle >= 0) begin
+    wait_host(handle);
+    $display("host read presented from the first cycle after reset: accepted %0d cycles later",
+             u_host.txns[handle].t_accept - reset_end);
+  end
+  $display("sm0 load presented from the first cycle after reset: accepted %0d cycles later",
+           ops[first_sm].t_accept - reset_end);
+  host_stop = 0;
+  for (int sm = 0; sm < NUM_SM; sm++) begin
+    fork
+      automatic int fork_sm = sm;
+      random_worker(fork_sm, 2, 100, 4, 5);
+    join_none
+  end
+  fork
+    if (VARIANT == 0) host_random_worker(4, base, base + 8 * LINE_BYTES, 40);
+    else agent_random_worker(4, 100);
+  join_none
+  wait fork;
+  quiesce();
+  read_back();
+  quiesce();
+endtask
