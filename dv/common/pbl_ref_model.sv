@@ -13,6 +13,7 @@ package pbl_ref_model;
   typedef struct {
     int                    gid;
     int                    sm;
+    longint                base;
     longint                t_accept;
     longint                t_ack;
     logic [LINE_BYTES-1:0] mask;
@@ -45,6 +46,7 @@ package pbl_ref_model;
   int warp_last_rel[int];
   longint warp_fence_accept[int];
   longint warp_sys_acq[int];
+  longint warp_rel_cover[int];
 
   longint rel_vc[int][int];
   bit rel_seen[int][int];
@@ -94,8 +96,12 @@ package pbl_ref_model;
   // In variant I the L2 keeps host-coherent lines without snooping, so a
   // host write reaches an SM load only through a SYS acquire accepted after
   // it; in D the host writes through L2 like any agent
+  // A host read must see an SM's write only once a GPU or SYS release of
+  // the writing warp has completed after it
   function automatic bit ack_visible(write_t wr, int gid, int sm, scope_e scope, longint now);
     if (wr.t_ack >= now) return 0;
+    if (sm == HOST_SM && wr.sm != HOST_SM)
+      return warp_rel_cover.exists(wr.gid) && wr.t_accept < warp_rel_cover[wr.gid];
     if (variant_i && wr.sm == HOST_SM && sm != HOST_SM)
       return warp_sys_acq.exists(gid) && wr.t_ack < warp_sys_acq[gid];
     return scope != SCOPE_CTA || wr.sm == sm;
@@ -190,7 +196,7 @@ package pbl_ref_model;
     int widx;
     int release_idx;
     release_idx = warp_last_rel.exists(gid) ? warp_last_rel[gid] : -1;
-    writes.push_back('{gid: gid, sm: sm, t_accept: t_accept, t_ack: NEVER, mask: mask,
+    writes.push_back('{gid: gid, sm: sm, base: base, t_accept: t_accept, t_ack: NEVER, mask: mask,
                      data: data, release_idx: release_idx, value_open: value_open});
     widx = writes.size() - 1;
     for (int i = 0; i < LINE_BYTES; i++) begin
@@ -370,6 +376,7 @@ package pbl_ref_model;
     if (warp_seen.exists(gid)) rel_seen[r] = warp_seen[gid];
     rel_scope[r]       = scope;
     rel_sm[r]          = sm;
+    if (scope != SCOPE_CTA) warp_rel_cover[gid] = warp_fence_accept[gid];
     warp_last_rel[gid] = r;
   endfunction
 
@@ -388,6 +395,20 @@ package pbl_ref_model;
       end
       if (rel_seen.exists(r)) begin
         foreach (rel_seen[r][w]) note_seen(gid, w);
+      end
+    end
+  endfunction
+
+  function automatic void drop_write(int widx);
+    for (int i = 0; i < LINE_BYTES; i++) begin
+      longint addr;
+      if (!writes[widx].mask[i]) continue;
+      addr = writes[widx].base + i;
+      foreach (byte_hist[addr][k]) begin
+        if (byte_hist[addr][k] == widx) begin
+          byte_hist[addr].delete(k);
+          break;
+        end
       end
     end
   endfunction
@@ -426,6 +447,13 @@ package pbl_ref_model;
       return;
     end
     if (rsp.err == ERR_DATA) begin
+      // A write-through that the host answered with an error wrote nothing
+      if (req.op == SM_STORE && req.hc && variant_i &&
+          host_resp_of(line_base(req.addr)) != AXI_RESP_OKAY) begin
+        drop_write(store_write[id]);
+        store_write.delete(id);
+        return;
+      end
       if (!((req.op == SM_LOAD || req.op == SM_ATOMIC) && line_has_error(line_base(req.addr))))
         tb_error(
             $sformatf(

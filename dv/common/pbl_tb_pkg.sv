@@ -92,7 +92,7 @@ package pbl_tb_pkg;
   endfunction
 
   function automatic bit line_has_error(longint line_base);
-    return mem_resp_of(line_base) != AXI_RESP_OKAY;
+    return mem_resp_of(line_base) != AXI_RESP_OKAY || host_resp_of(line_base) != AXI_RESP_OKAY;
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -444,18 +444,32 @@ task automatic test_host_err();
                               resp: AXI_RESP_SLVERR});
     host_err_ranges.push_back('{base: base + 2 * LINE_BYTES, limit: base + 4 * LINE_BYTES,
                               resp: AXI_RESP_DECERR});
-    err_ranges.push_back('{base: base, limit: base + 4 * LINE_BYTES, resp: AXI_RESP_OKAY});
 
     // ReadOnce errors answer ERR_DATA and leave nothing installed
-    for (int k = 0; k < 4; k++) begin
+    for (int k = 0; k < 8; k++) begin
       run_op(0, load_req(0, base + k * LINE_BYTES, 4'hf, SCOPE_SYS), id);
       if (ops[id].rsp.err != ERR_DATA)
         tb_error($sformatf("hc load of a failing host line answered err %0d", ops[id].rsp.err));
-      run_op(1 % NUM_SM, atomic_req(1, base + k * LINE_BYTES + 8, AMO_ADD, 1, 1, 0, SCOPE_SYS),
-             id);
+      run_op(1 % NUM_SM, atomic_req(1, base + k % 4 * LINE_BYTES + 8, AMO_ADD, 1, 1, 0,
+                                    SCOPE_SYS), id);
       if (ops[id].rsp.err != ERR_DATA)
         tb_error($sformatf("hc atomic on a failing host line answered err %0d", ops[id].rsp.err));
     end
+
+    // A write-through answered with an error returns ERR_DATA and logs a
+    // memory write error
+    u_apb.write(REG_MEM_INFO, 32'h0);
+    u_apb.write(REG_IRQ_STATUS, 32'hf);
+    run_op(0, store_req(2, base + LINE_BYTES, random_byte_mask(), random_line(), SCOPE_SYS), id);
+    if (ops[id].rsp.err != ERR_DATA)
+      tb_error($sformatf("hc store answered with a B error returned err %0d", ops[id].rsp.err));
+    expect_reg(REG_IRQ_STATUS, 32'h8, 32'h8);
+    expect_reg(REG_MEM_INFO, 32'h3, 32'h3);
+
+    // Lines outside the error ranges still work
+    load(0, 0, base + 5 * LINE_BYTES, 4'hf, SCOPE_SYS, rdata);
+    store(0, 0, base + 6 * LINE_BYTES, '1, random_line(), SCOPE_SYS);
+    load(1 % NUM_SM, 0, base + 6 * LINE_BYTES, 4'hf, SCOPE_SYS, rdata);
   end
   quiesce();
   begin

@@ -6,37 +6,57 @@
 // ===========================================================================
 // Sequencer and maintenance registers
 // ===========================================================================
+localparam logic [APB_ADDR_W-1:0] REG_COMMIT = 12'h00c;
 localparam logic [APB_ADDR_W-1:0] REG_HOST_PART = 12'h020;
 localparam logic [APB_ADDR_W-1:0] REG_SM_PART0 = 12'h028;
-localparam logic [APB_ADDR_W-1:0] REG_COMMIT = 12'h00c;
-localparam logic [APB_ADDR_W-1:0] REG_MAINT_CMD = 12'h0c0;
-localparam logic [APB_ADDR_W-1:0] REG_MAINT_LO = 12'h0c8;
-localparam logic [APB_ADDR_W-1:0] REG_MAINT_HI = 12'h0d0;
-localparam logic [APB_ADDR_W-1:0] REG_MAINT_STATUS = 12'h0c4;
+localparam logic [APB_ADDR_W-1:0] REG_CARVEOUT0 = 12'h030;
+localparam logic [APB_ADDR_W-1:0] REG_MAINT_LO = 12'h0c0;
+localparam logic [APB_ADDR_W-1:0] REG_MAINT_HI = 12'h0c8;
+localparam logic [APB_ADDR_W-1:0] REG_MAINT_CMD = 12'h0d0;
+localparam logic [APB_ADDR_W-1:0] LIVE_OFFSET = 12'h400;
 localparam int STATUS_BUSY_BIT = 1;
-localparam int STATUS_CODE_LSB = 4;
+localparam int STATUS_STEP_LSB = 4;
+localparam int STATUS_CODE_LSB = 8;
 localparam int STATUS_CODE_W = 4;
-localparam int MAINT_BUSY_BIT = 0;
+localparam int IRQ_COMMIT_DONE = 4;
+localparam int IRQ_MAINT_DONE = 5;
+localparam int IRQ_REJECT = 6;
+
+// Outcome codes of COMMIT and MAINT_CMD
 localparam int COMMIT_OK = 0;
-localparam int COMMIT_ERR_OVERLAP = 1;
-localparam int COMMIT_ERR_EMPTY = 2;
-localparam int COMMIT_ERR_QUOTA = 3;
-localparam int COMMIT_ERR_SLICE = 4;
-localparam int COMMIT_ERR_CARVE = 5;
-localparam int COMMIT_ERR_BUSY = 6;
-localparam int NUM_ILLEGAL = 4;
+localparam int COMMIT_BUSY = 1;
+localparam int WAY_OVERLAP = 2;
+localparam int EMPTY_MASK = 3;
+localparam int QUOTA_RANGE = 4;
+localparam int QUOTA_ZERO = 5;
+localparam int BUCKET_SLICE = 6;
+localparam int CARVEOUT_CODE = 7;
+localparam int MAINT_BUSY = 8;
+localparam int MAINT_SEL = 9;
+
+// Shadow-set faults, each with the code a commit must answer
+localparam int NUM_ILLEGAL = 8;
 
 function automatic logic [APB_DATA_W-1:0] maint_cmd_word(maint_sel_e sel, maint_act_e act,
                                                          int part);
-  return {20'd0, 3'(part), 4'd0, 1'(act), 3'(sel), 1'b1};
+  logic [APB_DATA_W-1:0] word;
+  word        = '0;
+  word[2:0]   = 3'(sel);
+  word[4]     = 1'(act);
+  word[10:8]  = 3'(part);
+  return word;
 endfunction
 
 function automatic string illegal_name(int kind);
   case (kind)
-    0: return "overlapping way masks";
-    1: return "empty mask for a partition with an SM";
-    2: return "quota over 96";
-    default: return "bucket to a missing slice";
+    0: return "way in two masks";
+    1: return "empty mask of a partition with an SM";
+    2: return "quota of 97";
+    3: return "quota 0 of a partition with an SM";
+    4: return "bucket to a missing slice";
+    5: return "carveout code 4";
+    6: return "empty mask of the host partition";
+    default: return "overlap and quota of 97 together";
   endcase
 endfunction
 
@@ -44,20 +64,41 @@ endfunction
 function automatic int make_illegal(int kind);
   case (kind)
     0: begin
-      cfg_way_mask[1] = cfg_way_mask[1] | 'h0001;
-      return COMMIT_ERR_OVERLAP;
+      cfg_way_mask[1] |= 'h0001;
+      return WAY_OVERLAP;
     end
     1: begin
       cfg_way_mask[1] = 0;
-      return COMMIT_ERR_EMPTY;
+      return EMPTY_MASK;
     end
     2: begin
-      cfg_quota[1] = 97;
-      return COMMIT_ERR_QUOTA;
+      cfg_quota[$urandom_range(NUM_PART-1)] = 97;
+      return QUOTA_RANGE;
+    end
+    3: begin
+      cfg_quota[1] = 0;
+      return QUOTA_ZERO;
+    end
+    4: begin
+      // Every slice exists in the full build, so a slice number past the
+      // build needs a reduced one
+      if (NUM_SLICE == MAX_SLICE) return COMMIT_OK;
+      cfg_bucket[$urandom_range(NUM_BUCKET-1)] = NUM_SLICE + $urandom_range(MAX_SLICE - 1 - NUM_SLICE);
+      return BUCKET_SLICE;
+    end
+    5: begin
+      cfg_carve[$urandom_range(NUM_SM-1)] = 4 + $urandom_range(11);
+      return CARVEOUT_CODE;
+    end
+    6: begin
+      // Partition 7 owns no SM; only the host makes its empty mask illegal
+      cfg_host_part = 7;
+      return VARIANT == 0 ? EMPTY_MASK : COMMIT_OK;
     end
     default: begin
-      cfg_bucket[$urandom_range(NUM_BUCKET-1)] = NUM_SLICE + $urandom_range(15 - NUM_SLICE);
-      return COMMIT_ERR_SLICE;
+      cfg_way_mask[0] |= 'h0100;
+      cfg_quota[1] = 97;
+      return WAY_OVERLAP;
     end
   endcase
 endfunction
@@ -128,9 +169,11 @@ endfunction
 task automatic cfg_write_shadow();
   logic [APB_DATA_W-1:0] word;
   u_apb.write(REG_HOST_PART, APB_DATA_W'(cfg_host_part));
-  word = '0;
-  for (int sm = 0; sm < MAX_SM; sm++) word[2*sm+:2] = 2'(cfg_carve[sm]);
-  u_apb.write(REG_CARVEOUT, word);
+  for (int r = 0; r < 2; r++) begin
+    word = '0;
+    for (int k = 0; k < 8; k++) word[4*k+:4] = 4'(cfg_carve[8*r+k]);
+    u_apb.write(REG_CARVEOUT0 + 4 * r, word);
+  end
   for (int r = 0; r < 2; r++) begin
     word = '0;
     for (int k = 0; k < 8; k++) word[4*k+:3] = 3'(cfg_sm_part[8*r+k]);
@@ -198,16 +241,20 @@ task automatic maint_run(maint_sel_e sel, maint_act_e act, int part, longint lo,
                          string what);
   logic [APB_DATA_W-1:0] status;
   longint                start;
-  u_apb.write(REG_MAINT_LO, APB_DATA_W'(lo >> LINE_OFF_W));
-  u_apb.write(REG_MAINT_LO + 4, APB_DATA_W'(lo >> (LINE_OFF_W + 32)));
-  u_apb.write(REG_MAINT_HI, APB_DATA_W'(hi >> LINE_OFF_W));
-  u_apb.write(REG_MAINT_HI + 4, APB_DATA_W'(hi >> (LINE_OFF_W + 32)));
+  u_apb.write(REG_MAINT_LO, APB_DATA_W'(lo & 64'hffff_ff80));
+  u_apb.write(REG_MAINT_LO + 4, APB_DATA_W'((lo >> 32) & 64'hff));
+  u_apb.write(REG_MAINT_HI, APB_DATA_W'(hi & 64'hffff_ff80));
+  u_apb.write(REG_MAINT_HI + 4, APB_DATA_W'((hi >> 32) & 64'hff));
   start = cycle;
   u_apb.write(REG_MAINT_CMD, maint_cmd_word(sel, act, part));
-  do begin
-    u_apb.read(REG_MAINT_STATUS, status);
-  end while (status[MAINT_BUSY_BIT] && cycle - start < 400000);
-  if (status[MAINT_BUSY_BIT]) tb_error($sformatf("maintenance (%s) still busy", what));
+  u_apb.read(REG_STATUS, status);
+  if (status[STATUS_CODE_LSB+:STATUS_CODE_W] != COMMIT_OK) begin
+    tb_error($sformatf("maintenance (%s) rejected with code %0d", what,
+                       status[STATUS_CODE_LSB+:STATUS_CODE_W]));
+    return;
+  end
+  while (status[STATUS_BUSY_BIT] && cycle - start < 400000) u_apb.read(REG_STATUS, status);
+  if (status[STATUS_BUSY_BIT]) tb_error($sformatf("maintenance (%s) still busy", what));
   else $display("[%0d] maintenance %s done in %0d cycles", cycle, what, cycle - start);
 endtask
 
@@ -553,7 +600,28 @@ task automatic test_reconf_hold_full();
   clean_and_compare(lines, "bucket moved with full hold queues");
 endtask
 
-// Illegal commits are rejected whole with their code, and change nothing
+// Illegal commits are rejected whole with their code and change nothing
+task automatic expect_code(int expected, string what);
+  logic [APB_DATA_W-1:0] status;
+  u_apb.read(REG_STATUS, status);
+  if (int'(status[STATUS_CODE_LSB+:STATUS_CODE_W]) != expected)
+    tb_error($sformatf("%s: STATUS.ERROR %0d, expected %0d", what,
+                       status[STATUS_CODE_LSB+:STATUS_CODE_W], expected));
+  else $display("%s: code %0d", what, expected);
+endtask
+
+// The live registers must equal the model's committed configuration
+task automatic check_live(string what);
+  for (int p = 0; p < NUM_PART; p++)
+    expect_reg(REG_WAY_MASK + LIVE_OFFSET + 4 * p, APB_DATA_W'(live_way_mask[p]), 32'hffff);
+  for (int r = 0; r < 8; r++) begin
+    logic [APB_DATA_W-1:0] word;
+    for (int k = 0; k < 8; k++) word[4*k+:4] = 4'(bucket_slice[8*r+k]);
+    expect_reg(REG_BUCKET + LIVE_OFFSET + 4 * r, word);
+  end
+  if (error_count != 0) $display("live registers differ from the model after %s", what);
+endtask
+
 task automatic test_reconf_illegal();
   int     code;
   longint took;
@@ -563,47 +631,61 @@ task automatic test_reconf_illegal();
   cfg_two_partitions();
   lines_per_set(alloc_lines(NUM_SLICE * SLICE_SETS * 2), 1, lines);
   rand_lines = lines[0:15];
+  u_apb.write(REG_IRQ_STATUS, 32'h7f);
   for (int kind = 0; kind < NUM_ILLEGAL; kind++) begin
     int expected;
     cfg_two_partitions_shadow();
     expected = make_illegal(kind);
+    if (expected == COMMIT_OK) continue;
     cfg_write_shadow();
     cfg_commit(code, took);
     if (code != expected)
-      tb_error($sformatf("illegal commit %s answered code %0d, expected %0d", illegal_name(kind),
+      tb_error($sformatf("illegal commit (%s) answered code %0d, expected %0d", illegal_name(kind),
                          code, expected));
-    else $display("illegal commit %s: code %0d", illegal_name(kind), code);
+    else $display("illegal commit (%s): code %0d in %0d cycles", illegal_name(kind), code, took);
+    expect_reg(REG_IRQ_STATUS, 32'h1 << IRQ_REJECT, 32'h1 << IRQ_REJECT);
+    u_apb.write(REG_IRQ_STATUS, 32'h1 << IRQ_REJECT);
+    check_live(illegal_name(kind));
 
-    // The committed configuration still holds: partition 1 SMs still use
-    // their own lines and the bucket table is unchanged
+    // Traffic still runs in the committed configuration
     fork
       random_worker(0, 1, 20, 4, 0);
       random_worker(NUM_SM - 1, 1, 20, 4, 0);
     join
   end
+  cfg_two_partitions_shadow();
+  cfg_write_shadow();
 
-  // A commit while busy: a long shrink, then a second commit at once
+  // Requests while a long shrink runs: COMMIT (code 1), a shadow write
+  // (PSLVERR), MAINT_CMD (code 8); the shrink still completes
   begin
     longint dirty[$];
-    int     second;
     lines_per_set(alloc_lines(NUM_SLICE * SLICE_SETS * 12), 8, dirty);
     sweep(dirty, 0, (NUM_SM + 1) / 2, 1);
-    cfg_two_partitions_shadow();
     cfg_way_mask[0] = 'h000f;
     cfg_write_shadow();
     cfg_commit(code, took, 0);
-    wait_cycles(20);
-    cfg_way_mask[0] = 'h00ff;
-    u_apb.write(REG_WAY_MASK, APB_DATA_W'(cfg_way_mask[0]));
+    wait_cycles(10);
+    expect_code(COMMIT_OK, "shrink accepted");
     u_apb.write(REG_COMMIT, 32'h1);
-    read_commit_code(second);
-    cfg_way_mask[0] = 'h000f;
+    expect_code(COMMIT_BUSY, "COMMIT while a commit runs");
+    u_apb.write(REG_WAY_MASK, 32'h00ff, 1);
+    u_apb.write(REG_MAINT_CMD, maint_cmd_word(MSEL_PART, MACT_CLEAN, 0));
+    expect_code(MAINT_BUSY, "MAINT_CMD while a commit runs");
     cfg_commit_wait(code);
-    if (second != COMMIT_ERR_BUSY && code != COMMIT_ERR_BUSY)
-      tb_error($sformatf("commit while busy answered %0d then %0d, expected %0d", second, code,
-                         COMMIT_ERR_BUSY));
+    cfg_make_live();
+    expect_reg(REG_WAY_MASK, 32'h000f, 32'hffff);
+    check_live("a commit with rejected requests beside it");
     sweep(dirty, 0, (NUM_SM + 1) / 2, 0);
   end
+
+  // MAINT_CMD with SEL 3, and COMMIT while a maintenance command runs
+  u_apb.write(REG_MAINT_CMD, 32'h3);
+  expect_code(MAINT_SEL, "MAINT_CMD with SEL 3");
+  u_apb.write(REG_MAINT_CMD, maint_cmd_word(MSEL_PART, MACT_CLEAN, 0));
+  u_apb.write(REG_COMMIT, 32'h1);
+  expect_code(COMMIT_BUSY, "COMMIT while maintenance runs");
+  cfg_commit_wait(code);
   quiesce();
   read_back();
   quiesce();
