@@ -4,7 +4,8 @@ Poblano-L2 Top-Level Verification Plan
 
 The top-level testbench drives ``pbl_top_d`` and ``pbl_top_i`` through their
 ports alone. Bus-functional models stand at every SM port, at every memory
-port, at the APB port and, in variant I, at the system port. A
+port, at the APB port and at the system port: an AXI4 host master in variant D
+and a coherent host fabric with its own memory in variant I. A
 transaction-level reference model of the scoped memory model judges every
 load and atomic result, and each test adds checks of its own. Expected values
 come from the reference model, from the interface specification or from the
@@ -36,8 +37,21 @@ The files below make up the testbench.
        behind the variant I system port)
    * - ``dv/common/pbl_apb_bfm.sv``
      - APB4 requester with a ``PSLVERR`` check
+   * - ``dv/common/pbl_host_axi_bfm.sv``
+     - Host AXI4 master of variant D: bursts of every type, size and strobe
+       pattern on several IDs, ``RREADY`` and ``BREADY`` backpressure, read
+       checks through the reference model
+   * - ``dv/common/pbl_ace_slave_model.sv``
+     - Coherent host fabric of variant I: ACE5-Lite slave with host memory,
+       latency and backpressure, ReadOnce, WriteUniquePtl and WriteUniqueFull,
+       and the AXI5 atomics computed in the model
    * - ``dv/top/tb.sv``, ``dv/top/pbl_top_tests.svh``
      - Top module, port checks and the test programs
+   * - ``dv/top/pbl_top_host_tests.svh``
+     - System-port tests of both variants and the host agent of variant I
+   * - ``dv/top/pbl_top_reconf_tests.svh``
+     - Commit and maintenance register layer, isolation target,
+       reconfiguration corner cases and random commits
    * - ``dv/top/waivers.vlt``
      - Lint waivers for testbench files, each with its reason
 
@@ -160,6 +174,61 @@ memory. Lost dirty bytes are caught at the end of each random test, where
 every touched line is read back at GPU scope: once traffic has stopped, only
 the last writes are legal.
 
+2.7 Host agent
+--------------
+
+The host is one more agent, at system scope, with its own write records and
+floors. Its threads (one per AXI ID in variant D, or per host-agent thread in
+variant I) never share a warp with an SM. The rules differ from those of an SM
+where the system-port section of the interface specification says so.
+
+.. list-table:: Host agent rules
+   :header-rows: 1
+
+   * - Rule
+     - Variant D
+     - Variant I
+   * - Host write record
+     - Accepted at its ``AW`` handshake, one record per beat, acknowledged at
+       its B
+     - Written to host memory at once, accepted and acknowledged in that cycle
+   * - Known order between two host writes
+     - Only through a B before the other's ``AW``, which is weaker than the
+       ``AW`` order that the port keeps
+     - As D
+   * - Host write that a later SM load must see
+     - Acknowledged before a GPU- or SYS-scope load was accepted
+     - Acknowledged before a SYS-scope acquire of the loading warp was
+       accepted, because L2 keeps host-coherent lines without snooping
+   * - SM write that a later host read must see
+     - Accepted before a GPU- or SYS-scope release of its warp that completed
+       before the read was accepted
+     - As D
+   * - Host write that a later host read must see
+     - Acknowledged before the read's ``AR`` handshake
+     - Written before the read
+   * - Scopes that meet the host
+     - SYS on both sides
+     - As D
+
+A host fence of the test program is applied to the model at once, after the
+thread's earlier accesses have completed. A write-through that the host fabric
+answers with an error is removed from the history, because it wrote nothing.
+
+2.8 Final memory image
+----------------------
+
+Once every write is acknowledged, each byte of memory must hold the value of a
+write that no other write of that byte is known to follow, or its initial
+value if it was never written. The reconfiguration and maintenance tests
+compare the memory image with this set after a clean through the maintenance
+registers, which finds any dirty byte dropped on the way.
+
+Data values never depend on partitions, way masks, quotas, the bucket table or
+carveouts, so the model has no state for them. The testbench follows the
+committed configuration only to place lines (the slice and set of a line) and
+to know which shared-memory ways exist.
+
 3. Models
 =========
 
@@ -194,7 +263,33 @@ must be low from the first edge in reset. Address ranges can answer SLVERR or
 DECERR on reads and writes. Every write beat is logged with its address,
 strobe and data.
 
-3.3 Run settings
+3.3 Host models
+---------------
+
+The variant D host master keeps a queue of bursts per channel and presents
+``AW`` and ``W`` independently, without waiting for ``AWREADY`` before
+``WVALID``. Random bursts are INCR (1 to 16 beats, start anywhere in the first
+beat, inside one 4 KiB page), WRAP (2, 4, 8 or 16 beats, aligned) or FIXED (1 to
+4 beats), of 1 to 32 B beats, with strobes that are full, random, a single
+byte, empty or random across all 32 lanes. Each read beat is checked byte by
+byte against the reference model on the lanes of the transfer. The master
+checks ``BID`` and ``RID`` against outstanding bursts, per-ID order, ``RLAST``,
+that B follows the last W beat, and response hold under backpressure, and it
+times out a burst after 20,000 cycles. Assertions check that its own valid
+signals hold until accepted and that the block holds ``BVALID`` and
+``RVALID`` with their payload until taken.
+
+The variant I fabric model answers ReadOnce from host memory, applies
+WriteUniquePtl and WriteUniqueFull beats as they arrive (a full write must have
+every strobe set, and every byte written must be a value that some agent
+wrote), and performs AtomicLoad (ADD, CLR, EOR, SET, SMAX, SMIN, UMAX, UMIN),
+AtomicSwap and AtomicCompare on host memory when their W beat arrives, checking
+size, alignment and endianness. R beats of different IDs may pass each other,
+and latency is random from 40 to 200 cycles. The host agent writes and reads
+host memory directly and performs read-modify-write adds in one step, as the
+host's own atomics would.
+
+3.4 Run settings
 ----------------
 
 The settings below are plusargs, so one build serves every test.
@@ -224,6 +319,13 @@ The settings below are plusargs, so one build serves every test.
    * - ``+max_cycles=<cycles>``
      - 400000
      - Watchdog of the whole test
+   * - ``+host_stall=<pct>``
+     - 0
+     - Chance per cycle and channel that a host model holds a ready or a
+       valid low (tests that need backpressure set their own)
+   * - ``+litmus_rounds=<n>``
+     - 50
+     - Rounds of each CI litmus test
    * - ``+trace_line=<hex>``, ``+trace_byte=<n>``
      - off, 0
      - Print every request to one line, with byte ``n`` of each load and

@@ -521,7 +521,9 @@ package pbl_ref_model;
         writes[widx].data[first*8+:64] = new_word;
         writes[widx].t_accept = ops[id].t_accept;
         writes[widx].t_ack = cycle;
-        writes[widx].value_open = 0;
+
+        // fp16x2 sums are left to the atomic tests, so any value stays legal
+        writes[widx].value_open = req.amo_op == AMO_FADD16X2;
         store_write.delete(id);
         load_floor.delete(id);
       end

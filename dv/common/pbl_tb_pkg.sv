@@ -279,8 +279,16 @@ package pbl_tb_pkg;
     return {bits[63], 8'(exponent), keep[22:0]};
   endfunction
 
+  // Any NaN input, or a NaN sum, gives the canonical quiet NaN
+  function automatic bit f32_is_nan(logic [31:0] bits);
+    return bits[30:23] == 8'hff && bits[22:0] != 0;
+  endfunction
+
   function automatic logic [31:0] f32_add(logic [31:0] a, logic [31:0] b);
-    return real_to_f32(f32_to_real(a) + f32_to_real(b));
+    logic [31:0] sum;
+    if (f32_is_nan(a) || f32_is_nan(b)) return 32'h7fc0_0000;
+    sum = real_to_f32(f32_to_real(a) + f32_to_real(b));
+    return f32_is_nan(sum) ? 32'h7fc0_0000 : sum;
   endfunction
 
 

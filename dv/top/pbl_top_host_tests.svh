@@ -246,81 +246,56 @@ endtask
 // ===========================================================================
 // Message passing between the host and the SMs at system scope
 // ===========================================================================
-task automatic host_mp_host_to_gpu(int inst, int sm, int warp, scope_e scope);
-  longint       x;
-  longint       y;
-  byte unsigned flag;
-  byte unsigned data;
-  string        outcome;
-  x = alloc_lines(1) + $urandom_range(LINE_BYTES - 1);
-  y = alloc_lines(1) + $urandom_range(LINE_BYTES - 1);
-  if (VARIANT != 0) begin
-    hc_line[line_base(PA_W'(x))] = 1;
-    hc_line[line_base(PA_W'(y))] = 1;
-  end
-  fork
-    begin
-      wait_cycles($urandom_range(40));
-      if (VARIANT == 0) begin
-        host_write_byte(inst, x, new_value(x));
-        host_fence(inst, FENCE_REL);
-        host_write_byte(inst, y, new_value(y));
-      end else begin
-        agent_write_byte(inst, x, new_value(x));
-        wait_cycles($urandom_range(4));
-        host_fence(inst, FENCE_REL);
-        agent_write_byte(inst, y, new_value(y));
-      end
-    end
-    begin
-      warm(sm, warp, x);
-      wait_cycles($urandom_range(80));
-      load_byte(sm, warp, y, scope, flag);
-      fence(sm, warp, scope, FENCE_ACQ);
-      load_byte(sm, warp, x, scope, data);
-    end
-  join
-  outcome = $sformatf("%0d%0d", flag == new_value(y), data == new_value(x));
-  record($sformatf("host-to-sm mp %s", scope_text(scope)), outcome,
-         outcome == "10" && scope == SCOPE_SYS);
-endtask
+// Instance state lives here, because Verilator shares the locals of a task
+// that forks among its concurrent calls; the thread task does not fork
+longint       hmp_x   [6];
+longint       hmp_y   [6];
+byte unsigned hmp_flag[6];
+byte unsigned hmp_data[6];
 
-task automatic host_mp_gpu_to_host(int inst, int sm, int warp, scope_e scope);
-  longint       x;
-  longint       y;
-  byte unsigned flag;
-  byte unsigned data;
-  string        outcome;
-  x = alloc_lines(1) + $urandom_range(LINE_BYTES - 1);
-  y = alloc_lines(1) + $urandom_range(LINE_BYTES - 1);
-  if (VARIANT != 0) begin
-    hc_line[line_base(PA_W'(x))] = 1;
-    hc_line[line_base(PA_W'(y))] = 1;
+// Instances 0 to 2 pass from the host to an SM, 3 to 5 from an SM to the
+// host; role 0 writes, role 1 reads
+task automatic host_mp_thread(int inst, int role, int sm, int warp, scope_e scope);
+  longint x;
+  longint y;
+  x = hmp_x[inst];
+  y = hmp_y[inst];
+  if (inst < 3 && role == 0) begin
+    wait_cycles($urandom_range(40));
+    if (VARIANT == 0) begin
+      host_write_byte(inst, x, new_value(x));
+      host_fence(inst, FENCE_REL);
+      host_write_byte(inst, y, new_value(y));
+    end else begin
+      agent_write_byte(inst, x, new_value(x));
+      wait_cycles($urandom_range(4));
+      host_fence(inst, FENCE_REL);
+      agent_write_byte(inst, y, new_value(y));
+    end
+  end else if (inst < 3) begin
+    warm(sm, warp, x);
+    wait_cycles($urandom_range(80));
+    load_byte(sm, warp, y, scope, hmp_flag[inst]);
+    fence(sm, warp, scope, FENCE_ACQ);
+    load_byte(sm, warp, x, scope, hmp_data[inst]);
+  end else if (role == 0) begin
+    wait_cycles($urandom_range(40));
+    store_byte(sm, warp, x, new_value(x), scope);
+    fence(sm, warp, scope, FENCE_REL);
+    store_byte(sm, warp, y, new_value(y), scope);
+  end else begin
+    wait_cycles($urandom_range(120));
+    if (VARIANT == 0) begin
+      host_read_byte_d(inst, y, hmp_flag[inst]);
+      host_fence(inst, FENCE_ACQ);
+      host_read_byte_d(inst, x, hmp_data[inst]);
+    end else begin
+      agent_read_byte(inst, y, hmp_flag[inst]);
+      host_fence(inst, FENCE_ACQ);
+      wait_cycles($urandom_range(4));
+      agent_read_byte(inst, x, hmp_data[inst]);
+    end
   end
-  fork
-    begin
-      wait_cycles($urandom_range(40));
-      store_byte(sm, warp, x, new_value(x), scope);
-      fence(sm, warp, scope, FENCE_REL);
-      store_byte(sm, warp, y, new_value(y), scope);
-    end
-    begin
-      wait_cycles($urandom_range(120));
-      if (VARIANT == 0) begin
-        host_read_byte_d(inst, y, flag);
-        host_fence(inst, FENCE_ACQ);
-        host_read_byte_d(inst, x, data);
-      end else begin
-        agent_read_byte(inst, y, flag);
-        host_fence(inst, FENCE_ACQ);
-        wait_cycles($urandom_range(4));
-        agent_read_byte(inst, x, data);
-      end
-    end
-  join
-  outcome = $sformatf("%0d%0d", flag == new_value(y), data == new_value(x));
-  record($sformatf("sm-to-host mp %s", scope_text(scope)), outcome,
-         outcome == "10" && scope == SCOPE_SYS);
 endtask
 
 // Three instances per direction run side by side, one per SM scope, with
@@ -332,18 +307,34 @@ task automatic test_host_mp(int rounds);
   for (int k = 0; k < 8; k++) rand_lines.push_back(background + k * LINE_BYTES);
   for (int round = 0; round < rounds; round++) begin
     for (int inst = 0; inst < 6; inst++) begin
-      fork
-        automatic int fork_inst = inst;
-        automatic int fork_sm = (round + inst) % NUM_SM;
-        automatic scope_e fork_scope = scope_e'(inst % 3);
-        if (fork_inst < 3) host_mp_host_to_gpu(fork_inst, fork_sm, 10 + fork_inst, fork_scope);
-        else host_mp_gpu_to_host(fork_inst, fork_sm, 10 + fork_inst, fork_scope);
-      join_none
+      hmp_x[inst] = alloc_lines(1) + $urandom_range(LINE_BYTES - 1);
+      hmp_y[inst] = alloc_lines(1) + $urandom_range(LINE_BYTES - 1);
+      if (VARIANT != 0) begin
+        hc_line[line_base(PA_W'(hmp_x[inst]))] = 1;
+        hc_line[line_base(PA_W'(hmp_y[inst]))] = 1;
+      end
+      for (int role = 0; role < 2; role++) begin
+        fork
+          automatic int fork_inst = inst;
+          automatic int fork_role = role;
+          automatic int fork_sm = (round + inst) % NUM_SM;
+          automatic scope_e fork_scope = scope_e'(inst % 3);
+          host_mp_thread(fork_inst, fork_role, fork_sm, 10 + 2 * fork_inst + fork_role, fork_scope);
+        join_none
+      end
     end
     fork
       random_worker(round % NUM_SM, 40, 6, 2, 0);
     join_none
     wait fork;
+    for (int inst = 0; inst < 6; inst++) begin
+      string outcome;
+      outcome = $sformatf("%0d%0d", hmp_flag[inst] == new_value(hmp_y[inst]),
+                          hmp_data[inst] == new_value(hmp_x[inst]));
+      record($sformatf("%s mp %s", inst < 3 ? "host-to-sm" : "sm-to-host",
+                       scope_text(scope_e'(inst % 3))), outcome,
+             outcome == "10" && inst % 3 == int'(SCOPE_SYS));
+    end
   end
   quiesce();
   print_litmus();
@@ -389,7 +380,7 @@ endtask
 // Loads 20 lines of the same set and slice from far memory, so the line
 // leaves its 16 ways
 task automatic test_evict_set(longint line);
-  logic [LINE_W-1:0] rdata;
+  int                ids[$];
   longint            stride;
   longint            other;
   int                found;
@@ -399,9 +390,10 @@ task automatic test_evict_set(longint line);
   while (found < 20) begin
     other += stride;
     if (slice_of_line(other, NUM_SLICE) != slice_of_line(line, NUM_SLICE)) continue;
-    load(0, 2, other, 4'hf, SCOPE_GPU, rdata);
+    ids.push_back(push_req(0, load_req(2 + found, other, 4'hf, SCOPE_GPU)));
     found++;
   end
+  foreach (ids[k]) wait_done(ids[k]);
 endtask
 
 // ===========================================================================
@@ -717,7 +709,6 @@ task automatic check_f32_add();
   load_fp_vectors();
   foreach (fp_vectors[v]) begin
     if (fp_vectors[v].op != AMO_FADD32) continue;
-    if (fp_vectors[v].new_value[30:23] == 8'hff && fp_vectors[v].new_value[22:0] != 0) continue;
     if (f32_add(fp_vectors[v].old_value, fp_vectors[v].operand) != fp_vectors[v].new_value)
       wrong++;
   end

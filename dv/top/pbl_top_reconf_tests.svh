@@ -289,6 +289,7 @@ function automatic void lines_per_set(longint base, int count, ref longint lines
     end
     addr += LINE_BYTES;
   end
+  if (addr > next_line_addr) next_line_addr = addr;
 endfunction
 
 function automatic void lines_in_bucket(longint base, int bucket, int count, ref longint lines[$]);
@@ -298,6 +299,7 @@ function automatic void lines_in_bucket(longint base, int bucket, int count, ref
     if (bucket_hash(addr) == bucket) lines.push_back(addr);
     addr += LINE_BYTES;
   end
+  if (addr > next_line_addr) next_line_addr = addr;
 endfunction
 
 // Pushes one request per line from the given SMs, at most depth
@@ -754,14 +756,13 @@ endtask
 // the old slice's B responses are slow, and another SM reads the lines
 // after the flip
 task automatic test_reconf_dr04();
+  cfg_reset_values();
+  wait_ports_open();
   for (int round = 0; round < 3; round++) begin
-    longint lines[$];
-    longint victims[$];
-    int     bucket;
-    int     old_slice;
+    longint            lines[$];
+    int                bucket;
+    int                old_slice;
     logic [LINE_W-1:0] rdata;
-    cfg_reset_values();
-    if (round == 0) wait_ports_open();
     bucket    = $urandom_range(NUM_BUCKET - 1);
     old_slice = cfg_bucket[bucket];
     lines_in_bucket(alloc_lines(16384), bucket, 4, lines);
@@ -889,8 +890,21 @@ task automatic test_maint();
     wrong = 0;
     foreach (part_lines[k]) wrong += check_image(part_lines[k], LINE_BYTES, 0, "partition clean");
     foreach (range_lines[k]) wrong += check_image(range_lines[k], LINE_BYTES, 0, "range clean");
-    foreach (hc_lines[k])
-      wrong += check_image(hc_lines[k], LINE_BYTES, VARIANT != 0, "hc clean");
+    // The hc bit is ignored in D, so the command selects nothing there
+    if (VARIANT != 0)
+      foreach (hc_lines[k]) wrong += check_image(hc_lines[k], LINE_BYTES, 1, "hc clean");
+
+    // After a clean-invalidate by hc, the next GPU-scope load misses and
+    // reads what the host wrote since
+    if (VARIANT != 0 && act == int'(MACT_CLEAN_INV)) begin
+      foreach (hc_lines[k]) begin
+        byte unsigned value;
+        agent_write_byte(0, hc_lines[k] + 5, 8'(k + 1));
+        load_byte(0, 0, hc_lines[k] + 5, SCOPE_GPU, value);
+        if (value != 8'(k + 1))
+          tb_error($sformatf("hc line 0x%010x still cached after clean-invalidate by hc", hc_lines[k]));
+      end
+    end
     $display("maintenance %s: %0d lines compared, %0d wrong bytes",
              act ? "clean-invalidate" : "clean",
              part_lines.size() + range_lines.size() + hc_lines.size(), wrong);

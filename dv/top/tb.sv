@@ -88,8 +88,10 @@ module tb
   logic                                        ports_open;
   logic                                        rst_seen = 1'b0;
   logic                                        reset_armed = 1'b0;
+  int                                          since_reset = 0;
 
   always @(posedge clk) begin
+    since_reset <= !rst_n ? 0 : since_reset + 1;
     rst_seen <= !rst_n;
     if (!rst_n) reset_armed <= 1'b1;
     if (!rst_n) ports_open <= 1'b0;
@@ -173,14 +175,15 @@ module tb
   // Block under test
   // ===========================================================================
   if (VARIANT == 0) begin : g_variant_d
-    // The host port is offered a transfer until the first SM port opens,
-    // and must not take it
+    // The host port's ready signals stay low in reset and until the tag
+    // walks end, which is no earlier than the L1 walk (128 cycles) and the
+    // slice walk
     logic host_probe;
-    assign host_probe = !ports_open;
+    assign host_probe = reset_armed && since_reset < ((SLICE_SETS > 128) ? SLICE_SETS : 128) - 4;
 
     always @(posedge clk) begin
-      if (host_probe && reset_armed && (host_awready || host_wready || host_arready))
-        tb_error("host port accepted a transfer before reset and init ended");
+      if (host_probe && (host_awready || host_wready || host_arready))
+        tb_error("host port ready high before reset and init ended");
     end
 
     pbl_top_d #(
@@ -232,7 +235,7 @@ module tb
         .i_mem_rdata   (mem_rdata),
         .i_mem_rresp   (mem_rresp),
         .i_mem_rlast   (mem_rlast),
-        .i_host_awvalid(host_awvalid || host_probe),
+        .i_host_awvalid(host_awvalid),
         .o_host_awready(host_awready),
         .i_host_awid   (host_awid),
         .i_host_awaddr (host_awaddr),
@@ -242,7 +245,7 @@ module tb
         .i_host_awlock (host_awlock),
         .i_host_awcache('0),
         .i_host_awprot ('0),
-        .i_host_wvalid (host_wvalid || host_probe),
+        .i_host_wvalid (host_wvalid),
         .o_host_wready (host_wready),
         .i_host_wdata  (host_wdata),
         .i_host_wstrb  (host_wstrb),
@@ -251,7 +254,7 @@ module tb
         .i_host_bready (host_bready),
         .o_host_bid    (host_bid),
         .o_host_bresp  (host_bresp),
-        .i_host_arvalid(host_arvalid || host_probe),
+        .i_host_arvalid(host_arvalid),
         .o_host_arready(host_arready),
         .i_host_arid   (host_arid),
         .i_host_araddr (host_araddr),
