@@ -398,6 +398,45 @@ tests below are listed in each build's ``tests.txt``.
      - Section 6
    * - ``hit_bw``, ``miss_bw``
      - Section 6 (``_long`` in the full builds)
+   * - ``host_rand``
+     - Random host traffic beside random SM traffic on the same eight lines,
+       with 20% backpressure on every host channel. D: random bursts from four
+       IDs; I: host-agent writes and reads on host-coherent lines. Then SM
+       read-back, and a host read-back (D) or a comparison of host memory with
+       the model (I)
+   * - ``host_mp``
+     - Message passing from the host to an SM and from an SM to the host, at
+       each SM scope, with background SM traffic; histogram printed; the
+       outcome 1 0 fails when the SM side uses SYS scope (``_long``: 200
+       rounds)
+   * - ``host_partial`` (D)
+     - An SM store leaves partial dirty bytes, a random host burst writes over
+       part of the line (its B awaited or not, sometimes with another SM
+       store), then an SM load and a host read of the line, and in every
+       fourth round an eviction and a comparison of memory with the model
+   * - ``host_err``
+     - D: host reads of lines whose memory reads answer SLVERR or DECERR get
+       SLVERR; exclusive reads and writes get OKAY. I: ReadOnce SLVERR and
+       DECERR give ``ERR_DATA`` to loads and atomics, a write-through with a B
+       error gives ``ERR_DATA``, ``IRQ_STATUS[3]`` and a write entry in
+       ``MEM_INFO``
+   * - ``host_reset``
+     - Reset in mid host and SM traffic; a host read (D) and an SM load
+       presented from the first cycle after reset; traffic afterwards
+   * - ``sys_acq_fill`` (I)
+     - A host write lands while an SM's ReadOnce of the line is in flight, and
+       a SYS acquire follows at a swept offset; the load after the acquire
+       must see the host write
+   * - ``sys_atomic`` (I)
+     - Every integer atomic at 32 and 64 bits on host-coherent words, step by
+       step, while the host agent updates other words of the lines; fp32 and
+       fp16x2 add against the softfloat vectors; integer and fp32 add chains
+       on one word shared with host-agent adds, which force AtomicCompare
+       retries
+   * - ``isolation``
+     - Section 6
+   * - ``reconf_*``, ``maint``
+     - Section 7
 
 The D builds also offer a transfer on the host port from reset until the SM
 ports open and fail if it is taken, and every build fails if ``o_apb_pready``
@@ -488,7 +527,74 @@ stalls.
        release. Response cycle minus the last store response, which is the
        SM-port view of the last L2 acknowledge.
 
-7. Cover points
+7. Reconfiguration and maintenance
+==================================
+
+The tests drive the sequencer through the shadow registers, ``COMMIT`` and
+``STATUS`` only. A commit is judged by its error code, by the live registers,
+by the idle handshake seen at the SM models and by the traffic around it: the
+reference model checks every value, every request must get exactly one
+response, and the memory image is compared with the model after a final clean
+through the maintenance registers. Partition 0 holds the lower half of the
+SMs and ways 0 to 7, partition 1 the upper half and ways 8 to 15, unless a test
+says otherwise.
+
+The table lists the corner cases and the tests that cover them.
+
+.. list-table:: Reconfiguration corner cases
+   :header-rows: 1
+
+   * - Case
+     - Test
+     - Sequence
+   * - Atomic arriving at a migrating bucket
+     - ``reconf_atomic_migrate``
+     - 64-bit adds from every SM to one word, and random traffic on seven
+       other lines of the bucket, while the bucket moves; the old values must
+       chain through every add once
+   * - Way leaving a partition with an MSHR outstanding
+     - ``reconf_way_mshr``
+     - Misses with 400-cycle memory latency on two lines per set when
+       partition 0 goes from 8 to 4 ways (and back); afterwards partition 0
+       thrashes and partition 1 must still hit in all its lines
+   * - Commit that empties a partition
+     - ``reconf_empty_part``
+     - Every SM of partition 1 moves to partition 0 and partition 1's ways go
+       with them in one commit, under traffic; then the reverse
+   * - Migration with a full hold queue
+     - ``reconf_hold_full``
+     - Eight warps per SM keep 64 requests per SM on 24 lines of one bucket
+       while it moves and the old slice's B responses take 1,500 extra cycles
+   * - Every illegal commit code
+     - ``reconf_illegal``
+     - Codes 2 to 7 (and 3 for the host partition in D, and two faults at
+       once, which must give the lower code), each followed by a check of
+       ``IRQ_STATUS.REJECT`` and the live registers; ``COMMIT`` while a commit
+       runs (code 1), a shadow write while a commit runs (``PSLVERR``),
+       ``MAINT_CMD`` while a commit runs (code 8), ``MAINT_CMD`` with ``SEL``
+       3 (code 9), ``COMMIT`` while a maintenance command runs (code 1)
+   * - Reset in mid-commit, access in the first cycle after
+     - ``reconf_reset``
+     - Reset during a shrink of four dirty ways, a load from every SM
+       presented from the first cycle after reset, reset values checked, a
+       new commit and traffic
+   * - DR-04
+     - ``reconf_dr04``
+     - Dirty lines of a bucket evicted just before the bucket moves, the old
+       slice's B responses 2,000 to 3,000 cycles late, and the lines read from
+       another SM after the flip
+   * - Random commits
+     - ``reconf_rand`` (12 commits), ``reconf_rand_long`` (60)
+     - Way splits, bucket moves, carveout codes and SM moves mixed, beside
+       random traffic from three warps per SM on conflicting lines
+   * - Maintenance under traffic
+     - ``maint``
+     - Clean, then clean-invalidate, by partition, by address range and by
+       the hc attribute, while every SM runs random traffic on other lines;
+       memory compared with the model after each pass. In I, a host write
+       after a clean-invalidate by hc must be seen by the next GPU-scope load
+
+8. Cover points
 ===============
 
 The cover points below are reached by the tests named. They are counted from
@@ -527,7 +633,7 @@ runs on the top level.
    * - 16 acquires in consecutive cycles under a hit stream
      - ``acq_storm``
 
-8. Results
+9. Results
 ==========
 
 The table gives the last runs, at seed 1, of the reduced builds against the
@@ -576,8 +682,8 @@ hits an L1 sector that is older than a value the same warp has already read
 from L2. The hit bandwidth is measured at four SMs; the 16-SM figure the
 target names needs the full build.
 
-9. Not yet covered
-==================
+10. Not yet covered
+===================
 
 The host port of variant D and the system port of variant I are not built,
 so there are no host-traffic tests, no tests of host-coherent lines, and no

@@ -377,7 +377,7 @@ task automatic test_host_partial();
   quiesce();
 endtask
 
-// Loads 20 lines of the same set and slice from far memory, so the line
+// Loads 32 lines of the same set and slice from far memory, so the line
 // leaves its 16 ways
 task automatic test_evict_set(longint line);
   int                ids[$];
@@ -387,7 +387,7 @@ task automatic test_evict_set(longint line);
   stride = longint'(SLICE_SETS) * LINE_BYTES;
   other  = line + (longint'(1) << 34);
   found  = 0;
-  while (found < 20) begin
+  while (found < 32) begin
     other += stride;
     if (slice_of_line(other, NUM_SLICE) != slice_of_line(line, NUM_SLICE)) continue;
     ids.push_back(push_req(0, load_req(2 + found, other, 4'hf, SCOPE_GPU)));

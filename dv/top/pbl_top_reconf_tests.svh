@@ -737,6 +737,27 @@ task automatic test_reconf_reset();
 
   // Reset values are back and a new commit works
   expect_reg(REG_WAY_MASK, 32'hffff, 32'hffff);
+  expect_reg(REG_WAY_MASK + LIVE_OFFSET, 32'hffff, 32'hffff);
+  cfg_two_partitions();
+
+  // Reset in the middle of a maintenance command, then a load in the
+  // first cycle after it
+  dirty.delete();
+  lines_per_set(alloc_lines(NUM_SLICE * SLICE_SETS * 6), 4, dirty);
+  sweep(dirty, 0, (NUM_SM + 1) / 2, 1);
+  u_apb.write(REG_MAINT_CMD, maint_cmd_word(MSEL_PART, MACT_CLEAN_INV, 0));
+  wait_cycles($urandom_range(100, 20));
+  rst_n <= 1'b0;
+  wait_cycles(10);
+  cfg_reset_values();
+  first.delete();
+  base = alloc_lines(8);
+  for (int sm = 0; sm < NUM_SM; sm++)
+    first.push_back(push_req(sm, load_req(1, base + sm % 8 * LINE_BYTES, 4'hf, SCOPE_GPU)));
+  @(negedge clk);
+  rst_n <= 1'b1;
+  foreach (first[k]) wait_done(first[k]);
+  expect_reg(REG_STATUS, 32'h1, 32'h3);
   cfg_two_partitions();
   rand_lines.delete();
   for (int k = 0; k < 8; k++) rand_lines.push_back(base + k * LINE_BYTES);

@@ -764,6 +764,46 @@ task automatic test_litmus(string name, int rounds);
   print_litmus();
 endtask
 
+// Litmus rounds and background traffic cut by a reset, then loads from
+// every SM presented from the first cycle after it and more rounds on
+// fresh lines
+task automatic test_litmus_reset(string name, int rounds);
+  int     threads;
+  int     first[$];
+  longint base;
+  longint reset_end;
+  threads     = litmus_threads(name);
+  mem_lat_min = 20;
+  mem_lat_max = 120;
+  start_background();
+  fork
+    litmus_rounds(name, rounds, threads);
+  join_none
+  wait_cycles(200 + $urandom_range(600));
+  rst_n <= 1'b0;
+  wait_cycles(2);
+  background_stop = 1;
+  disable fork;
+  wait_cycles(8);
+  for (int sm = 0; sm < NUM_SM; sm++) drop_all(sm);
+  litmus_hist.delete();
+  base = alloc_lines(1);
+  for (int sm = 0; sm < NUM_SM; sm++)
+    first.push_back(push_req(sm, load_req(63, base, 4'hf, scope_e'(sm % 3))));
+  @(negedge clk);
+  rst_n <= 1'b1;
+  reset_end = cycle;
+  foreach (first[k]) wait_done(first[k]);
+  $display("loads presented from the first cycle after reset accepted %0d cycles later",
+           ops[first[0]].t_accept - reset_end);
+  start_background();
+  litmus_rounds(name, rounds, threads);
+  background_stop = 1;
+  wait fork;
+  quiesce();
+  print_litmus();
+endtask
+
 task automatic litmus_rounds(string name, int rounds, int threads);
   for (int round = 0; round < rounds; round++) begin
     for (int spread = 0; spread < (NUM_SM > 1 ? 2 : 1); spread++) begin
@@ -1333,6 +1373,7 @@ initial begin
     "litmus_wrc":                                test_litmus("wrc", litmus_rounds_ci);
     "litmus_iriw":                               test_litmus("iriw", litmus_rounds_ci);
     "litmus_corr":                               test_litmus("corr", litmus_rounds_ci);
+    "litmus_reset":                              test_litmus_reset("mp", 10);
     "litmus_mp_long":                            test_litmus("mp", 500);
     "litmus_sb_long":                            test_litmus("sb", 500);
     "litmus_wrc_long":                           test_litmus("wrc", 500);
