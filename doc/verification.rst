@@ -448,9 +448,18 @@ is high in reset.
 Each round runs the nine pairs of scopes at once on separate warps and fresh
 lines, once with all threads on one SM and, where there are several SMs,
 once with the threads on different SMs. Each thread may first load its lines
-at CTA scope, so stale L1 copies exist, and starts after a random delay. Every
-load is also judged by the reference model. The histogram of outcomes (1 where
-a load saw the new value) is printed per litmus, scope pair and placement.
+at CTA scope, so stale L1 copies exist, and starts after a random delay of up
+to 20 to 80 cycles. One warp per SM keeps random loads, stores and fences
+running on 16 other lines throughout, and memory latency is 20 to 120 cycles
+so that rounds are short. Every load is also judged by the reference model.
+The histogram of outcomes (1 where a load saw the new value) is printed per
+litmus, scope pair and placement.
+
+The CI lists run 50 rounds, so every scope pair runs 100 times (50 per
+placement). The ``_long`` tests run 500 rounds, 1,000 per scope pair, in
+``make test-long``. ``litmus_reset`` cuts MP rounds and the background
+traffic with a reset, presents a load on every SM from the first cycle after
+it, and runs more rounds on fresh lines.
 
 The table gives each litmus, with scopes A and B, and the outcome that must
 never appear.
@@ -526,6 +535,24 @@ stalls.
      - One to four stores from different warps of one SM, then a GPU or SYS
        release. Response cycle minus the last store response, which is the
        SM-port view of the last L2 acknowledge.
+   * - ``isolation``
+     - Partition 1 keeps at least 90% of its undisturbed hit bandwidth, and
+       the shrink ends within 12,000 cycles
+     - Partition 0 (lower half of the SMs, ways 0 to 7) writes whole lines
+       until every set of its 8 ways in every slice is dirty; partition 1
+       (upper half, ways 8 to 15) loads 4 lines per set. Partition 1 then
+       keeps 48 GPU-scope whole-line loads of random lines of its set in
+       flight per SM. Its bytes per cycle over 4,000 cycles, from 1,000 cycles
+       after the start, are the undisturbed figure. Partition 0's mask then
+       becomes ways 0 to 3 by a commit. The shrink time runs from the
+       ``COMMIT`` write to the first ``STATUS`` read with ``BUSY`` low, and
+       partition 1's bytes per cycle over that time are compared with the
+       undisturbed figure. The write-back beats during the shrink must be at
+       least 90% of four dirty ways, or the set-up did not hold. Afterwards
+       partition 0 thrashes its 4 ways and partition 1 must still hit in
+       every line, so no partition allocated outside its mask. The reduced
+       builds have 256 dirty lines per slice in the leaving ways;
+       ``isolation_long`` in the full builds has 1,024.
 
 7. Reconfiguration and maintenance
 ==================================
@@ -627,11 +654,26 @@ runs on the top level.
    * - Response, request and memory backpressure together
      - ``rand_bp``
    * - Reset in mid-traffic, request in the first cycle after reset
-     - ``reset_mid``
+     - ``reset_mid``, ``host_reset``, ``litmus_reset``, ``reconf_reset``
+       (mid-commit and mid-maintenance)
    * - Every carveout code, shared memory beside cache traffic
      - ``smem``
    * - 16 acquires in consecutive cycles under a hit stream
      - ``acq_storm``
+   * - Host bursts INCR, WRAP and FIXED, sizes 1 to 32 B, every strobe kind,
+       several IDs, R and B backpressure
+     - ``host_rand`` (D)
+   * - Host and SM writes to the same bytes; host write over partial dirty
+       bytes
+     - ``host_rand``, ``host_partial``
+   * - Every AXI5 atomic opcode, and AtomicCompare retries
+     - ``sys_atomic`` (I)
+   * - SYS acquire with a ReadOnce in flight
+     - ``sys_acq_fill`` (I)
+   * - Every commit step, every commit and maintenance error code
+     - ``reconf_*``
+   * - Maintenance by partition, range and hc, clean and clean-invalidate
+     - ``maint``
 
 9. Results
 ==========

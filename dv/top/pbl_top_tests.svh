@@ -1341,6 +1341,10 @@ endtask
 // Main
 // ===========================================================================
 initial begin
+  string family;
+  string litmus_kind;
+  int    rounds;
+  int    random_args[5];
   void'($value$plusargs("test=%s", test_name));
   void'($value$plusargs("seed=%d", seed));
   void'($value$plusargs("max_cycles=%d", max_cycles));
@@ -1360,56 +1364,64 @@ initial begin
            NUM_SLICE, SLICE_SETS, VARIANT ? "I" : "D");
 
   apply_reset(10);
-  case (test_name)
-    "directed":                                  test_directed();
-    "malformed":                                 test_malformed();
-    "atomic":                                    test_atomic();
-    "rand_small":                                test_random(4, 0, 150, 4, 3);
-    "rand_large":                                test_random(48, 1, 150, 4, 3);
-    "rand_bp":                                   test_random(8, 0, 120, 4, 5);
-    "reset_mid":                                 test_reset_mid();
-    "litmus_mp":                                 test_litmus("mp", litmus_rounds_ci);
-    "litmus_sb":                                 test_litmus("sb", litmus_rounds_ci);
-    "litmus_wrc":                                test_litmus("wrc", litmus_rounds_ci);
-    "litmus_iriw":                               test_litmus("iriw", litmus_rounds_ci);
-    "litmus_corr":                               test_litmus("corr", litmus_rounds_ci);
-    "litmus_reset":                              test_litmus_reset("mp", 10);
-    "litmus_mp_long":                            test_litmus("mp", 500);
-    "litmus_sb_long":                            test_litmus("sb", 500);
-    "litmus_wrc_long":                           test_litmus("wrc", 500);
-    "litmus_iriw_long":                          test_litmus("iriw", 500);
-    "litmus_corr_long":                          test_litmus("corr", 500);
-    "poll_flag":                                 test_poll_flag();
-    "acq_storm":                                 test_acq_storm();
-    "mp_interleave":                             test_mp_interleave();
-    "mem_err":                                   test_mem_err();
-    "hit_bw", "hit_bw_long":                     test_hit_bw();
-    "miss_bw", "miss_bw_long":                   test_miss_bw();
-    "acq_latency":                               test_acq_latency();
-    "rel_latency":                               test_rel_latency();
-    "smem":                                      test_smem();
-    "regs":                                      test_regs();
-    "host_rand":                                 test_host_rand();
-    "host_mp":                                   test_host_mp(12);
-    "host_mp_long":                              test_host_mp(200);
-    "host_partial":                              test_host_partial();
-    "host_err":                                  test_host_err();
-    "host_reset":                                test_host_reset();
-    "sys_acq_fill":                              test_sys_acq_fill();
-    "sys_atomic":                                test_sys_atomic();
-    "isolation", "isolation_long":               test_isolation();
-    "reconf_atomic_migrate":                     test_reconf_atomic_migrate();
-    "reconf_way_mshr":                           test_reconf_way_mshr();
-    "reconf_empty_part":                         test_reconf_empty_part();
-    "reconf_hold_full":                          test_reconf_hold_full();
-    "reconf_illegal":                            test_reconf_illegal();
-    "reconf_reset":                              test_reconf_reset();
-    "reconf_dr04":                               test_reconf_dr04();
-    "reconf_rand":                               test_reconf_rand(12);
-    "reconf_rand_long":                          test_reconf_rand(60);
-    "maint":                                     test_maint();
-    "detect_stale", "detect_dup", "detect_drop": test_random(4, 0, 150, 4, 3);
-    default:                                     tb_error($sformatf("unknown test %s", test_name));
+  // Each test task is called from one place only, because Verilator
+  // inlines a task at every call and the build time grows with each copy
+  family = test_name;
+  rounds = litmus_rounds_ci;
+  if (test_name.len() > 5 && test_name.substr(test_name.len() - 5, test_name.len() - 1) == "_long")
+  begin
+    family = test_name.substr(0, test_name.len() - 6);
+    rounds = 500;
+  end
+  if (family.len() > 7 && family.substr(0, 6) == "litmus" && family != "litmus_reset") begin
+    litmus_kind = family.substr(7, family.len() - 1);
+    family = "litmus";
+  end
+  case (family)
+    "rand_small", "detect_stale", "detect_dup", "detect_drop": random_args = '{4, 0, 150, 4, 3};
+    "rand_large": random_args = '{48, 1, 150, 4, 3};
+    "rand_bp":    random_args = '{8, 0, 120, 4, 5};
+    default:      random_args = '{0, 0, 0, 0, 0};
+  endcase
+  if (random_args[0] != 0) family = "random";
+
+  case (family)
+    "directed":              test_directed();
+    "malformed":             test_malformed();
+    "atomic":                test_atomic();
+    "random":
+    test_random(random_args[0], random_args[1] != 0, random_args[2], random_args[3], random_args[4]);
+    "reset_mid":             test_reset_mid();
+    "litmus":                test_litmus(litmus_kind, rounds);
+    "litmus_reset":          test_litmus_reset("mp", 10);
+    "poll_flag":             test_poll_flag();
+    "acq_storm":             test_acq_storm();
+    "mp_interleave":         test_mp_interleave();
+    "mem_err":               test_mem_err();
+    "hit_bw":                test_hit_bw();
+    "miss_bw":               test_miss_bw();
+    "acq_latency":           test_acq_latency();
+    "rel_latency":           test_rel_latency();
+    "smem":                  test_smem();
+    "regs":                  test_regs();
+    "host_rand":             test_host_rand();
+    "host_mp":               test_host_mp(rounds == 500 ? 200 : 12);
+    "host_partial":          test_host_partial();
+    "host_err":              test_host_err();
+    "host_reset":            test_host_reset();
+    "sys_acq_fill":          test_sys_acq_fill();
+    "sys_atomic":            test_sys_atomic();
+    "isolation":             test_isolation();
+    "reconf_atomic_migrate": test_reconf_atomic_migrate();
+    "reconf_way_mshr":       test_reconf_way_mshr();
+    "reconf_empty_part":     test_reconf_empty_part();
+    "reconf_hold_full":      test_reconf_hold_full();
+    "reconf_illegal":        test_reconf_illegal();
+    "reconf_reset":          test_reconf_reset();
+    "reconf_dr04":           test_reconf_dr04();
+    "reconf_rand":           test_reconf_rand(rounds == 500 ? 60 : 12);
+    "maint":                 test_maint();
+    default:                 tb_error($sformatf("unknown test %s", test_name));
   endcase
   finish_test();
 end
