@@ -105,6 +105,7 @@ endfunction
 
 // The shadow copy of the two-partition set-up, without a commit
 function automatic void cfg_two_partitions_shadow();
+  cfg_host_part = 0;
   foreach (cfg_bucket[b]) cfg_bucket[b] = bucket_slice[b];
   for (int p = 0; p < NUM_PART; p++) begin
     cfg_way_mask[p] = live_way_mask[p];
