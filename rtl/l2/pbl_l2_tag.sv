@@ -64,6 +64,13 @@ module pbl_l2_tag
     input  logic       [          NUM_PART-1:0][    L2_WAYS-1:0] i_way_mask,
     input  logic       [          NUM_PART-1:0][    QUOTA_W-1:0] i_quota,
     input  logic       [           L2_WAYS-1:0]                  i_frozen_ways,
+    // Maintenance command
+    input  logic                                                 i_maint_start,
+    input  maint_cmd_t                                           i_maint_cmd,
+    output logic                                                 o_maint_busy,
+    input  logic       [          PW_DEPTH-1:0]                  i_pw_valid,
+    // Host-coherent reads still in flight hold the SYS_ACQ answers
+    input  logic                                                 i_answer_hold,
     // Status
     output logic                                                 o_init_done,
     output logic                                                 o_done_valid,
@@ -133,6 +140,7 @@ module pbl_l2_tag
   logic                     t3_victim_valid_r;
   logic     [ L2_WAY_W-1:0] t3_victim_r;
   logic     [    LRU_W-1:0] t3_lru_r;
+  logic     [  L2_WAYS-1:0] t3_msel_r;
 
   logic                     t4_valid_r;
   // The MSHR fields are consumed by the decision in T3
@@ -150,19 +158,22 @@ module pbl_l2_tag
   logic     [    SET_W-1:0] r1_set_r;
   tag_row_t                 r1_row_r;
 
-  // System acquire walk
+  // Set walker for maintenance and system acquire
   logic                     walk_ready;
   logic                     walk_set_want;
   logic                     walk_answer_want;
-  logic                     walk_answer;
   logic     [    SET_W-1:0] walk_set;
+  logic     [   WALK_N-1:0] walk_tags;
   logic                     walk_turn;
   logic                     tok_push;
   logic                     tok_pop;
   logic     [    SRC_W-1:0] tok_dst;
   logic     [   XTXN_W-1:0] tok_txn;
   logic     [TOK_CNT_W-1:0] tok_count;
-  logic                     t4_walk_last;
+  logic                     t4_walk_pass;
+  maint_cmd_t               maint_cmd;
+  logic                     walk_wait_valid;
+  logic     [  L2_WAYS-1:0] walk_wait_ways;
 
   // ---------------------------------------------------------------------------
   // Init walk
@@ -188,19 +199,29 @@ module pbl_l2_tag
   logic              squash;
   logic [PART_W-1:0] squash_part;
   logic              walk_squash;
+  logic              replay_squash;
 
   assign squash = t4_valid_r && (t4_op_r.src == OPSRC_QUEUE) &&
       ((t4_act_r.qact == QACT_REWIND) || (t4_act_r.qact == QACT_PARK));
   assign squash_part = t4_op_r.hdr.part;
 
-  // A walk pass that must run again restarts the walk at its own set
+  // A walk pass that must run again restarts the walk at its own set. Token
+  // answers from the walker are not squashed.
   assign walk_squash = t4_valid_r && t4_act_r.walk_again;
 
-  function automatic logic squashed(input logic valid, input op_src_e src,
-                                    input logic [PART_W-1:0] part);
-    return valid && ((squash && (src == OPSRC_QUEUE) && (part == squash_part)) ||
-                     (walk_squash && (src == OPSRC_WALK)));
+  // A replayed target that cannot act stops its MSHR's stream, and the later
+  // targets of that MSHR already issued are squashed
+  assign replay_squash = t4_valid_r && (t4_op_r.src == OPSRC_REPLAY) && t4_act_r.mcmd_valid &&
+      ((t4_act_r.mcmd.kind == MCMD_AGAIN) || (t4_act_r.mcmd.kind == MCMD_REARM));
+
+  // Only the source, partition, kind and MSHR of an operation decide
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic squashed(input logic valid, input op_t op);
+    return valid && ((squash && (op.src == OPSRC_QUEUE) && (op.hdr.part == squash_part)) ||
+                     (walk_squash && (op.src == OPSRC_WALK) && (op.hdr.kind != XREQ_TOKEN)) ||
+                     (replay_squash && (op.src == OPSRC_REPLAY) && (op.mshr == t4_op_r.mshr)));
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
   // Park state per partition
@@ -269,7 +290,8 @@ module pbl_l2_tag
   );
 
   // Walk and queues take turns when both are ready
-  assign issue_mshr     = can_issue && i_stage_valid && stage_set_ok;
+  assign issue_mshr     = can_issue && i_stage_valid && stage_set_ok &&
+      !squashed(i_stage_valid, i_stage_op);
   assign issue_walk     = can_issue && !issue_mshr && walk_ready && (!part_any || walk_turn);
   assign issue_queue    = can_issue && !issue_mshr && !issue_walk && part_any;
   assign o_stage_accept = issue_mshr;
@@ -286,31 +308,29 @@ module pbl_l2_tag
       t0_op           = '0;
       t0_op.src       = OPSRC_WALK;
       t0_op.hdr.line  = LINE_ADDR_W'(walk_set);
-      t0_op.hdr.kind  = walk_answer ? XREQ_TOKEN : XREQ_LOAD;
+      t0_op.hdr.kind  = walk_answer_want ? XREQ_TOKEN : XREQ_LOAD;
       t0_op.hdr.token = TOKEN_SYS_ACQ;
+      t0_op.walk      = walk_answer_want ? '0 : walk_tags;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // System acquire walk (variant I)
+  // Set walker
   // ---------------------------------------------------------------------------
-  // Each SYS_ACQ token is queued at T4. A walk then visits every set, drops
-  // the clean host-coherent lines and writes back the dirty ones, and the
-  // tokens queued before the walk started are answered after it.
+  // SYS_ACQ tokens (variant I) are queued at T4; a walk then drops the
+  // host-coherent lines and the tokens queued before it are answered after
+  // it. A maintenance command walks the same sets, sharing each operation.
   assign walk_ready = !walk_squash && ((walk_set_want && set_clear(
       LINE_ADDR_W'(walk_set), 1'b0
   )) || walk_answer_want);
   assign tok_push = t4_valid_r && t4_act_r.tok_push;
   assign tok_pop = t4_valid_r && t4_act_r.tok_pop;
-  assign t4_walk_last = t4_valid_r && (t4_op_r.src == OPSRC_WALK) &&
-      (t4_op_r.hdr.kind != XREQ_TOKEN) && !t4_act_r.walk_again &&
-      (set_of(
-      t4_op_r.hdr.line
-  ) == SET_W'(SLICE_SETS - 1));
+  assign t4_walk_pass = t4_valid_r && (t4_op_r.src == OPSRC_WALK) &&
+      (t4_op_r.hdr.kind != XREQ_TOKEN) && !t4_act_r.walk_again;
 
-  pbl_l2_tag_walk #(
+  pbl_l2_maint #(
       .SLICE_SETS(SLICE_SETS)
-  ) u_walk (
+  ) u_maint (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_tok_push   (tok_push),
@@ -320,16 +340,29 @@ module pbl_l2_tag
       .o_tok_src    (tok_dst),
       .o_tok_txn    (tok_txn),
       .o_tok_count  (tok_count),
+      .i_start      (i_maint_start),
+      .i_cmd        (i_maint_cmd),
+      .i_way_mask   (i_way_mask),
+      .o_cmd        (maint_cmd),
+      .o_busy       (o_maint_busy),
+      .i_pw_valid   (i_pw_valid),
+      .i_answer_hold(i_answer_hold),
       .i_issue_walk (issue_walk),
       .i_issue_queue(issue_queue),
-      .i_again      (walk_squash),
-      .i_again_set  (set_of(t4_op_r.hdr.line)),
-      .i_last_done  (t4_walk_last),
       .o_set_want   (walk_set_want),
       .o_answer_want(walk_answer_want),
-      .o_answer     (walk_answer),
       .o_set        (walk_set),
-      .o_turn       (walk_turn)
+      .o_walk       (walk_tags),
+      .o_turn       (walk_turn),
+      .i_again      (walk_squash),
+      .i_again_wait (t4_act_r.walk_wait),
+      .i_again_set  (set_of(t4_op_r.hdr.line)),
+      .i_again_ways (t4_act_r.wait_ways),
+      .i_look_set   (set_of(t3_op_r.hdr.line)),
+      .o_wait_valid (walk_wait_valid),
+      .o_wait_ways  (walk_wait_ways),
+      .i_pass       (t4_walk_pass),
+      .i_pass_walk  (t4_op_r.walk)
   );
 
   // ---------------------------------------------------------------------------
@@ -395,7 +428,7 @@ module pbl_l2_tag
     if (!i_rst_n) begin
       t2_valid_r <= 1'b0;
     end else begin
-      t2_valid_r <= t1_valid_r && !squashed(t1_valid_r, t1_op_r.src, t1_op_r.hdr.part);
+      t2_valid_r <= t1_valid_r && !squashed(t1_valid_r, t1_op_r);
     end
   end
 
@@ -424,6 +457,8 @@ module pbl_l2_tag
   logic                                 t2_victim_valid;
   logic     [  L2_WAY_W-1:0]            t2_victim;
   logic     [SLICE_SETS-1:0][LRU_W-1:0] lru_r;
+  tag_row_t                             t2_compare_row;
+  logic     [   L2_WAYS-1:0]            t2_msel;
 
   assign t2_set        = set_of(t2_op_r.hdr.line);
   assign t2_bypass_t4  = t4_valid_r && t4_act_r.row_write && (set_of(t4_op_r.hdr.line) == t2_set);
@@ -446,6 +481,7 @@ module pbl_l2_tag
       .i_allowed     (t2_allowed),
       .i_lru         (t2_lru),
       .o_row         (t2_row),
+      .o_compare_row (t2_compare_row),
       .o_corr_any    (t2_corr),
       .o_uncorr      (t2_uncorr),
       .o_syndrome    (t2_synd),
@@ -455,11 +491,20 @@ module pbl_l2_tag
       .o_victim      (t2_victim)
   );
 
+  pbl_l2_maint_sel #(
+      .SET_W(SET_W)
+  ) u_maint_sel (
+      .i_row(t2_compare_row),
+      .i_set(t2_set),
+      .i_cmd(maint_cmd),
+      .o_sel(t2_msel)
+  );
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       t3_valid_r <= 1'b0;
     end else begin
-      t3_valid_r <= t2_valid_r && !squashed(t2_valid_r, t2_op_r.src, t2_op_r.hdr.part);
+      t3_valid_r <= t2_valid_r && !squashed(t2_valid_r, t2_op_r);
     end
   end
 
@@ -476,6 +521,7 @@ module pbl_l2_tag
     t3_victim_valid_r <= t2_victim_valid;
     t3_victim_r       <= t2_victim;
     t3_lru_r          <= t2_lru;
+    t3_msel_r         <= t2_msel;
   end
 
   // ---------------------------------------------------------------------------
@@ -532,6 +578,10 @@ module pbl_l2_tag
       .i_wbb_free    (t3_wbb_free),
       .i_last        (i_query_last),
       .i_tok_full    (t3_tok_full),
+      .i_msel        (t3_msel_r),
+      .i_mact        (maint_cmd.act),
+      .i_wait_valid  (walk_wait_valid),
+      .i_wait_ways   (walk_wait_ways),
       .o_act         (t3_act),
       .o_row         (t3_new_row),
       .o_lru         (t3_new_lru)
@@ -541,7 +591,7 @@ module pbl_l2_tag
     if (!i_rst_n) begin
       t4_valid_r <= 1'b0;
     end else begin
-      t4_valid_r <= t3_valid_r && !squashed(t3_valid_r, t3_op_r.src, t3_op_r.hdr.part);
+      t4_valid_r <= t3_valid_r && !squashed(t3_valid_r, t3_op_r);
     end
   end
 
@@ -763,15 +813,50 @@ module pbl_l2_tag
       t4_row_r
   ));
 
-  // Allocation stays inside the partition mask, off frozen and pending ways
-  a_alloc_in_mask :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (t4_valid_r && t4_act_r.fresh) |->
-      (i_way_mask[t4_op_r.hdr.part][t4_act_r.victim] && !i_frozen_ways[t4_act_r.victim]));
+  // Allocation stays off pending ways
   a_alloc_not_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (t3_valid_r && t3_act.fresh) |->
       !(t3_row_r[t3_act.victim].lv && t3_row_r[t3_act.victim].pend));
+
+  // Masks as T2 used them, carried to T4 for the checks below
+  logic     [L2_WAYS-1:0] t3_mask_r;
+  logic     [L2_WAYS-1:0] t4_mask_r;
+  logic     [L2_WAYS-1:0] t3_frozen_r;
+  logic     [L2_WAYS-1:0] t4_frozen_r;
+  tag_row_t               t4_old_row_r;
+
+  always_ff @(posedge i_clk) begin
+    t3_mask_r    <= i_way_mask[t2_op_r.hdr.part];
+    t4_mask_r    <= t3_mask_r;
+    t3_frozen_r  <= i_frozen_ways;
+    t4_frozen_r  <= t3_frozen_r;
+    t4_old_row_r <= t3_row_r;
+  end
+
+  // Ways where a row write places a line that the way did not hold before
+  function automatic logic [L2_WAYS-1:0] placed(input tag_row_t old_row, input tag_row_t new_row);
+    logic [L2_WAYS-1:0] ways;
+    for (int w = 0; w < L2_WAYS; w++) begin
+      ways[w] = new_row[w].lv && !(old_row[w].lv && (old_row[w].tag == new_row[w].tag));
+    end
+    return ways;
+  endfunction
+
+  // A partition places lines only in its own ways and never in a frozen way
+  a_place_in_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (t4_valid_r && (t4_op_r.src == OPSRC_QUEUE) && t4_act_r.row_write) |->
+      ((placed(t4_old_row_r, t4_row_r) & ~t4_mask_r) == '0));
+  a_place_not_frozen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (t4_valid_r && t4_act_r.row_write) |-> ((placed(t4_old_row_r, t4_row_r) & t4_frozen_r) == '0));
+  a_victim_in_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (t4_valid_r && t4_act_r.fresh) |-> t4_mask_r[t4_act_r.victim]);
+  a_victim_not_frozen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (t4_valid_r && t4_act_r.fresh) |-> !t4_frozen_r[t4_act_r.victim]);
 `endif
 
 endmodule
