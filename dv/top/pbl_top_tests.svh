@@ -1366,12 +1366,20 @@ initial begin
   apply_reset(10);
   // Each test task is called from one place only, because Verilator
   // inlines a task at every call and the build time grows with each copy
+  // A long run is named <test>_long, or <test>_long<k> for the k-th of
+  // several parts of a litmus run that would not fit one time-out
   family = test_name;
   rounds = litmus_rounds_ci;
-  if (test_name.len() > 5 && test_name.substr(test_name.len() - 5, test_name.len() - 1) == "_long")
-  begin
-    family = test_name.substr(0, test_name.len() - 6);
-    rounds = 500;
+  for (int i = 0; i + 5 <= test_name.len(); i++) begin
+    if (test_name.substr(i, i + 4) == "_long") begin
+      family = test_name.substr(0, i - 1);
+      rounds = 500;
+      if (i + 5 < test_name.len()) begin
+        rounds = 125;
+        void'($urandom(seed + 1000 * test_name.substr(i + 5, test_name.len() - 1).atoi()));
+      end
+      break;
+    end
   end
   if (family.len() > 7 && family.substr(0, 6) == "litmus" && family != "litmus_reset") begin
     litmus_kind = family.substr(7, family.len() - 1);
