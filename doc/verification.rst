@@ -719,18 +719,34 @@ and ``i1x1`` were not run.
      - 100 cycles
      - none
 
-``rand_small`` fails in both builds and is listed as known: a CTA-scope load
-hits an L1 sector that is older than a value the same warp has already read
-from L2. The hit bandwidth is measured at four SMs; the 16-SM figure the
-target names needs the full build.
+The figures above come from the runs before the system-port, host and
+reconfiguration tests were added and before the litmus tests were lengthened;
+``rand_small`` has passed in both reduced builds since. The hit bandwidth is
+measured at four SMs; the 16-SM figure the target names needs the full build.
+
+The tests added with the host models and the reconfiguration layer (section 4
+from ``host_rand`` on, section 7, ``litmus_reset`` and the 50-round litmus
+runs) were checked by Verilator lint of both reduced builds and have not yet
+been run at the top level, so no outcome, histogram or isolation figure is
+given for them here.
 
 10. Not yet covered
 ===================
 
-The host port of variant D and the system port of variant I are not built,
-so there are no host-traffic tests, no tests of host-coherent lines, and no
-AXI5 atomics on the system port; the variant I builds run the same tests as
-D with ``hc`` clear. Reconfiguration (way repartitioning, bucket migration,
-carveout change under traffic) and the isolation target are not tested at the
-top level. fp16x2 atomics are left to the slice testbench. The memory model
-does not yet interleave R beats of different IDs.
+The system-port tests, the reconfiguration and maintenance tests and the
+isolation measurement are written from the interface specification (sections
+5 and 6), but the RTL they exercise (the variant D host bridge, the slices'
+host-coherent path in variant I, and the reconfiguration sequencer with its
+register map) was not on the main branch when they were last built, so they
+are listed as known failures and no figure from them is claimed. The
+following are not tested at all:
+
+* a host write that meets an uncorrectable data error (``BRESP`` SLVERR in
+  D), because no port can inject one;
+* host bursts that cross a 4 KiB boundary;
+* the ``AW`` order of host writes of different IDs, which the model does not
+  rely on (host writes are ordered only through their B responses);
+* fp16x2 results outside the softfloat vectors, which the reference model
+  leaves open;
+* R beats of different IDs interleaved within a burst, in both memory models
+  (whole bursts of different IDs may pass each other).
