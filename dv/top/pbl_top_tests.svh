@@ -1374,6 +1374,7 @@ initial begin
     if (test_name.substr(i, i + 4) == "_long") begin
       family = test_name.substr(0, i - 1);
       rounds = 500;
+      if (!$test$plusargs("max_cycles")) max_cycles = 4000000;
       if (i + 5 < test_name.len()) begin
         rounds = 125;
         void'($urandom(seed + 1000 * test_name.substr(i + 5, test_name.len() - 1).atoi()));
