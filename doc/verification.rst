@@ -260,8 +260,9 @@ bursts of different IDs may pass each other, bursts of one ID stay in order,
 and R gives one beat per cycle. Every burst must be INCR, of 32 B beats and
 inside one line, valid must hold its payload until accepted, and every valid
 must be low from the first edge in reset. Address ranges can answer SLVERR or
-DECERR on reads and writes. Every write beat is logged with its address,
-strobe and data.
+DECERR on reads and writes. A test can add a fixed delay to the B responses
+of one port, as ``reconf_dr04`` and ``reconf_hold_full`` do for a bucket's old
+slice. Every write beat is logged with its address, strobe and data.
 
 3.3 Host models
 ---------------
@@ -317,7 +318,7 @@ The settings below are plusargs, so one build serves every test.
      - 20000
      - Time-out of one request
    * - ``+max_cycles=<cycles>``
-     - 400000
+     - 400000 (4,000,000 for ``_long`` tests)
      - Watchdog of the whole test
    * - ``+host_stall=<pct>``
      - 0
