@@ -29,7 +29,7 @@ module pbl_l2_tag_inject #(
       tag_injected++;
     end else if (tag_armed && WIDTH == TAG_ROW_W) begin
       row_addr = ADDR_W'(tag_set);
-      bad_row  = pbl_sram_2p.mem_r[row_addr];
+      bad_row  = pbl_sram_2p.g_model.mem_r[row_addr];
       foreach (tag_flip_bit[idx]) bad_row[tag_flip_bit[idx]] = ~bad_row[tag_flip_bit[idx]];
       force pbl_sram_2p.i_wen = '1;
       force pbl_sram_2p.i_waddr = row_addr;
