@@ -144,10 +144,12 @@ malformed. It is answered with ``err = ERR_MALFORMED`` and has no other effect.
 Every accepted request gets exactly one response, carrying the request's
 ``op``, ``warp`` and ``tag``. Responses may leave in any order, both across
 warps and within a warp, except where section 3.2 orders a fence after earlier
-requests. The SM may hold ``i_sm_rsp_ready`` low, and the L1 then stalls, so it
-should do so only briefly. ``o_sm_req_ready`` may depend combinationally on
-``i_sm_req`` and ``i_sm_rsp_ready``, as the valid/ready rules allow, so the SM
-must not make ``i_sm_req_valid`` depend on ``o_sm_req_ready``.
+requests. The SM may hold ``i_sm_rsp_ready`` low. The L1 then keeps up to 8 hit
+responses in a buffer and holds further loads at the port, while fence
+responses keep priority. ``o_sm_req_ready`` may depend combinationally on
+``i_sm_req``, as the valid/ready rules allow, so the SM must not make
+``i_sm_req_valid`` depend on ``o_sm_req_ready``. It does not depend on
+``i_sm_rsp_ready``.
 
 .. list-table:: Response contents
    :header-rows: 1
@@ -161,8 +163,9 @@ must not make ``i_sm_req_valid`` depend on ``o_sm_req_ready``.
        memory read error; the data of such a sector is undefined
    * - ``SM_STORE``
      - Zero. Sent once L2 has acknowledged every written sector.
-     - ``ERR_MALFORMED``, or ``ERR_DATA`` when L2 reported an uncorrectable
-       error while merging a sector
+     - ``ERR_MALFORMED``, or ``ERR_DATA`` when the acknowledgement of any
+       written sector carried an error (L2 reported an uncorrectable error
+       while merging it)
    * - ``SM_ATOMIC``
      - The old value in bits 63:0 (32-bit results zero-extended)
      - ``ERR_DATA`` on an uncorrectable error in the word
@@ -181,9 +184,14 @@ or writes one 128 B row per cycle with no arbitration against the cache. A read
 access to a way outside the carveout is ignored and reads as zero. The contents
 of carveout ways are not initialised by reset.
 
-A carveout change is made while the SM is idle. Lines in ways that move between
-the cache and the shared memory are invalidated, and the shared-memory contents
-of a way that leaves the carveout are lost.
+A carveout change is made while the SM is idle: the sequencer raises the L1's
+quiesce request, which the L1 passes to the SM as ``o_sm_idle_req``, waits until
+the L1 is quiesced (every request answered and nothing in flight), changes the
+carveout and holds the request for at least 2 more cycles. The L1 takes the new
+carveout only while it is quiesced. Lines in ways that move between the cache
+and the shared memory are invalidated, so no later load returns data from
+before the change, and the shared-memory contents of a way that leaves the
+carveout are lost.
 
 3. Memory model
 ===============

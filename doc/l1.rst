@@ -17,7 +17,7 @@ wrapper around the units below, which are compiled in the order given.
    * - ``pbl_l1_pkg.sv``
      - Internal sizes, pipeline operation, MSHR target and outbound entry types
    * - ``pbl_l1_data.sv``
-     - Way banks of the data array and the shared-memory port
+     - The 16 data banks and the shared-memory port
    * - ``pbl_l1_mshr.sv``
      - MSHR entries and lookup, target lists, fill buffers, answer engine
    * - ``pbl_l1_out.sv``
@@ -25,7 +25,7 @@ wrapper around the units below, which are compiled in the order given.
    * - ``pbl_l1_fence.sv``
      - Per-warp counts, fence table, write generations, epoch and scrub
    * - ``pbl_l1_rsp.sv``
-     - Response select and output register toward the SM
+     - Hit response buffer, response select and output register toward the SM
    * - ``pbl_l1_pipe.sv``
      - Request select, tag pipeline P0 to P4, tag RAM and line-state flops
    * - ``pbl_l1.sv``
@@ -41,9 +41,10 @@ The wrapper has two parameters. ``VARIANT`` selects how a SYS-scope acquire is
 performed (section 7) and ``NUM_SLICE`` is the number of token answers that
 such an acquire waits for.
 
-The table gives the fixed sizes that bound what the L1 holds at once. A
-request that waits at the port keeps ``o_sm_req_ready`` low until its resource
-frees, and requests behind it wait too.
+The table gives the fixed sizes that bound what the L1 holds at once. P0
+reserves every resource an operation can need before it admits it, so a
+request that finds a resource exhausted keeps ``o_sm_req_ready`` low until it
+frees, and requests behind it wait too. Nothing waits after P0.
 
 .. list-table:: Sizes
    :header-rows: 1
@@ -66,9 +67,14 @@ frees, and requests behind it wait too.
    * - Atomic table (atomics awaiting their result)
      - 8
      - Atomics wait at the port
-   * - Outbound flit queue
+   * - Outbound flit queue (reserved at P0 by every load, store, atomic and
+       token)
      - 8 requests
-     - The pipeline stalls
+     - Loads, stores, atomics and tokens wait at P0
+   * - Hit response buffer (reserved at P0 by every load and malformed
+       request)
+     - 8 responses
+     - Loads and malformed requests wait at the port
    * - Crossbar credits
      - ``XBAR_IN_DEPTH`` (8) at reset
      - No flit is sent
@@ -92,20 +98,24 @@ at each group of ports.
      - Behaviour
    * - ``i_sm_req_valid``, ``i_sm_req``, ``o_sm_req_ready``
      - One request is accepted per cycle. ``o_sm_req_ready`` is low until
-       ``o_init_done``. It depends combinationally on ``i_sm_req`` (``op``,
-       ``warp``, ``scope``, ``fence``) and on ``i_sm_rsp_ready``, because
-       admission checks the resources of the presented request and the
-       pipeline stalls behind an unaccepted response. The SM must hold a
-       request stable while it is not accepted.
+       ``o_init_done`` and while ``o_quiesced`` is high. It depends
+       combinationally on ``i_sm_req`` (``op``, ``warp``, ``scope``,
+       ``fence``, ``byte_mask``, ``sector_mask``, ``amo_*``) because
+       admission checks the resources of the presented request, and on
+       registered state only otherwise. It does not depend on
+       ``i_sm_rsp_ready``. The SM must hold a request stable while it is not
+       accepted.
    * - ``o_sm_rsp_valid``, ``o_sm_rsp``, ``i_sm_rsp_ready``
      - Driven from a register. A response is held stable until accepted.
+       Backpressure fills the hit response buffer and then holds loads at
+       the port. The pipeline never stalls on it.
    * - ``o_xreq_valid``, ``o_xreq``, ``i_xreq_credit``
      - At most one flit per cycle, each using one credit. ``src``, ``part``
        and ``bucket`` are sent as zero for the crossbar to fill in.
    * - ``i_xrsp_valid``, ``i_xrsp``, ``o_xrsp_ready``
      - ``o_xrsp_ready`` equals ``o_init_done``. Every response flit lands in
        space reserved when its request was issued, so it is never lowered
-       after the init walk.
+       after the init walk. Flits are registered before they are decoded.
    * - ``i_smem_*``, ``o_smem_rdata``
      - Shared-memory port (section 8).
    * - ``i_carveout``, ``i_quiesce_req``, ``o_sm_idle_req``, ``i_sm_idle_ack``,
@@ -118,8 +128,11 @@ at each group of ports.
 3. Pipeline
 ===========
 
-Requests and fill installs share one five-stage pipeline. The stages move
-together: when any stage cannot move, the whole pipeline holds.
+Requests, fill installs and SYS_ACQ tokens share one five-stage pipeline. P0
+admits an operation only when everything it can need later is reserved, from
+counts held in registers. P1 to P4 then move every cycle: no stage holds on a
+condition of a later stage, and no operation is ever replayed or dropped after
+P0.
 
 .. list-table:: Pipeline stages
    :header-rows: 1
@@ -127,31 +140,60 @@ together: when any stage cannot move, the whole pipeline holds.
    * - Stage
      - Work
    * - P0
-     - Select an install (priority) or the SM request; check admission,
-       classify malformed requests, allocate a store slot and a store or
-       atomic table entry, write store data into the slot RAM
+     - Select an install (first), a token, or the SM request; check and take
+       reservations, classify malformed requests, allocate a store slot and a
+       store or atomic table entry, write store data into the slot RAM
    * - P1
      - Tag RAM read of the set (one RAM per way)
    * - P2
      - Tag compare with line-valid and epoch check, MSHR lookup, victim choice,
        store slot read, fill buffer read for an install
    * - P3
-     - Data bank read of the hit way, or store update, or install write; MSHR
-       allocate, merge or close; tag write; enqueue of the outbound request.
-       P3 is the L1 ordering point.
+     - Data bank read of the hit way pair, or whole-sector write of a store
+       or install, or merge read of a partial store; MSHR allocate, merge or
+       close; tag write. P3 is the L1 ordering point.
    * - P4
-     - Hit or malformed response into the response register
+     - Hit or malformed response into the output register or the hit
+       response buffer; merge write of a partial store; outbound entry into
+       the outbound queue
+
+The table lists the reservations P0 takes. Each is a registered count, so
+``o_sm_req_ready`` never depends on a later stage in the same cycle.
+
+.. list-table:: Reservations at P0
+   :header-rows: 1
+
+   * - Resource
+     - Taken by
+     - Released
+   * - MSHR
+     - Load (the number of free MSHRs must exceed the loads in P1 to P3)
+     - When the MSHR frees
+   * - Store slot and store or atomic table entry
+     - Store, atomic
+     - When the flit is sent and the response is accepted
+   * - Outbound queue entry
+     - Load, store, atomic, token
+     - A load that hits releases it in P3, others when their last flit is
+       sent
+   * - Hit response buffer entry
+     - Load, malformed request
+     - A load that does not hit releases it in P3, others when the response
+       enters the output register
+   * - The next P0 slot
+     - Store with a sector that is written in part
+     - Taken by the merge write in P4
 
 P2 takes the state of its set from the newest of three sources: the tag write
 and line-state change made by the operation in P3 in the same cycle, the tag
-write retired in the previous pipeline step, and the tag RAM. The MSHR lookup in
-P2 also treats an allocation being made in P3 for the same line as already
+write retired in the previous cycle, and the tag RAM. The MSHR lookup in P2
+also treats an allocation being made in P3 for the same line as already
 present. P3 checks again that an MSHR chosen for a merge is still open, not yet
 filled and not full, and otherwise allocates a new one.
 
-P0 admits a load only while the number of free MSHRs exceeds the number of
-loads in P1 to P3, so an allocation in P3 never waits. Installs take P0 ahead of
-SM requests and never wait for an MSHR.
+Installs take P0 ahead of tokens and SM requests and need no reservation. A
+SYS_ACQ token of the fence engine passes the pipeline as an operation of its
+own, so it leaves in order with the flits around it.
 
 The table gives the latencies at the ports when nothing stalls. Cycle 0 is the
 cycle in which the request is accepted.
@@ -164,14 +206,18 @@ cycle in which the request is accepted.
    * - Hit or malformed response valid
      - 5
    * - First outbound flit of a miss, store or atomic (``o_xreq_valid``)
-     - 5
+     - 6
    * - Answer to the first waiting load, counted from the handshake of the
        last fill flit
-     - 3, then one further waiting load per cycle
+     - 4, then one further waiting load per cycle
    * - Atomic response, counted from the handshake of the ATOMIC flit
-     - 2
+     - 3
    * - Store response, counted from the handshake of the last ACK flit
-     - 2
+     - 3
+
+Back-to-back CTA hits are accepted one per cycle and return 128 B per cycle.
+Under SM backpressure the hit response buffer (8 entries) keeps the port busy
+in every cycle that ``i_sm_rsp_ready`` is high.
 
 4. State
 ========
@@ -191,8 +237,12 @@ The table lists the state of the L1.
      - Flops (1,024 lines)
      - Line-valid cleared
    * - Line data
-     - 32 SRAMs, 4 sector columns per way, 128 x 256 bits, byte write enables
+     - 16 single-port SRAMs of 256 x 256 bits, one per way pair and sector
+       index; the row is the set and the low way bit
      - Not reset
+   * - Hit responses waiting for the port
+     - 8 entries, headers in flops, data in a 1R1W RAM of 8 x 1024 bits
+     - Empty
    * - Current epoch
      - Flops
      - 0
@@ -236,10 +286,19 @@ elsewhere, with ``ERR_DATA`` if any requested sector arrived with an error.
 ----------
 
 A store sends one STORE flit per sector that has any byte enabled, with that
-sector's byte mask and data. In P3 it writes its enabled bytes into those
-sectors of the line that are valid in the L1 (update-if-hit) and closes every
-MSHR of the line. A store never allocates a line or changes sector-valid
-bits. The response is sent once every STORE flit has been acknowledged.
+sector's byte mask and data. It writes its enabled bytes into those sectors of
+the line that are valid in the L1 (update-if-hit) and closes every MSHR of the
+line in P3. A store never allocates a line or changes sector-valid bits. The
+response is sent once every STORE flit has been acknowledged, with
+``ERR_DATA`` if any ACK flit carried an error (section 9).
+
+The data banks have no write mask, so every write is a whole sector. A store
+whose written sectors are all fully covered writes them in P3. A store that
+covers any sector in part is marked at P0 from its byte mask, and P0 leaves the
+next slot empty. If it hits, it reads its way pair in P3 and writes the merged
+sectors in P4, in the empty slot, so the write never meets another access on
+its bank. An operation behind it reaches P3 after the write and sees the merged
+data.
 
 5.3 Atomics
 -----------
@@ -339,16 +398,18 @@ the latency of each fence response when the response port is free.
    * - GPU acquire, SYS acquire in D
      - 2, or 3 when a bump was made in the previous cycle
    * - SYS acquire in I
-     - 2 after the handshake of the last token answer
+     - 3 after the handshake of the last token answer
    * - GPU and SYS release
-     - 2 after the handshake of the last acknowledgement
+     - 3 after the handshake of the last acknowledgement
 
 A fence answers in the cycle after its bump is made, so the epoch has changed by
 the time the SM sees the response. Fences that become ready together share the
 response port one per cycle, which adds a cycle for each fence ahead.
 
 Fence responses take priority over every other response, followed by atomic
-results, store responses, MSHR answers and hits. Among fences, GPU and SYS
+results, store responses, MSHR answers and hits. Fence responses never enter
+the hit response buffer, so buffered hits and a burst of MSHR answers do not
+delay them. Among fences, GPU and SYS
 acquires go first, ahead of releases and CTA fences. Within each of the two
 groups, fences answer oldest first, by the cycle in which their condition was
 met, and round-robin by warp among equals. When at most one acquire becomes ready per cycle and
@@ -402,11 +463,22 @@ because the cache never reads or writes a carveout way.
 ``o_sm_idle_req`` follows ``i_quiesce_req`` one cycle later. ``o_quiesced`` is
 registered and is high while ``i_quiesce_req``, ``o_sm_idle_req`` and
 ``i_sm_idle_ack`` are high and the L1 holds nothing: no operation in the
-pipeline, MSHR, unanswered response, queued or unsent flit, store or atomic
-waiting for L2, fence in progress, and every crossbar credit returned.
-``i_carveout`` may change only while ``o_quiesced`` is high. In the cycle after
-a change the L1 clears line-valid for every way between the old and the new N,
-so lines of ways that enter or leave the carveout are lost.
+pipeline, reservation, MSHR, unanswered or buffered response, queued or unsent
+flit, store or atomic waiting for L2, fence in progress, and every crossbar
+credit returned. While ``o_quiesced`` is high ``o_sm_req_ready`` is low.
+
+The reconfiguration sequencer changes the carveout in this order:
+
+1. Raise ``i_quiesce_req`` and wait for ``o_quiesced``.
+2. Change ``i_carveout``.
+3. Keep ``i_quiesce_req`` high for at least 2 more cycles, then drop it.
+
+The L1 samples ``i_carveout`` only in cycles in which ``o_quiesced`` is high. A
+change at any other time is ignored until the next quiesce. In the cycle after
+it takes a new carveout the L1 clears line-valid for every way between the old
+and the new N, so lines of ways that enter or leave the carveout are lost and
+no later request hits them. ``o_quiesced`` falls one cycle after
+``i_quiesce_req``.
 
 9. Crossbar transactions
 ========================
@@ -439,8 +511,10 @@ responses. The table lists the encoding.
      - ``NUM_SLICE`` ``XRSP_TOKEN``
 
 Response flits may arrive in any order. An ``err`` other than ``ERR_NONE`` on
-an ``XRSP_ATOMIC`` or ``XRSP_ACK`` flit makes the matching SM response carry
-``ERR_DATA``.
+an ``XRSP_ATOMIC`` flit makes the atomic's response carry ``ERR_DATA``. A store
+is answered ``ERR_DATA`` when any one of its ``XRSP_ACK`` flits carried an
+error, and ``ERR_NONE`` otherwise. An ACK with an error still counts as an
+acknowledgement for the store response and for releases.
 
 10. Reset
 =========
@@ -456,14 +530,28 @@ contents and line data are not reset.
 11. Implementation notes
 ========================
 
-The data-array SRAM columns are built with byte write enables, so a store that
-covers part of a sector is written in one access with no read-merge-write. The
-outbound store data is kept in a slot RAM written at acceptance, with a second
-copy read by P2 for the update-if-hit write, so each reader holds its output
+The data array is 16 single-port banks of 256 rows x 256 bits, one per way
+pair and sector index, so each maps to one fakeram7_256x256 macro with no write
+mask. A hit reads the four sector banks of its way pair. Carveout ways are
+whole way pairs, so a bank belongs either to the cache or to the shared-memory
+port. With ``PBL_MACROS`` defined, Yosys elaborates ``pbl_l1`` to 16
+fakeram7_256x256, 10 fakeregfile_128x64 (tag RAMs and target lists) and 84
+fakeregfile_64x64 (two copies of the store slot data, the fill buffers for
+answers and for installs, and the hit response buffer).
+
+Store data waits in the slot RAM from P0 until the flit is sent, with a second
+copy read in P2 for the update-if-hit write, so each reader holds its output
 independently. The fill buffers are likewise kept twice, one copy for the
-answer engine and one for installs.
+answer engine and one for installs. The hit response buffer keeps its data in a
+1R1W RAM that is read one cycle ahead of its head.
+
+Two paths are broken by registers: the outbound entry made in P3 enters the
+queue from a register in P4, and crossbar response flits are registered in the
+wrapper before the MSHRs, store and atomic tables and fence engine decode them.
 
 Concurrent assertions at the end of each module check the handshakes, queue
 and counter bounds, that every response flit matches an outstanding request,
-that at most one MSHR per line is open, that no carveout way is installed, and
-that a bump only uses a free epoch value.
+that at most one MSHR per line is open, that no carveout way is installed, that
+a bump only uses a free epoch value, that every operation in P3 has the
+resources it was admitted with (no replay), that P1 to P4 move every cycle, and
+that the merge write of a partial store meets an empty P3.

@@ -116,6 +116,9 @@ at the receiver. Responses never wait on requests:
 * the L1 reserves its fill buffer when it allocates an MSHR, counts store
   acknowledgements in counters, and reserves room for atomic results, so it
   always sinks response flits;
+* the L1 admits an operation at P0 only when its MSHR, store or atomic slot,
+  outbound queue entry and hit response entry are reserved, so its pipeline
+  never stalls after P0 and SM backpressure only holds new loads at the port;
 * the slice admits an operation at T0 only while its bank queues and its
   response buffers have room for everything already in T1 to T4;
 * the slice reserves its MSHR and fill path before it issues a memory read.

@@ -22,6 +22,10 @@ The testbench is in ``dv/l1`` and is built twice, once per argument file.
      - ``dv/l1/tests_i4.txt``
      - ``VARIANT_I``
      - 4
+   * - ``dv/l1/tb_i16.f``
+     - ``dv/l1/tests_i16.txt``
+     - ``VARIANT_I``
+     - 16
 
 1. Structure
 ============
@@ -49,7 +53,8 @@ The table lists the models and what each one does.
        sector, byte-run, word and scattered masks, all twelve atomics at both
        widths, and fences of both kinds at every scope.
    * - Response backpressure
-     - ``i_sm_rsp_ready`` is dropped at random for at most 3 cycles in a row.
+     - ``i_sm_rsp_ready`` is dropped at random, for at most 3 cycles in a row
+       unless a test sets a longer run.
    * - Crossbar input
      - Takes one flit per cycle into an 8-entry queue, fails a flit sent
        without a credit, and moves the head to its slice at a random rate,
@@ -66,7 +71,7 @@ The table lists the models and what each one does.
        more than 256 cycles fails the test.
    * - Shared-memory driver
      - Random reads and writes over all eight ways with its own copy of the
-       carveout rows. A read is checked two cycles after ``i_smem_en``, only
+       carveout rows, and whole-row writes to rows that a test names. A read is checked two cycles after ``i_smem_en``, only
        on sectors written since the row last entered the carveout. Rows
        outside the carveout must read as zero.
    * - Sequencer
@@ -139,7 +144,9 @@ The table gives the expected value or event for every other response and flit.
    * - LOAD flit
      - Non-empty sector mask and a scope other than 3
    * - Store response
-     - ``ERR_NONE``, zero data, after every ACK of the store was accepted
+     - Zero data, after every ACK of the store was accepted; ``ERR_DATA`` when
+       the slice model set an error on any of its ACK flits, else
+       ``ERR_NONE``
    * - Atomic response
      - The old value computed by the slice model, after the ATOMIC response
        flit was accepted, or ``ERR_DATA`` when its sector is marked for an
@@ -278,6 +285,58 @@ every request is answered and every expected flit was sent.
      - 6,000 random requests with shared-memory traffic and five carveout changes
        through the quiesce handshake. At ``o_quiesced`` no request may be open
        and no flit in flight.
+   * - ``partial_load``
+     - A store that covers part of one or more sectors of a cached line, with
+       a load of the line directly behind it, from the same or another warp.
+       The load must return the stored bytes, and its other bytes must equal
+       the model's L2 line once every store is acknowledged.
+   * - ``partial_b2b``
+     - Two to six partial stores back to back to one sector of a cached line,
+       then a load of the sector right behind them and another after the
+       drain. Both must equal the model's line after the stores.
+   * - ``merge_install``
+     - As ``dr09`` and ``rv2_store_behind_install``, with masks that always
+       leave a sector partly written, so the merge write-back races the
+       install of the same line.
+   * - ``dr14``
+     - Lines A and B in ways 0 and 1 of an empty set (one bank row pair). A
+       partial store hit on A is followed by the install of B (fill released
+       from 3 cycles before to 6 cycles after the store), by a load of B, or
+       by stores to B and A, at every distance from 0 to 6 cycles. Loads of A
+       and B must return the stored bytes and the model's lines.
+   * - ``dr15``
+     - A load of a line directly, one, two and three slots behind an atomic to
+       it; and loads of all eight lines of a full set issued from 3 cycles
+       before to 8 cycles after the fill whose install evicts one of them.
+       Every value is checked by the model.
+   * - ``dr16``
+     - CoRR at GPU and SYS scope: a scoped load must return the model's line,
+       and the CTA-scope load after it the same line, with a cached copy and a
+       same-sector store, with an older MSHR closed by a store, and with two
+       MSHRs of the line completing out of order (the older fill held by
+       transaction).
+   * - ``dr19``
+     - Twelve bursts of eight warps answered from one fill, beside a stream of
+       CTA hits, with GPU acquires and GPU or SYS releases (each behind a
+       store) issued every 3 cycles around each burst. Every acquire within 4
+       cycles and every release within 10 cycles of its last acknowledgement,
+       with at least 40 of each measured.
+   * - ``hit_bw``
+     - Back-to-back CTA hits of 16 cached lines for 2,000 cycles: one request
+       accepted and one 128 B response returned in every cycle. Then the same
+       with SM backpressure: a 128 B response in every cycle in which
+       ``i_sm_rsp_ready`` is high.
+   * - ``ack_err``
+     - Stores to lines with an error set on the ACK of one sector, each
+       followed by a GPU or SYS release. Stores with an errored ACK must
+       answer ``ERR_DATA`` and the releases must still complete.
+   * - ``carve_seq``
+     - Carveout 0, then 2, 6 and 0 ways, each change through the quiesce
+       handshake. Before each change the eight lines of one set are loaded,
+       after it the carveout rows of that set are written through the
+       shared-memory port and the lines are loaded again, then 1,500 random
+       requests run. A load that hit a way that moved would return
+       shared-memory data and fail the model.
 
 The table lists the random tests. A name ending in ``_<n>`` runs the test of
 that name with a different seed. Each starts from a random carveout code.
@@ -305,6 +364,14 @@ that name with a different seed. Each starts from a random carveout code.
      - 10,000 requests from all 64 warps
    * - ``rand_malformed``
      - 6,000 requests of which 6% are malformed
+   * - ``rand_ackerr``
+     - 6,000 requests with an error on 5% of ACK flits
+   * - ``rand_full``
+     - 5,000 requests with slow credits, slice latency of 40 to 300 cycles and
+       SM backpressure in runs of up to 12 cycles, then 5,000 mostly hitting
+       requests with backpressure in runs of up to 20 cycles. The MSHRs, the
+       outbound queue and the hit response buffer must each be found full at
+       P0 in some cycle.
 
 4. Running
 ==========
@@ -388,5 +455,5 @@ caught by ``rand_basic`` and ``rand_ext``.
 The testbench does not check that a CTA release waits for the warp's stores to
 pass P3, because P3 is not visible at the ports. CTA-scope message passing
 between warps is not part of the legal-value bound, so a CTA acquire does not
-raise it. Error flags are not injected on ACK flits, because the interface
-specification answers stores with ``ERR_NONE`` only.
+raise it. The latency limits are not checked while the SM holds ``i_sm_rsp_ready`` low,
+as section 2.4 describes.

@@ -55,6 +55,11 @@ module pbl_l1_xbar_bfm
   bit                freeze_rsp = 0;
   bit                hold_line        [longint unsigned];
   bit                err_sector       [longint unsigned];
+  bit                err_ack          [longint unsigned];
+  int                ack_err_pct = 0;
+  bit                hold_next_load   [longint unsigned];
+  bit                held_txn         [int];
+  bit                ack_err_wid      [int];
 
   // ===========================================================================
   // State
@@ -147,6 +152,8 @@ module pbl_l1_xbar_bfm
     end
     exp_store.delete();
     exp_amo.delete();
+    held_txn.delete();
+    hold_next_load.delete();
     rsp_busy   = 0;
     loads_open = 0;
     xrsp_stall = 0;
@@ -312,6 +319,10 @@ module pbl_l1_xbar_bfm
     case (slot.flit.hdr.kind)
       XREQ_LOAD: begin
         loads_read[line] = reads_of(line) + 1;
+        if (hold_next_load.exists(line)) begin
+          held_txn[int'(slot.flit.hdr.txn)] = 1;
+          hold_next_load.delete(line);
+        end
         last_sector = 0;
         for (int s = 0; s < NUM_SECTOR; s++) if (slot.flit.hdr.sector_mask[s]) last_sector = s;
         for (int s = 0; s < NUM_SECTOR; s++) begin
@@ -341,6 +352,10 @@ module pbl_l1_xbar_bfm
             test_fail(mem.error_text);
         out.flit.hdr.kind   = XRSP_ACK;
         out.flit.hdr.sector = SECTOR_IDX_W'(sector);
+        if (err_ack.exists(sector_key(line, sector)) || rng.chance(ack_err_pct)) begin
+          out.flit.hdr.err = ERR_DATA;
+          ack_err_wid[slot.wid] = 1;
+        end
         push_rsp(slice, out);
       end
 
@@ -417,6 +432,11 @@ module pbl_l1_xbar_bfm
     foreach (rsp_q[slice][i]) begin
       if (rsp_q[slice][i].ready > i_cycle) return -1;
       if (rsp_q[slice][i].flit.hdr.kind == XRSP_TOKEN) return i;
+      // a held fetch waits without holding back later fetches of its line
+      if (rsp_q[slice][i].flit.hdr.kind == XRSP_DATA && held_txn.exists(
+              int'(rsp_q[slice][i].flit.hdr.txn)
+          ))
+        continue;
       if (hold_line.exists(rsp_q[slice][i].line) || blocked.exists(rsp_q[slice][i].line))
         blocked[rsp_q[slice][i].line] = 1;
       else return i;

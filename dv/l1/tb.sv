@@ -107,22 +107,22 @@ module tb;
   longint unsigned                  seed;
   longint                           max_cycles;
 
-  req_rec                           outs           [int];
-  sm_rsp_t                          done_rsp       [int];
-  longint                           done_cycle     [int];
-  sm_req_t                          drv_q          [               $];
+  req_rec                           outs             [int];
+  sm_rsp_t                          done_rsp         [int];
+  longint                           done_cycle       [int];
+  sm_req_t                          drv_q            [               $];
   sm_req_t                          cur;
   bit                               have;
-  bit                               unacked        [int];
+  bit                               unacked          [int];
 
   // per warp
-  int                               warp_out       [        NUM_WARP];
-  bit                               fence_pending  [        NUM_WARP];
-  int                               ldat_out       [        NUM_WARP];
-  longint                           last_ldat_rsp  [        NUM_WARP];
-  longint unsigned                  last_ldat_gseq [        NUM_WARP];
-  longint unsigned                  acq_gseq       [        NUM_WARP];
-  logic            [ REQ_TAG_W-1:0] tag_next       [        NUM_WARP];
+  int                               warp_out         [        NUM_WARP];
+  bit                               fence_pending    [        NUM_WARP];
+  int                               ldat_out         [        NUM_WARP];
+  longint                           last_ldat_rsp    [        NUM_WARP];
+  longint unsigned                  last_ldat_gseq   [        NUM_WARP];
+  longint unsigned                  acq_gseq         [        NUM_WARP];
+  logic            [ REQ_TAG_W-1:0] tag_next         [        NUM_WARP];
 
   // random traffic knobs
   bit                               random_on;
@@ -137,7 +137,7 @@ module tb;
   int                               hc_pct;
   int                               malformed_pct;
   int                               ext_pct;
-  longint unsigned                  pool           [               $];
+  longint unsigned                  pool             [               $];
   longint unsigned                  next_fresh;
 
   // response backpressure
@@ -161,17 +161,18 @@ module tb;
   bit                               smem_on;
   int                               smem_pct;
   bit                               smem_pause;
-  logic            [    LINE_W-1:0] smem_model     [1 << SMEM_ADDR_W];
-  logic            [NUM_SECTOR-1:0] smem_known     [1 << SMEM_ADDR_W];
-  bit                               smem_pipe_valid[  SMEM_LATENCY+1];
-  logic            [    LINE_W-1:0] smem_pipe_data [  SMEM_LATENCY+1];
-  logic            [NUM_SECTOR-1:0] smem_pipe_mask [  SMEM_LATENCY+1];
+  int                               smem_force       [               $];
+  logic            [    LINE_W-1:0] smem_model       [1 << SMEM_ADDR_W];
+  logic            [NUM_SECTOR-1:0] smem_known       [1 << SMEM_ADDR_W];
+  bit                               smem_pipe_valid  [  SMEM_LATENCY+1];
+  logic            [    LINE_W-1:0] smem_pipe_data   [  SMEM_LATENCY+1];
+  logic            [NUM_SECTOR-1:0] smem_pipe_mask   [  SMEM_LATENCY+1];
   int                               smem_reads;
   int                               smem_checked;
 
   // statistics
-  int                               lat_hist       [string]           [int];
-  int                               lat_skipped    [string];
+  int                               lat_hist         [string]           [int];
+  int                               lat_skipped      [string];
   int                               n_accepted;
   int                               n_loads;
   int                               n_bytes;
@@ -180,6 +181,19 @@ module tb;
   int                               n_fences;
   int                               n_malformed;
   int                               n_errors;
+  int                               n_ack_errors;
+  int                               bp_max_run;
+
+  // bandwidth and full-resource monitors
+  bit                               bw_on;
+  int                               bw_cycles;
+  int                               bw_ready_cycles;
+  int                               bw_accepted;
+  int                               bw_line_rsp;
+  int                               full_mshr_cycles;
+  int                               full_outq_cycles;
+  int                               full_rsp_cycles;
+  int                               rsp_stall_cycles;
 
   // ===========================================================================
   // Small helpers
@@ -722,14 +736,19 @@ module tb;
       case (rec.req.op)
         SM_LOAD: check_load(rec, rsp);
         SM_STORE: begin
-          if (rsp.err != ERR_NONE || rsp.data != '0)
+          // an ACK flit with an error makes the store answer ERR_DATA
+          if (rsp.err != (xbar.ack_err_wid.exists(rec.wid) ? ERR_DATA : ERR_NONE) || rsp.data != '0)
             test_fail($sformatf(
-                      "store response of warp %0d tag %0d: err %0d, data not zero %0d",
+                      "store response of warp %0d tag %0d: err %0d (ACK error %0d), data not zero %0d",
                       warp,
                       rsp.tag,
                       rsp.err,
+                      xbar.ack_err_wid.exists(
+                          rec.wid
+                      ),
                       rsp.data != '0
                       ));
+          if (rsp.err == ERR_DATA) n_ack_errors++;
           if (mem.writes[rec.wid].acked_cycle < 0 ||
               mem.writes[rec.wid].acked_cycle >= rec.first_valid_cycle)
             test_fail($sformatf(
@@ -879,6 +898,19 @@ module tb;
       rsp_prev = sm_rsp;
       if (!sm_rsp_ready) last_rsp_stall = cycle;
 
+      // bandwidth and full-resource monitors
+      if (bw_on) begin
+        bw_cycles++;
+        if (sm_rsp_ready) bw_ready_cycles++;
+        if (sm_req_valid && sm_req_ready) bw_accepted++;
+        if (sm_rsp_valid && sm_rsp_ready && sm_rsp.op == SM_LOAD && sm_rsp.err == ERR_NONE)
+          bw_line_rsp++;
+      end
+      if (!dut.u_pipe.mshr_ok) full_mshr_cycles++;
+      if (!dut.u_pipe.outq_ok) full_outq_cycles++;
+      if (!dut.u_pipe.rsp_ok) full_rsp_cycles++;
+      if (sm_rsp_valid && !sm_rsp_ready) rsp_stall_cycles++;
+
       // request handshake
       if (sm_req_valid && sm_req_ready) begin
         on_accept(sm_req);
@@ -910,8 +942,8 @@ module tb;
     sm_req_valid <= have;
     sm_req       <= have ? cur : '0;
 
-    // response backpressure, transient only
-    if (bp_on && bp_run < 3 && rng.chance(bp_pct)) begin
+    // response backpressure, in runs of at most bp_max_run cycles
+    if (bp_on && bp_run < bp_max_run && rng.chance(bp_pct)) begin
       sm_rsp_ready <= 1'b0;
       bp_run++;
     end else begin
@@ -947,7 +979,21 @@ module tb;
 
     smem_en <= 1'b0;
     smem_we <= '0;
-    if (rst_n && init_seen && smem_on && !smem_pause && !quiesce_req && rng.chance(smem_pct)) begin
+    if (rst_n && init_seen && smem_force.size() != 0 && !quiesce_req) begin
+      // directed write of a whole row
+      row = smem_force.pop_front();
+      for (int i = 0; i < LINE_W / 32; i++) data[32*i+:32] = rng.next();
+      smem_en    <= 1'b1;
+      smem_addr  <= SMEM_ADDR_W'(row);
+      smem_we    <= '1;
+      smem_wdata <= data;
+      if (row / L1_SETS < carve_ways(carveout)) begin
+        smem_model[row] = data;
+        smem_known[row] = '1;
+      end
+    end else if (rst_n && init_seen && smem_on && !smem_pause && !quiesce_req && rng.chance(
+            smem_pct
+        )) begin
       way = (carve_ways(carveout) != 0 && rng.chance(85)) ? rng.range(0, carve_ways(carveout) - 1) :
           rng.range(0, L1_WAYS - 1);
       row = way * L1_SETS + rng.range(0, 15) * (rng.chance(50) ? 1 : 7);
@@ -1048,7 +1094,11 @@ module tb;
     while (!quiesced) begin
       step();
       waited++;
-      if (waited > QUIESCE_LIMIT) test_fail("o_quiesced not asserted after a quiesce request");
+      if (waited > QUIESCE_LIMIT) begin
+        $display("idle: pipe %0d mshr %0d out %0d fence %0d rsp %0d ack %0d", dut.pipe_idle,
+                 dut.mshr_idle, dut.out_idle, dut.fence_idle, dut.rsp_idle, sm_idle_ack);
+        test_fail("o_quiesced not asserted after a quiesce request");
+      end
     end
   endtask
 
@@ -1322,7 +1372,7 @@ module tb;
   endtask
 
   // Store swept across the fill and install of the same line
-  task automatic sweep_store(bit align_to_data, int first, int last);
+  task automatic sweep_store(bit align_to_data, int first, int last, bit partial = 0);
     longint unsigned                  line_x;
     int                               key_fill;
     int                               key_store;
@@ -1345,7 +1395,9 @@ module tb;
           if (++waited > 200) test_fail("miss never reached the slice model");
         end
         step(4);
-        mask = (variant == 0) ? '1 : (variant == 1) ? sector_bytes(4'b0100) : pick_store_mask();
+        if (partial) mask = partial_mask(variant);
+        else
+          mask = (variant == 0) ? '1 : (variant == 1) ? sector_bytes(4'b0100) : pick_store_mask();
         data = random_line_data();
         if (align_to_data) begin
           xbar.hold_line.delete(line_x);
@@ -1570,6 +1622,466 @@ module tb;
   endtask
 
   // ===========================================================================
+  // Directed tests of the merge write-back, bypasses and response buffer
+  // ===========================================================================
+  // Store masks that leave at least one written sector partly covered
+  function automatic logic [LINE_BYTES-1:0] partial_mask(int variant);
+    logic [LINE_BYTES-1:0] mask;
+    int                    sector;
+    int                    first;
+    mask   = '0;
+    sector = rng.range(0, NUM_SECTOR - 1);
+    case (variant % 3)
+      0: begin
+        first = rng.range(0, SECTOR_BYTES - 2);
+        for (int i = first; i < rng.range(first + 1, SECTOR_BYTES - 1); i++)
+        mask[SECTOR_BYTES*sector+i] = 1'b1;
+        mask[SECTOR_BYTES*sector+first] = 1'b1;
+      end
+      1: begin
+        mask[SECTOR_BYTES*((sector+1)%NUM_SECTOR)+:SECTOR_BYTES] = '1;
+        first = 4 * rng.range(0, SECTOR_BYTES / 4 - 1);
+        mask[SECTOR_BYTES*sector+first+:4] = '1;
+      end
+      default: begin
+        for (int i = 0; i < LINE_BYTES; i++) mask[i] = rng.chance(25);
+        mask[SECTOR_BYTES*sector]   = 1'b1;
+        mask[SECTOR_BYTES*sector+1] = 1'b0;
+      end
+    endcase
+    return mask;
+  endfunction
+
+  // GPU acquire from a spare warp, so every line of the L1 is free again
+  task automatic flush_l1();
+    wait_key(issue(mk_fence(63, SCOPE_GPU, FENCE_ACQ)));
+    step(12);
+  endtask
+
+  // A load directly behind a partial store hit to the same sector
+  task automatic test_partial_load();
+    longint unsigned                  line_x;
+    int                               key;
+    logic            [LINE_BYTES-1:0] mask;
+    logic            [    LINE_W-1:0] data;
+    fast_xbar();
+    start(0);
+    for (int round = 0; round < 48; round++) begin
+      line_x = fresh_line();
+      wait_key(issue(mk_load(0, line_x, 4'hF, SCOPE_CTA)));
+      mask = partial_mask(round);
+      data = random_line_data();
+      void'(issue(mk_store(round % 8, line_x, mask, data)));
+      key = issue(mk_load((round % 2 == 0) ? round % 8 : 8 + round % 8, line_x, 4'hF, SCOPE_CTA));
+      wait_key(key);
+      expect_data(key, line_x, mask, data, "load directly behind a partial store hit");
+      drain();
+      expect_data(key, line_x, '1, mem.l2_line(line_x), "load behind a partial store, whole line");
+    end
+  endtask
+
+  // Partial stores back to back to one sector, then loads
+  task automatic test_partial_b2b();
+    longint unsigned                  line_x;
+    int                               key_now;
+    int                               key_late;
+    int                               sector;
+    int                               count;
+    logic            [LINE_BYTES-1:0] mask;
+    fast_xbar();
+    start(0);
+    for (int round = 0; round < 32; round++) begin
+      line_x = fresh_line();
+      sector = round % NUM_SECTOR;
+      wait_key(issue(mk_load(0, line_x, 4'hF, SCOPE_CTA)));
+      count = 2 + round % 5;
+      for (int i = 0; i < count; i++) begin
+        mask = '0;
+        for (int b = 0; b < SECTOR_BYTES; b++) mask[SECTOR_BYTES*sector+b] = rng.chance(40);
+        mask[SECTOR_BYTES*sector+i] = 1'b1;
+        mask[SECTOR_BYTES*sector+SECTOR_BYTES-1] = 1'b0;
+        void'(issue(mk_store((round % 2 == 0) ? 1 : i, line_x, mask, random_line_data())));
+      end
+      key_now = issue(mk_load(1, line_x, NUM_SECTOR'(1 << sector), SCOPE_CTA));
+      drain();
+      key_late = issue(mk_load(2, line_x, 4'hF, SCOPE_CTA));
+      wait_key(key_late);
+      expect_data(key_now, line_x, sector_bytes(NUM_SECTOR'(1 << sector)), mem.l2_line(line_x),
+                  "load right behind back-to-back partial stores");
+      expect_data(key_late, line_x, '1, mem.l2_line(line_x), "later load after partial stores");
+    end
+  endtask
+
+  // DR-14: a partial store hit followed at every distance by an install, a
+  // load or a store on the other row of the same way pair
+  task automatic test_dr14();
+    longint unsigned                  line_a;
+    longint unsigned                  line_b;
+    int                               key_a;
+    int                               key_b;
+    int                               key_fill;
+    int                               waited;
+    logic            [LINE_BYTES-1:0] mask;
+    logic            [    LINE_W-1:0] data;
+    fast_xbar();
+    start(0);
+    for (int access = 0; access < 3; access ++) begin
+      for (int offset = -3; offset <= 6; offset++) begin
+        if (access != 0 && offset < 0) continue;
+        flush_l1();
+        // A lands in way 0 and B in way 1 of an empty set: one bank row pair
+        line_a = fresh_line();
+        line_b = line_a + L1_SETS;
+        wait_key(issue(mk_load(0, line_a, 4'hF, SCOPE_CTA)));
+        mask = partial_mask(offset + 3 + access);
+        data = random_line_data();
+        if (access == 0) begin
+          xbar.hold_line[line_b] = 1;
+          key_fill = issue(mk_load(2, line_b, 4'hF, SCOPE_CTA));
+          waited = 0;
+          while (xbar.reads_of(
+              line_b
+          ) == 0) begin
+            step();
+            if (++waited > 200) test_fail("miss of B never reached the slice model");
+          end
+          step(4);
+          if (offset < 0) begin
+            xbar.hold_line.delete(line_b);
+            step(-offset);
+            void'(issue(mk_store(1, line_a, mask, data)));
+          end else begin
+            void'(issue(mk_store(1, line_a, mask, data)));
+            step(offset);
+            xbar.hold_line.delete(line_b);
+          end
+          wait_key(key_fill);
+        end else begin
+          wait_key(issue(mk_load(0, line_b, 4'hF, SCOPE_CTA)));
+          void'(issue(mk_store(1, line_a, mask, data)));
+          if (offset > 0) step(offset);
+          if (access == 1) begin
+            key_b = issue(mk_load(3, line_b, 4'hF, SCOPE_CTA));
+          end else begin
+            void'(issue(mk_store(3, line_b, partial_mask(offset), random_line_data())));
+            void'(issue(mk_store(3, line_a, partial_mask(offset + 1), random_line_data())));
+          end
+        end
+        key_a = issue(mk_load(1, line_a, 4'hF, SCOPE_CTA));
+        drain();
+        key_b = issue(mk_load(4, line_b, 4'hF, SCOPE_CTA));
+        wait_key(key_b);
+        if (access != 2)
+          expect_data(key_a, line_a, mask, data, $sformatf(
+                      "DR-14 access %0d offset %0d: load of the stored line", access, offset));
+        expect_data(key_b, line_b, '1, mem.l2_line(line_b), $sformatf(
+                    "DR-14 access %0d offset %0d: the other row of the pair", access, offset));
+        key_a = issue(mk_load(5, line_a, 4'hF, SCOPE_CTA));
+        wait_key(key_a);
+        expect_data(key_a, line_a, '1, mem.l2_line(line_a), $sformatf(
+                    "DR-14 access %0d offset %0d: later load of the stored line", access, offset));
+      end
+    end
+  endtask
+
+  // DR-15: a load two behind an atomic of its line, and loads around an
+  // install that replaced their line
+  task automatic test_dr15();
+    longint unsigned line_a;
+    longint unsigned line_c;
+    longint unsigned lines    [L1_WAYS];
+    longint unsigned line_n;
+    int              keys     [      $];
+    int              key_fill;
+    int              waited;
+    int              offset;
+    fast_xbar();
+    start(0);
+    for (int gap = 0; gap < 4; gap++) begin
+      for (int round = 0; round < 6; round++) begin
+        line_a = fresh_line();
+        line_c = fresh_line();
+        wait_key(issue(mk_load(0, line_a, 4'hF, SCOPE_CTA)));
+        wait_key(issue(mk_load(0, line_c, 4'hF, SCOPE_CTA)));
+        void'(issue(
+            mk_amo(1, line_a, 8 * rng.range(0, 15), AMO_ADD, 1, {rng.next(), rng.next()}, 0)
+        ));
+        for (int i = 0; i < gap; i++) void'(issue(mk_load(2, line_c, 4'hF, SCOPE_CTA)));
+        void'(issue(mk_load(1, line_a, 4'hF, SCOPE_CTA)));
+        void'(issue(mk_load(3, line_a, 4'hF, SCOPE_CTA)));
+        drain();
+      end
+    end
+
+    // every way of a set full, then a miss whose install evicts one of them
+    for (offset = -3; offset <= 8; offset++) begin
+      flush_l1();
+      lines[0] = fresh_line();
+      for (int w = 1; w < L1_WAYS; w++) lines[w] = lines[0] + longint'(w * L1_SETS);
+      foreach (lines[w]) wait_key(issue(mk_load(w, lines[w], 4'hF, SCOPE_CTA)));
+      line_n = lines[0] + longint'(L1_WAYS * L1_SETS);
+      xbar.hold_line[line_n] = 1;
+      key_fill = issue(mk_load(9, line_n, 4'hF, SCOPE_CTA));
+      waited = 0;
+      while (xbar.reads_of(
+          line_n
+      ) == 0) begin
+        step();
+        if (++waited > 200) test_fail("miss never reached the slice model");
+      end
+      step(4);
+      if (offset < 0) begin
+        foreach (lines[w]) void'(issue(mk_load(10 + w, lines[w], 4'hF, SCOPE_CTA)));
+        step(-offset);
+        xbar.hold_line.delete(line_n);
+      end else begin
+        xbar.hold_line.delete(line_n);
+        step(offset);
+        foreach (lines[w]) void'(issue(mk_load(10 + w, lines[w], 4'hF, SCOPE_CTA)));
+      end
+      void'(issue(mk_load(20, line_n, 4'hF, SCOPE_CTA)));
+      drain();
+    end
+  endtask
+
+  // DR-16: CoRR with a GPU- or SYS-scope load, then a CTA-scope load
+  task automatic test_dr16();
+    longint unsigned              line_x;
+    int                           key_old;
+    int                           key_new;
+    int                           key;
+    int                           waited;
+    logic            [       1:0] scope;
+    logic            [LINE_W-1:0] value;
+    fast_xbar();
+    start(0);
+    for (int round = 0; round < 12; round++) begin
+      scope  = (round % 2 == 0) ? SCOPE_GPU : SCOPE_SYS;
+      line_x = fresh_line();
+      case (round / 2 % 3)
+        0: begin
+          // cached copy, same-sector store, then a write by another agent
+          wait_key(issue(mk_load(1, line_x, 4'hF, SCOPE_CTA)));
+          wait_key(issue(mk_store(2, line_x, partial_mask(round), random_line_data())));
+          xbar.ext_write(line_x, partial_mask(round + 1), random_line_data());
+        end
+        1: begin
+          // an older MSHR closed by a store, its fill released after the GPU load
+          xbar.hold_line[line_x] = 1;
+          key_old = issue(mk_load(1, line_x, 4'hF, SCOPE_CTA));
+          void'(issue(mk_store(2, line_x, partial_mask(round), random_line_data())));
+          waited = 0;
+          while (xbar.reads_of(
+              line_x
+          ) == 0 || xbar.expected_left() != 0) begin
+            step();
+            if (++waited > 200) test_fail("store never reached the slice model");
+          end
+          step(10);
+          xbar.ext_write(line_x, partial_mask(round + 1), random_line_data());
+          xbar.hold_line.delete(line_x);
+          wait_key(key_old);
+        end
+        default: begin
+          // two MSHRs of the line, the newer one completing first
+          xbar.hold_next_load[line_x] = 1;
+          key_old = issue(mk_load(1, line_x, 4'hF, SCOPE_CTA));
+          waited = 0;
+          while (xbar.reads_of(
+              line_x
+          ) == 0) begin
+            step();
+            if (++waited > 200) test_fail("miss never reached the slice model");
+          end
+          xbar.ext_write(line_x, '1, random_line_data());
+        end
+      endcase
+      value   = mem.l2_line(line_x);
+      key_new = issue(mk_load(3, line_x, 4'hF, scope));
+      wait_key(key_new);
+      expect_data(key_new, line_x, '1, value, $sformatf("CoRR round %0d: scoped load", round));
+      if (round / 2 % 3 == 2) begin
+        if (done_rsp.exists(key_old)) test_fail("held fill answered early");
+        xbar.held_txn.delete();
+        wait_key(key_old);
+      end
+      step(6);
+      key = issue(mk_load(3, line_x, 4'hF, SCOPE_CTA));
+      wait_key(key);
+      expect_data(key, line_x, '1, value, $sformatf("CoRR round %0d: CTA load after it", round));
+      drain();
+    end
+  endtask
+
+  // DR-19: fence latency under a full hit stream and 8-warp answer bursts
+  task automatic test_dr19();
+    longint unsigned hot        [8];
+    longint unsigned line_x;
+    longint unsigned line_s;
+    int              keys       [$];
+    int              warp;
+    int              fence_warp;
+    int              count_acq;
+    int              count_rel;
+    fast_xbar();
+    start(0);
+    foreach (hot[i]) begin
+      hot[i] = fresh_line();
+      void'(issue(mk_load(i, hot[i], 4'hF, SCOPE_CTA)));
+    end
+    drain();
+    line_s     = fresh_line();
+    fence_warp = 48;
+    for (int burst = 0; burst < 12; burst++) begin
+      line_x = fresh_line();
+      xbar.hold_line[line_x] = 1;
+      for (int w = 0; w < 8; w++) void'(issue(mk_load(32 + w, line_x, 4'hF, SCOPE_CTA)));
+      for (int c = 0; c < 160; c++) begin
+        if (c == 40) xbar.hold_line.delete(line_x);
+        if (drv_q.size() < 2) begin
+          if (c % 3 == 0 && c >= 24 && c < 120 && !fence_pending[fence_warp]) begin
+            if (fence_warp % 2 == 0) begin
+              void'(issue(mk_store(fence_warp, line_s, partial_mask(c), random_line_data())));
+              void'(issue(mk_fence(fence_warp, (c % 2 == 0) ? SCOPE_GPU : SCOPE_SYS, FENCE_REL)));
+            end else begin
+              void'(issue(mk_fence(fence_warp, SCOPE_GPU, FENCE_ACQ)));
+            end
+            fence_warp = (fence_warp == 62) ? 48 : fence_warp + 1;
+          end else begin
+            warp = c % 32;
+            if (warp_out[warp] < 4)
+              void'(issue(mk_load(warp, hot[rng.range(0, 7)], 4'hF, SCOPE_CTA)));
+          end
+        end
+        step();
+      end
+      drain();
+    end
+    count_acq = 0;
+    count_rel = 0;
+    if (lat_hist.exists("gpu_acquire"))
+      foreach (lat_hist["gpu_acquire"][l]) count_acq += lat_hist["gpu_acquire"][l];
+    foreach (lat_hist[name])
+      if (name == "gpu_release" || name == "sys_release")
+        foreach (lat_hist[name][l]) count_rel += lat_hist[name][l];
+    $display("fences measured beside hit stream and answer bursts: %0d acquires, %0d releases",
+             count_acq, count_rel);
+    if (count_acq < 40 || count_rel < 40) test_fail("too few fences measured");
+  endtask
+
+  // One request and 128 B per clock on back-to-back hits, with and without
+  // SM backpressure
+  task automatic test_hit_bw();
+    longint unsigned hot  [16];
+    int              warp;
+    int              lost;
+    fast_xbar();
+    start(0);
+    foreach (hot[i]) begin
+      hot[i] = fresh_line();
+      void'(issue(mk_load(i, hot[i], 4'hF, SCOPE_CTA)));
+    end
+    drain();
+    for (int phase = 0; phase < 2; phase++) begin
+      bp_on  = (phase == 1);
+      bp_pct = 30;
+      warp   = 0;
+      // fill the pipeline before measuring
+      for (int c = 0; c < 2100; c++) begin
+        if (c == 100) begin
+          bw_on           = 1;
+          bw_cycles       = 0;
+          bw_ready_cycles = 0;
+          bw_accepted     = 0;
+          bw_line_rsp     = 0;
+        end
+        while (drv_q.size() < 3) begin
+          warp = (warp + 1) % NUM_WARP;
+          if (warp_out[warp] < 3) void'(issue(mk_load(warp, hot[warp%16], 4'hF, SCOPE_CTA)));
+        end
+        step();
+      end
+      bw_on = 0;
+      drain();
+      bp_on = 0;
+      lost  = bw_ready_cycles - bw_line_rsp;
+      $display(
+          "hit bandwidth phase %0d: %0d cycles, %0d with response ready, %0d requests accepted, %0d lines returned (%0d B/clk per ready cycle x1000)",
+          phase, bw_cycles, bw_ready_cycles, bw_accepted, bw_line_rsp,
+          bw_line_rsp * LINE_BYTES * 1000 / bw_ready_cycles);
+      if (phase == 0 && (bw_accepted < bw_cycles || bw_line_rsp < bw_cycles))
+        test_fail($sformatf(
+                  "back-to-back hits: %0d accepted and %0d returned in %0d cycles",
+                  bw_accepted,
+                  bw_line_rsp,
+                  bw_cycles
+                  ));
+      if (phase == 1 && lost > 0)
+        test_fail($sformatf("under backpressure the port was ready and idle in %0d cycles", lost));
+    end
+  endtask
+
+  // Errors on store acknowledgements reach the SM
+  task automatic test_ack_err();
+    longint unsigned              line_x;
+    int                           key;
+    logic            [LINE_W-1:0] data;
+    fast_xbar();
+    start(0);
+    for (int round = 0; round < 24; round++) begin
+      line_x = fresh_line();
+      if (round % 2 == 0) wait_key(issue(mk_load(0, line_x, 4'hF, SCOPE_CTA)));
+      xbar.err_ack[line_x*NUM_SECTOR+round%NUM_SECTOR] = 1;
+      void'(issue(
+          mk_store(
+              round % 8, line_x, (round % 3 == 0) ? '1 : partial_mask(round), random_line_data())
+      ));
+      void'(issue(
+          mk_store(
+              8 + round % 8,
+              line_x,
+              sector_bytes(
+                  NUM_SECTOR'(1 << ((round + 1) % 4))
+              ),
+              random_line_data())
+      ));
+      key = issue(mk_fence(round % 8, (round % 2 == 0) ? SCOPE_GPU : SCOPE_SYS, FENCE_REL));
+      wait_key(key);
+      drain();
+    end
+    if (n_ack_errors == 0) test_fail("no store answered ERR_DATA");
+  endtask
+
+  // Carveout 0, 2, 6 and back to 0 with traffic before and after each change
+  task automatic test_carve_seq();
+    longint unsigned lines[L1_WAYS];
+    logic [CARVE_W-1:0] codes[4];
+    int set_index;
+    smem_on  = 1;
+    smem_pct = 30;
+    fast_xbar();
+    start(0);
+    codes = '{2'd0, 2'd1, 2'd3, 2'd0};
+    lines[0] = fresh_line();
+    for (int w = 1; w < L1_WAYS; w++) lines[w] = lines[0] + longint'(w * L1_SETS);
+    set_index = int'(lines[0] % L1_SETS);
+    for (int step_index = 0; step_index < 4; step_index++) begin
+      if (step_index != 0) change_carveout(codes[step_index]);
+      // every way that is cache now holds a line of the set
+      foreach (lines[w]) wait_key(issue(mk_load(w, lines[w], 4'hF, SCOPE_CTA)));
+      // every way that is shared memory now gets new data in that set
+      for (int way = 0; way < carve_ways(codes[step_index]); way++)
+      smem_force.push_back(way * L1_SETS + set_index);
+      while (smem_force.size() != 0) step();
+      step(4);
+      foreach (lines[w]) void'(issue(mk_load(8 + w, lines[w], 4'hF, SCOPE_CTA)));
+      drain();
+      run_random(1500);
+      drain();
+    end
+  endtask
+
+  // ===========================================================================
   // Random tests
   // ===========================================================================
   task automatic test_random(int count, int resets, int carve_changes);
@@ -1625,6 +2137,9 @@ module tb;
     $display(
         "crossbar: %0d request flits, %0d response flits, %0d LOAD flits, resets %0d, shared-memory reads %0d",
         xbar.flits_in, xbar.rsp_out, xbar.load_flits_total, resets_done, smem_checked);
+    $display(
+        "store ACK errors answered %0d; cycles with MSHRs full %0d, outbound queue full %0d, response buffer full %0d, SM stalls %0d",
+        n_ack_errors, full_mshr_cycles, full_outq_cycles, full_rsp_cycles, rsp_stall_cycles);
   endfunction
 
   // ===========================================================================
@@ -1656,43 +2171,54 @@ module tb;
     max_cycles = 400000;
     if ($value$plusargs("max_cycles=%d", value)) max_cycles = value;
 
-    mem            = new(seed);
-    rng            = new(seed);
-    xbar.mem       = mem;
-    xbar.rng       = rng;
-    xbar.trace_on  = $test$plusargs("trace");
-    next_fresh     = 64'h0_0800_0000 + (seed & 64'hFFFF) * 64'd4096;
+    mem              = new(seed);
+    rng              = new(seed);
+    xbar.mem         = mem;
+    xbar.rng         = rng;
+    xbar.trace_on    = $test$plusargs("trace");
+    next_fresh       = 64'h0_0800_0000 + (seed & 64'hFFFF) * 64'd4096;
 
-    rst_n          = 1'b0;
-    cycle          = 0;
-    carveout       = '0;
-    quiesce_req    = 1'b0;
-    sm_idle_ack    = 1'b0;
-    sm_req_valid   = 1'b0;
-    sm_req         = '0;
-    sm_rsp_ready   = 1'b1;
-    smem_en        = 1'b0;
-    smem_we        = '0;
-    smem_addr      = '0;
-    smem_wdata     = '0;
-    have           = 0;
-    random_on      = 0;
-    bp_on          = 0;
-    bp_pct         = 0;
-    bp_run         = 0;
-    smem_on        = 0;
-    smem_pct       = 0;
-    smem_pause     = 0;
-    smem_reads     = 0;
-    smem_checked   = 0;
-    first_pending  = 0;
-    resets_done    = 0;
-    last_rsp_stall = -1;
-    rsp_held       = 0;
-    init_seen      = 0;
-    in_reset       = 0;
-    trace_on       = $test$plusargs("trace");
-    reset_end      = 0;
+    rst_n            = 1'b0;
+    cycle            = 0;
+    carveout         = '0;
+    quiesce_req      = 1'b0;
+    sm_idle_ack      = 1'b0;
+    sm_req_valid     = 1'b0;
+    sm_req           = '0;
+    sm_rsp_ready     = 1'b1;
+    smem_en          = 1'b0;
+    smem_we          = '0;
+    smem_addr        = '0;
+    smem_wdata       = '0;
+    have             = 0;
+    random_on        = 0;
+    bp_on            = 0;
+    bp_pct           = 0;
+    bp_run           = 0;
+    smem_on          = 0;
+    smem_pct         = 0;
+    smem_pause       = 0;
+    smem_reads       = 0;
+    smem_checked     = 0;
+    n_ack_errors     = 0;
+    bp_max_run       = 3;
+    bw_on            = 0;
+    bw_cycles        = 0;
+    bw_ready_cycles  = 0;
+    bw_accepted      = 0;
+    bw_line_rsp      = 0;
+    full_mshr_cycles = 0;
+    full_outq_cycles = 0;
+    full_rsp_cycles  = 0;
+    rsp_stall_cycles = 0;
+    first_pending    = 0;
+    resets_done      = 0;
+    last_rsp_stall   = -1;
+    rsp_held         = 0;
+    init_seen        = 0;
+    in_reset         = 0;
+    trace_on         = $test$plusargs("trace");
+    reset_end        = 0;
     for (int w = 0; w < NUM_WARP; w++) tag_next[w] = '0;
     for (int i = 0; i <= SMEM_LATENCY; i++) smem_pipe_valid[i] = 0;
     traffic_defaults();
@@ -1713,6 +2239,53 @@ module tb;
       "malformed":                test_malformed();
       "fill_err":                 test_fill_err();
       "smem_hits":                test_smem_hits();
+      "partial_load":             test_partial_load();
+      "partial_b2b":              test_partial_b2b();
+      "merge_install": begin
+        sweep_store(0, -3, 8, 1);
+        sweep_store(1, 0, 8, 1);
+      end
+      "dr14":                     test_dr14();
+      "dr15":                     test_dr15();
+      "dr16":                     test_dr16();
+      "dr19":                     test_dr19();
+      "hit_bw":                   test_hit_bw();
+      "ack_err":                  test_ack_err();
+      "carve_seq":                test_carve_seq();
+      "rand_ackerr": begin
+        xbar.ack_err_pct = 5;
+        test_random(6000, 0, 0);
+        if (n_ack_errors == 0) test_fail("no store answered ERR_DATA");
+      end
+      "rand_full": begin
+        // DR-18: MSHRs, outbound queue and response buffer all run full
+        bp_on           = 1;
+        bp_pct          = 60;
+        bp_max_run      = 12;
+        xbar.credit_pct = 25;
+        xbar.proc_pct   = 60;
+        xbar.lat_min    = 40;
+        xbar.lat_max    = 300;
+        num_warps       = 64;
+        warp_cap        = 6;
+        load_pct        = 60;
+        store_pct       = 20;
+        amo_pct         = 8;
+        gpu_pct         = 40;
+        test_random(5000, 0, 0);
+        // then mostly hits, so the response buffer fills behind the stalled port
+        xbar.credit_pct = 60;
+        xbar.lat_min    = 1;
+        xbar.lat_max    = 8;
+        bp_pct          = 70;
+        bp_max_run      = 20;
+        gpu_pct         = 5;
+        sys_pct         = 0;
+        run_random(5000);
+        drain();
+        if (full_mshr_cycles == 0 || full_outq_cycles == 0 || full_rsp_cycles == 0)
+          test_fail("MSHRs, outbound queue or response buffer never ran full");
+      end
       "carveout": begin
         smem_on  = 1;
         smem_pct = 40;

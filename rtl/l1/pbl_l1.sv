@@ -81,7 +81,7 @@ module pbl_l1
   logic                           alloc_phase;
   logic                           enq_valid;
   l1_outq_t                       enq;
-  logic                           enq_ready;
+  logic                           outq_pop;
 
   logic       [  LINE_ADDR_W-1:0] lu_line;
   logic       [   NUM_SECTOR-1:0] lu_mask;
@@ -115,10 +115,9 @@ module pbl_l1
   logic                           fill_valid;
 
   logic                           data_rd;
-  logic                           data_wr;
+  logic       [   NUM_SECTOR-1:0] data_wr;
   logic       [     L1_WAY_W-1:0] data_way;
   logic       [     L1_SET_W-1:0] data_set;
-  logic       [   LINE_BYTES-1:0] data_bytes;
   logic       [       LINE_W-1:0] data_wdata;
   logic       [       LINE_W-1:0] data_rdata;
 
@@ -136,7 +135,7 @@ module pbl_l1
   logic                           ans_grant;
   logic                           hit_valid;
   l1_rsp_t                        hit_rsp;
-  logic                           hit_grant;
+  logic                           hit_release;
   logic                           rsp_fire;
   logic       [       WARP_W-1:0] rsp_fire_warp;
   logic                           rsp_fire_phase;
@@ -146,6 +145,9 @@ module pbl_l1
   logic                           mshr_idle;
   logic                           out_idle;
   logic                           fence_idle;
+  logic                           rsp_idle;
+  logic                           xrsp_valid_r;
+  xrsp_flit_t                     xrsp_r;
   logic                           idle_req_r;
   logic                           quiesced_r;
 
@@ -160,6 +162,7 @@ module pbl_l1
       .o_sm_req_ready     (o_sm_req_ready),
       .o_init_done        (o_init_done),
       .i_carveout         (i_carveout),
+      .i_quiesced         (quiesced_r),
       .o_carve_ways       (carve_ways),
       .i_phase            (phase),
       .i_fence_busy       (fence_busy),
@@ -186,7 +189,10 @@ module pbl_l1
       .o_alloc_phase      (alloc_phase),
       .o_enq_valid        (enq_valid),
       .o_enq              (enq),
-      .i_enq_ready        (enq_ready),
+      .i_outq_pop         (outq_pop),
+      .i_tok_valid        (tok_valid),
+      .i_tok_warp         (tok_warp),
+      .o_tok_ready        (tok_ready),
       .o_lu_line          (lu_line),
       .o_lu_mask          (lu_mask),
       .i_lu_match         (lu_match),
@@ -220,12 +226,11 @@ module pbl_l1
       .o_data_wr          (data_wr),
       .o_data_way         (data_way),
       .o_data_set         (data_set),
-      .o_data_bytes       (data_bytes),
       .o_data_wdata       (data_wdata),
       .i_data_rdata       (data_rdata),
       .o_rsp_valid        (hit_valid),
       .o_rsp              (hit_rsp),
-      .i_rsp_grant        (hit_grant),
+      .i_rsp_release      (hit_release),
       .o_idle             (pipe_idle)
   );
 
@@ -240,7 +245,6 @@ module pbl_l1
       .i_wr        (data_wr),
       .i_way       (data_way),
       .i_set       (data_set),
-      .i_wr_bytes  (data_bytes),
       .i_wdata     (data_wdata),
       .o_rdata     (data_rdata),
       .i_smem_en   (i_smem_en),
@@ -253,7 +257,20 @@ module pbl_l1
   // ---------------------------------------------------------------------------
   // MSHRs
   // ---------------------------------------------------------------------------
-  assign fill_valid = i_xrsp_valid && (i_xrsp.hdr.kind == XRSP_DATA);
+  // Crossbar responses are registered before any decode.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      xrsp_valid_r <= 1'b0;
+    end else begin
+      xrsp_valid_r <= i_xrsp_valid && o_xrsp_ready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_xrsp_valid) xrsp_r <= i_xrsp;
+  end
+
+  assign fill_valid = xrsp_valid_r && (xrsp_r.hdr.kind == XRSP_DATA);
 
   pbl_l1_mshr u_mshr (
       .i_clk          (i_clk),
@@ -280,10 +297,10 @@ module pbl_l1
       .i_close_mask   (close_mask),
       .i_bump         (bump),
       .i_fill_valid   (fill_valid),
-      .i_fill_idx     (i_xrsp.hdr.txn[MSHR_IDX_W-1:0]),
-      .i_fill_sector  (i_xrsp.hdr.sector),
-      .i_fill_err     (i_xrsp.hdr.err != ERR_NONE),
-      .i_fill_data    (i_xrsp.data),
+      .i_fill_idx     (xrsp_r.hdr.txn[MSHR_IDX_W-1:0]),
+      .i_fill_sector  (xrsp_r.hdr.sector),
+      .i_fill_err     (xrsp_r.hdr.err != ERR_NONE),
+      .i_fill_data    (xrsp_r.data),
       .o_inst_valid   (inst_valid),
       .o_inst_idx     (inst_idx),
       .o_inst_line    (inst_line),
@@ -324,15 +341,12 @@ module pbl_l1
       .i_alloc_phase      (alloc_phase),
       .i_enq_valid        (enq_valid),
       .i_enq              (enq),
-      .o_enq_ready        (enq_ready),
-      .i_tok_valid        (tok_valid),
-      .i_tok_warp         (tok_warp),
-      .o_tok_ready        (tok_ready),
+      .o_pop              (outq_pop),
       .o_xreq_valid       (o_xreq_valid),
       .o_xreq             (o_xreq),
       .i_xreq_credit      (i_xreq_credit),
-      .i_xrsp_valid       (i_xrsp_valid),
-      .i_xrsp             (i_xrsp),
+      .i_xrsp_valid       (xrsp_valid_r),
+      .i_xrsp             (xrsp_r),
       .o_store_acked      (store_acked),
       .o_store_acked_gen  (store_acked_gen),
       .o_tok_answer       (tok_answer),
@@ -409,14 +423,15 @@ module pbl_l1
       .o_atomic_grant(atomic_rsp_grant),
       .o_store_grant (store_rsp_grant),
       .o_ans_grant   (ans_grant),
-      .o_hit_grant   (hit_grant),
+      .o_hit_release (hit_release),
       .o_sm_rsp_valid(o_sm_rsp_valid),
       .o_sm_rsp      (o_sm_rsp),
       .i_sm_rsp_ready(i_sm_rsp_ready),
       .o_fire        (rsp_fire),
       .o_fire_warp   (rsp_fire_warp),
       .o_fire_phase  (rsp_fire_phase),
-      .o_fire_counted(rsp_fire_counted)
+      .o_fire_counted(rsp_fire_counted),
+      .o_idle        (rsp_idle)
   );
 
   // Fills, acks, atomic results and token answers all land in reserved space,
@@ -433,7 +448,7 @@ module pbl_l1
     end else begin
       idle_req_r <= i_quiesce_req;
       quiesced_r <= i_quiesce_req && idle_req_r && i_sm_idle_ack && pipe_idle && mshr_idle &&
-          out_idle && fence_idle && !o_sm_rsp_valid;
+          out_idle && fence_idle && rsp_idle;
     end
   end
 
@@ -472,8 +487,7 @@ module pbl_l1
   )));
   a_xrsp_kind_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_xrsp_valid && (i_xrsp.hdr.kind == XRSP_DATA)) |->
-      (i_xrsp.hdr.txn[XTXN_W-1-:2] == TXN_LOAD));
+      fill_valid |-> (xrsp_r.hdr.txn[XTXN_W-1-:2] == TXN_LOAD));
 `endif
 
 endmodule

@@ -1,6 +1,6 @@
 // =============================================================================
 // pbl_l1_data.sv
-// L1 data way banks and shared-memory port
+// L1 data banks and shared-memory port
 // =============================================================================
 
 module pbl_l1_data
@@ -10,12 +10,11 @@ module pbl_l1_data
     input  logic                   i_clk,
     input  logic                   i_rst_n,
     input  logic [     L1_WAY_W:0] i_carve_ways,
-    // Pipeline access from P3, read data in P4
+    // Pipeline access, read data one cycle later
     input  logic                   i_rd,
-    input  logic                   i_wr,
+    input  logic [ NUM_SECTOR-1:0] i_wr,
     input  logic [   L1_WAY_W-1:0] i_way,
     input  logic [   L1_SET_W-1:0] i_set,
-    input  logic [ LINE_BYTES-1:0] i_wr_bytes,
     input  logic [     LINE_W-1:0] i_wdata,
     output logic [     LINE_W-1:0] o_rdata,
     // Shared-memory port
@@ -26,60 +25,66 @@ module pbl_l1_data
     output logic [     LINE_W-1:0] o_smem_rdata
 );
 
-  logic [L1_WAY_W-1:0]             smem_way;
-  logic [L1_SET_W-1:0]             smem_set;
-  logic                            smem_inside;
-  logic [ L1_WAYS-1:0][LINE_W-1:0] bank_rdata;
-  logic [L1_WAY_W-1:0]             rd_way_r;
-  logic                            smem_rd_d1_r;
-  logic                            smem_hit_d1_r;
-  logic [L1_WAY_W-1:0]             smem_way_d1_r;
-  logic [  LINE_W-1:0]             smem_rdata_r;
+  logic [    PAIR_W-1:0]                               pipe_pair;
+  logic [BANK_ROW_W-1:0]                               pipe_row;
+  logic [    PAIR_W-1:0]                               smem_pair;
+  logic [BANK_ROW_W-1:0]                               smem_row;
+  logic [  L1_WAY_W-1:0]                               smem_way;
+  logic [  L1_SET_W-1:0]                               smem_set;
+  logic                                                smem_inside;
+  logic [  NUM_PAIR-1:0][NUM_SECTOR-1:0][SECTOR_W-1:0] bank_rdata;
+  logic [    PAIR_W-1:0]                               rd_pair_r;
+  logic                                                smem_rd_d1_r;
+  logic                                                smem_hit_d1_r;
+  logic [    PAIR_W-1:0]                               smem_pair_d1_r;
+  logic [    LINE_W-1:0]                               smem_rdata_r;
 
+  assign pipe_pair   = i_way[L1_WAY_W-1:1];
+  assign pipe_row    = {i_set, i_way[0]};
   assign smem_way    = i_smem_addr[SMEM_ADDR_W-1-:L1_WAY_W];
   assign smem_set    = i_smem_addr[L1_SET_W-1:0];
+  assign smem_pair   = smem_way[L1_WAY_W-1:1];
+  assign smem_row    = {smem_set, smem_way[0]};
   assign smem_inside = ({1'b0, smem_way} < i_carve_ways);
 
   // ---------------------------------------------------------------------------
-  // Way banks
+  // Banks, one per way pair and sector
   // ---------------------------------------------------------------------------
-  for (genvar way = 0; way < L1_WAYS; way++) begin : g_way
+  for (genvar pair = 0; pair < NUM_PAIR; pair++) begin : g_pair
     logic shared;
-    assign shared = ((L1_WAY_W + 1)'(way) < i_carve_ways);
+    assign shared = ((L1_WAY_W + 1)'(2 * pair) < i_carve_ways);
 
-    for (genvar col = 0; col < NUM_SECTOR; col++) begin : g_col
-      logic                    en;
-      logic [SECTOR_BYTES-1:0] we;
-      logic [    L1_SET_W-1:0] addr;
-      logic [    SECTOR_W-1:0] wdata;
+    for (genvar sec = 0; sec < NUM_SECTOR; sec++) begin : g_sec
+      logic                  en;
+      logic                  we;
+      logic [BANK_ROW_W-1:0] addr;
+      logic [  SECTOR_W-1:0] wdata;
 
       always_comb begin
         if (shared) begin
-          en    = i_smem_en && smem_inside && (smem_way == L1_WAY_W'(way)) &&
-              ((i_smem_we == '0) || i_smem_we[col]);
-          we = i_smem_we[col] ? '1 : '0;
-          addr = smem_set;
-          wdata = i_smem_wdata[col*SECTOR_W+:SECTOR_W];
+          en    = i_smem_en && smem_inside && (smem_pair == PAIR_W'(pair)) &&
+              ((i_smem_we == '0) || i_smem_we[sec]);
+          we = i_smem_we[sec];
+          addr = smem_row;
+          wdata = i_smem_wdata[sec*SECTOR_W+:SECTOR_W];
         end else begin
-          en    = (i_rd || (i_wr && (i_wr_bytes[col*SECTOR_BYTES+:SECTOR_BYTES] != '0))) &&
-              (i_way == L1_WAY_W'(way));
-          we = i_wr ? i_wr_bytes[col*SECTOR_BYTES+:SECTOR_BYTES] : '0;
-          addr = i_set;
-          wdata = i_wdata[col*SECTOR_W+:SECTOR_W];
+          en    = (i_rd || i_wr[sec]) && (pipe_pair == PAIR_W'(pair));
+          we    = i_wr[sec];
+          addr  = pipe_row;
+          wdata = i_wdata[sec*SECTOR_W+:SECTOR_W];
         end
       end
 
       pbl_sram_sp #(
-          .DEPTH  (L1_SETS),
-          .WIDTH  (SECTOR_W),
-          .GRANULE(8)
-      ) u_col (
+          .DEPTH(BANK_ROWS),
+          .WIDTH(SECTOR_W)
+      ) u_bank (
           .i_clk  (i_clk),
           .i_en   (en),
           .i_we   (we),
           .i_addr (addr),
           .i_wdata(wdata),
-          .o_rdata(bank_rdata[way][col*SECTOR_W+:SECTOR_W])
+          .o_rdata(bank_rdata[pair][sec])
       );
     end
   end
@@ -88,10 +93,10 @@ module pbl_l1_data
   // Read paths
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
-    if (i_rd) rd_way_r <= i_way;
+    if (i_rd) rd_pair_r <= pipe_pair;
   end
 
-  assign o_rdata = bank_rdata[rd_way_r];
+  assign o_rdata = bank_rdata[rd_pair_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -102,9 +107,9 @@ module pbl_l1_data
   end
 
   always_ff @(posedge i_clk) begin
-    smem_hit_d1_r <= smem_inside;
-    smem_way_d1_r <= smem_way;
-    if (smem_rd_d1_r) smem_rdata_r <= smem_hit_d1_r ? bank_rdata[smem_way_d1_r] : '0;
+    smem_hit_d1_r  <= smem_inside;
+    smem_pair_d1_r <= smem_pair;
+    if (smem_rd_d1_r) smem_rdata_r <= smem_hit_d1_r ? bank_rdata[smem_pair_d1_r] : '0;
   end
 
   assign o_smem_rdata = smem_rdata_r;
@@ -115,9 +120,11 @@ module pbl_l1_data
 `ifndef SYNTHESIS
   a_pipe_not_shared :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_rd || i_wr) |-> ({1'b0, i_way} >= i_carve_ways));
+      (i_rd || (i_wr != '0)) |-> ({1'b0, i_way} >= i_carve_ways));
   a_pipe_one_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_rd && i_wr));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_rd && (i_wr != '0)));
+  a_carve_pairs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_carve_ways[0]);
 `endif
 
 endmodule

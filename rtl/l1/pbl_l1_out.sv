@@ -30,10 +30,7 @@ module pbl_l1_out
     // Outbound queue producers
     input  logic                          i_enq_valid,
     input  l1_outq_t                      i_enq,
-    output logic                          o_enq_ready,
-    input  logic                          i_tok_valid,
-    input  logic       [      WARP_W-1:0] i_tok_warp,
-    output logic                          o_tok_ready,
+    output logic                          o_pop,
     // Crossbar
     output logic                          o_xreq_valid,
     output xreq_flit_t                    o_xreq,
@@ -95,29 +92,19 @@ module pbl_l1_out
   logic       [  LINE_BYTES-1:0] row_mask;
   xreq_flit_t                    flit;
 
-  assign head         = queue_r[queue_rd_r];
-  assign head_valid   = (queue_cnt_r != '0);
-  assign queue_rd_inc = queue_rd_r + 1'b1;
+  assign head             = queue_r[queue_rd_r];
+  assign head_valid       = (queue_cnt_r != '0);
+  assign queue_rd_inc     = queue_rd_r + 1'b1;
 
-  assign o_tok_ready  = (queue_cnt_r != QUEUE_CNT_W'(OUTQ_DEPTH));
-  assign o_enq_ready  = o_tok_ready && !i_tok_valid;
-  assign queue_push   = (i_tok_valid && o_tok_ready) || (i_enq_valid && o_enq_ready);
-
-  always_comb begin
-    queue_push_entry = i_enq;
-    if (i_tok_valid) begin
-      queue_push_entry       = '0;
-      queue_push_entry.kind  = XREQ_TOKEN;
-      queue_push_entry.txn   = {TXN_TOKEN, i_tok_warp};
-      queue_push_entry.scope = SCOPE_SYS;
-    end
-  end
+  // Room for every entry was reserved when its operation was admitted.
+  assign queue_push       = i_enq_valid;
+  assign queue_push_entry = i_enq;
 
   // ---------------------------------------------------------------------------
   // Sender
   // ---------------------------------------------------------------------------
-  assign needs_data = (head.kind == XREQ_STORE) || (head.kind == XREQ_ATOMIC);
-  assign remaining  = head.sector_mask & ~sent_r;
+  assign needs_data       = (head.kind == XREQ_STORE) || (head.kind == XREQ_ATOMIC);
+  assign remaining        = head.sector_mask & ~sent_r;
 
   always_comb begin
     cur_sector = '0;
@@ -130,6 +117,7 @@ module pbl_l1_out
   assign last_flit      = (head.kind != XREQ_STORE) || ((remaining & ~cur_onehot) == '0);
   assign send           = head_valid && credit_avail && (!needs_data || data_ok_r);
   assign pop            = send && last_flit;
+  assign o_pop          = pop;
   assign head_from_push = (queue_cnt_r == '0) || (pop && (queue_cnt_r == QUEUE_CNT_W'(1)));
 
   // Read the slot of the entry that will be the head next cycle, including one

@@ -16,6 +16,7 @@ module pbl_l1_pipe
     output logic                           o_init_done,
     // Carveout
     input  logic       [      CARVE_W-1:0] i_carveout,
+    input  logic                           i_quiesced,
     output logic       [       L1_WAY_W:0] o_carve_ways,
     // Fence engine
     input  logic       [     NUM_WARP-1:0] i_phase,
@@ -44,7 +45,10 @@ module pbl_l1_pipe
     output logic                           o_alloc_phase,
     output logic                           o_enq_valid,
     output l1_outq_t                       o_enq,
-    input  logic                           i_enq_ready,
+    input  logic                           i_outq_pop,
+    input  logic                           i_tok_valid,
+    input  logic       [       WARP_W-1:0] i_tok_warp,
+    output logic                           o_tok_ready,
     // MSHRs
     output logic       [  LINE_ADDR_W-1:0] o_lu_line,
     output logic       [   NUM_SECTOR-1:0] o_lu_mask,
@@ -77,16 +81,15 @@ module pbl_l1_pipe
     output logic       [   MSHR_IDX_W-1:0] o_inst_done_idx,
     // Data array
     output logic                           o_data_rd,
-    output logic                           o_data_wr,
+    output logic       [   NUM_SECTOR-1:0] o_data_wr,
     output logic       [     L1_WAY_W-1:0] o_data_way,
     output logic       [     L1_SET_W-1:0] o_data_set,
-    output logic       [   LINE_BYTES-1:0] o_data_bytes,
     output logic       [       LINE_W-1:0] o_data_wdata,
     input  logic       [       LINE_W-1:0] i_data_rdata,
-    // Hit and error responses
+    // Hit and error responses into the response buffer
     output logic                           o_rsp_valid,
     output l1_rsp_t                        o_rsp,
-    input  logic                           i_rsp_grant,
+    input  logic                           i_rsp_release,
     output logic                           o_idle
 );
 
@@ -117,11 +120,20 @@ module pbl_l1_pipe
   logic                                                    p4_phase_r;
   logic       [  NUM_SECTOR-1:0]                           p4_mask_r;
   logic                                                    p4_hit_r;
+  logic                                                    p4_merge_r;
+  logic       [  NUM_SECTOR-1:0]                           p4_wr_sectors_r;
+  logic       [    L1_WAY_W-1:0]                           p4_way_r;
+  logic       [    L1_SET_W-1:0]                           p4_set_r;
+  logic                                                    enq_valid_r;
+  l1_outq_t                                                enq_r;
 
-  logic                                                    adv;
   logic                                                    p3_enq;
   logic                                                    p4_needs_rsp;
-  logic                                                    p3_ok;
+
+  // Reservations taken at P0
+  logic                                                    bubble_r;
+  logic       [  OUTQ_CNT_W-1:0]                           outq_resv_r;
+  logic       [   RSP_CNT_W-1:0]                           rsp_resv_r;
 
   // Line state
   logic       [     L1_SETS-1:0][L1_WAYS-1:0]              line_valid_r;
@@ -148,18 +160,27 @@ module pbl_l1_pipe
   sm_req_t                                                 req;
   logic       [ LINE_ADDR_W-1:0]                           req_line;
   logic       [  NUM_SECTOR-1:0]                           req_store_sectors;
+  logic       [  NUM_SECTOR-1:0]                           req_store_full;
+  logic                                                    req_store_merge;
   logic       [SECTOR_IDX_W-1:0]                           req_amo_sector;
   logic       [SECTOR_BYTES-1:0]                           req_amo_bytes;
   logic                                                    req_misaligned;
   logic                                                    req_fp;
   logic                                                    req_malformed;
   logic                                                    req_resource_ok;
+  logic                                                    req_needs_outq;
+  logic                                                    req_needs_rsp;
   logic       [             1:0]                           loads_inflight;
   logic                                                    mshr_ok;
+  logic                                                    outq_ok;
+  logic                                                    rsp_ok;
   logic                                                    accept;
+  logic                                                    slot_free;
   logic                                                    sel_inst;
+  logic                                                    sel_tok;
   l1_op_t                                                  req_op;
   l1_op_t                                                  inst_op;
+  l1_op_t                                                  tok_op;
 
   assign req = i_sm_req;
   assign req_line = req.addr[PA_W-1:LINE_OFF_W];
@@ -172,8 +193,12 @@ module pbl_l1_pipe
   always_comb begin
     for (int sec = 0; sec < NUM_SECTOR; sec++) begin
       req_store_sectors[sec] = (req.byte_mask[sec*SECTOR_BYTES+:SECTOR_BYTES] != '0);
+      req_store_full[sec]    = (req.byte_mask[sec*SECTOR_BYTES+:SECTOR_BYTES] == '1);
     end
   end
+
+  // A store that covers part of a sector may have to merge in P4.
+  assign req_store_merge = (req.op == SM_STORE) && ((req_store_sectors & ~req_store_full) != '0);
 
   always_comb begin
     req_malformed = (req.scope == scope_e'(2'd3));
@@ -188,19 +213,26 @@ module pbl_l1_pipe
     endcase
   end
 
-  // Every load may allocate, so one MSHR is held back for each load in P1 to P3.
+  // Admission from registered counts only. Every load may allocate, so one MSHR
+  // is held back for each load in P1 to P3. Every load may also miss or hit, so
+  // it holds both an outbound entry and a response entry until P3 decides.
   assign loads_inflight = 2'(p1_valid_r && (p1_op_r.op == OP_LOAD)) +
       2'(p2_valid_r && (p2_op_r.op == OP_LOAD)) + 2'(p3_valid_r && (p3_op_r.op == OP_LOAD));
   assign mshr_ok = (i_mshr_free_cnt > (MSHR_IDX_W + 1)'(loads_inflight));
+  assign outq_ok = (outq_resv_r != OUTQ_CNT_W'(OUTQ_DEPTH));
+  assign rsp_ok = (rsp_resv_r != RSP_CNT_W'(RSP_DEPTH));
+
+  assign req_needs_rsp = req_malformed || (req.op == SM_LOAD);
+  assign req_needs_outq = !req_malformed && (req.op != SM_FENCE);
 
   always_comb begin
     if (req_malformed) begin
-      req_resource_ok = 1'b1;
+      req_resource_ok = rsp_ok;
     end else begin
       case (req.op)
-        SM_LOAD:   req_resource_ok = mshr_ok;
-        SM_STORE:  req_resource_ok = i_slot_avail && i_store_free_valid;
-        SM_ATOMIC: req_resource_ok = i_slot_avail && i_atomic_free_valid;
+        SM_LOAD:   req_resource_ok = mshr_ok && outq_ok && rsp_ok;
+        SM_STORE:  req_resource_ok = outq_ok && i_slot_avail && i_store_free_valid;
+        SM_ATOMIC: req_resource_ok = outq_ok && i_slot_avail && i_atomic_free_valid;
         default: begin
           req_resource_ok = !i_fence_busy[req.warp] &&
               ((req.fence == FENCE_ACQ) || (req.scope == SCOPE_CTA) || i_release_ok);
@@ -209,10 +241,15 @@ module pbl_l1_pipe
     end
   end
 
-  assign sel_inst       = init_done_r && i_inst_valid;
-  assign o_sm_req_ready = init_done_r && adv && !i_inst_valid && req_resource_ok;
+  // Installs, then tokens, then the SM. The slot after a merging store is left
+  // empty for its write-back.
+  assign slot_free      = init_done_r && !bubble_r && !i_quiesced;
+  assign sel_inst       = slot_free && i_inst_valid;
+  assign sel_tok        = slot_free && !i_inst_valid && i_tok_valid && outq_ok;
+  assign o_sm_req_ready = slot_free && !i_inst_valid && !i_tok_valid && req_resource_ok;
   assign accept         = i_sm_req_valid && o_sm_req_ready;
-  assign o_inst_pop     = sel_inst && adv;
+  assign o_inst_pop     = sel_inst;
+  assign o_tok_ready    = sel_tok;
 
   always_comb begin
     req_op = '0;
@@ -233,12 +270,18 @@ module pbl_l1_pipe
     req_op.amo_bytes = req_amo_bytes;
     req_op.amo_op = req.amo_op;
     req_op.amo_64 = req.amo_64;
+    req_op.merge = req_store_merge && !req_malformed;
 
     inst_op = '0;
     inst_op.op = OP_INSTALL;
     inst_op.line = i_inst_line;
     inst_op.sector_mask = i_inst_mask;
     inst_op.mshr = i_inst_idx;
+
+    tok_op = '0;
+    tok_op.op = OP_TOKEN;
+    tok_op.warp = i_tok_warp;
+    tok_op.scope = SCOPE_SYS;
   end
 
   // Acceptance side effects
@@ -255,47 +298,55 @@ module pbl_l1_pipe
       {{(SLOT_DATA_W - 2 * WORD_W) {1'b0}}, req.amo_compare, req.amo_operand};
 
   // ---------------------------------------------------------------------------
-  // Stage advance
+  // Stage movement and reservations
   // ---------------------------------------------------------------------------
-  // The stages move together, so a set-state bypass never sees a stage that
-  // advanced without its neighbour.
-  assign p4_needs_rsp = p4_valid_r && ((p4_op_r == OP_MALFORMED) ||
-      ((p4_op_r == OP_LOAD) && p4_hit_r));
-  assign p3_ok = !(p3_valid_r && p3_enq) || i_enq_ready;
-  assign adv = (!p4_needs_rsp || i_rsp_grant) && p3_ok;
+  // P1 to P4 move every cycle. Nothing after P0 can stall, because P0 took
+  // everything an operation needs before admitting it.
+  logic outq_take;
+  logic outq_give_p3;
+  logic rsp_take;
+  logic rsp_give_p3;
+
+  assign outq_take    = sel_tok || (accept && req_needs_outq);
+  assign outq_give_p3 = p3_valid_r && (p3_op_r.op == OP_LOAD) && !p3_enq;
+  assign rsp_take     = accept && req_needs_rsp;
+  assign rsp_give_p3  = p3_valid_r && (p3_op_r.op == OP_LOAD) && !p3_hit_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      p1_valid_r <= 1'b0;
-      p2_valid_r <= 1'b0;
-      p3_valid_r <= 1'b0;
-      p4_valid_r <= 1'b0;
-    end else if (adv) begin
-      p1_valid_r <= sel_inst || (accept && (req_malformed || (req.op != SM_FENCE)));
+      p1_valid_r  <= 1'b0;
+      p2_valid_r  <= 1'b0;
+      p3_valid_r  <= 1'b0;
+      p4_valid_r  <= 1'b0;
+      enq_valid_r <= 1'b0;
+      bubble_r    <= 1'b0;
+      outq_resv_r <= '0;
+      rsp_resv_r  <= '0;
+    end else begin
+      p1_valid_r <= sel_inst || sel_tok || (accept && (req_malformed || (req.op != SM_FENCE)));
       p2_valid_r <= p1_valid_r;
       p3_valid_r <= p2_valid_r;
       p4_valid_r <= p3_valid_r;
+      enq_valid_r <= p3_valid_r && p3_enq;
+      bubble_r <= accept && req_op.merge;
+      outq_resv_r <= outq_resv_r + OUTQ_CNT_W'(outq_take) - OUTQ_CNT_W'(outq_give_p3) -
+          OUTQ_CNT_W'(i_outq_pop);
+      rsp_resv_r <= rsp_resv_r + RSP_CNT_W'(rsp_take) - RSP_CNT_W'(rsp_give_p3) -
+          RSP_CNT_W'(i_rsp_release);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (adv) begin
-      p1_op_r <= sel_inst ? inst_op : req_op;
-      p2_op_r <= p1_op_r;
-      p3_op_r <= p2_op_r;
-      p4_op_r    <= p3_op_r.op;
-      p4_sm_op_r <= p3_op_r.sm_op;
-      p4_warp_r  <= p3_op_r.warp;
-      p4_tag_r   <= p3_op_r.tag;
-      p4_phase_r <= p3_op_r.phase;
-      p4_mask_r  <= p3_op_r.sector_mask;
-      p4_hit_r <= p3_hit_r;
-    end
+    p1_op_r <= sel_inst ? inst_op : sel_tok ? tok_op : req_op;
+    p2_op_r <= p1_op_r;
+    p3_op_r <= p2_op_r;
   end
 
   // ---------------------------------------------------------------------------
   // Init walk and carveout
   // ---------------------------------------------------------------------------
+  // The carveout is taken only while the L1 is quiesced, so no operation in
+  // flight sees the ways change under it.
   assign carve_ways   = carve_way_count(carve_r);
   assign o_carve_ways = carve_ways;
   assign o_init_done  = init_done_r;
@@ -310,7 +361,7 @@ module pbl_l1_pipe
         init_cnt_r <= init_cnt_r + 1'b1;
         if (init_cnt_r == L1_SET_W'(L1_SETS - 1)) init_done_r <= 1'b1;
       end
-      carve_r <= i_carveout;
+      if (i_quiesced) carve_r <= i_carveout;
     end
   end
 
@@ -326,7 +377,7 @@ module pbl_l1_pipe
         .WIDTH(TAG_ENTRY_W)
     ) u_tag (
         .i_clk  (i_clk),
-        .i_ren  (adv && p1_valid_r),
+        .i_ren  (p1_valid_r),
         .i_raddr(p1_set),
         .o_rdata(tag_rdata[way]),
         .i_wen  (tag_wen[way]),
@@ -422,16 +473,14 @@ module pbl_l1_pipe
   end
 
   always_ff @(posedge i_clk) begin
-    if (adv) begin
-      p3_present_r    <= p2_present;
-      p3_hit_r        <= p2_hit;
-      p3_way_r        <= p2_way;
-      p3_sectors_r    <= p2_sectors;
-      p3_use_rr_r     <= !p2_present && !p2_free_found;
-      p3_match_r      <= p2_match_vec;
-      p3_cand_valid_r <= p2_cand_valid;
-      p3_cand_idx_r   <= p2_cand_idx;
-    end
+    p3_present_r    <= p2_present;
+    p3_hit_r        <= p2_hit;
+    p3_way_r        <= p2_way;
+    p3_sectors_r    <= p2_sectors;
+    p3_use_rr_r     <= !p2_present && !p2_free_found;
+    p3_match_r      <= p2_match_vec;
+    p3_cand_valid_r <= p2_cand_valid;
+    p3_cand_idx_r   <= p2_cand_idx;
   end
 
   // Fill and store data for P3
@@ -442,7 +491,7 @@ module pbl_l1_pipe
       .WIDTH(SLOT_DATA_W)
   ) u_slot_data (
       .i_clk  (i_clk),
-      .i_ren  (adv && p2_valid_r && (p2_op_r.op == OP_STORE)),
+      .i_ren  (p2_valid_r && (p2_op_r.op == OP_STORE)),
       .i_raddr(p2_op_r.slot),
       .o_rdata(slot_rdata),
       .i_wen  (o_slot_alloc),
@@ -450,7 +499,7 @@ module pbl_l1_pipe
       .i_wdata(o_slot_wdata)
   );
 
-  assign o_inst_rd     = adv && p2_valid_r && (p2_op_r.op == OP_INSTALL);
+  assign o_inst_rd     = p2_valid_r && (p2_op_r.op == OP_INSTALL);
   assign o_inst_rd_idx = p2_op_r.mshr;
 
   // ---------------------------------------------------------------------------
@@ -458,8 +507,8 @@ module pbl_l1_pipe
   // ---------------------------------------------------------------------------
   logic                      p3_cta;
   logic                      p3_merge;
-  logic     [LINE_BYTES-1:0] p3_sector_bytes;
-  logic     [LINE_BYTES-1:0] p3_inst_bytes;
+  logic                      p3_store_hit;
+  logic     [NUM_SECTOR-1:0] p3_store_sectors;
   logic     [NUM_SECTOR-1:0] p3_sectors_cleared;
   l1_outq_t                  p3_outq;
 
@@ -471,13 +520,8 @@ module pbl_l1_pipe
   assign p3_inst_open = (p3_op_r.op == OP_INSTALL) && i_mshr_open[p3_op_r.mshr] &&
       (p3_op_r.sector_mask != '0);
   assign p3_sectors_cleared = p3_sectors_r & ~p3_op_r.sector_mask;
-
-  always_comb begin
-    for (int sec = 0; sec < NUM_SECTOR; sec++) begin
-      p3_sector_bytes[sec*SECTOR_BYTES+:SECTOR_BYTES] = p3_sectors_r[sec] ? '1 : '0;
-      p3_inst_bytes[sec*SECTOR_BYTES+:SECTOR_BYTES]   = p3_op_r.sector_mask[sec] ? '1 : '0;
-    end
-  end
+  assign p3_store_hit = (p3_op_r.op == OP_STORE) && p3_present_r;
+  assign p3_store_sectors = p3_op_r.sector_mask & p3_sectors_r;
 
   // Tag writes for installs and sector invalidation
   always_comb begin
@@ -494,22 +538,23 @@ module pbl_l1_pipe
   end
 
   // MSHR commands
-  assign o_alloc_valid = adv && p3_valid_r && p3_alloc;
+  assign o_alloc_valid = p3_valid_r && p3_alloc;
   assign o_alloc_idx = i_mshr_free_idx;
   assign o_alloc_line = p3_op_r.line;
-  assign o_merge_valid = adv && p3_valid_r && p3_merge;
+  assign o_merge_valid = p3_valid_r && p3_merge;
   assign o_merge_idx = p3_cand_idx_r;
   assign o_target.warp = p3_op_r.warp;
   assign o_target.tag = p3_op_r.tag;
   assign o_target.phase = p3_op_r.phase;
   assign o_target.sector_mask = p3_op_r.sector_mask;
-  assign o_close_mask = (adv && p3_valid_r && (p3_alloc || (p3_op_r.op == OP_STORE) ||
+  assign o_close_mask = (p3_valid_r && (p3_alloc || (p3_op_r.op == OP_STORE) ||
       (p3_op_r.op == OP_ATOMIC))) ? p3_match_r : '0;
-  assign o_inst_done = adv && p3_valid_r && (p3_op_r.op == OP_INSTALL);
+  assign o_inst_done = p3_valid_r && (p3_op_r.op == OP_INSTALL);
   assign o_inst_done_idx = p3_op_r.mshr;
 
-  // Outbound flit
-  assign p3_enq = p3_alloc || (p3_op_r.op == OP_STORE) || (p3_op_r.op == OP_ATOMIC);
+  // Outbound flit, registered before the queue
+  assign p3_enq = p3_alloc || (p3_op_r.op == OP_STORE) || (p3_op_r.op == OP_ATOMIC) ||
+      (p3_op_r.op == OP_TOKEN);
 
   always_comb begin
     p3_outq             = '0;
@@ -530,6 +575,11 @@ module pbl_l1_pipe
         p3_outq.kind = XREQ_ATOMIC;
         p3_outq.txn  = {TXN_ATOMIC, (XTXN_W - 2 - ATOMIC_IDX_W)'(0), p3_op_r.atomic_id};
       end
+      OP_TOKEN: begin
+        p3_outq.kind        = XREQ_TOKEN;
+        p3_outq.txn         = {TXN_TOKEN, p3_op_r.warp};
+        p3_outq.sector_mask = '0;
+      end
       default: begin
         p3_outq.kind = XREQ_LOAD;
         p3_outq.txn  = {TXN_LOAD, (XTXN_W - 2 - MSHR_IDX_W)'(0), i_mshr_free_idx};
@@ -537,23 +587,53 @@ module pbl_l1_pipe
     endcase
   end
 
-  assign o_enq_valid = p3_valid_r && p3_enq && (!p4_needs_rsp || i_rsp_grant);
-  assign o_enq = p3_outq;
-
-  // Data array access
-  assign o_data_rd = adv && p3_valid_r && (p3_op_r.op == OP_LOAD) && p3_hit_r;
-  assign o_data_wr    = adv && p3_valid_r &&
-      (((p3_op_r.op == OP_STORE) && p3_present_r) || p3_inst_open);
-  assign o_data_way = p3_way_r;
-  assign o_data_set = p3_set;
-  assign o_data_bytes = (p3_op_r.op == OP_INSTALL) ? p3_inst_bytes
-                                                   : (slot_rdata[LINE_W+:LINE_BYTES] & p3_sector_bytes);
-  assign o_data_wdata = (p3_op_r.op == OP_INSTALL) ? i_inst_rdata : slot_rdata[LINE_W-1:0];
+  assign o_enq_valid      = enq_valid_r;
+  assign o_enq            = enq_r;
 
   // Fence progress
-  assign o_store_p3 = adv && p3_valid_r && (p3_op_r.op == OP_STORE);
-  assign o_store_p3_warp = p3_op_r.warp;
+  assign o_store_p3       = p3_valid_r && (p3_op_r.op == OP_STORE);
+  assign o_store_p3_warp  = p3_op_r.warp;
   assign o_store_p3_phase = p3_op_r.phase;
+
+  // ---------------------------------------------------------------------------
+  // Data banks
+  // ---------------------------------------------------------------------------
+  // Every write is a whole sector. A store that covers part of a hit sector
+  // reads the way pair in P3 and writes the merged sectors from P4, into the
+  // slot P0 left empty behind it.
+  logic                  p4_merge_wr;
+  logic [    LINE_W-1:0] p4_merged;
+  logic [NUM_SECTOR-1:0] p3_data_wr;
+  logic                  p3_data_rd;
+
+  assign p3_data_rd = p3_valid_r && (((p3_op_r.op == OP_LOAD) && p3_hit_r) ||
+                                     (p3_store_hit && p3_op_r.merge));
+  assign p3_data_wr = (p3_valid_r && p3_inst_open) ? p3_op_r.sector_mask :
+      (p3_valid_r && p3_store_hit && !p3_op_r.merge) ? p3_store_sectors : '0;
+  assign p4_merge_wr = p4_valid_r && p4_merge_r;
+
+  always_comb begin
+    for (int byte_idx = 0; byte_idx < LINE_BYTES; byte_idx++) begin
+      p4_merged[byte_idx*8+:8] = slot_rdata[LINE_W+byte_idx] ? slot_rdata[byte_idx*8+:8] :
+          i_data_rdata[byte_idx*8+:8];
+    end
+  end
+
+  always_comb begin
+    if (p4_merge_wr) begin
+      o_data_rd    = 1'b0;
+      o_data_wr    = p4_wr_sectors_r;
+      o_data_way   = p4_way_r;
+      o_data_set   = p4_set_r;
+      o_data_wdata = p4_merged;
+    end else begin
+      o_data_rd    = p3_data_rd;
+      o_data_wr    = p3_data_wr;
+      o_data_way   = p3_way_r;
+      o_data_set   = p3_set;
+      o_data_wdata = (p3_op_r.op == OP_INSTALL) ? i_inst_rdata : slot_rdata[LINE_W-1:0];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Tag RAM write port and last-write bypass
@@ -566,7 +646,7 @@ module pbl_l1_pipe
       tag_wen   = '1;
       tag_waddr = init_cnt_r;
       tag_wdata = '0;
-    end else if (adv && p3_valid_r && p3_tag_we) begin
+    end else if (p3_valid_r && p3_tag_we) begin
       tag_wen[p3_way_r] = 1'b1;
     end
   end
@@ -574,17 +654,15 @@ module pbl_l1_pipe
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       last_wr_valid_r <= 1'b0;
-    end else if (adv) begin
+    end else begin
       last_wr_valid_r <= p3_valid_r && p3_tag_we;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (adv) begin
-      last_wr_set_r   <= p3_set;
-      last_wr_way_r   <= p3_way_r;
-      last_wr_entry_r <= p3_tag_entry;
-    end
+    last_wr_set_r   <= p3_set;
+    last_wr_way_r   <= p3_way_r;
+    last_wr_entry_r <= p3_tag_entry;
   end
 
   // ---------------------------------------------------------------------------
@@ -593,10 +671,12 @@ module pbl_l1_pipe
   logic [L1_WAY_W:0] carve_lo;
   logic [L1_WAY_W:0] carve_hi;
   logic [L1_WAY_W:0] carve_new;
+  logic              carve_change;
 
-  assign carve_new = carve_way_count(i_carveout);
-  assign carve_lo  = (carve_new < carve_ways) ? carve_new : carve_ways;
-  assign carve_hi  = (carve_new < carve_ways) ? carve_ways : carve_new;
+  assign carve_new    = carve_way_count(i_carveout);
+  assign carve_change = i_quiesced && (carve_new != carve_ways);
+  assign carve_lo     = (carve_new < carve_ways) ? carve_new : carve_ways;
+  assign carve_hi     = (carve_new < carve_ways) ? carve_ways : carve_new;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -613,15 +693,17 @@ module pbl_l1_pipe
       end
 
       // ways entering or leaving the carveout
-      for (int way = 0; way < L1_WAYS; way++) begin
-        if (((L1_WAY_W + 1)'(way) >= carve_lo) && ((L1_WAY_W + 1)'(way) < carve_hi)) begin
-          for (int set = 0; set < L1_SETS; set++) begin
-            line_valid_r[set][way] <= 1'b0;
+      if (carve_change) begin
+        for (int way = 0; way < L1_WAYS; way++) begin
+          if (((L1_WAY_W + 1)'(way) >= carve_lo) && ((L1_WAY_W + 1)'(way) < carve_hi)) begin
+            for (int set = 0; set < L1_SETS; set++) begin
+              line_valid_r[set][way] <= 1'b0;
+            end
           end
         end
       end
 
-      if (adv && p3_valid_r && p3_inst_open) begin
+      if (p3_valid_r && p3_inst_open) begin
         line_valid_r[p3_set][p3_way_r] <= 1'b1;
         if (p3_use_rr_r)
           rr_r <= (rr_way == L1_WAY_W'(L1_WAYS - 1)) ? carve_ways[L1_WAY_W-1:0] : rr_way + 1'b1;
@@ -630,13 +712,28 @@ module pbl_l1_pipe
   end
 
   always_ff @(posedge i_clk) begin
-    if (adv && p3_valid_r && p3_inst_open) line_epoch_r[p3_set][p3_way_r] <= i_epoch;
+    if (p3_valid_r && p3_inst_open) line_epoch_r[p3_set][p3_way_r] <= i_epoch;
   end
 
   // ---------------------------------------------------------------------------
-  // P4 response
+  // P4 response and merge write-back
   // ---------------------------------------------------------------------------
   logic [LINE_W-1:0] p4_masked;
+
+  always_ff @(posedge i_clk) begin
+    p4_op_r         <= p3_op_r.op;
+    p4_sm_op_r      <= p3_op_r.sm_op;
+    p4_warp_r       <= p3_op_r.warp;
+    p4_tag_r        <= p3_op_r.tag;
+    p4_phase_r      <= p3_op_r.phase;
+    p4_mask_r       <= p3_op_r.sector_mask;
+    p4_hit_r        <= p3_hit_r;
+    p4_merge_r      <= p3_store_hit && p3_op_r.merge;
+    p4_wr_sectors_r <= p3_store_sectors;
+    p4_way_r        <= p3_way_r;
+    p4_set_r        <= p3_set;
+    enq_r           <= p3_outq;
+  end
 
   always_comb begin
     for (int sec = 0; sec < NUM_SECTOR; sec++) begin
@@ -645,22 +742,38 @@ module pbl_l1_pipe
     end
   end
 
-  // Offer the response only when P3 can also move, so a grant always advances.
-  assign o_rsp_valid    = p4_needs_rsp && p3_ok;
-  assign o_rsp.rsp.op   = p4_sm_op_r;
+  assign p4_needs_rsp   = p4_valid_r && ((p4_op_r == OP_MALFORMED) ||
+      ((p4_op_r == OP_LOAD) && p4_hit_r));
+  assign o_rsp_valid = p4_needs_rsp;
+  assign o_rsp.rsp.op = p4_sm_op_r;
   assign o_rsp.rsp.warp = p4_warp_r;
-  assign o_rsp.rsp.tag  = p4_tag_r;
-  assign o_rsp.rsp.err  = (p4_op_r == OP_MALFORMED) ? ERR_MALFORMED : ERR_NONE;
+  assign o_rsp.rsp.tag = p4_tag_r;
+  assign o_rsp.rsp.err = (p4_op_r == OP_MALFORMED) ? ERR_MALFORMED : ERR_NONE;
   assign o_rsp.rsp.data = (p4_op_r == OP_MALFORMED) ? '0 : p4_masked;
-  assign o_rsp.counted  = (p4_sm_op_r == SM_LOAD) || (p4_sm_op_r == SM_ATOMIC);
-  assign o_rsp.phase    = p4_phase_r;
+  assign o_rsp.counted = (p4_sm_op_r == SM_LOAD) || (p4_sm_op_r == SM_ATOMIC);
+  assign o_rsp.phase = p4_phase_r;
 
-  assign o_idle = !p1_valid_r && !p2_valid_r && !p3_valid_r && !p4_valid_r;
+  assign o_idle = !p1_valid_r && !p2_valid_r && !p3_valid_r && !p4_valid_r && !enq_valid_r &&
+      !bubble_r && (outq_resv_r == '0) && (rsp_resv_r == '0);
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Nothing is replayed or dropped after P0: whatever an operation reaches P3
+  // with, it can act on in that cycle.
+  logic p3_resources_ok;
+  assign p3_resources_ok = !(p3_alloc && !i_mshr_free_valid) &&
+      (outq_resv_r <= OUTQ_CNT_W'(OUTQ_DEPTH)) && (rsp_resv_r <= RSP_CNT_W'(RSP_DEPTH));
+
+  a_no_replay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p3_valid_r |-> p3_resources_ok);
+  a_p1_moves :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p1_valid_r |=> p2_valid_r);
+  a_p2_moves :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p2_valid_r |=> p3_valid_r);
+  a_p3_moves :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p3_valid_r |=> p4_valid_r);
   a_ready_after_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sm_req_ready |-> init_done_r);
   a_alloc_has_free :
@@ -671,18 +784,26 @@ module pbl_l1_pipe
   a_no_carve_victim :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (p3_valid_r && p3_inst_open) |-> ({1'b0, p3_way_r} >= carve_ways));
-  a_p4_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (p4_needs_rsp && !adv) |=> (p4_needs_rsp && $stable(
-      p4_tag_r
-  ) && $stable(
-      p4_warp_r
-  )));
   a_one_hit_way :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p2_valid_r |-> $onehot0(p2_match));
-  a_carve_quiet :
+  a_merge_slot_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p4_merge_wr |-> !p3_valid_r);
+  a_bubble_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bubble_r |=> !p1_valid_r);
+  a_outq_resv_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_carveout != carve_r) |-> (o_idle && !i_sm_req_valid));
+      (outq_resv_r <= OUTQ_CNT_W'(OUTQ_DEPTH)) &&
+      ((OUTQ_CNT_W + 1)'(outq_give_p3) + (OUTQ_CNT_W + 1)'(i_outq_pop) <=
+       (OUTQ_CNT_W + 1)'(outq_resv_r)));
+  a_rsp_resv_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (rsp_resv_r <= RSP_CNT_W'(RSP_DEPTH)) &&
+      ((RSP_CNT_W + 1)'(rsp_give_p3) + (RSP_CNT_W + 1)'(i_rsp_release) <=
+       (RSP_CNT_W + 1)'(rsp_resv_r)));
+  a_carve_quiesced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) carve_change |-> o_idle);
+  a_quiesced_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_quiesced |-> !o_sm_req_ready);
 `endif
 
 endmodule

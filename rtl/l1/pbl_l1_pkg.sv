@@ -27,10 +27,18 @@ package pbl_l1_pkg;
   localparam int LOAD_CNT_W = 9;
   localparam int STORE_CNT_W = 3;
   localparam int OUTQ_DEPTH = 8;
+  localparam int OUTQ_CNT_W = 4;
   localparam int SCRUB_GROUPS = 8;
   localparam int SCRUB_GROUP_W = 3;
   localparam int SCRUB_SETS = L1_SETS / SCRUB_GROUPS;
   localparam int SLICE_CNT_W = 5;
+  localparam int NUM_PAIR = L1_WAYS / 2;
+  localparam int PAIR_W = L1_WAY_W - 1;
+  localparam int BANK_ROWS = 2 * L1_SETS;
+  localparam int BANK_ROW_W = L1_SET_W + 1;
+  localparam int RSP_DEPTH = 8;
+  localparam int RSP_PTR_W = 3;
+  localparam int RSP_CNT_W = 4;
 
   // ---------------------------------------------------------------------------
   // Crossbar transaction ids
@@ -49,7 +57,8 @@ package pbl_l1_pkg;
     OP_STORE     = 3'd1,
     OP_ATOMIC    = 3'd2,
     OP_INSTALL   = 3'd3,
-    OP_MALFORMED = 3'd4
+    OP_MALFORMED = 3'd4,
+    OP_TOKEN     = 3'd5
   } l1_op_e;
 
   typedef struct packed {
@@ -69,6 +78,7 @@ package pbl_l1_pkg;
     logic [SECTOR_BYTES-1:0] amo_bytes;
     amo_op_e                 amo_op;
     logic                    amo_64;
+    logic                    merge;
   } l1_op_t;
 
   // ---------------------------------------------------------------------------
