@@ -177,21 +177,22 @@ responses keep priority. ``o_sm_req_ready`` may depend combinationally on
 ----------------------
 
 Ways 0 to N-1 of the L1 data array belong to the shared-memory port, where N is
-0, 2, 4 or 6 for carveout codes 0 to 3 (register ``CARVEOUT``). The port reads
+0, 2, 4 or 6 for carveout codes 0 to 3 (registers ``CARVEOUT0`` and
+``CARVEOUT1``). The port reads
 or writes one 128 B row per cycle with no arbitration against the cache. A read
 (``i_smem_en`` high, ``i_smem_we`` zero) in cycle t returns the row on
 ``o_smem_rdata`` in cycle t+2. A write stores the sectors whose ``i_smem_we`` bit is set. An
 access to a way outside the carveout is ignored and reads as zero. The contents
 of carveout ways are not initialised by reset.
 
-A carveout change is made while the SM is idle: the sequencer raises the L1's
-quiesce request, which the L1 passes to the SM as ``o_sm_idle_req``, waits until
-the L1 is quiesced (every request answered and nothing in flight), changes the
-carveout and holds the request for at least 2 more cycles. The L1 takes the new
-carveout only while it is quiesced. Lines in ways that move between the cache
-and the shared memory are invalidated, so no later load returns data from
-before the change, and the shared-memory contents of a way that leaves the
-carveout are lost.
+A carveout change is made by a commit (section 6.4) while the SM is idle: the
+sequencer raises the L1's quiesce request, which the L1 passes to the SM as
+``o_sm_idle_req``, waits until the L1 is quiesced (every request answered and
+nothing in flight), changes the carveout and holds the request for at least 2
+more cycles. The L1 takes the new carveout only while it is quiesced. Lines in
+ways that move between the cache and the shared memory are invalidated, so no
+later load returns data from before the change, and the shared-memory contents
+of a way that leaves the carveout are lost.
 
 3. Memory model
 ===============
@@ -347,12 +348,373 @@ logged and raises the interrupt; the data is not retried.
 
 In ``pbl_top_d`` the system port is an AXI4 256-bit slave (``i_host_*`` /
 ``o_host_*``) for host and peer traffic, whose requests enter the slices
-through the same address hash. In ``pbl_top_i`` it is an ACE5-Lite 256-bit
-master (``o_sys_*`` / ``i_sys_*``) to the coherent host fabric. The bridges
-behind both ports are not built yet. Until they are, the D slave holds
-``o_host_awready``, ``o_host_wready`` and ``o_host_arready`` low and never
-asserts ``o_host_bvalid`` or ``o_host_rvalid``, and the I master never asserts
-a valid signal.
+through the same address hash as SM requests, so L2 is the point of coherence
+for the host as well. In ``pbl_top_i`` it is an ACE5-Lite 256-bit master
+(``o_sys_*`` / ``i_sys_*``) to the coherent host fabric. Sections 5.1 to 5.5
+cover the D slave and section 5.6 the I master.
+
+5.1 Variant D signals
+---------------------
+
+The AXI4 slave carries the signals below. ``AxLOCK``, ``AxCACHE`` and
+``AxPROT`` are accepted and have no effect other than the one stated for
+``AxLOCK`` in section 5.4.
+
+.. list-table:: Host port signals
+   :header-rows: 1
+
+   * - Channel
+     - Signals
+   * - AW
+     - ``i_host_awvalid``, ``o_host_awready``, ``i_host_awid`` (8), ``i_host_awaddr`` (40),
+       ``i_host_awlen``, ``i_host_awsize``, ``i_host_awburst``, ``i_host_awlock``,
+       ``i_host_awcache``, ``i_host_awprot``
+   * - W
+     - ``i_host_wvalid``, ``o_host_wready``, ``i_host_wdata`` (256), ``i_host_wstrb`` (32),
+       ``i_host_wlast``
+   * - B
+     - ``o_host_bvalid``, ``i_host_bready``, ``o_host_bid``, ``o_host_bresp``
+   * - AR
+     - ``i_host_arvalid``, ``o_host_arready``, ``i_host_arid``, ``i_host_araddr``,
+       ``i_host_arlen``, ``i_host_arsize``, ``i_host_arburst``, ``i_host_arlock``,
+       ``i_host_arcache``, ``i_host_arprot``
+   * - R
+     - ``o_host_rvalid``, ``i_host_rready``, ``o_host_rid``, ``o_host_rdata``,
+       ``o_host_rresp``, ``o_host_rlast``
+
+5.2 Bursts and beats
+--------------------
+
+FIXED, INCR and WRAP bursts of 1 to 256 beats are supported, with beats of 1
+to 32 B (``AxSIZE`` 0 to 5) and any strobe pattern. The address of every beat
+follows the AXI4 rules. A WRAP burst must have 2, 4, 8 or 16 beats and a start
+address aligned to the beat size. ``AxSIZE`` above 5 is performed as 5.
+
+Every beat becomes one request for the 32 B sector that holds the beat
+address, in beat order:
+
+* a read beat sends one load for that sector, and the R beat carries the
+  whole sector on all 32 byte lanes, so lanes outside the transfer hold the
+  neighbouring bytes of memory;
+* a write beat sends one store for that sector whose byte mask is ``WSTRB``
+  restricted to the byte lanes of the beat (the ``2^AxSIZE`` bytes of the
+  size-aligned container of the beat address). Strobes outside those lanes
+  are ignored, and a beat with no remaining strobe sends no store.
+
+Only the strobed bytes are written in L2, so a host write to a line that holds
+partial dirty bytes merges byte by byte and needs no fill. The number of W
+beats is taken from ``AWLEN`` and ``WLAST`` is not checked. ``RLAST`` is high
+on the last beat of each read burst.
+
+A burst that crosses a 4 KiB boundary is performed as addressed: the beat
+addresses continue across the boundary, every beat is performed, and the
+responses are those of an ordinary burst.
+
+5.3 Ordering and responses
+--------------------------
+
+Reads enter the block in ``AR`` acceptance order and writes in ``AW``
+acceptance order, each burst beat by beat. Read and write beats are
+interleaved, and the order between the read and write channels is not
+defined. The responses follow the rules below.
+
+* R beats of one ID return in ``AR`` order, and B responses of one ID in
+  ``AW`` order. The host must accept R bursts and B responses of different
+  IDs in any order, and R beats of different IDs interleaved.
+* B is sent only after every W beat of the burst has been accepted and every
+  store of the burst has been acknowledged by L2.
+* A read is issued to L2 only when its data has a reserved place in the read
+  buffer, so responses never wait on requests.
+
+The table gives the outcome wherever host requests meet each other or SM
+requests on one address.
+
+.. list-table:: Outcomes of host requests that meet
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Two host writes to one byte
+     - Performed in ``AW`` acceptance order, whatever their IDs; the later
+       value remains
+   * - Host read and host write to one byte, the read accepted after the B
+     - The read returns the write's value or a later one
+   * - Host read and host write to one byte, neither waiting for the other
+     - Order is free; the read returns the old or the new value
+   * - Host write and SM store to one byte
+     - Order is free; L2 picks one order, which every later reader sees
+   * - Host write to a line with partial dirty bytes in L2
+     - Merged byte by byte; the later write wins per byte
+   * - Host write and SM atomic to one word
+     - Performed in L2 arrival order; the atomic's old value reflects every
+       write performed before it
+   * - SM load after the B of a host write
+     - A GPU- or SYS-scope load returns the written value or a later one. A
+       CTA-scope load does so only after a GPU or SYS acquire of its warp
+       that completed after the B, because the L1 may hold an older copy.
+   * - Host read after an SM store
+     - Returns the stored value or a later one when the read is accepted
+       after a GPU or SYS release of the storing warp has completed;
+       otherwise the old or the new value
+   * - Host request to a bucket that is migrating
+     - Held and released in order after the move; none is lost or duplicated
+
+Host requests are of system scope and belong to partition ``HOST_PART``, so
+they use that partition's input queue, MSHR quota and way mask in every slice.
+The way mask of ``HOST_PART`` must not be empty, or a host read miss waits
+until it is given ways.
+
+5.4 Errors and exclusive accesses
+---------------------------------
+
+The table gives the response for each case. ``DECERR`` is never returned.
+
+.. list-table:: Host port responses
+   :header-rows: 1
+
+   * - Case
+     - Response
+   * - Read beat whose sector is read without error
+     - ``RRESP`` OKAY
+   * - Read beat whose sector has an uncorrectable data error in L2, or whose
+       fill from memory failed
+     - ``RRESP`` SLVERR on that beat only, data undefined; the other beats
+       of the burst are unaffected
+   * - Write burst whose stores are all acknowledged without error
+     - ``BRESP`` OKAY
+   * - Write burst in which a store meets an uncorrectable data error
+     - ``BRESP`` SLVERR; every strobed byte is still written
+   * - Exclusive read or write (``AxLOCK`` = 1)
+     - Performed as a normal access, with OKAY; EXOKAY is never returned
+   * - Burst crossing a 4 KiB boundary
+     - Performed as addressed (section 5.2), with the ordinary responses
+
+The port has no exclusive monitor. An exclusive write therefore always updates
+memory, and the OKAY to an exclusive read tells the host that exclusive access
+is not supported.
+
+5.5 Capacity, throughput and reset
+----------------------------------
+
+The table gives the sizes that bound the traffic in flight.
+
+.. list-table:: Host port capacity
+   :header-rows: 1
+
+   * - Resource
+     - Size
+   * - Read address queue
+     - 8 bursts
+   * - Read data buffer
+     - 64 beats, reserved one beat at a time as each load is issued
+   * - Write address queue
+     - 8 bursts
+   * - Write bursts awaiting B
+     - 16, counted from ``AW`` acceptance to the B handshake
+
+``AWREADY`` is low while 16 write bursts await their B or the write address
+queue is full, and ``ARREADY`` while the read address queue is full. A read
+burst longer than the buffer streams through it. When sectors hit in L2 and
+``RREADY`` is high, R beats stream at one per cycle. ``WREADY`` is high only
+while the burst that the next W beat belongs to has been accepted on AW, so a
+W beat sent ahead of its AW waits. One request enters the crossbar per cycle,
+and read and write beats share it round-robin.
+
+While ``i_rst_n`` is low and until the tag init walks have ended
+(``STATUS[0]``), ``o_host_awready``, ``o_host_wready`` and ``o_host_arready``
+are low. They can rise in the cycle after ``STATUS[0]`` rises, and a transfer
+presented in that cycle is accepted and answered normally. ``o_host_bvalid``
+and ``o_host_rvalid`` are low during reset. A reset in the middle of traffic
+abandons every transfer in flight: no B or R follows for it, and the bytes of
+an unfinished write burst may or may not have been written.
+
+5.6 ACE5-Lite master (variant I)
+--------------------------------
+
+Every line has a host-coherent attribute, taken from the ``hc`` bit of the
+request. In ``pbl_top_i`` a line with ``hc`` set is backed by host memory
+through the system port, and every other line by device memory through the
+memory ports. Software must give every access to one page the same ``hc``
+value; mixing the two on one line leaves its contents undefined. In
+``pbl_top_d`` the ``hc`` bit is ignored.
+
+Host-coherent lines are write-through and never dirty in L2. The table gives
+the transaction that each kind of request makes on the system port.
+
+.. list-table:: System-port transactions
+   :header-rows: 1
+
+   * - Request to an ``hc`` line
+     - Transaction
+     - Channels
+     - Size and length
+   * - Load that misses in L2
+     - ReadOnce (``ARSNOOP = 0000``)
+     - AR, R
+     - ``ARSIZE = 5``, INCR from the lowest to the highest missing sector
+   * - Store
+     - WriteUniqueFull (``AWSNOOP = 0001``) when all 32 strobes are set,
+       else WriteUniquePtl (``AWSNOOP = 0000``)
+     - AW, W, B
+     - One 32 B beat, ``AWSIZE = 5``, ``WSTRB`` from the byte mask
+   * - Integer atomic, exchange, CAS
+     - AtomicLoad, AtomicSwap or AtomicCompare (``AWSNOOP = 0000``)
+     - AW, W, R, B
+     - One beat, ``AWLEN = 0``; ``AWSIZE`` 2 or 3, or 3 or 4 for
+       AtomicCompare
+   * - fp32 or fp16x2 add
+     - ReadOnce of the word, then AtomicCompare, repeated until the compare
+       succeeds
+     - as above
+     - as above
+
+The atomic opcodes are those of the AMBA AXI5 specification, little-endian.
+Because AXI5 has no AND, the AND operation is sent as AtomicLoad CLR with the
+operand inverted.
+
+.. list-table:: Atomic opcodes
+   :header-rows: 1
+
+   * - ``amo_op``
+     - Transaction
+     - ``AWATOP``
+   * - ``AMO_ADD``
+     - AtomicLoad ADD
+     - ``100000``
+   * - ``AMO_AND``
+     - AtomicLoad CLR, operand inverted
+     - ``100001``
+   * - ``AMO_XOR``
+     - AtomicLoad EOR
+     - ``100010``
+   * - ``AMO_OR``
+     - AtomicLoad SET
+     - ``100011``
+   * - ``AMO_SMAX``, ``AMO_SMIN``
+     - AtomicLoad SMAX, SMIN
+     - ``100100``, ``100101``
+   * - ``AMO_UMAX``, ``AMO_UMIN``
+     - AtomicLoad UMAX, UMIN
+     - ``100110``, ``100111``
+   * - ``AMO_EXCH``
+     - AtomicSwap
+     - ``110000``
+   * - ``AMO_CAS``, and the fp add loop
+     - AtomicCompare
+     - ``110001``
+
+Write data sits on the byte lanes of the addressed word. An AtomicCompare
+sends twice the operand size, aligned to that size: the compare value is on
+the lanes of the addressed word and the swap value on the other half. The old
+value returns in R on the lanes of the addressed word.
+
+Every atomic to an ``hc`` line is performed by the host, whatever its scope,
+and the slice invalidates its own copy of the sector first. An atomic to a
+line without ``hc`` is performed in L2 at every scope. Performing a CTA- or
+GPU-scope atomic in L2 on an ``hc`` line would make the line dirty, and a
+dirty ``hc`` line has no path back to the host.
+
+5.6.1 Signals and attributes
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The port carries the AXI4 signals of the memory port (section 4) on all five
+channels with an 8-bit ID, plus the signals below. The attributes are the same
+for every transaction.
+
+.. list-table:: ACE5-Lite attributes
+   :header-rows: 1
+
+   * - Signal
+     - Value
+   * - ``o_sys_arsnoop``, ``o_sys_awsnoop``
+     - per transaction, as above
+   * - ``o_sys_ardomain``, ``o_sys_awdomain``
+     - ``01`` (inner shareable)
+   * - ``o_sys_arcache``, ``o_sys_awcache``
+     - ``1111`` (write-back, read and write allocate)
+   * - ``o_sys_arprot``, ``o_sys_awprot``
+     - ``010`` (unprivileged, non-secure, data)
+   * - ``o_sys_arlock``, ``o_sys_awlock``
+     - 0
+   * - ``o_sys_awatop``
+     - per transaction, as above; zero on writes
+   * - ``o_sys_arburst``, ``o_sys_awburst``
+     - INCR
+
+5.6.2 IDs and ordering
+^^^^^^^^^^^^^^^^^^^^^^
+
+Bits 7:4 of ``ARID`` and ``AWID`` hold the slice number and bits 3:0 a local ID
+chosen by the slice. A slice never reuses a local ID while a transaction with
+that ID is outstanding, so up to 16 transactions per slice, and 256 in all, can
+be in flight, and the fabric may answer them in any order and interleave R
+beats of different IDs. An atomic returns its R and B with its ``AWID``, in
+either order. ``RID`` and ``BID`` are routed back by bits 7:4; a response to a
+slice that does not exist, or to an ID that is not outstanding, is a protocol
+error of the fabric.
+
+AR and AW requests of the slices are arbitrated round-robin, each channel on
+its own, and leave through two-entry buffers, so a slice that keeps requesting
+waits behind at most ``NUM_SLICE - 1`` grants to other slices. W beats leave
+in the order of the AW handshakes at the slices, which is the order of
+``AWVALID`` on the port, and may precede their AW on the port. ``BREADY`` is
+high outside reset. ``RREADY`` is low while the slice addressed by ``RID``
+cannot take the beat into its fill buffer, which stalls R for every slice
+until that buffer drains on its own.
+
+A slice has at most one transaction per line on the system port: a read, a
+write-through or an atomic. Later requests to the line wait in L2 behind the
+outstanding one. No order is kept between transactions to different lines.
+
+5.6.3 Outcomes
+^^^^^^^^^^^^^^
+
+The table states the outcome wherever host traffic and SM requests meet on one
+line, and for system-port errors. "Host write" means a write by any other
+agent of the coherent fabric, made visible there.
+
+.. list-table:: Outcomes on host-coherent lines
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - SM load while a host write is in flight
+     - Returns the old or the new bytes, per ReadOnce
+   * - Host write after an SM load filled the line in L2
+     - Later SM loads may keep returning the L2 copy until a SYS-scope
+       acquire; after the acquire they return the host write or a later value
+   * - SM store, then a host read
+     - The SM's store response is sent only after the B response, so a host
+       read ordered after the SM's release sees the store
+   * - SM store, then a load or atomic of any SM to the line
+     - The later request waits in L2 for the B response and sees the store
+   * - Two SM stores to one line
+     - Written through one at a time in L2 arrival order; the second is sent
+       after the B of the first
+   * - SM atomic and host write or atomic to one word
+     - Ordered by the host; the SM's result is the value the host held just
+       before the atomic
+   * - fp add while the host changes the word
+     - The AtomicCompare fails and the slice adds again to the value returned;
+       no update is lost and the result returned is the old value of the
+       successful compare
+   * - SYS-scope acquire while a ReadOnce of the slice is outstanding
+     - The slice answers the acquire token only after every ReadOnce that
+       was outstanding when the token arrived has returned, and installs none
+       of them as valid; the loads waiting on them are answered from a new
+       ReadOnce issued after the token
+   * - ReadOnce with SLVERR or DECERR
+     - The sectors are not installed; the waiting loads get ``ERR_DATA``
+   * - Write-through with a B error
+     - The store response carries ``ERR_DATA``, the L2 copy is not updated,
+       the error is logged in ``MEM_*`` as a write error and raises
+       ``IRQ_STATUS[3]``
+   * - Atomic with an error in R or B
+     - The atomic response carries ``ERR_DATA``; the host word is as the host
+       left it
+
+A SYS-scope release behaves as a GPU-scope release, because every store to an
+``hc`` line is acknowledged only after its B response.
 
 6. APB registers
 ================
@@ -362,20 +724,29 @@ a valid signal.
 
 The APB4 slave has a 12-bit address and 32-bit data. ``o_apb_pready`` is high
 in every cycle after reset, so every access takes two cycles. ``PSTRB`` selects
-the bytes written. An access to an address not in the map, or a write to a
-read-only register, completes with ``PSLVERR`` and has no effect. ``PPROT`` is
-not checked. The software view is the C header ``sw/pbl_regs.h``.
+the bytes written. An access to an address not in the map, a write to a
+read-only register, and a write to a shadow register while a commit runs
+complete with ``PSLVERR`` and have no effect. A read of a write-only register
+returns zero. ``PPROT`` is not checked. Bits not listed in a register read as
+zero and ignore writes. The software view is the C header ``sw/pbl_regs.h``.
 
 6.2 Register map
 ----------------
 
-The configuration registers (``HOST_PART`` to ``BUCKET``) are live: a write
-takes effect at once. Software must change them only while the affected SMs are
-idle and the affected lines have been cleaned, because the reconfiguration
-sequencer that does this in hardware is not built yet.
+The configuration is held twice. Software writes the shadow registers (offsets
+0x020 to 0x0BC) and then writes ``COMMIT``. The reconfiguration sequencer checks
+the shadow set and, if it is legal, moves the block to it step by step (section
+6.4). The live registers (offsets 0x420 to 0x4BC) are read-only copies of the
+configuration in force, each at its shadow offset plus 0x400. Shadow and live
+registers have the same reset values, which are the configuration in force
+after reset. Fields of SMs at or above ``NUM_SM`` read as zero and ignore
+writes.
+
+The register map is given below.
 
 .. list-table:: Register map
    :header-rows: 1
+   :widths: 14 20 8 16 42
 
    * - Offset
      - Name
@@ -396,48 +767,75 @@ sequencer that does this in hardware is not built yet.
      - ``STATUS``
      - RO
      - 0
-     - [0] init done (every tag array cleared)
+     - [0] ``INIT_DONE`` (every tag array cleared), [1] ``BUSY`` (a commit or
+       maintenance command runs), [7:4] ``STEP``, [11:8] ``ERROR`` (section 6.3)
+   * - 0x00C
+     - ``COMMIT``
+     - WO
+     - 0
+     - [0] write 1 to commit the shadow set; a write of 0 has no effect
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
      - 0
      - [0] uncorrectable data error, [1] uncorrectable tag error,
-       [2] memory read error, [3] memory write error
+       [2] memory read error, [3] memory write error, [4] ``COMMIT_DONE``,
+       [5] ``MAINT_DONE``, [6] ``REJECT``
    * - 0x014
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - Enable per ``IRQ_STATUS`` bit; ``o_irq`` is the OR of enabled set bits
+     - [6:0] enable per ``IRQ_STATUS`` bit
    * - 0x020
      - ``HOST_PART``
-     - RW
+     - RW shadow
      - 0
-     - [2:0] partition of host requests (D)
-   * - 0x024
-     - ``CARVEOUT``
-     - RW
-     - 0
-     - Bits [2s+1:2s] carveout code of SM s (0, 1, 2, 3 for 0, 2, 4, 6 ways)
+     - [2:0] partition of host requests
    * - 0x028, 0x02C
      - ``SM_PART0``, ``SM_PART1``
-     - RW
+     - RW shadow
      - 0
      - Bits [4k+2:4k] partition of SM k (``SM_PART0``) or SM 8+k (``SM_PART1``)
+   * - 0x030, 0x034
+     - ``CARVEOUT0``, ``CARVEOUT1``
+     - RW shadow
+     - 0
+     - Bits [4k+3:4k] carveout code of SM k (``CARVEOUT0``) or SM 8+k
+       (``CARVEOUT1``). Codes 0, 1, 2, 3 give 0, 2, 4, 6 ways; codes 4 to 15
+       are illegal.
    * - 0x040 + 4p
      - ``WAY_MASK[p]``
-     - RW
+     - RW shadow
      - 0xFFFF for p = 0, else 0
      - [15:0] ways partition p may allocate in, in every slice
    * - 0x060 + 4p
      - ``QUOTA[p]``
-     - RW
+     - RW shadow
      - 96 for p = 0, else 0
      - [6:0] MSHRs partition p may hold in each slice
    * - 0x080 + 4r
      - ``BUCKET[r]``
-     - RW
+     - RW shadow
      - bucket b maps to slice b mod ``NUM_SLICE``
      - Bits [4k+3:4k] slice of bucket 8r+k, r = 0 to 7
+   * - 0x0C0, 0x0C4
+     - ``MAINT_LO_LO``, ``MAINT_LO_HI``
+     - RW
+     - 0
+     - First line of an address range: [31:7] byte address bits 31:7, then
+       [7:0] bits 39:32
+   * - 0x0C8, 0x0CC
+     - ``MAINT_HI_LO``, ``MAINT_HI_HI``
+     - RW
+     - 0
+     - Last line of an address range, same layout
+   * - 0x0D0
+     - ``MAINT_CMD``
+     - RW
+     - 0
+     - [2:0] ``SEL`` (0 partition, 1 address range, 2 host-coherent lines),
+       [4] ``ACT`` (0 clean, 1 clean-invalidate), [10:8] ``PART``. A write
+       starts the command (section 6.5).
    * - 0x100
      - ``ECC_COUNT``
      - RW
@@ -473,12 +871,246 @@ sequencer that does this in hardware is not built yet.
      - RO
      - 0
      - L2 misses of partition p, wrapping
+   * - 0x420 to 0x4BC
+     - ``LIVE_*``
+     - RO
+     - as the shadow
+     - Live copy of the shadow register at offset minus 0x400, same fields
+       (``LIVE_HOST_PART``, ``LIVE_SM_PART0`` and so on)
 
 The first-error logs keep the first error after their valid bit was cleared.
 When several slices report in one cycle, the lowest-numbered slice is logged.
 
-6.3 Interrupt
+6.3 Status and error codes
+--------------------------
+
+``STATUS.BUSY`` is set from the cycle after a ``COMMIT`` or ``MAINT_CMD`` write
+that is accepted until the command has ended, and ``STATUS.STEP`` then names the
+step in progress. The steps are listed below in the order a commit runs them. A
+commit skips every step that it has nothing to do in.
+
+.. list-table:: STATUS.STEP values
+   :header-rows: 1
+   :widths: 8 18 74
+
+   * - Value
+     - Step
+     - Work in progress
+   * - 0
+     - ``IDLE``
+     - Nothing runs
+   * - 1
+     - ``QUIESCE``
+     - The SMs that change partition are being idled and drained
+   * - 2
+     - ``WAYS``
+     - The moving ways are frozen and clean-invalidated in every slice; the
+       new way masks and quotas are installed at the end of the step
+   * - 3
+     - ``DRAIN``
+     - The moving buckets are held in the crossbar; drain tokens are sent to
+       their old slices, which answer every earlier request of those buckets
+   * - 4
+     - ``BUCKET_CLEAN``
+     - The lines of the moving buckets are clean-invalidated in their old
+       slices, and the old slices finish every write of those buckets
+   * - 5
+     - ``RELEASE``
+     - The bucket table has flipped and the held requests are released
+   * - 6
+     - ``SMS``
+     - The SMs that change partition or carveout are idled, given their new
+       settings and released
+   * - 7
+     - ``MAINT``
+     - A maintenance command runs in every slice
+
+``STATUS.ERROR`` holds the outcome of the latest ``COMMIT`` or ``MAINT_CMD``
+write: 0 when it was accepted, otherwise the code of the rule it broke. A
+rejected request changes nothing else: the live configuration, the shadow
+registers and a command already running are unaffected, and ``STATUS.BUSY``
+does not rise. When a shadow set breaks several rules, the lowest code is
+shown. The codes are listed below.
+
+.. list-table:: Error codes
+   :header-rows: 1
+   :widths: 8 18 74
+
+   * - Code
+     - Name
+     - Rejected request
+   * - 0
+     - ``OK``
+     - None; the latest request was accepted
+   * - 1
+     - ``COMMIT_BUSY``
+     - ``COMMIT`` while a commit or a maintenance command runs
+   * - 2
+     - ``WAY_OVERLAP``
+     - ``COMMIT`` with a way set in the shadow ``WAY_MASK`` of two partitions
+   * - 3
+     - ``EMPTY_MASK``
+     - ``COMMIT`` with an empty ``WAY_MASK`` for a partition that owns an SM in
+       the shadow ``SM_PART`` registers or, in variant D, the shadow
+       ``HOST_PART``
+   * - 4
+     - ``QUOTA_RANGE``
+     - ``COMMIT`` with a ``QUOTA`` above 96
+   * - 5
+     - ``QUOTA_ZERO``
+     - ``COMMIT`` with a ``QUOTA`` of 0 for a partition that owns an SM or, in
+       variant D, the host
+   * - 6
+     - ``BUCKET_SLICE``
+     - ``COMMIT`` with a bucket mapped to a slice at or above ``NUM_SLICE``
+   * - 7
+     - ``CARVEOUT_CODE``
+     - ``COMMIT`` with a carveout code above 3
+   * - 8
+     - ``MAINT_BUSY``
+     - ``MAINT_CMD`` while a commit or a maintenance command runs
+   * - 9
+     - ``MAINT_SEL``
+     - ``MAINT_CMD`` with a ``SEL`` value above 2
+
+A rejected request sets ``IRQ_STATUS.REJECT``. Software can read the outcome in
+any access after the write, because the check takes one cycle and ``BUSY`` or
+``ERROR`` is updated before the next access can complete.
+
+6.4 Commit sequence
+-------------------
+
+A legal commit moves the block from the live configuration to the shadow
+configuration. Only what differs moves: a way moves when its owning partition
+differs (including a way that leaves every partition or joins one), a bucket
+moves when its slice differs, and an SM changes when its partition or its
+carveout code differs. The steps run in the order below. Each starts when the
+previous one has ended, and the partitions, buckets and SMs that do not move
+keep running throughout.
+
+.. list-table:: Commit steps
+   :header-rows: 1
+   :widths: 6 16 78
+
+   * - Order
+     - Step
+     - Actions and end condition
+   * - 1
+     - Start
+     - ``LIVE_HOST_PART`` takes the shadow value. The quiesce request of every
+       SM that changes partition is raised.
+   * - 2
+     - ``QUIESCE``
+     - Ends when every such SM has acknowledged idle and its L1 holds no
+       request, MSHR, unacknowledged store or unreturned credit.
+   * - 3
+     - ``WAYS``
+     - The moving ways are frozen: no partition allocates a new line in them.
+       Every slice then clean-invalidates the lines in those ways, writing every
+       dirty byte back and waiting for each write's B response. Then the new
+       ``WAY_MASK`` and ``QUOTA`` values are installed in one cycle and the
+       ways are unfrozen. When no way moves, the freeze and the clean are
+       skipped and the values are installed at once.
+   * - 4
+     - ``DRAIN``
+     - The moving buckets are held at every crossbar input: their new requests
+       wait in hold queues. One drain token is sent from every input to each
+       old slice. Ends when the old slices have taken every drain token and
+       hold no request of a moving bucket.
+   * - 5
+     - ``BUCKET_CLEAN``
+     - Each old slice clean-invalidates the lines of the moving buckets. Ends
+       when no old slice holds a line, request, write-back, pending write,
+       write-through or system-port atomic of them.
+   * - 6
+     - ``RELEASE``
+     - The ``BUCKET`` entries of the moving buckets take the shadow values in
+       one cycle and the held requests are released, in order, to the new
+       slices. Ends when every hold queue is empty.
+   * - 7
+     - ``SMS``
+     - The quiesce request of every SM that changes carveout is raised as well.
+       When every SM that changes is quiesced, its ``SM_PART`` and ``CARVEOUT``
+       entries take the shadow values in one cycle, and two cycles later the
+       quiesce requests fall.
+   * - 8
+     - End
+     - ``BUSY`` falls, ``STEP`` returns to 0 and ``IRQ_STATUS.COMMIT_DONE`` is
+       set.
+
+Software sees the following during a commit.
+
+* Shadow registers keep the values written. A write to a shadow register while
+  ``BUSY`` is set by a commit completes with ``PSLVERR``; the live registers are
+  read-only. Every other register can be read and written as usual, and a
+  ``MAINT_CMD`` write is rejected with code 8.
+* The live registers change only at the points in the table above, each group
+  in a single cycle. Entries that do not move never change. After the end,
+  every live register equals its shadow.
+* An SM that changes partition sees ``o_sm_idle_req`` high from step 1 until
+  step 7 ends. An SM that changes only its carveout sees it during step 7. The
+  SM must stop issuing new requests while ``o_sm_idle_req`` is high and answer
+  with ``i_sm_idle_ack``. Its outstanding requests are answered normally. The
+  carveout ways of an SM whose carveout changes lose their contents
+  (section 2.4).
+* Requests of every source to a moving bucket are held from step 4 until step 6
+  and are then performed in order at the new slice; none is lost or
+  duplicated. A source whose hold queue is full (8 flits) stalls until the
+  release. Requests to other buckets pass the held ones.
+* Lines of moving ways and of moving buckets are not in L2 after the commit, so
+  the next access to them misses. Every store acknowledged before the commit
+  remains visible.
+* A partition whose ways move may park its misses while it has no allocatable
+  way in a set; they resume when the masks are installed.
+* A commit in which nothing differs runs no step and ends within a few cycles.
+
+The host port cannot be idled by the block. Host requests that are in flight
+when ``LIVE_HOST_PART`` changes keep the partition they were given. If the old
+host partition loses every way in the same commit, such a request can wait
+forever, so software must keep the host port idle during a commit that changes
+``HOST_PART``.
+
+The time a commit takes is set by the maintenance walks and the write-backs in
+steps 3 and 5, plus the drains of the SMs that change. With the block otherwise
+idle, the sequencer adds a few cycles per step.
+
+6.5 Maintenance commands
+------------------------
+
+A write to ``MAINT_CMD`` starts a maintenance command in every slice. The
+command selects lines by partition (the lines in the ways of ``PART``'s live
+way mask), by address range (every line from ``MAINT_LO`` to ``MAINT_HI``
+inclusive; a range with ``MAINT_LO`` above ``MAINT_HI`` selects nothing) or by
+the host-coherent attribute. A clean writes the dirty bytes of every selected
+line back to memory and leaves the line valid and clean. A clean-invalidate
+also invalidates it. ``MAINT_LO_*`` and ``MAINT_HI_*`` must be written before
+``MAINT_CMD``.
+
+``STATUS.BUSY`` is set and ``STATUS.STEP`` reads 7 until every slice has ended
+the command, which includes the B response of every write-back it issued. Then
+``BUSY`` falls and ``IRQ_STATUS.MAINT_DONE`` is set. Every byte that L2 had
+acknowledged before the ``MAINT_CMD`` write and that the command selects is then
+in memory. SM and host traffic keeps running during the command; a store that
+meets the command on one line may be performed before or after the line is
+cleaned, so the line may be dirty again at the end. A ``COMMIT`` write while a
+maintenance command runs is rejected with code 1.
+
+6.6 Interrupt
 -------------
 
 ``o_irq`` is a level output, high while any bit of ``IRQ_STATUS`` is set with
 its enable bit. It falls the cycle after software clears the bit.
+``COMMIT_DONE`` is set in the cycle a commit ends, ``MAINT_DONE`` in the cycle a
+maintenance command ends, and ``REJECT`` in the cycle after a rejected
+``COMMIT`` or ``MAINT_CMD`` write.
+
+6.7 Reset
+---------
+
+A reset during a commit or a maintenance command ends it at once. Every
+register, shadow and live, returns to its reset value, the crossbar holds and
+the slice freezes are dropped, and every unit returns to its reset state, as
+in section 1. Dirty data that had not been written back is lost with the rest
+of the L2 contents, and write-backs in flight on the memory ports are
+abandoned. An APB transfer whose setup phase is in the first cycle after reset
+completes normally in the next cycle.
