@@ -373,6 +373,33 @@ that name with a different seed. Each starts from a random carveout code.
        outbound queue and the hit response buffer must each be found full at
        P0 in some cycle.
 
+Every test runs with the RTL assertions on. Those of ``pbl_l1_pipe`` check
+that an operation in P3 always has the MSHR, outbound entry and response entry
+it was admitted with (``a_no_replay``), that P1 to P4 move every cycle, and
+that a merge write meets an empty P3.
+
+The table lists the tests that cover the L1 cases of the design review.
+
+.. list-table:: Design review cases
+   :header-rows: 1
+
+   * - Case
+     - Tests
+   * - DR-09, store arriving across an install
+     - ``dr09`` (offsets -3 to 12), ``rv2_store_behind_install``,
+       ``merge_install``
+   * - DR-14, merge write against the next access of the way pair
+     - ``dr14``, ``partial_load``, ``partial_b2b``, ``merge_install``
+   * - DR-15, tag write retired two stages ahead
+     - ``dr15``
+   * - DR-16, CoRR after a scoped load
+     - ``dr16``, ``rv5_gpu_poll``
+   * - DR-18, no replay from P3
+     - ``a_no_replay`` in every test, ``rand_full``, ``rand_full_2``,
+       ``rand_bp``
+   * - DR-19, fence latency beside hits and answer bursts
+     - ``dr19``, ``dr02``, ``rv6_acquire16``
+
 4. Running
 ==========
 
@@ -388,8 +415,10 @@ testbench with the L1 sources with no error or warning.
 5. Results
 ==========
 
-The table gives the last recorded run of both builds with runner seeds 1, 2
-and 3 (78 runs per build).
+The table gives the last recorded run of the three builds with runner seeds 1,
+2 and 3. Each build was compiled with the Verilator flags of ``dv/run.py``, one
+build at a time, and every line of its test list was run with the same pass
+rule (``TEST PASSED <name>``, exit code 0, no assertion or error message).
 
 .. list-table:: Results
    :header-rows: 1
@@ -399,18 +428,20 @@ and 3 (78 runs per build).
      - Runs passed
      - Runs failed
    * - ``tb.f`` (D, 16 slices)
-     - 26
-     - 78
+     - 39
+     - 117
      - 0
    * - ``tb_i4.f`` (I, 4 slices)
-     - 26
-     - 78
+     - 39
+     - 117
+     - 0
+   * - ``tb_i16.f`` (I, 16 slices)
+     - 13
+     - 39
      - 0
 
-Runner seeds 4 to 7 also pass on both builds.
-
-The largest fence latencies measured in the seed 1 runs of both builds are
-given below. Each is counted as section 2.4 describes.
+The largest fence latencies measured in these runs are given below. Each is
+counted as section 2.4 describes.
 
 .. list-table:: Largest measured fence latency (cycles)
    :header-rows: 1
@@ -425,29 +456,47 @@ given below. Each is counted as section 2.4 describes.
      - 3
      - 4
    * - SYS acquire (I), after the last token answer
-     - 5
+     - 10 (4 slices), 4 (16 slices)
      - none
    * - GPU release, after the last acknowledgement
-     - 7
+     - 8
      - 10
    * - SYS release, after the last acknowledgement
-     - 6
+     - 7
      - 10
-   * - CTA acquire
-     - 6
-     - none
-   * - CTA release
-     - 6
-     - none
 
-In the seed 1 run of ``tb.f``, ``dr02`` completed 273 acquires beside 1,234
-hit-stream loads, ``dr06`` held exactly 32 line fetches while responses were
-frozen, and ``smem_hits`` accepted 1,999 requests in 2,000 cycles beside 1,082
-checked shared-memory reads.
+The table gives the measured figures of the seed 1 run of ``tb.f``.
 
-The checks were also run against deliberately wrong slice models (a corrupted
-data byte, stale data on GPU loads, a wrong atomic old value), and each was
-caught by ``rand_basic`` and ``rand_ext``.
+.. list-table:: Measured figures, ``tb.f`` seed 1
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ``hit_bw``, back-to-back hits
+     - 2,000 requests accepted and 2,000 lines of 128 B returned in 2,000
+       cycles
+   * - ``hit_bw``, with SM backpressure
+     - 1,381 lines returned in the 1,381 cycles with ``i_sm_rsp_ready`` high
+   * - ``dr19``
+     - 137 GPU acquires, all in 2 cycles; 156 GPU and SYS releases, all
+       within 4 cycles of the last acknowledgement
+   * - ``dr02``
+     - 289 acquires beside 1,180 hit-stream loads
+   * - ``dr06``
+     - Exactly 32 line fetches held while responses were frozen
+   * - ``smem_hits``
+     - 1,999 requests in 2,000 cycles beside 1,069 checked shared-memory
+       reads
+   * - ``rand_full``
+     - P0 found the MSHRs full in 18,390 cycles, the outbound queue in 3,358
+       and the hit response buffer in 5,975
+   * - ``rand_ackerr``
+     - 149 stores answered ``ERR_DATA``
+
+Earlier versions of the checks were also run against deliberately wrong slice
+models (a corrupted data byte, stale data on GPU loads, a wrong atomic old
+value), and each was caught by ``rand_basic`` and ``rand_ext``. That was not
+repeated for this version.
 
 6. Limits
 =========
@@ -455,5 +504,8 @@ caught by ``rand_basic`` and ``rand_ext``.
 The testbench does not check that a CTA release waits for the warp's stores to
 pass P3, because P3 is not visible at the ports. CTA-scope message passing
 between warps is not part of the legal-value bound, so a CTA acquire does not
-raise it. The latency limits are not checked while the SM holds ``i_sm_rsp_ready`` low,
-as section 2.4 describes.
+raise it. The latency limits are not checked while the SM holds
+``i_sm_rsp_ready`` low, as section 2.4 describes. ``rand_full`` reads three
+admission signals inside ``pbl_l1_pipe`` (MSHR, outbound queue and response
+buffer room) only to confirm that each resource ran full; every other check
+uses the ports.
