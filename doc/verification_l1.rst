@@ -493,6 +493,13 @@ The table gives the measured figures of the seed 1 run of ``tb.f``.
    * - ``rand_ackerr``
      - 149 stores answered ``ERR_DATA``
 
+With the empty slot after a partial store removed from P0 (one deliberate RTL
+fault, ``tb.f``, seed 1), ``a_merge_slot_empty`` failed in ``dr14``,
+``partial_load``, ``partial_b2b``, ``merge_install`` and ``rand_basic``. Run
+again with assertions off (``+verilator+noassert``), ``dr14``,
+``partial_load`` and ``partial_b2b`` each failed on a load value that the
+model does not allow.
+
 Earlier versions of the checks were also run against deliberately wrong slice
 models (a corrupted data byte, stale data on GPU loads, a wrong atomic old
 value), and each was caught by ``rand_basic`` and ``rand_ext``. That was not
