@@ -231,7 +231,7 @@ The table lists the state of the L1.
      - Held in
      - Reset
    * - Tag and 4 sector-valid bits per line
-     - 8 tag RAMs (one per way) of 128 x 30 bits
+     - 8 tag arrays (one per way) of 128 x 30 bits behind the 1R1W wrapper
      - Cleared by the 128-cycle init walk
    * - Line-valid bit and 3-bit epoch per line
      - Flops (1,024 lines)
@@ -535,9 +535,10 @@ pair and sector index, so each maps to one fakeram7_256x256 macro with no write
 mask. A hit reads the four sector banks of its way pair. Carveout ways are
 whole way pairs, so a bank belongs either to the cache or to the shared-memory
 port. With ``PBL_MACROS`` defined, Yosys elaborates ``pbl_l1`` to 16
-fakeram7_256x256, 10 fakeregfile_128x64 (tag RAMs and target lists) and 84
-fakeregfile_64x64 (two copies of the store slot data, the fill buffers for
-answers and for installs, and the hit response buffer).
+fakeram7_256x256, 2 fakeregfile_128x64 (target lists) and 84 fakeregfile_64x64
+(two copies of the store slot data, the fill buffers for answers and for
+installs, and the hit response buffer). The tag arrays (128 x 30 bits per way)
+are small enough for the SRAM wrapper to keep in flops.
 
 Store data waits in the slot RAM from P0 until the flit is sent, with a second
 copy read in P2 for the update-if-hit write, so each reader holds its output
