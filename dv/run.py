@@ -9,10 +9,19 @@ holding the line '# bench: long', run only with --long; a testbench with no
 other test is then not built. A test passes only on its own closing line
 'TEST PASSED <name>' with exit code 0. A build error, crash, time-out or a
 missing closing line is a failure. Lines marked '# known: <reason>' are run
-and reported, and do not fail the suite."""
+and reported, and do not fail the suite.
+
+Builds and runs share one budget of cores (nproc) and memory (MemTotal). A
+build takes two cores and the memory given by the line '// build-memory: <GiB>'
+of its tb*.f (1 GiB by default); a run takes one core and '// run-memory: <GiB>'
+(0.5 GiB by default), and its time-out is scaled by '// timeout-scale: <n>'. Tests of a testbench start as
+soon as it is built. When PBL_TOP_LOCK names a file, top-level builds hold an
+flock on it while compiling, so that several checkouts on one machine build
+their top levels one at a time."""
 
 import argparse
 import concurrent.futures
+import fcntl
 import os
 import pathlib
 import re
@@ -20,14 +29,57 @@ import shlex
 import shutil
 import subprocess
 import sys
+import threading
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal",
     "--x-assign", "unique", "--x-initial", "unique",
 ]
+BUILD_JOBS = 2
 
 
+# =============================================================================
+# Core and memory budget
+# =============================================================================
+def machine():
+    cores = len(os.sched_getaffinity(0))
+    mem_gib = 24.0
+    try:
+        text = pathlib.Path("/proc/meminfo").read_text()
+        mem_gib = int(re.search(r"^MemTotal:\s+(\d+)", text, re.M).group(1)) / 2**20
+    except (OSError, AttributeError):
+        pass
+    return cores, mem_gib
+
+
+class Budget:
+    def __init__(self, cores, mem_gib):
+        self.total = (cores, mem_gib)
+        self.free = [cores, mem_gib]
+        self.cond = threading.Condition()
+
+    def take(self, cores, mem_gib):
+        # A request larger than the machine still runs, alone
+        cores = min(cores, self.total[0])
+        mem_gib = min(mem_gib, self.total[1])
+        with self.cond:
+            self.cond.wait_for(lambda: self.free[0] >= cores and self.free[1] >= mem_gib)
+            self.free[0] -= cores
+            self.free[1] -= mem_gib
+        return cores, mem_gib
+
+    def give(self, taken):
+        with self.cond:
+            self.free[0] += taken[0]
+            self.free[1] += taken[1]
+            self.cond.notify_all()
+
+
+# =============================================================================
+# Test lists
+# =============================================================================
 def find_benches(areas):
     benches = []
     for tb_file in sorted((ROOT / "dv").rglob("tb*.f")):
@@ -38,6 +90,11 @@ def find_benches(areas):
         tests = tb_file.parent / f"tests{suffix}.txt"
         benches.append((f"{area}{suffix}".replace("/", "_"), tb_file, tests))
     return benches
+
+
+def list_option(path, key, default):
+    match = re.search(rf"^//\s*{key}:\s*(\S+)\s*$", path.read_text(), re.M)
+    return type(default)(match.group(1)) if match else default
 
 
 def parse_tests(path, include_long):
@@ -62,9 +119,13 @@ def parse_tests(path, include_long):
     return tests
 
 
+# =============================================================================
+# Build and run
+# =============================================================================
 def build_env():
     """Compiler cache for the generated C++, when ccache is installed."""
     env = dict(os.environ)
+    env.setdefault("TMPDIR", "/tmp")
     if shutil.which("ccache"):
         env["OBJCACHE"] = "ccache"
         env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
@@ -72,37 +133,57 @@ def build_env():
     return env
 
 
-def build(bench, tb_file, jobs, extra):
+def verilate(tb_file, obj_dir, extra, cwd, log):
+    """Runs Verilator on one list; top-level lists hold PBL_TOP_LOCK."""
+    cmd = ["verilator", *VERILATOR_FLAGS, *extra, "-j", str(BUILD_JOBS), "-Mdir", str(obj_dir),
+           "-o", "sim", "-f", str(tb_file.relative_to(cwd))]
+    lock_path = os.environ.get("PBL_TOP_LOCK")
+    top_level = tb_file.parent.parent.name == "top"
+    with open(log, "w") as handle:
+        handle.write(" ".join(cmd) + "\n")
+        handle.flush()
+        lock = open(lock_path, "a") if lock_path and top_level else None
+        try:
+            if lock:
+                fcntl.flock(lock, fcntl.LOCK_EX)
+            start = time.monotonic()
+            result = subprocess.run(cmd, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                    env=build_env())
+            handle.write(f"build time {time.monotonic() - start:.0f} s\n")
+        finally:
+            if lock:
+                lock.close()
+    return result.returncode == 0
+
+
+def build(bench, tb_file, extra):
     out = ROOT / "build" / "test" / bench
     out.mkdir(parents=True, exist_ok=True)
-    cmd = ["verilator", *VERILATOR_FLAGS, *extra, "-j", str(jobs), "-Mdir", str(out / "obj"),
-           "-o", "sim", "-f", str(tb_file.relative_to(ROOT))]
     log = out / "build.log"
-    with open(log, "w") as handle:
-        result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT, env=build_env())
-    return result.returncode == 0, out / "obj" / "sim", log
+    ok = verilate(tb_file, out / "obj", extra, ROOT, log)
+    return ok, out / "obj" / "sim", log
 
 
-def run_one(binary, bench, name, args, seed, timeout):
-    log = binary.parent.parent / f"{name}.s{seed}.log"
+def run_test(binary, name, args, seed, timeout, cwd, log):
     cmd = [str(binary), f"+test={name}", f"+seed={seed}", f"+verilator+seed+{seed}",
            "+verilator+rand+reset+2", *args]
     try:
-        result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
+        result = subprocess.run(cmd, cwd=cwd, capture_output=True, text=True, timeout=timeout)
         text = result.stdout + result.stderr
         code = result.returncode
     except subprocess.TimeoutExpired as exc:
-        text = (exc.stdout or b"").decode(errors="replace") if isinstance(exc.stdout, bytes) else (exc.stdout or "")
+        text = exc.stdout.decode(errors="replace") if isinstance(exc.stdout, bytes) else (exc.stdout or "")
         text += f"\nTIME-OUT after {timeout} s\n"
         code = -1
-    log.write_text(text)
+    if log:
+        log.write_text(text)
     passed = code == 0 and re.search(rf"^TEST PASSED {re.escape(name)}\s*$", text, re.M) is not None
     failed_line = re.search(r"^TEST FAILED.*$", text, re.M)
     reason = failed_line.group(0) if failed_line else f"exit {code}, no closing line" if not passed else ""
     if re.search(r"%Error|Assertion failed|ASSERT", text) and passed:
         passed = False
         reason = "assertion or error message in log"
-    return passed, reason, log
+    return passed, reason, code == -1
 
 
 def main():
@@ -114,48 +195,71 @@ def main():
     parser.add_argument("--coverage", action="store_true")
     opts = parser.parse_args()
 
-    jobs = os.cpu_count() or 2
+    cores, mem_gib = machine()
+    budget = Budget(cores, mem_gib)
     extra = ["--coverage-line", "--coverage-user"] if opts.coverage else []
     benches = find_benches(opts.areas)
     if not benches:
         print("no testbench found")
         print("0 passed, 1 failed")
         return 1
+    print(f"{cores} cores, {mem_gib:.0f} GiB", flush=True)
+    start = time.monotonic()
 
-    passed = failed = known_fail = 0
+    failed = 0
     results = []
-    build_jobs = 2 if jobs >= 4 else 1
-    ready = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs // build_jobs)) as pool:
-        futures = {}
-        for bench, tb_file, tests_file in benches:
-            if not tests_file.exists():
-                print(f"FAIL {bench}: {tests_file.relative_to(ROOT)} missing")
-                failed += 1
-                continue
-            if not parse_tests(tests_file, opts.long):
-                continue
-            futures[pool.submit(build, bench, tb_file, build_jobs, extra)] = (bench, tests_file)
-        for future in concurrent.futures.as_completed(futures):
-            bench, tests_file = futures[future]
-            ok, binary, log = future.result()
-            if not ok:
-                print(f"FAIL {bench}: build failed, see {log.relative_to(ROOT)}")
-                failed += 1
-                continue
-            ready.append((bench, binary, parse_tests(tests_file, opts.long)))
+    lock = threading.Lock()
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {}
-        for bench, binary, tests in ready:
-            for name, args, known in tests:
-                futures[pool.submit(run_one, binary, bench, name, args, opts.seed, opts.timeout)] = \
-                    (bench, name, known)
-        for future in concurrent.futures.as_completed(futures):
-            bench, name, known = futures[future]
-            ok, reason, log = future.result()
+    def run_one(bench, binary, name, args, known, timeout):
+        taken = budget.take(1, list_option(list_of[bench], "run-memory", 0.5))
+        try:
+            log = binary.parent.parent / f"{name}.s{opts.seed}.log"
+            ok, reason, _ = run_test(binary, name, args, opts.seed, timeout, ROOT, log)
+        finally:
+            budget.give(taken)
+        with lock:
             results.append((bench, name, ok, known, reason, log))
 
+    def build_and_run(bench, tb_file, tests):
+        nonlocal failed
+        taken = budget.take(BUILD_JOBS, list_option(list_of[bench], "build-memory", 1.0))
+        try:
+            ok, binary, log = build(bench, tb_file, extra)
+        finally:
+            budget.give(taken)
+        print(f"built {bench} at {time.monotonic() - start:.0f} s{'' if ok else ' (failed)'}", flush=True)
+        if not ok:
+            with lock:
+                print(f"FAIL {bench}: build failed, see {log.relative_to(ROOT)}")
+                failed += 1
+            return []
+        timeout = opts.timeout * list_option(list_of[bench], "timeout-scale", 1)
+        return [runs.submit(run_one, bench, binary, name, args, known, timeout)
+                for name, args, known in tests]
+
+    list_of = {}
+    jobs = []
+    for bench, tb_file, tests_file in benches:
+        if not tests_file.exists():
+            print(f"FAIL {bench}: {tests_file.relative_to(ROOT)} missing")
+            failed += 1
+            continue
+        tests = parse_tests(tests_file, opts.long)
+        if tests:
+            list_of[bench] = tb_file
+            jobs.append((list_option(tb_file, "build-memory", 1.0), bench, tb_file, tests))
+
+    # Largest builds first, since they are the longest
+    jobs.sort(key=lambda job: -job[0])
+    with concurrent.futures.ThreadPoolExecutor(max_workers=256) as runs, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(jobs))) as builds:
+        pending = [builds.submit(build_and_run, bench, tb_file, tests)
+                   for _, bench, tb_file, tests in jobs]
+        for future in pending:
+            for run in future.result():
+                run.result()
+
+    passed = known_fail = 0
     for bench, name, ok, known, reason, log in sorted(results, key=lambda r: (r[0], r[1])):
         if ok:
             passed += 1
@@ -168,6 +272,7 @@ def main():
             failed += 1
             print(f"FAIL {bench}/{name}: {reason} ({log.relative_to(ROOT)})")
 
+    print(f"wall time {time.monotonic() - start:.0f} s")
     print(f"known failing: {known_fail}")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1

@@ -7,7 +7,11 @@
 under a fixed random source, and appends rows to mutants.tsv: 15 from control
 logic and 15 from datapath logic. Each row's fault is the first operator of the
 fixed list, taken in a seeded random order, that applies to the line. Rows
-already in the table are kept; a later draw only adds rows."""
+already in the table are kept; a later draw only adds rows.
+
+A unit whose RTL lands after the first draw is drawn alone with --units. Its
+share is 30 rows times its candidate lines over those of the first draw's
+units, split evenly between control and datapath lines."""
 
 import argparse
 import pathlib
@@ -24,6 +28,15 @@ UNITS = {
     "xbar": ["rtl/xbar/pbl_xbar*.sv"],
     "l2": ["rtl/l2/pbl_l2_*.sv"],
     "regs": ["rtl/top/pbl_regs.sv"],
+}
+FIRST_DRAW = ["l1", "xbar", "l2", "regs"]
+
+# Units drawn after the first draw; their files leave the pools above
+LATER_UNITS = {
+    "maint": ["rtl/l2/pbl_l2_maint*.sv"],
+    "reconfig": ["rtl/top/pbl_reconfig*.sv"],
+    "sys_d": ["rtl/sys/pbl_sys_d*.sv"],
+    "sys_i": ["rtl/sys/pbl_sys_i*.sv"],
 }
 
 # Fixed operator list: (name, pattern, replacement)
@@ -51,11 +64,16 @@ SKIP = re.compile(r"^\s*(//|`|input|output|inout|logic|wire|reg|localparam|param
                   r"assert|assume|cover|a_|c_|end\b|begin\b)")
 
 
-def candidates(unit, patterns):
+def later_files():
+    return {path for patterns in LATER_UNITS.values() for pattern in patterns
+            for path in ROOT.glob(pattern)}
+
+
+def candidates(unit, patterns, exclude=frozenset()):
     lines = []
     for pattern in patterns:
         for path in sorted(ROOT.glob(pattern)):
-            if path.name.endswith("_pkg.sv"):
+            if path.name.endswith("_pkg.sv") or path in exclude:
                 continue
             in_check = False
             for number, text in enumerate(path.read_text().splitlines(), 1):
@@ -110,19 +128,29 @@ def main():
     parser.add_argument("--seed", default="poblano")
     parser.add_argument("--control", type=int, default=15)
     parser.add_argument("--data", type=int, default=15)
+    parser.add_argument("--units", nargs="*", help="draw only these later units, each its share")
     opts = parser.parse_args()
 
     rows = TABLE.read_text().splitlines()[1:] if TABLE.exists() else []
     taken = {(r.split("\t")[2], r.split("\t")[3]) for r in rows}
     next_id = 1 + max([int(r.split("\t")[0][1:]) for r in rows] or [0])
 
+    exclude = later_files()
     pool = []
     for unit, patterns in UNITS.items():
-        pool += candidates(unit, patterns)
+        pool += candidates(unit, patterns, exclude)
     rng = random.Random(opts.seed)
     want = {"control": opts.control, "data": opts.data}
+    if opts.units:
+        base = len([entry for entry in pool if entry.split("\t")[0] in FIRST_DRAW])
+        pool = []
+        for unit in opts.units:
+            pool += candidates(unit, LATER_UNITS[unit])
+        share = max(1, round((opts.control + opts.data) * len(pool) / base))
+        want = {"control": (share + 1) // 2, "data": share // 2}
+        rng = random.Random(f"{opts.seed}-{'-'.join(opts.units)}")
     added = []
-    for entry in shuffle(pool, opts.seed):
+    for entry in shuffle(pool, opts.seed if not opts.units else f"{opts.seed}-{'-'.join(opts.units)}"):
         unit, file, number = entry.split("\t")
         text = (ROOT / file).read_text().splitlines()[int(number) - 1]
         old = text.strip()

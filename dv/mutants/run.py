@@ -7,13 +7,15 @@
 a copy of rtl/ and dv/ under build/mutants/<id>/, the testbench named in its
 test column is built there and that test is run. A failing test (including its
 cycle watchdog) kills the mutant. A build error or a wall-clock time-out is no
-kill. Rows in state 'ci' must be killed; rows marked 'waived: <reason>' are
-reported and not counted. With --find, every test of the row's testbench is
-run and the killers are listed, to fill in the test column."""
+kill. Rows in state 'ci' must be killed. Rows in state 'equivalent' name an eqy
+proof in their test column ('eqy:<module> <parameters>'); the proof is rerun on
+the copy and must pass. Rows marked 'waived: <reason>' are reported and not
+counted. With --find, every test of the row's testbench is run and the first
+killer is reported, to fill in the test column. Rows run in parallel under the
+core and memory budget of dv/run.py."""
 
 import argparse
 import concurrent.futures
-import os
 import pathlib
 import re
 import shutil
@@ -24,6 +26,28 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = pathlib.Path(__file__).with_name("mutants.tsv")
 sys.path.insert(0, str(ROOT / "dv"))
 import run as runner  # noqa: E402
+
+DEFAULT_BENCH = {"l1": "l1", "xbar": "xbar@_4x4", "l2": "l2", "regs": "top/d1x1"}
+# Unoptimised C++ builds faster, and the catching tests are short
+MUTANT_FLAGS = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
+
+EQY_TEMPLATE = """[gold]
+read_slang {gold_files} --keep-hierarchy --top {module} {params}
+hierarchy -top {module}
+proc
+blackbox A:top %n
+
+[gate]
+read_slang {gate_files} --keep-hierarchy --top {module} {params}
+hierarchy -top {module}
+proc
+blackbox A:top %n
+
+[strategy sby]
+use sby
+depth 2
+engine smtbmc bitwuzla
+"""
 
 
 def load_rows():
@@ -50,9 +74,6 @@ def apply(row, work):
     return None
 
 
-DEFAULT_BENCH = {"l1": "l1", "xbar": "xbar@_4x4", "l2": "l2", "regs": "top/d1x1"}
-
-
 def bench_of(spec, unit):
     if spec == "-":
         spec = DEFAULT_BENCH[unit] + ":"
@@ -61,42 +82,81 @@ def bench_of(spec, unit):
     return area, suffix, test
 
 
-def run_row(row, find, jobs, timeout):
+# =============================================================================
+# Equivalence proof
+# =============================================================================
+def rtl_files(base, module):
+    """The file list of rtl/pbl_rtl.f under base, with the module's own file."""
+    words = (base / "rtl" / "pbl_rtl.f").read_text().split()
+    words = [str(base / w) if w.startswith("rtl/") else w for w in words]
+    top_file = next((base / "rtl").rglob(f"{module}.sv"))
+    return " ".join(words + [str(top_file)])
+
+
+def prove(row, work, budget):
+    """Reruns the row's eqy proof of the original module against the copy."""
+    module, _, params = row["test"][len("eqy:"):].partition(" ")
+    config = work / f"{row['id']}.eqy"
+    config.write_text(EQY_TEMPLATE.format(module=module, params=params,
+                                          gold_files=rtl_files(ROOT, module),
+                                          gate_files=rtl_files(work, module)))
+    taken = budget.take(1, 4.0)
+    try:
+        result = subprocess.run(["eqy", "-f", config.name], cwd=work, capture_output=True,
+                                text=True, env=runner.build_env())
+    finally:
+        budget.give(taken)
+    (work / "eqy.log").write_text(result.stdout + result.stderr)
+    if result.returncode == 0 and "DONE (PASS" in result.stdout:
+        return "equivalent", "eqy proof passed"
+    return "unproved", "see eqy.log"
+
+
+# =============================================================================
+# Build and run one row
+# =============================================================================
+def run_row(row, find, timeout, budget):
     work = ROOT / "build" / "mutants" / row["id"]
     problem = apply(row, work)
     if problem:
         return row["id"], "gone", problem
+    if row["test"].startswith("eqy:"):
+        return (row["id"], *prove(row, work, budget))
     area, suffix, test = bench_of(row["test"], row["unit"])
     tb_file = work / "dv" / area / f"tb{suffix}.f"
-    out = work / "obj"
-    # Unoptimised C++ builds several times faster, and the tests are short
-    cmd = ["verilator", *runner.VERILATOR_FLAGS, "-j", str(jobs), "-Mdir", str(out), "-o", "sim",
-           "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
-           "-f", str(tb_file.relative_to(work))]
-    built = subprocess.run(cmd, cwd=work, capture_output=True, text=True, env=runner.build_env())
-    if built.returncode != 0:
-        (work / "build.log").write_text(built.stdout + built.stderr)
-        return row["id"], "no-build", "see build.log"
     tests = runner.parse_tests(tb_file.with_name(f"tests{suffix}.txt"), False)
     if not find:
         tests = [t for t in tests if t[0] == test]
         if not tests:
             return row["id"], "error", f"test {test} not listed"
+
+    taken = budget.take(runner.BUILD_JOBS, runner.list_option(tb_file, "build-memory", 1.0))
+    try:
+        built = runner.verilate(tb_file, work / "obj", MUTANT_FLAGS, work, work / "build.log")
+    finally:
+        budget.give(taken)
+    if not built:
+        return row["id"], "no-build", "see build.log"
+
     killers = []
+    timeouts = []
     for name, args, _known in tests:
-        cmd = [str(out / "sim"), f"+test={name}", "+seed=1", "+verilator+seed+1",
-               "+verilator+rand+reset+2", *args]
+        taken = budget.take(1, runner.list_option(tb_file, "run-memory", 0.5))
         try:
-            result = subprocess.run(cmd, cwd=work, capture_output=True, text=True, timeout=timeout)
-            text = result.stdout + result.stderr
-            if result.returncode != 0 or not re.search(rf"^TEST PASSED {re.escape(name)}\s*$", text, re.M):
-                killers.append(name)
-                break
-        except subprocess.TimeoutExpired:
-            pass
+            passed, _, timed_out = runner.run_test(work / "obj" / "sim", name, args, 1, timeout,
+                                                   work, work / f"{name}.log")
+        finally:
+            budget.give(taken)
+        if timed_out:
+            timeouts.append(name)
+        elif not passed:
+            killers.append(name)
+            break
     if killers:
-        spec = row["test"] if row["test"] != "-" else DEFAULT_BENCH[row["unit"]] + ":" + killers[0]
+        spec = row["test"] if row["test"] != "-" else f"{DEFAULT_BENCH[row['unit']]}:{killers[0]}"
         return row["id"], "killed", spec
+    if timeouts:
+        return row["id"], "time-out", " ".join(timeouts)
     return row["id"], "survived", ""
 
 
@@ -112,30 +172,30 @@ def main():
     if opts.ids:
         rows = [r for r in rows if r["id"] in opts.ids]
     elif not opts.all:
-        rows = [r for r in rows if r["state"] == "ci" or r["state"].startswith("waived")]
+        rows = [r for r in rows if r["state"] in ("ci", "equivalent") or r["state"].startswith("waived")]
     if not rows:
         print("no mutant selected")
         print("0 passed, 1 failed")
         return 1
 
-    workers = max(1, (os.cpu_count() or 2) // 2)
+    budget = runner.Budget(*runner.machine())
     results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        futures = {pool.submit(run_row, r, opts.find, 2, opts.timeout): r for r in rows}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(rows)) as pool:
+        futures = {pool.submit(run_row, r, opts.find, opts.timeout, budget): r for r in rows}
         for future in concurrent.futures.as_completed(futures):
             ident, state, detail = future.result()
             results[ident] = (state, detail)
 
-    killed = bad = 0
+    passed = bad = 0
     for row in rows:
         state, detail = results[row["id"]]
         waived = row["state"].startswith("waived")
-        print(f"{row['id']} {row['unit']:5} {state:9} {detail} {'(' + row['state'] + ')' if waived else ''}")
-        if state == "killed":
-            killed += 1
+        print(f"{row['id']} {row['unit']:5} {state:10} {detail} {'(' + row['state'] + ')' if waived else ''}")
+        if state in ("killed", "equivalent"):
+            passed += 1
         elif not waived:
             bad += 1
-    print(f"{killed} passed, {bad} failed")
+    print(f"{passed} passed, {bad} failed")
     return 0 if bad == 0 else 1
 
 

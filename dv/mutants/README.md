@@ -3,15 +3,20 @@
 `mutants.tsv` lists deliberate test bugs: one-line faults planted in copies of
 the RTL, never in the product. `draw.py` drew the lines once with `shuf` from
 every unit's RTL (15 in control logic, 15 in datapath logic) and picked each
-fault from its fixed operator list; later draws only add rows. A row leaves the
-table only if it does not build or its line is gone. `run.py` applies each row
-to a copy under `build/mutants/` and runs the test named in the row; `make
-mutants` runs the rows in state `ci`.
+fault from its fixed operator list; later draws only add rows. A unit whose RTL
+lands after the first draw is drawn alone (`draw.py --units <unit>`) for its
+share of rows, and the table is committed before those rows are run. A row
+leaves the table only if it does not build or its line is gone. `run.py`
+applies each row to a copy under `build/mutants/` and runs the test named in
+the row; `make mutants` runs the rows in state `ci` and reruns the proofs of
+the rows in state `equivalent`, in parallel within the cores and memory of the
+machine. A build error or a wall-clock time-out is no kill; the testbench's
+cycle watchdog is.
 
 | Column | Meaning |
 |---|---|
 | `id` | Row name |
 | `unit` | Unit whose RTL holds the line |
 | `file`, `old`, `new` | The line as it stands and its faulty form |
-| `test` | Catching test as `<dv area>[@<tb suffix>]:<test name>` |
-| `state` | `drawn` (not yet run), `ci` (run by `make mutants`), `survived: <reason>` (needs a new test), `waived: <reason>` |
+| `test` | Catching test as `<dv area>[@<tb suffix>]:<test name>`, or the eqy proof as `eqy:<module> <parameters>` |
+| `state` | `drawn` (not yet run), `ci` (run by `make mutants`), `equivalent` (eqy proves the faulty module equivalent to the original, with its submodules as shared black boxes), `survived: <reason>` (needs a new test), `waived: <reason>` |
