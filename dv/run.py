@@ -33,9 +33,13 @@ import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
+# Verilator packs the generated C++ into as many compile units as build jobs
+# by default; one such unit of a top-level bench takes gcc most of an hour, so
+# every file is compiled alone. -O1 compiles about a third faster than -Os.
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal",
     "--x-assign", "unique", "--x-initial", "unique",
+    "--output-groups", "256", "-MAKEFLAGS", "OPT_FAST=-O1",
 ]
 BUILD_JOBS = 2
 

@@ -1,4 +1,7 @@
 // Variant D, 16 SM x 16 slice, 256 sets per slice
+// build-memory: 6
+// run-memory: 1
+// timeout-scale: 4
 -f rtl/pbl_rtl.f
 dv/top/waivers.vlt
 dv/common/pbl_tb_pkg.sv

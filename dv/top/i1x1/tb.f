@@ -1,4 +1,5 @@
 // Variant I, 1 SM x 1 slice, 64 sets per slice
+// build-memory: 2
 -f rtl/pbl_rtl.f
 dv/top/waivers.vlt
 dv/common/pbl_tb_pkg.sv

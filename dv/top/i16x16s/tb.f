@@ -1,0 +1,18 @@
+// Variant I, 16 SM x 16 slice, 64 sets per slice
+// build-memory: 6
+// run-memory: 1
+// timeout-scale: 4
+-f rtl/pbl_rtl.f
+dv/top/waivers.vlt
+dv/common/pbl_tb_pkg.sv
+dv/common/pbl_ref_model.sv
+dv/common/pbl_sm_bfm.sv
+dv/common/pbl_mem_model.sv
+dv/common/pbl_apb_bfm.sv
+dv/top/tb.sv
++incdir+dv/top
+-GNUM_SM=16
+-GNUM_SLICE=16
+-GSLICE_SETS=64
+-GVARIANT=1
+--top-module tb
