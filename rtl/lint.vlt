@@ -10,6 +10,14 @@ lint_off -rule UNUSEDPARAM -file "*rtl/common/pbl_pkg.sv"
 // Outputs that nothing reads yet are connected by name with an empty reference
 lint_off -rule PINCONNECTEMPTY
 
-// The system-port bridges are not built, so their top-level inputs are unread
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/pbl_top_d.sv" -match "*i_host_*"
+// The host port counts W beats from AWLEN and ignores WLAST, and it has no
+// use for the lock, cache and protection attributes
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/pbl_top_d.sv" -match "*i_host_wlast*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/pbl_top_d.sv" -match "*i_host_awlock*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/pbl_top_d.sv" -match "*i_host_arlock*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/pbl_top_d.sv" -match "*i_host_awcache*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/pbl_top_d.sv" -match "*i_host_arcache*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/pbl_top_d.sv" -match "*i_host_awprot*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/pbl_top_d.sv" -match "*i_host_arprot*"
+// The bridge of variant I is not built, so its top-level inputs are unread
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/pbl_top_i.sv" -match "*i_sys_*"

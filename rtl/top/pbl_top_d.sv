@@ -113,11 +113,22 @@ module pbl_top_d
   // ---------------------------------------------------------------------------
   // Memory port channels
   // ---------------------------------------------------------------------------
-  mem_ax_t [NUM_SLICE-1:0] mem_aw;
-  mem_w_t  [NUM_SLICE-1:0] mem_w;
-  mem_b_t  [NUM_SLICE-1:0] mem_b;
-  mem_ax_t [NUM_SLICE-1:0] mem_ar;
-  mem_r_t  [NUM_SLICE-1:0] mem_r;
+  mem_ax_t    [NUM_SLICE-1:0] mem_aw;
+  mem_w_t     [NUM_SLICE-1:0] mem_w;
+  mem_b_t     [NUM_SLICE-1:0] mem_b;
+  mem_ax_t    [NUM_SLICE-1:0] mem_ar;
+  mem_r_t     [NUM_SLICE-1:0] mem_r;
+
+  // ---------------------------------------------------------------------------
+  // Host source of the crossbar
+  // ---------------------------------------------------------------------------
+  logic                       init_done;
+  logic                       host_req_valid;
+  xreq_flit_t                 host_req;
+  logic                       host_req_credit;
+  logic                       host_rsp_valid;
+  xrsp_flit_t                 host_rsp;
+  logic                       host_rsp_ready;
 
   for (genvar slice = 0; slice < NUM_SLICE; slice++) begin : g_mem
     assign o_mem_awid[slice]    = mem_aw[slice].id;
@@ -195,12 +206,12 @@ module pbl_top_d
       .i_sys_rvalid     ('0),
       .i_sys_r          ('0),
       .o_sys_rready     (),
-      .i_host_req_valid (1'b0),
-      .i_host_req       ('0),
-      .o_host_req_credit(),
-      .o_host_rsp_valid (),
-      .o_host_rsp       (),
-      .i_host_rsp_ready (1'b1),
+      .i_host_req_valid (host_req_valid),
+      .i_host_req       (host_req),
+      .o_host_req_credit(host_req_credit),
+      .o_host_rsp_valid (host_rsp_valid),
+      .o_host_rsp       (host_rsp),
+      .i_host_rsp_ready (host_rsp_ready),
       .i_apb_psel       (i_apb_psel),
       .i_apb_penable    (i_apb_penable),
       .i_apb_pwrite     (i_apb_pwrite),
@@ -212,23 +223,49 @@ module pbl_top_d
       .o_apb_pready     (o_apb_pready),
       .o_apb_pslverr    (o_apb_pslverr),
       .o_irq            (o_irq),
-      .o_init_done      ()
+      .o_init_done      (init_done)
   );
 
   // ---------------------------------------------------------------------------
   // System port
   // ---------------------------------------------------------------------------
-  // The AXI4 slave bridge is not built yet: the port accepts nothing and the
-  // crossbar host source stays idle.
-  assign o_host_awready = 1'b0;
-  assign o_host_wready  = 1'b0;
-  assign o_host_bvalid  = 1'b0;
-  assign o_host_bid     = '0;
-  assign o_host_bresp   = AXI_RESP_OKAY;
-  assign o_host_arready = 1'b0;
-  assign o_host_rvalid  = 1'b0;
-  assign o_host_rid     = '0;
-  assign o_host_rdata   = '0;
-  assign o_host_rresp   = AXI_RESP_OKAY;
-  assign o_host_rlast   = 1'b0;
+  pbl_sys_d u_sys (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_init_done (init_done),
+      .i_awvalid   (i_host_awvalid),
+      .o_awready   (o_host_awready),
+      .i_awid      (i_host_awid),
+      .i_awaddr    (i_host_awaddr),
+      .i_awlen     (i_host_awlen),
+      .i_awsize    (i_host_awsize),
+      .i_awburst   (i_host_awburst),
+      .i_wvalid    (i_host_wvalid),
+      .o_wready    (o_host_wready),
+      .i_wdata     (i_host_wdata),
+      .i_wstrb     (i_host_wstrb),
+      .o_bvalid    (o_host_bvalid),
+      .i_bready    (i_host_bready),
+      .o_bid       (o_host_bid),
+      .o_bresp     (o_host_bresp),
+      .i_arvalid   (i_host_arvalid),
+      .o_arready   (o_host_arready),
+      .i_arid      (i_host_arid),
+      .i_araddr    (i_host_araddr),
+      .i_arlen     (i_host_arlen),
+      .i_arsize    (i_host_arsize),
+      .i_arburst   (i_host_arburst),
+      .o_rvalid    (o_host_rvalid),
+      .i_rready    (i_host_rready),
+      .o_rid       (o_host_rid),
+      .o_rdata     (o_host_rdata),
+      .o_rresp     (o_host_rresp),
+      .o_rlast     (o_host_rlast),
+      .o_req_valid (host_req_valid),
+      .o_req       (host_req),
+      .i_req_credit(host_req_credit),
+      .i_rsp_valid (host_rsp_valid),
+      .i_rsp       (host_rsp),
+      .o_rsp_ready (host_rsp_ready)
+  );
 endmodule

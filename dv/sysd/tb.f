@@ -1,0 +1,9 @@
+// Host port unit bench
+-f rtl/pbl_rtl.f
+dv/sysd/waivers.vlt
+dv/sysd/pbl_sysd_tb_pkg.sv
+dv/sysd/pbl_sysd_xbar_model.sv
+dv/sysd/pbl_sysd_axi_bfm.sv
+dv/sysd/tb.sv
++incdir+dv/sysd
+--top-module tb
