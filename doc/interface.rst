@@ -380,7 +380,8 @@ The AXI4 slave carries the signals below. ``AxLOCK``, ``AxCACHE`` and
 FIXED, INCR and WRAP bursts of 1 to 256 beats are supported, with beats of 1
 to 32 B (``AxSIZE`` 0 to 5) and any strobe pattern. The address of every beat
 follows the AXI4 rules. A WRAP burst must have 2, 4, 8 or 16 beats and a start
-address aligned to the beat size. ``AxSIZE`` above 5 is performed as 5.
+address aligned to the beat size. ``AxSIZE`` above 5 is performed as 5, and
+the reserved ``AxBURST`` value 3 as INCR.
 
 Every beat becomes one request for the 32 B sector that holds the beat
 address, in beat order:

@@ -54,9 +54,10 @@ The table lists the units and the modules that hold them.
      - shared
      - this document
 
-The L2 maintenance engine, the system-port bridges (``pbl_sys_d``,
-``pbl_sys_i``) and the reconfiguration sequencer are specified in the
-architecture plan and are not built yet. The README lists them as known issues.
+The variant D host port (``pbl_sys_d``) is described in :doc:`sys_d`. The L2
+maintenance engine, the variant I system-port bridge (``pbl_sys_i``) and the
+reconfiguration sequencer are specified in the architecture plan and are not
+built yet. The README lists them as known issues.
 
 2. Data flow
 ============

@@ -306,9 +306,8 @@ module pbl_sysd_axi_bfm
         // Where no other write is outstanding on a sector, every store
         // to it must have been acknowledged by L2 before the B
         foreach (burst.sectors[i]) begin
-          if (wr_busy[burst.sectors[i]] == 1 && tb.u_xbar.stores_in_flight(burst.sectors[i]) != 0)
-            tb_error($sformatf("B for write %0d while a store to sector 0x%0h is unacknowledged",
-                               burst.serial, burst.sectors[i] * SECTOR_BYTES));
+          if (ack_check_on && wr_busy[burst.sectors[i]] == 1)
+            ack_check_q.push_back(burst.sectors[i]);
         end
         if (i_bresp != burst.exp_bresp)
           tb_error($sformatf("write %0d (ID %0d, 0x%0h) BRESP %0d, expected %0d", burst.serial,

@@ -36,10 +36,9 @@ package pbl_sysd_tb_pkg;
   byte unsigned l2_mem[longint];
   bit           poison[longint];
 
+  // Untouched memory reads as the shared memory model's default
   function automatic byte unsigned init_byte(longint addr);
-    logic [63:0] hash;
-    hash = 64'(addr) * 64'h2545_f491_4f6c_dd1d;
-    return hash[47:40] ^ hash[15:8];
+    return pbl_tb_pkg::mem_default(addr);
   endfunction
 
   function automatic byte unsigned ref_read(longint addr);
@@ -53,6 +52,11 @@ package pbl_sysd_tb_pkg;
   function automatic bit is_poisoned(longint addr);
     return poison.exists(addr / SECTOR_BYTES);
   endfunction
+
+  // Sectors to check for unacknowledged stores when a B arrives, filled by
+  // the master and drained by a model that sees the stores
+  bit     ack_check_on;
+  longint ack_check_q[$];
 
   // ---------------------------------------------------------------------------
   // AXI4 beat addresses and byte lanes, after the pseudo-code of the

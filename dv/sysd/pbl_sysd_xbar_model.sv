@@ -40,6 +40,7 @@ module pbl_sysd_xbar_model
   longint     stores;
 
   initial begin
+    ack_check_on = 1'b1;
     o_req_credit = 1'b0;
     o_rsp_valid  = 1'b0;
     o_rsp        = '0;
@@ -50,6 +51,7 @@ module pbl_sysd_xbar_model
     rsp_q.delete();
     rsp_sector_q.delete();
     store_pending.delete();
+    ack_check_q.delete();
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       lane_q[lane].delete();
       lane_due[lane] = 0;
@@ -128,6 +130,14 @@ module pbl_sysd_xbar_model
       o_req_credit <= 1'b0;
       o_rsp_valid  <= 1'b0;
     end else begin
+      // A B was sent: the stores to its sectors must all be acknowledged
+      while (ack_check_q.size() > 0) begin
+        if (stores_in_flight(ack_check_q[0]) != 0)
+          tb_error($sformatf("B sent while a store to sector 0x%0h is unacknowledged",
+                             ack_check_q[0] * SECTOR_BYTES));
+        void'(ack_check_q.pop_front());
+      end
+
       // Input queue under credits
       if (i_req_valid) begin
         check_flit(i_req);

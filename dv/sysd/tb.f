@@ -1,6 +1,7 @@
 // Host port unit bench
 -f rtl/pbl_rtl.f
 dv/sysd/waivers.vlt
+dv/common/pbl_tb_pkg.sv
 dv/sysd/pbl_sysd_tb_pkg.sv
 dv/sysd/pbl_sysd_xbar_model.sv
 dv/sysd/pbl_sysd_axi_bfm.sv

@@ -7,7 +7,7 @@ atomics. It is written in SystemVerilog for one 533 MHz clock on ASAP7.
 
 ```
   SM 0 .. SM 15                                     host (D: AXI4 slave)
-     |  sm_req / sm_rsp / smem / idle                   |   (not built)
+     |  sm_req / sm_rsp / smem / idle                   |   pbl_sys_d
  +---v---------------+                                  |
  | pbl_l1  x NUM_SM  |  P0..P4 pipeline, 32 MSHRs,      |
  | pipe, mshr, fence |  epoch flash-invalidate          |
@@ -44,6 +44,10 @@ atomics. It is written in SystemVerilog for one 533 MHz clock on ASAP7.
   need no fill), five-stage tag pipeline with park, squash and reissue, 96
   MSHRs with per-partition quotas, write-back buffer and 64-entry pending-write
   table, SECDED on tags and data, far atomics (integer, fp32 and fp16x2 add).
+- Variant D host port: AXI4 256-bit slave with INCR, WRAP and FIXED bursts,
+  narrow beats and any strobes, one sector request per beat through the
+  crossbar host source, 64-beat read buffer reserved before issue, 16 write
+  bursts in flight, SLVERR on uncorrectable data.
 - APB4 registers for the live configuration, error logs, counters and
   interrupt; C header in `sw/pbl_regs.h`.
 
@@ -98,9 +102,11 @@ runs are in `make test-long` and were not run on this design.
 
 Each line gives the issue and its reason. The design is not ready for release.
 
-- The system-port bridges are not built. In `pbl_top_d` the AXI4 slave holds its
-  ready signals low and never responds; in `pbl_top_i` the ACE5-Lite master
-  never issues. Host and peer traffic, ReadOnce, write-through of
+- The variant D host port returns R bursts in AR order across IDs, so a slow
+  read holds up later reads of other IDs, and it has no exclusive monitor
+  (exclusive accesses get OKAY).
+- The variant I system-port bridge is not built: in `pbl_top_i` the ACE5-Lite
+  master never issues. ReadOnce, write-through of
   host-coherent lines and AXI5 atomics are therefore missing, and host-coherent
   lines are backed by the memory port. A SYS acquire in variant I makes every
   slice drop its clean host-coherent lines and write back dirty ones, but the
