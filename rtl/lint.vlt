@@ -19,5 +19,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/pbl_top_d.sv" -match "*i_host_awcach
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/pbl_top_d.sv" -match "*i_host_arcache*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/pbl_top_d.sv" -match "*i_host_awprot*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/pbl_top_d.sv" -match "*i_host_arprot*"
-// The bridge of variant I is not built, so its top-level inputs are unread
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/pbl_top_i.sv" -match "*i_sys_*"
