@@ -89,7 +89,7 @@ field            LOAD                                STORE
 ``sector_mask``  bit of beat address bits 6:5        bit of beat address bits 6:5
 ``txn``          read slot (0 to 63)                 burst table entry (0 to 15)
 ``byte_mask``    zero                                ``WSTRB`` and beat lanes
-``data``         zero                                ``WDATA``
+``data``         not used                            ``WDATA``
 ================ =================================== ===========================
 
 The beat lanes are the ``2^AxSIZE`` bytes of the size-aligned container of
