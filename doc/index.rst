@@ -12,6 +12,7 @@ Poblano-L2
    xbar
    l2_slice
    l2_back
+   reconfig
    implementation
    protocol_models
    design_review

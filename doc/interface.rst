@@ -732,9 +732,10 @@ maintenance command runs is rejected with code 1.
 
 ``o_irq`` is a level output, high while any bit of ``IRQ_STATUS`` is set with
 its enable bit. It falls the cycle after software clears the bit.
-``COMMIT_DONE`` is set in the cycle a commit ends, ``MAINT_DONE`` in the cycle a
-maintenance command ends, and ``REJECT`` in the cycle after a rejected
-``COMMIT`` or ``MAINT_CMD`` write.
+``COMMIT_DONE`` and ``MAINT_DONE`` are set in the cycle in which ``BUSY`` falls
+at the end of a commit or a maintenance command, and ``REJECT`` in the cycle in
+which ``ERROR`` takes the code of a rejected request, so each is visible to the
+first read that sees the status change.
 
 6.7 Reset
 ---------

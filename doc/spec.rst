@@ -44,6 +44,10 @@ The table lists the units and the modules that hold them.
      - ``pbl_regs``
      - one
      - :doc:`interface` section 6
+   * - Reconfiguration sequencer
+     - ``pbl_reconfig``, ``pbl_reconfig_check``
+     - one
+     - :doc:`reconfig`
    * - Core and tops
      - ``pbl_core``, ``pbl_top_d``, ``pbl_top_i``
      - one
@@ -54,8 +58,8 @@ The table lists the units and the modules that hold them.
      - shared
      - this document
 
-The L2 maintenance engine, the system-port bridges (``pbl_sys_d``,
-``pbl_sys_i``) and the reconfiguration sequencer are specified in the
+The L2 maintenance engine and the system-port bridges (``pbl_sys_d``,
+``pbl_sys_i``) are specified in the
 architecture plan and are not built yet. The README lists them as known issues.
 
 2. Data flow
@@ -148,8 +152,7 @@ part of this specification. Each case is listed in :doc:`design_review`.
        every slice has answered. Then the acquire completes.
    * - Commit that empties a partition
      - SMs that change partition are idled and drained before any way moves,
-       and remapped and released after the new masks are installed. (Applies
-       to the sequencer, not built yet.)
+       and remapped and released after the new masks are installed.
    * - Polling with GPU-scope loads
      - GPU- and SYS-scope loads never hit in the L1. They invalidate the
        sectors they read and fetch them from L2 through a new MSHR, closing
@@ -184,6 +187,8 @@ The table gives the action for each error.
      - Answered ``ERR_MALFORMED`` by the L1; nothing leaves the L1
    * - APB access to an unmapped address or a read-only register write
      - ``PSLVERR``
+   * - Illegal commit or maintenance command
+     - Rejected whole, nothing changes; error code in ``STATUS``; interrupt
 
 8. Reset
 ========
@@ -196,6 +201,13 @@ walk has ended (``STATUS[0]``). A reset in mid-traffic abandons every request in
 flight: no response is sent for a request accepted before the reset, and
 memory-port transactions in flight are dropped by the block, so the memory
 model or fabric must be reset with it.
+
+A reset during a commit or a maintenance command ends it. Every register
+returns to its reset value, the shadow and the live configuration included,
+and every unit returns to its reset state: the crossbar holds, the frozen ways
+and the quiesce requests are dropped, and no drain is left pending. Dirty data
+that the command had not yet written back is lost with the rest of the L2
+contents.
 
 9. RAMs
 =======

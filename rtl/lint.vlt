@@ -6,6 +6,8 @@
 
 // The package holds constants shared by all units, and every unit uses only some
 lint_off -rule UNUSEDPARAM -file "*rtl/common/pbl_pkg.sv"
+// The sequencer and the register block share this package, and each uses only some
+lint_off -rule UNUSEDPARAM -file "*rtl/top/pbl_reconfig_pkg.sv"
 
 // Outputs that nothing reads yet are connected by name with an empty reference
 lint_off -rule PINCONNECTEMPTY

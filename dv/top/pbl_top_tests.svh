@@ -1159,7 +1159,9 @@ localparam logic [APB_ADDR_W-1:0] REG_BUILD = 12'h004;
 localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h008;
 localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h010;
 localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h014;
-localparam logic [APB_ADDR_W-1:0] REG_CARVEOUT = 12'h024;
+localparam logic [APB_ADDR_W-1:0] REG_COMMIT = 12'h00C;
+localparam logic [APB_ADDR_W-1:0] REG_CARVEOUT0 = 12'h030;
+localparam logic [APB_ADDR_W-1:0] REG_CARVEOUT1 = 12'h034;
 localparam logic [APB_ADDR_W-1:0] REG_WAY_MASK = 12'h040;
 localparam logic [APB_ADDR_W-1:0] REG_QUOTA = 12'h060;
 localparam logic [APB_ADDR_W-1:0] REG_BUCKET = 12'h080;
@@ -1209,15 +1211,20 @@ endtask
 // Shared memory beside cache traffic
 // ===========================================================================
 task automatic test_smem();
-  logic   [APB_DATA_W-1:0] codes;
+  logic   [2*APB_DATA_W-1:0] codes;
+  logic   [  APB_DATA_W-1:0] status;
   longint                  base;
   wait_ports_open();
   codes = '0;
   for (int sm = 0; sm < NUM_SM; sm++) begin
-    codes[2*sm+:2] = 2'($urandom_range(3));
-    smem_ways[sm]  = 2 * int'(codes[2*sm+:2]);
+    codes[4*sm+:4] = 4'($urandom_range(3));
+    smem_ways[sm]  = 2 * int'(codes[4*sm+:4]);
   end
-  u_apb.write(REG_CARVEOUT, codes);
+  u_apb.write(REG_CARVEOUT0, codes[31:0]);
+  if (NUM_SM > 8) u_apb.write(REG_CARVEOUT1, codes[63:32]);
+  u_apb.write(REG_COMMIT, 32'h1);
+  do u_apb.read(REG_STATUS, status); while (status[1]);
+  if (status[11:8] != 0) tb_error($sformatf("carveout commit rejected with code %0d", status[11:8]));
   wait_cycles(4);
 
   rand_lines.delete();
@@ -1245,7 +1252,7 @@ task automatic test_smem();
   while (smem_q[0].size() != 0) wait_cycles(1);
   wait_cycles(8);
   quiesce();
-  $display("shared memory: %0d reads checked, carveout codes %08x", smem_checks, codes);
+  $display("shared memory: %0d reads checked, carveout codes %016x", smem_checks, codes);
 endtask
 
 // ===========================================================================

@@ -5,6 +5,7 @@
 
 module pbl_core
   import pbl_pkg::*;
+  import pbl_reconfig_pkg::*;
 #(
     parameter variant_e VARIANT    = VARIANT_D,
     parameter int       NUM_SM     = 16,
@@ -90,12 +91,37 @@ module pbl_core
   localparam int NUM_SRC = NUM_SM + (HOST_PORT ? 1 : 0);
 
   // ---------------------------------------------------------------------------
-  // Registers
+  // Registers and reconfiguration sequencer
   // ---------------------------------------------------------------------------
-  cfg_t                    cfg;
-  l2_evt_t [NUM_SLICE-1:0] slice_evt;
-  logic    [   NUM_SM-1:0] l1_init_done;
-  logic    [NUM_SLICE-1:0] slice_init_done;
+  cfg_t                                        cfg;
+  l2_evt_t    [ NUM_SLICE-1:0]                 slice_evt;
+  logic       [    NUM_SM-1:0]                 l1_init_done;
+  logic       [ NUM_SLICE-1:0]                 slice_init_done;
+  shadow_t                                     shadow;
+  logic                                        commit_req;
+  logic                                        maint_req;
+  sw_maint_t                                   maint_sw;
+  logic                                        rc_busy;
+  logic                                        rc_commit_busy;
+  step_e                                       rc_step;
+  rc_err_e                                     rc_err;
+  logic                                        rc_commit_done;
+  logic                                        rc_maint_done;
+  logic                                        rc_reject;
+  logic       [NUM_BUCKET-1:0]                 hold_mask;
+  logic                                        drain_req;
+  logic       [   SLICE_W-1:0]                 drain_slice;
+  logic                                        drain_sent;
+  logic                                        hold_release;
+  logic                                        hold_empty;
+  logic       [ NUM_SLICE-1:0]                 maint_start;
+  maint_cmd_t                                  maint_cmd;
+  logic       [ NUM_SLICE-1:0]                 maint_busy;
+  logic       [   L2_WAYS-1:0]                 frozen_ways;
+  logic       [ NUM_SLICE-1:0][NUM_BUCKET-1:0] bucket_busy;
+  logic       [ NUM_SLICE-1:0]                 drain_seen;
+  logic       [    NUM_SM-1:0]                 quiesce_req;
+  logic       [    NUM_SM-1:0]                 quiesced;
 
   assign o_init_done = (&l1_init_done) && (&slice_init_done);
 
@@ -117,10 +143,56 @@ module pbl_core
       .o_apb_prdata (o_apb_prdata),
       .o_apb_pready (o_apb_pready),
       .o_apb_pslverr(o_apb_pslverr),
-      .o_cfg        (cfg),
+      .o_shadow     (shadow),
+      .o_commit_req (commit_req),
+      .o_maint_req  (maint_req),
+      .o_maint      (maint_sw),
+      .i_live       (cfg),
+      .i_busy       (rc_busy),
+      .i_commit_busy(rc_commit_busy),
+      .i_step       (rc_step),
+      .i_err        (rc_err),
+      .i_commit_done(rc_commit_done),
+      .i_maint_done (rc_maint_done),
+      .i_reject     (rc_reject),
       .i_init_done  (o_init_done),
       .i_slice_evt  (slice_evt),
       .o_irq        (o_irq)
+  );
+
+  pbl_reconfig #(
+      .VARIANT  (VARIANT),
+      .NUM_SM   (NUM_SM),
+      .NUM_SLICE(NUM_SLICE)
+  ) u_reconfig (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_commit_req (commit_req),
+      .i_shadow     (shadow),
+      .i_maint_req  (maint_req),
+      .i_maint      (maint_sw),
+      .o_cfg        (cfg),
+      .o_busy       (rc_busy),
+      .o_commit_busy(rc_commit_busy),
+      .o_step       (rc_step),
+      .o_err        (rc_err),
+      .o_commit_done(rc_commit_done),
+      .o_maint_done (rc_maint_done),
+      .o_reject     (rc_reject),
+      .o_hold_mask  (hold_mask),
+      .o_drain_req  (drain_req),
+      .o_drain_slice(drain_slice),
+      .i_drain_sent (drain_sent),
+      .o_release    (hold_release),
+      .i_hold_empty (hold_empty),
+      .o_maint_start(maint_start),
+      .o_maint_cmd  (maint_cmd),
+      .i_maint_busy (maint_busy),
+      .o_frozen_ways(frozen_ways),
+      .i_bucket_busy(bucket_busy),
+      .i_drain_seen (drain_seen),
+      .o_quiesce_req(quiesce_req),
+      .i_quiesced   (quiesced)
   );
 
   // ---------------------------------------------------------------------------
@@ -167,10 +239,10 @@ module pbl_core
         .i_xrsp        (dst_flit[sm]),
         .o_xrsp_ready  (dst_ready[sm]),
         .i_carveout    (cfg.carveout[sm]),
-        .i_quiesce_req (1'b0),
+        .i_quiesce_req (quiesce_req[sm]),
         .o_sm_idle_req (o_sm_idle_req[sm]),
         .i_sm_idle_ack (i_sm_idle_ack[sm]),
-        .o_quiesced    (),
+        .o_quiesced    (quiesced[sm]),
         .o_init_done   (l1_init_done[sm])
     );
   end
@@ -216,12 +288,12 @@ module pbl_core
       .i_bucket_slice(cfg.bucket_slice),
       .i_sm_part     (cfg.sm_part),
       .i_host_part   (cfg.host_part),
-      .i_hold_mask   ('0),
-      .i_drain_req   (1'b0),
-      .i_drain_slice ('0),
-      .o_drain_sent  (),
-      .i_release     (1'b0),
-      .o_hold_empty  ()
+      .i_hold_mask   (hold_mask),
+      .i_drain_req   (drain_req),
+      .i_drain_slice (drain_slice),
+      .o_drain_sent  (drain_sent),
+      .i_release     (hold_release),
+      .o_hold_empty  (hold_empty)
   );
 
   // ---------------------------------------------------------------------------
@@ -271,16 +343,16 @@ module pbl_core
         .i_sys_rvalid (i_sys_rvalid[slice]),
         .i_sys_r      (i_sys_r[slice]),
         .o_sys_rready (o_sys_rready[slice]),
-        .i_maint_start(1'b0),
-        .i_maint_cmd  ('0),
-        .o_maint_busy (),
+        .i_maint_start(maint_start[slice]),
+        .i_maint_cmd  (maint_cmd),
+        .o_maint_busy (maint_busy[slice]),
         .i_way_mask   (cfg.way_mask),
         .i_quota      (cfg.quota),
-        .i_frozen_ways('0),
+        .i_frozen_ways(frozen_ways),
         .o_init_done  (slice_init_done[slice]),
         .o_evt        (slice_evt[slice]),
-        .o_bucket_busy(),
-        .o_drain_seen ()
+        .o_bucket_busy(bucket_busy[slice]),
+        .o_drain_seen (drain_seen[slice])
     );
   end
 

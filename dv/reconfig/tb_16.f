@@ -1,0 +1,12 @@
+// Sequencer testbench, variant D, 16 SMs, 16 slices
+-f rtl/pbl_rtl.f
+dv/reconfig/waivers.vlt
+dv/common/pbl_tb_pkg.sv
+dv/reconfig/pbl_rc_tb_pkg.sv
+dv/reconfig/pbl_rc_env.sv
+dv/reconfig/tb.sv
++incdir+dv/reconfig
+-GNUM_SM=16
+-GNUM_SLICE=16
+-GVARIANT=0
+--top-module tb
