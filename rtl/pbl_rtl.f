@@ -8,4 +8,5 @@ rtl/top/pbl_reconfig_pkg.sv
 -y rtl/xbar
 -y rtl/l2
 -y rtl/top
+-y rtl/sys
 +libext+.sv
