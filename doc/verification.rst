@@ -290,8 +290,9 @@ tests below are listed in each build's ``tests.txt``.
        ``ERR_DATA``; ``IRQ_STATUS``, ``MEM_INFO`` and ``MEM_ADDR_LO`` log it;
        ``o_irq`` follows the enable and the W1C clear
    * - ``smem``
-     - Random carveout codes per SM through ``CARVEOUT``, random row writes and
-       reads on every shared-memory port beside random cache traffic
+     - Random carveout codes per SM through ``CARVEOUT0``, ``CARVEOUT1`` and
+       a commit, random row writes and reads on every shared-memory port
+       beside random cache traffic
    * - ``acq_latency``, ``rel_latency``
      - Section 6
    * - ``hit_bw``, ``miss_bw``

@@ -81,6 +81,7 @@ module pbl_rc_env
   bit         walking       [NUM_SLICE];
   longint     walk_end      [NUM_SLICE];
   maint_cmd_t walk_cmd      [NUM_SLICE];
+  longint     walk_lines    [NUM_SLICE]            [$];
   bit         mbusy         [NUM_SLICE];
   int         seen_cnt      [NUM_SLICE];
   int         src_out   [NUM_SRC];
@@ -148,6 +149,7 @@ module pbl_rc_env
       rr_part[slice]  = 0;
       walking[slice]  = 1'b0;
       mbusy[slice]    = 1'b0;
+      walk_lines[slice].delete();
       seen_cnt[slice] = 0;
     end
     for (int part = 0; part < NUM_PART; part++) part_out[part] = 0;
@@ -229,17 +231,23 @@ module pbl_rc_env
   // ===========================================================================
   task automatic maintenance();
     for (int slice = 0; slice < NUM_SLICE; slice++) begin
+      // The walk acts on the lines selected when it starts, as a walk that
+      // passes every set at once would; a line placed later is left alone
       if (i_maint_start[slice]) begin
         if (mbusy[slice]) tb_error($sformatf("maintenance start at busy slice %0d", slice));
         walking[slice]  = 1'b1;
         mbusy[slice]    = 1'b1;
         walk_cmd[slice] = i_maint_cmd;
         walk_end[slice] = cycle + longint'(rand_range(walk_min, walk_max));
+        walk_lines[slice].delete();
+        foreach (lines[slice][line]) begin
+          if (cmd_selects(walk_cmd[slice], line, lines[slice][line])) walk_lines[slice].push_back(line);
+        end
       end else if (walking[slice] && cycle >= walk_end[slice]) begin
         longint selected[$];
         walking[slice] = 1'b0;
-        foreach (lines[slice][line]) begin
-          if (cmd_selects(walk_cmd[slice], line, lines[slice][line])) selected.push_back(line);
+        foreach (walk_lines[slice][k]) begin
+          if (lines[slice].exists(walk_lines[slice][k])) selected.push_back(walk_lines[slice][k]);
         end
         foreach (selected[k]) begin
           line_t entry;

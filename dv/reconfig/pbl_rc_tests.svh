@@ -473,6 +473,9 @@ task automatic test_buckets();
   host_traffic = HOST_PORT;
   miss_lat_max = 200;
   for (int round = 0; round < 4; round++) begin
+    // Long crossbar latency in some rounds widens the window a late drain
+    // check would miss
+    xbar_lat_max = (round % 2 == 0) ? 6 : 40;
     back = ref_live;
     conf = conf_move_buckets(ref_live, 4 + round * 4);
     rc::commit(conf, 200000, round == 0);
@@ -483,6 +486,7 @@ task automatic test_buckets();
   end
   drain_traffic();
   host_traffic = 0;
+  xbar_lat_max = 6;
 endtask
 
 // =============================================================================
