@@ -6,10 +6,8 @@
 // ===========================================================================
 // Sequencer and maintenance registers
 // ===========================================================================
-localparam logic [APB_ADDR_W-1:0] REG_COMMIT = 12'h00c;
 localparam logic [APB_ADDR_W-1:0] REG_HOST_PART = 12'h020;
 localparam logic [APB_ADDR_W-1:0] REG_SM_PART0 = 12'h028;
-localparam logic [APB_ADDR_W-1:0] REG_CARVEOUT0 = 12'h030;
 localparam logic [APB_ADDR_W-1:0] REG_MAINT_LO = 12'h0c0;
 localparam logic [APB_ADDR_W-1:0] REG_MAINT_HI = 12'h0c8;
 localparam logic [APB_ADDR_W-1:0] REG_MAINT_CMD = 12'h0d0;

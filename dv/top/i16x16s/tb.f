@@ -9,6 +9,8 @@ dv/common/pbl_ref_model.sv
 dv/common/pbl_sm_bfm.sv
 dv/common/pbl_mem_model.sv
 dv/common/pbl_apb_bfm.sv
+dv/common/pbl_host_axi_bfm.sv
+dv/common/pbl_ace_slave_model.sv
 dv/top/tb.sv
 +incdir+dv/top
 -GNUM_SM=16
