@@ -737,11 +737,11 @@ given for them here.
 
 The system-port tests, the reconfiguration and maintenance tests and the
 isolation measurement are written from the interface specification (sections
-5 and 6), but the RTL they exercise (the variant D host bridge, the slices'
-host-coherent path in variant I, and the reconfiguration sequencer with its
-register map) was not on the main branch when they were last built, so they
-are listed as known failures and no figure from them is claimed. The
-following are not tested at all:
+5 and 6). The variant D host bridge and the reconfiguration sequencer reached
+the testbench's branch only after its last top-level build, and the slices'
+host-coherent path of variant I has not reached it, so these tests are listed
+as known failures until they have run, and no figure from them is claimed.
+The following are not tested at all:
 
 * a host write that meets an uncorrectable data error (``BRESP`` SLVERR in
   D), because no port can inject one;
