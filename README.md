@@ -7,7 +7,7 @@ atomics. It is written in SystemVerilog for one 533 MHz clock on ASAP7.
 
 ```
   SM 0 .. SM 15                                     host (D: AXI4 slave)
-     |  sm_req / sm_rsp / smem / idle                   |   (not built)
+     |  sm_req / sm_rsp / smem / idle                   |   pbl_sys_d
  +---v---------------+                                  |
  | pbl_l1  x NUM_SM  |  P0..P4 pipeline, 32 MSHRs,      |
  | pipe, mshr, fence |  epoch flash-invalidate          |
@@ -44,8 +44,16 @@ atomics. It is written in SystemVerilog for one 533 MHz clock on ASAP7.
   need no fill), five-stage tag pipeline with park, squash and reissue, 96
   MSHRs with per-partition quotas, write-back buffer and 64-entry pending-write
   table, SECDED on tags and data, far atomics (integer, fp32 and fp16x2 add).
-- APB4 registers for the live configuration, error logs, counters and
-  interrupt; C header in `sw/pbl_regs.h`.
+- Variant D host port: AXI4 256-bit slave with INCR, WRAP and FIXED bursts,
+  narrow beats and any strobes, one sector request per beat through the
+  crossbar host source, 64-beat read buffer reserved before issue, 16 write
+  bursts in flight, SLVERR on uncorrectable data.
+- APB4 registers with shadow and live copies of the configuration, error
+  logs, counters and interrupt; C header in `sw/pbl_regs.h`.
+- Reconfiguration sequencer: a commit is checked whole and rejected with an
+  error code, or performed step by step (idle the moving SMs, freeze and
+  clean the moving ways, hold, drain and clean the moving buckets, flip the
+  table, apply carveouts and the SM map) while other partitions run.
 
 The documents are in `doc/` (reStructuredText, start at `doc/index.rst`):
 `spec.rst` and `interface.rst` specify the block, the unit sections follow, and
@@ -91,27 +99,32 @@ runs are in `make test-long` and were not run on this design.
 | Miss path, 80% of one port at 300 cycles | 100.0% with 4 SMs into one slice | `dv/top/d4x4` `miss_bw` (`make test`) |
 | GPU acquire, 4 cycles or fewer | worst 2 (top), 3 under an acquire storm, 4 over all seed-1 L1 tests | `acq_latency`, `acq_storm` (`dv/top/d4x4`); every `dv/l1` test checks it (`make test`) |
 | Release, 10 cycles or fewer after the last write ack | worst 7 over all seed-1 L1 tests | every `dv/l1` test checks it (`make test`) |
-| Isolation during a shrink, 90% and 12,000 cycles | not measured: the reconfiguration sequencer is not built | none |
+| Isolation during a shrink, 90% and 12,000 cycles | not measured: the L2 maintenance engine is not built | none |
 | 533 MHz on ASAP7 | not met in the unplaced, unbuffered netlists; see `doc/implementation.rst` | `make synth` |
 
 ## Known issues
 
 Each line gives the issue and its reason. The design is not ready for release.
 
-- The system-port bridges are not built. In `pbl_top_d` the AXI4 slave holds its
-  ready signals low and never responds; in `pbl_top_i` the ACE5-Lite master
-  never issues. Host and peer traffic, ReadOnce, write-through of
+- The variant D host port returns R bursts in AR order across IDs, so a slow
+  read holds up later reads of other IDs, and it has no exclusive monitor
+  (exclusive accesses get OKAY).
+- The variant I system-port bridge is not built: in `pbl_top_i` the ACE5-Lite
+  master never issues. ReadOnce, write-through of
   host-coherent lines and AXI5 atomics are therefore missing, and host-coherent
   lines are backed by the memory port. A SYS acquire in variant I makes every
   slice drop its clean host-coherent lines and write back dirty ones, but the
   slice answers without waiting for host-coherent reads that were in flight
   when the token arrived (the protocol model's `NO_FILL_WAIT` counterexample),
   so second-review case 3 is closed in the L1 only.
-- The L2 maintenance engine and the reconfiguration sequencer (shadow
-  registers, commit, way repartitioning, bucket migration, carveout changes)
-  are not built. The configuration registers are live and must be changed only
-  while the affected SMs are idle. The isolation target is not measured and
-  review case SR-4 is specified but not built.
+- The L2 maintenance engine is not built: each slice holds `o_maint_busy`
+  low, so software maintenance commands and the clean steps of a commit end
+  at once and write nothing back. Until it is, a commit that moves a bucket
+  leaves the bucket's dirty lines in the old slice, and a later read through
+  the new slice can return stale memory data (DR-04). The reconfiguration
+  sequencer, the shadow registers and the commit checks are built and pass
+  their unit testbench (`dv/reconfig`) against behavioural slice, crossbar and
+  L1 models. The isolation target is not measured.
 - Bucket migration: the crossbar's hold, drain and release are built and tested
   at the crossbar. A slice's `o_bucket_busy` does not count commands still
   waiting in its bank queues.
