@@ -303,7 +303,10 @@ every request is answered and every expected flit was sent.
        partial store hit on A is followed by the install of B (fill released
        from 3 cycles before to 6 cycles after the store), by a load of B, or
        by stores to B and A, at every distance from 0 to 6 cycles. Loads of A
-       and B must return the stored bytes and the model's lines.
+       and B must return the stored bytes and the model's lines. A monitor
+       counts the cases where an install, a load and a store of the same way
+       pair is in P2 while the merge write-back is in P4 (the closest they can
+       come), and the test fails unless each occurred.
    * - ``dr15``
      - A load of a line directly, one, two and three slots behind an atomic to
        it; and loads of all eight lines of a full set issued from 3 cycles
@@ -492,6 +495,9 @@ The table gives the measured figures of the seed 1 run of ``tb.f``.
        and the hit response buffer in 5,975
    * - ``rand_ackerr``
      - 149 stores answered ``ERR_DATA``
+   * - ``dr14``
+     - Right behind a merge write-back on the same way pair: 1 install, 10
+       loads and 10 stores
 
 With the empty slot after a partial store removed from P0 (one deliberate RTL
 fault, ``tb.f``, seed 1), ``a_merge_slot_empty`` failed in ``dr14``,
@@ -512,7 +518,8 @@ The testbench does not check that a CTA release waits for the warp's stores to
 pass P3, because P3 is not visible at the ports. CTA-scope message passing
 between warps is not part of the legal-value bound, so a CTA acquire does not
 raise it. The latency limits are not checked while the SM holds
-``i_sm_rsp_ready`` low, as section 2.4 describes. ``rand_full`` reads three
-admission signals inside ``pbl_l1_pipe`` (MSHR, outbound queue and response
-buffer room) only to confirm that each resource ran full; every other check
-uses the ports.
+``i_sm_rsp_ready`` low, as section 2.4 describes. Two monitors read signals
+inside ``pbl_l1_pipe``, only to confirm that a test reached its case: the
+admission signals for MSHR, outbound queue and response buffer room
+(``rand_full``) and the P2 and P4 stages around a merge write-back (``dr14``).
+Every other check uses the ports.

@@ -194,6 +194,7 @@ module tb;
   int                               full_outq_cycles;
   int                               full_rsp_cycles;
   int                               rsp_stall_cycles;
+  int                               merge_next       [               3];
 
   // ===========================================================================
   // Small helpers
@@ -910,6 +911,17 @@ module tb;
       if (!dut.u_pipe.outq_ok) full_outq_cycles++;
       if (!dut.u_pipe.rsp_ok) full_rsp_cycles++;
       if (sm_rsp_valid && !sm_rsp_ready) rsp_stall_cycles++;
+
+      // merge write-back with the next operation on the same way pair in P2
+      if (dut.u_pipe.p4_valid_r && dut.u_pipe.p4_merge_r && dut.u_pipe.p2_valid_r &&
+          dut.u_pipe.p2_way[L1_WAY_W-1:1] == dut.u_pipe.p4_way_r[L1_WAY_W-1:1]) begin
+        case (dut.u_pipe.p2_op_r.op)
+          pbl_l1_pkg::OP_INSTALL: merge_next[0]++;
+          pbl_l1_pkg::OP_LOAD:    merge_next[1]++;
+          pbl_l1_pkg::OP_STORE:   merge_next[2]++;
+          default: ;
+        endcase
+      end
 
       // request handshake
       if (sm_req_valid && sm_req_ready) begin
@@ -1782,6 +1794,11 @@ module tb;
                     "DR-14 access %0d offset %0d: later load of the stored line", access, offset));
       end
     end
+    $display(
+        "merge write-backs with the next operation of the way pair in P2: install %0d, load %0d, store %0d",
+        merge_next[0], merge_next[1], merge_next[2]);
+    if (merge_next[0] == 0 || merge_next[1] == 0 || merge_next[2] == 0)
+      test_fail("an install, load or store never came right behind a merge write-back");
   endtask
 
   // DR-15: a load two behind an atomic of its line, and loads around an
@@ -2211,6 +2228,7 @@ module tb;
     full_outq_cycles = 0;
     full_rsp_cycles  = 0;
     rsp_stall_cycles = 0;
+    merge_next       = '{0, 0, 0};
     first_pending    = 0;
     resets_done      = 0;
     last_rsp_stall   = -1;
