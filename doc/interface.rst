@@ -388,7 +388,8 @@ The AXI4 slave carries the signals below. ``AxLOCK``, ``AxCACHE`` and
 FIXED, INCR and WRAP bursts of 1 to 256 beats are supported, with beats of 1
 to 32 B (``AxSIZE`` 0 to 5) and any strobe pattern. The address of every beat
 follows the AXI4 rules. A WRAP burst must have 2, 4, 8 or 16 beats and a start
-address aligned to the beat size. ``AxSIZE`` above 5 is performed as 5.
+address aligned to the beat size. ``AxSIZE`` above 5 is performed as 5, and
+the reserved ``AxBURST`` value 3 as INCR.
 
 Every beat becomes one request for the 32 B sector that holds the beat
 address, in beat order:
@@ -1112,9 +1113,10 @@ cleaned.
 
 ``o_irq`` is a level output, high while any bit of ``IRQ_STATUS`` is set with
 its enable bit. It falls the cycle after software clears the bit.
-``COMMIT_DONE`` is set in the cycle a commit ends, ``MAINT_DONE`` in the cycle a
-maintenance command ends, and ``REJECT`` in the cycle after a rejected
-``COMMIT`` or ``MAINT_CMD`` write.
+``COMMIT_DONE`` and ``MAINT_DONE`` are set in the cycle in which ``BUSY`` falls
+at the end of a commit or a maintenance command, and ``REJECT`` in the cycle in
+which ``ERROR`` takes the code of a rejected request, so each is visible to the
+first read that sees the status change.
 
 6.7 Reset
 ---------

@@ -4,7 +4,8 @@ Poblano-L2 Top-Level Verification Plan
 
 The top-level testbench drives ``pbl_top_d`` and ``pbl_top_i`` through their
 ports alone. Bus-functional models stand at every SM port, at every memory
-port, at the APB port and, in variant I, at the system port. A
+port, at the APB port and at the system port: an AXI4 host master in variant D
+and a coherent host fabric with its own memory in variant I. A
 transaction-level reference model of the scoped memory model judges every
 load and atomic result, and each test adds checks of its own. Expected values
 come from the reference model, from the interface specification or from the
@@ -36,8 +37,21 @@ The files below make up the testbench.
        behind the variant I system port)
    * - ``dv/common/pbl_apb_bfm.sv``
      - APB4 requester with a ``PSLVERR`` check
+   * - ``dv/common/pbl_host_axi_bfm.sv``
+     - Host AXI4 master of variant D: bursts of every type, size and strobe
+       pattern on several IDs, ``RREADY`` and ``BREADY`` backpressure, read
+       checks through the reference model
+   * - ``dv/common/pbl_ace_slave_model.sv``
+     - Coherent host fabric of variant I: ACE5-Lite slave with host memory,
+       latency and backpressure, ReadOnce, WriteUniquePtl and WriteUniqueFull,
+       and the AXI5 atomics computed in the model
    * - ``dv/top/tb.sv``, ``dv/top/pbl_top_tests.svh``
      - Top module, port checks and the test programs
+   * - ``dv/top/pbl_top_host_tests.svh``
+     - System-port tests of both variants and the host agent of variant I
+   * - ``dv/top/pbl_top_reconf_tests.svh``
+     - Commit and maintenance register layer, isolation target,
+       reconfiguration corner cases and random commits
    * - ``dv/top/waivers.vlt``
      - Lint waivers for testbench files, each with its reason
 
@@ -160,6 +174,61 @@ memory. Lost dirty bytes are caught at the end of each random test, where
 every touched line is read back at GPU scope: once traffic has stopped, only
 the last writes are legal.
 
+2.7 Host agent
+--------------
+
+The host is one more agent, at system scope, with its own write records and
+floors. Its threads (one per AXI ID in variant D, or per host-agent thread in
+variant I) never share a warp with an SM. The rules differ from those of an SM
+where the system-port section of the interface specification says so.
+
+.. list-table:: Host agent rules
+   :header-rows: 1
+
+   * - Rule
+     - Variant D
+     - Variant I
+   * - Host write record
+     - Accepted at its ``AW`` handshake, one record per beat, acknowledged at
+       its B
+     - Written to host memory at once, accepted and acknowledged in that cycle
+   * - Known order between two host writes
+     - Only through a B before the other's ``AW``, which is weaker than the
+       ``AW`` order that the port keeps
+     - As D
+   * - Host write that a later SM load must see
+     - Acknowledged before a GPU- or SYS-scope load was accepted
+     - Acknowledged before a SYS-scope acquire of the loading warp was
+       accepted, because L2 keeps host-coherent lines without snooping
+   * - SM write that a later host read must see
+     - Accepted before a GPU- or SYS-scope release of its warp that completed
+       before the read was accepted
+     - As D
+   * - Host write that a later host read must see
+     - Acknowledged before the read's ``AR`` handshake
+     - Written before the read
+   * - Scopes that meet the host
+     - SYS on both sides
+     - As D
+
+A host fence of the test program is applied to the model at once, after the
+thread's earlier accesses have completed. A write-through that the host fabric
+answers with an error is removed from the history, because it wrote nothing.
+
+2.8 Final memory image
+----------------------
+
+Once every write is acknowledged, each byte of memory must hold the value of a
+write that no other write of that byte is known to follow, or its initial
+value if it was never written. The reconfiguration and maintenance tests
+compare the memory image with this set after a clean through the maintenance
+registers, which finds any dirty byte dropped on the way.
+
+Data values never depend on partitions, way masks, quotas, the bucket table or
+carveouts, so the model has no state for them. The testbench follows the
+committed configuration only to place lines (the slice and set of a line) and
+to know which shared-memory ways exist.
+
 3. Models
 =========
 
@@ -191,10 +260,37 @@ bursts of different IDs may pass each other, bursts of one ID stay in order,
 and R gives one beat per cycle. Every burst must be INCR, of 32 B beats and
 inside one line, valid must hold its payload until accepted, and every valid
 must be low from the first edge in reset. Address ranges can answer SLVERR or
-DECERR on reads and writes. Every write beat is logged with its address,
-strobe and data.
+DECERR on reads and writes. A test can add a fixed delay to the B responses
+of one port, as ``reconf_dr04`` and ``reconf_hold_full`` do for a bucket's old
+slice. Every write beat is logged with its address, strobe and data.
 
-3.3 Run settings
+3.3 Host models
+---------------
+
+The variant D host master keeps a queue of bursts per channel and presents
+``AW`` and ``W`` independently, without waiting for ``AWREADY`` before
+``WVALID``. Random bursts are INCR (1 to 16 beats, start anywhere in the first
+beat, inside one 4 KiB page), WRAP (2, 4, 8 or 16 beats, aligned) or FIXED (1 to
+4 beats), of 1 to 32 B beats, with strobes that are full, random, a single
+byte, empty or random across all 32 lanes. Each read beat is checked byte by
+byte against the reference model on the lanes of the transfer. The master
+checks ``BID`` and ``RID`` against outstanding bursts, per-ID order, ``RLAST``,
+that B follows the last W beat, and response hold under backpressure, and it
+times out a burst after 20,000 cycles. Assertions check that its own valid
+signals hold until accepted and that the block holds ``BVALID`` and
+``RVALID`` with their payload until taken.
+
+The variant I fabric model answers ReadOnce from host memory, applies
+WriteUniquePtl and WriteUniqueFull beats as they arrive (a full write must have
+every strobe set, and every byte written must be a value that some agent
+wrote), and performs AtomicLoad (ADD, CLR, EOR, SET, SMAX, SMIN, UMAX, UMIN),
+AtomicSwap and AtomicCompare on host memory when their W beat arrives, checking
+size, alignment and endianness. R beats of different IDs may pass each other,
+and latency is random from 40 to 200 cycles. The host agent writes and reads
+host memory directly and performs read-modify-write adds in one step, as the
+host's own atomics would.
+
+3.4 Run settings
 ----------------
 
 The settings below are plusargs, so one build serves every test.
@@ -222,8 +318,15 @@ The settings below are plusargs, so one build serves every test.
      - 20000
      - Time-out of one request
    * - ``+max_cycles=<cycles>``
-     - 400000
+     - 400000 (4,000,000 for ``_long`` tests)
      - Watchdog of the whole test
+   * - ``+host_stall=<pct>``
+     - 0
+     - Chance per cycle and channel that a host model holds a ready or a
+       valid low (tests that need backpressure set their own)
+   * - ``+litmus_rounds=<n>``
+     - 50
+     - Rounds of each CI litmus test
    * - ``+trace_line=<hex>``, ``+trace_byte=<n>``
      - off, 0
      - Print every request to one line, with byte ``n`` of each load and
@@ -290,12 +393,52 @@ tests below are listed in each build's ``tests.txt``.
        ``ERR_DATA``; ``IRQ_STATUS``, ``MEM_INFO`` and ``MEM_ADDR_LO`` log it;
        ``o_irq`` follows the enable and the W1C clear
    * - ``smem``
-     - Random carveout codes per SM through ``CARVEOUT``, random row writes and
-       reads on every shared-memory port beside random cache traffic
+     - Random carveout codes per SM through ``CARVEOUT0``, ``CARVEOUT1`` and
+       a commit, random row writes and reads on every shared-memory port
+       beside random cache traffic
    * - ``acq_latency``, ``rel_latency``
      - Section 6
    * - ``hit_bw``, ``miss_bw``
      - Section 6 (``_long`` in the full builds)
+   * - ``host_rand``
+     - Random host traffic beside random SM traffic on the same eight lines,
+       with 20% backpressure on every host channel. D: random bursts from four
+       IDs; I: host-agent writes and reads on host-coherent lines. Then SM
+       read-back, and a host read-back (D) or a comparison of host memory with
+       the model (I)
+   * - ``host_mp``
+     - Message passing from the host to an SM and from an SM to the host, at
+       each SM scope, with background SM traffic; histogram printed; the
+       outcome 1 0 fails when the SM side uses SYS scope (``_long``: 200
+       rounds)
+   * - ``host_partial`` (D)
+     - An SM store leaves partial dirty bytes, a random host burst writes over
+       part of the line (its B awaited or not, sometimes with another SM
+       store), then an SM load and a host read of the line, and in every
+       fourth round an eviction and a comparison of memory with the model
+   * - ``host_err``
+     - D: host reads of lines whose memory reads answer SLVERR or DECERR get
+       SLVERR; exclusive reads and writes get OKAY. I: ReadOnce SLVERR and
+       DECERR give ``ERR_DATA`` to loads and atomics, a write-through with a B
+       error gives ``ERR_DATA``, ``IRQ_STATUS[3]`` and a write entry in
+       ``MEM_INFO``
+   * - ``host_reset``
+     - Reset in mid host and SM traffic; a host read (D) and an SM load
+       presented from the first cycle after reset; traffic afterwards
+   * - ``sys_acq_fill`` (I)
+     - A host write lands while an SM's ReadOnce of the line is in flight, and
+       a SYS acquire follows at a swept offset; the load after the acquire
+       must see the host write
+   * - ``sys_atomic`` (I)
+     - Every integer atomic at 32 and 64 bits on host-coherent words, step by
+       step, while the host agent updates other words of the lines; fp32 and
+       fp16x2 add against the softfloat vectors; integer and fp32 add chains
+       on one word shared with host-agent adds, which force AtomicCompare
+       retries
+   * - ``isolation``
+     - Section 6
+   * - ``reconf_*``, ``maint``
+     - Section 7
 
 The D builds also offer a transfer on the host port from reset until the SM
 ports open and fail if it is taken, and every build fails if ``o_apb_pready``
@@ -307,9 +450,18 @@ is high in reset.
 Each round runs the nine pairs of scopes at once on separate warps and fresh
 lines, once with all threads on one SM and, where there are several SMs,
 once with the threads on different SMs. Each thread may first load its lines
-at CTA scope, so stale L1 copies exist, and starts after a random delay. Every
-load is also judged by the reference model. The histogram of outcomes (1 where
-a load saw the new value) is printed per litmus, scope pair and placement.
+at CTA scope, so stale L1 copies exist, and starts after a random delay of up
+to 20 to 80 cycles. One warp per SM keeps random loads, stores and fences
+running on 16 other lines throughout, and memory latency is 20 to 120 cycles
+so that rounds are short. Every load is also judged by the reference model.
+The histogram of outcomes (1 where a load saw the new value) is printed per
+litmus, scope pair and placement.
+
+The CI lists run 50 rounds, so every scope pair runs 100 times (50 per
+placement). The ``_long`` tests run 500 rounds, 1,000 per scope pair, in
+``make test-long``. ``litmus_reset`` cuts MP rounds and the background
+traffic with a reset, presents a load on every SM from the first cycle after
+it, and runs more rounds on fresh lines.
 
 The table gives each litmus, with scopes A and B, and the outcome that must
 never appear.
@@ -385,8 +537,93 @@ stalls.
      - One to four stores from different warps of one SM, then a GPU or SYS
        release. Response cycle minus the last store response, which is the
        SM-port view of the last L2 acknowledge.
+   * - ``isolation``
+     - Partition 1 keeps at least 90% of its undisturbed hit bandwidth, and
+       the shrink ends within 12,000 cycles
+     - Partition 0 (lower half of the SMs, ways 0 to 7) writes whole lines
+       until every set of its 8 ways in every slice is dirty; partition 1
+       (upper half, ways 8 to 15) loads 4 lines per set. Partition 1 then
+       keeps 48 GPU-scope whole-line loads of random lines of its set in
+       flight per SM. Its bytes per cycle over 4,000 cycles, from 1,000 cycles
+       after the start, are the undisturbed figure. Partition 0's mask then
+       becomes ways 0 to 3 by a commit. The shrink time runs from the
+       ``COMMIT`` write to the first ``STATUS`` read with ``BUSY`` low, and
+       partition 1's bytes per cycle over that time are compared with the
+       undisturbed figure. The write-back beats during the shrink must be at
+       least 90% of four dirty ways, or the set-up did not hold. Afterwards
+       partition 0 thrashes its 4 ways and partition 1 must still hit in
+       every line, so no partition allocated outside its mask. The reduced
+       builds have 256 dirty lines per slice in the leaving ways;
+       ``isolation_long`` in the full builds has 1,024.
 
-7. Cover points
+7. Reconfiguration and maintenance
+==================================
+
+The tests drive the sequencer through the shadow registers, ``COMMIT`` and
+``STATUS`` only. A commit is judged by its error code, by the live registers,
+by the idle handshake seen at the SM models and by the traffic around it: the
+reference model checks every value, every request must get exactly one
+response, and the memory image is compared with the model after a final clean
+through the maintenance registers. Partition 0 holds the lower half of the
+SMs and ways 0 to 7, partition 1 the upper half and ways 8 to 15, unless a test
+says otherwise.
+
+The table lists the corner cases and the tests that cover them.
+
+.. list-table:: Reconfiguration corner cases
+   :header-rows: 1
+
+   * - Case
+     - Test
+     - Sequence
+   * - Atomic arriving at a migrating bucket
+     - ``reconf_atomic_migrate``
+     - 64-bit adds from every SM to one word, and random traffic on seven
+       other lines of the bucket, while the bucket moves; the old values must
+       chain through every add once
+   * - Way leaving a partition with an MSHR outstanding
+     - ``reconf_way_mshr``
+     - Misses with 400-cycle memory latency on two lines per set when
+       partition 0 goes from 8 to 4 ways (and back); afterwards partition 0
+       thrashes and partition 1 must still hit in all its lines
+   * - Commit that empties a partition
+     - ``reconf_empty_part``
+     - Every SM of partition 1 moves to partition 0 and partition 1's ways go
+       with them in one commit, under traffic; then the reverse
+   * - Migration with a full hold queue
+     - ``reconf_hold_full``
+     - Eight warps per SM keep 64 requests per SM on 24 lines of one bucket
+       while it moves and the old slice's B responses take 1,500 extra cycles
+   * - Every illegal commit code
+     - ``reconf_illegal``
+     - Codes 2 to 7 (and 3 for the host partition in D, and two faults at
+       once, which must give the lower code), each followed by a check of
+       ``IRQ_STATUS.REJECT`` and the live registers; ``COMMIT`` while a commit
+       runs (code 1), a shadow write while a commit runs (``PSLVERR``),
+       ``MAINT_CMD`` while a commit runs (code 8), ``MAINT_CMD`` with ``SEL``
+       3 (code 9), ``COMMIT`` while a maintenance command runs (code 1)
+   * - Reset in mid-commit, access in the first cycle after
+     - ``reconf_reset``
+     - Reset during a shrink of four dirty ways, a load from every SM
+       presented from the first cycle after reset, reset values checked, a
+       new commit and traffic
+   * - DR-04
+     - ``reconf_dr04``
+     - Dirty lines of a bucket evicted just before the bucket moves, the old
+       slice's B responses 2,000 to 3,000 cycles late, and the lines read from
+       another SM after the flip
+   * - Random commits
+     - ``reconf_rand`` (12 commits), ``reconf_rand_long`` (60)
+     - Way splits, bucket moves, carveout codes and SM moves mixed, beside
+       random traffic from three warps per SM on conflicting lines
+   * - Maintenance under traffic
+     - ``maint``
+     - Clean, then clean-invalidate, by partition, by address range and by
+       the hc attribute, while every SM runs random traffic on other lines;
+       memory compared with the model after each pass. In I, a host write
+       after a clean-invalidate by hc must be seen by the next GPU-scope load
+
+8. Cover points
 ===============
 
 The cover points below are reached by the tests named. They are counted from
@@ -419,13 +656,28 @@ runs on the top level.
    * - Response, request and memory backpressure together
      - ``rand_bp``
    * - Reset in mid-traffic, request in the first cycle after reset
-     - ``reset_mid``
+     - ``reset_mid``, ``host_reset``, ``litmus_reset``, ``reconf_reset``
+       (mid-commit and mid-maintenance)
    * - Every carveout code, shared memory beside cache traffic
      - ``smem``
    * - 16 acquires in consecutive cycles under a hit stream
      - ``acq_storm``
+   * - Host bursts INCR, WRAP and FIXED, sizes 1 to 32 B, every strobe kind,
+       several IDs, R and B backpressure
+     - ``host_rand`` (D)
+   * - Host and SM writes to the same bytes; host write over partial dirty
+       bytes
+     - ``host_rand``, ``host_partial``
+   * - Every AXI5 atomic opcode, and AtomicCompare retries
+     - ``sys_atomic`` (I)
+   * - SYS acquire with a ReadOnce in flight
+     - ``sys_acq_fill`` (I)
+   * - Every commit step, every commit and maintenance error code
+     - ``reconf_*``
+   * - Maintenance by partition, range and hc, clean and clean-invalidate
+     - ``maint``
 
-8. Results
+9. Results
 ==========
 
 The table gives the last runs, at seed 1, of the reduced builds against the
@@ -469,18 +721,34 @@ and ``i1x1`` were not run.
      - 100 cycles
      - none
 
-``rand_small`` fails in both builds and is listed as known: a CTA-scope load
-hits an L1 sector that is older than a value the same warp has already read
-from L2. The hit bandwidth is measured at four SMs; the 16-SM figure the
-target names needs the full build.
+The figures above come from the runs before the system-port, host and
+reconfiguration tests were added and before the litmus tests were lengthened;
+``rand_small`` has passed in both reduced builds since. The hit bandwidth is
+measured at four SMs; the 16-SM figure the target names needs the full build.
 
-9. Not yet covered
-==================
+The tests added with the host models and the reconfiguration layer (section 4
+from ``host_rand`` on, section 7, ``litmus_reset`` and the 50-round litmus
+runs) were checked by Verilator lint of both reduced builds and have not yet
+been run at the top level, so no outcome, histogram or isolation figure is
+given for them here.
 
-The host port of variant D and the system port of variant I are not built,
-so there are no host-traffic tests, no tests of host-coherent lines, and no
-AXI5 atomics on the system port; the variant I builds run the same tests as
-D with ``hc`` clear. Reconfiguration (way repartitioning, bucket migration,
-carveout change under traffic) and the isolation target are not tested at the
-top level. fp16x2 atomics are left to the slice testbench. The memory model
-does not yet interleave R beats of different IDs.
+10. Not yet covered
+===================
+
+The system-port tests, the reconfiguration and maintenance tests and the
+isolation measurement are written from the interface specification (sections
+5 and 6). The variant D host bridge and the reconfiguration sequencer reached
+the testbench's branch only after its last top-level build, and the slices'
+host-coherent path of variant I has not reached it, so these tests are listed
+as known failures until they have run, and no figure from them is claimed.
+The following are not tested at all:
+
+* a host write that meets an uncorrectable data error (``BRESP`` SLVERR in
+  D), because no port can inject one;
+* host bursts that cross a 4 KiB boundary;
+* the ``AW`` order of host writes of different IDs, which the model does not
+  rely on (host writes are ordered only through their B responses);
+* fp16x2 results outside the softfloat vectors, which the reference model
+  leaves open;
+* R beats of different IDs interleaved within a burst, in both memory models
+  (whole bursts of different IDs may pass each other).

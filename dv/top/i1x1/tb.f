@@ -1,4 +1,5 @@
 // Variant I, 1 SM x 1 slice, 64 sets per slice
+// build-memory: 2
 -f rtl/pbl_rtl.f
 dv/top/waivers.vlt
 dv/common/pbl_tb_pkg.sv
@@ -6,6 +7,8 @@ dv/common/pbl_ref_model.sv
 dv/common/pbl_sm_bfm.sv
 dv/common/pbl_mem_model.sv
 dv/common/pbl_apb_bfm.sv
+dv/common/pbl_host_axi_bfm.sv
+dv/common/pbl_ace_slave_model.sv
 dv/top/tb.sv
 +incdir+dv/top
 -GNUM_SM=1
