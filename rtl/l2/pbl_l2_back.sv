@@ -6,8 +6,9 @@
 module pbl_l2_back
   import pbl_pkg::*;
 #(
-    parameter int SLICE_SETS = 256,
-    parameter int SLICE_ID   = 0
+    parameter variant_e VARIANT    = VARIANT_D,
+    parameter int       SLICE_SETS = 256,
+    parameter int       SLICE_ID   = 0
 ) (
     input  logic                                         i_clk,
     input  logic                                         i_rst_n,
@@ -31,6 +32,8 @@ module pbl_l2_back
     // Memory reads from the MSHRs and sector fills back
     input  logic                                         i_mrd_valid,
     input  mem_rd_t                                      i_mrd,
+    input  logic                                         i_mrd_hc,
+    input  logic                                         i_hc_wait,
     output logic                                         o_mrd_ready,
     output logic                                         o_fill_valid,
     output fill_done_t                                   o_fill,
@@ -54,8 +57,29 @@ module pbl_l2_back
     input  logic                                         i_mem_rvalid,
     input  mem_r_t                                       i_mem_r,
     output logic                                         o_mem_rready,
+    // Write-throughs and atomics for the system port (variant I)
+    input  logic                                         i_sys_op_valid,
+    input  logic       [ L2_MSHR_W-1:0]                  i_sys_op_mshr,
+    input  xreq_flit_t                                   i_sys_op_flit,
+    // System port (variant I)
+    output logic                                         o_sys_arvalid,
+    output sys_ax_t                                      o_sys_ar,
+    input  logic                                         i_sys_arready,
+    output logic                                         o_sys_awvalid,
+    output sys_ax_t                                      o_sys_aw,
+    input  logic                                         i_sys_awready,
+    output logic                                         o_sys_wvalid,
+    output mem_w_t                                       o_sys_w,
+    input  logic                                         i_sys_wready,
+    input  logic                                         i_sys_bvalid,
+    input  sys_b_t                                       i_sys_b,
+    output logic                                         o_sys_bready,
+    input  logic                                         i_sys_rvalid,
+    input  sys_r_t                                       i_sys_r,
+    output logic                                         o_sys_rready,
     // Status
     output logic       [NUM_BUCKET-1:0]                  o_bucket_busy,
+    output logic       [NUM_BUCKET-1:0]                  o_sys_bucket_busy,
     output l2_evt_t                                      o_evt
 );
 
@@ -84,6 +108,24 @@ module pbl_l2_back
   logic        [        PA_W-1:0] rd_err_addr;
   logic                           wr_err;
   logic        [        PA_W-1:0] wr_err_addr;
+  logic                           mem_fill_valid;
+  fill_beat_t                     mem_fill;
+  logic                           mem_r_take;
+  logic                           mem_mrd_ready;
+  logic                           data_fill_valid;
+  fill_done_t                     data_fill;
+  logic                           sys_rd_ready;
+  logic                           sys_fill_valid;
+  fill_beat_t                     sys_fill;
+  logic                           sys_done_valid;
+  fill_done_t                     sys_done;
+  logic                           sys_rsp_valid;
+  xrsp_flit_t                     sys_rsp;
+  logic                           sys_rsp_ready;
+  logic                           sys_rd_err;
+  logic                           sys_wr_err;
+  logic        [        PA_W-1:0] sys_err_addr;
+  logic                           mrd_to_sys;
 
   // ===========================================================================
   // Data banks and responses
@@ -99,13 +141,17 @@ module pbl_l2_back
       .i_fill_valid (fill_beat_valid),
       .i_fill       (fill_beat),
       .o_fill_space (fill_space),
-      .o_fill_valid (o_fill_valid),
-      .o_fill       (o_fill),
+      .o_fill_valid (data_fill_valid),
+      .o_fill       (data_fill),
       .o_evict_valid(evict_valid),
       .o_evict      (evict),
       .i_drsp_valid (i_drsp_valid),
       .i_drsp       (i_drsp),
       .o_drsp_afull (o_drsp_afull),
+      .i_srsp_valid (sys_rsp_valid),
+      .i_srsp       (sys_rsp),
+      .o_srsp_ready (sys_rsp_ready),
+      .i_token_hold (i_hc_wait),
       .o_rsp_valid  (o_rsp_valid),
       .o_rsp_flit   (o_rsp_flit),
       .i_rsp_ready  (i_rsp_ready),
@@ -151,11 +197,12 @@ module pbl_l2_back
   pbl_l2_mem_axi u_mem (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_mrd_valid    (i_mrd_valid),
+      .i_mrd_valid    (i_mrd_valid && !mrd_to_sys),
       .i_mrd          (i_mrd),
-      .o_mrd_ready    (o_mrd_ready),
-      .o_fill_valid   (fill_beat_valid),
-      .o_fill         (fill_beat),
+      .o_mrd_ready    (mem_mrd_ready),
+      .o_fill_valid   (mem_fill_valid),
+      .o_fill         (mem_fill),
+      .o_r_take       (mem_r_take),
       .i_fill_space   (fill_space),
       .i_wr_valid     (wr_valid),
       .i_wr           (wr_req),
@@ -190,6 +237,91 @@ module pbl_l2_back
   );
 
   // ===========================================================================
+  // System port engine (variant I)
+  // ===========================================================================
+  if (VARIANT == VARIANT_I) begin : g_sys
+    assign mrd_to_sys = i_mrd_hc;
+
+    pbl_l2_sys #(
+        .SLICE_ID(SLICE_ID)
+    ) u_sys (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_rd_valid   (i_mrd_valid && i_mrd_hc),
+        .i_rd         (i_mrd),
+        .o_rd_ready   (sys_rd_ready),
+        .i_op_valid   (i_sys_op_valid),
+        .i_op_mshr    (i_sys_op_mshr),
+        .i_op_flit    (i_sys_op_flit),
+        .o_fill_valid (sys_fill_valid),
+        .o_fill       (sys_fill),
+        .i_fill_space (fill_space),
+        .i_mem_r_take (mem_r_take),
+        .o_done_valid (sys_done_valid),
+        .o_done       (sys_done),
+        .i_done_ready (!data_fill_valid),
+        .o_rsp_valid  (sys_rsp_valid),
+        .o_rsp        (sys_rsp),
+        .i_rsp_ready  (sys_rsp_ready),
+        .o_sys_arvalid(o_sys_arvalid),
+        .o_sys_ar     (o_sys_ar),
+        .i_sys_arready(i_sys_arready),
+        .o_sys_awvalid(o_sys_awvalid),
+        .o_sys_aw     (o_sys_aw),
+        .i_sys_awready(i_sys_awready),
+        .o_sys_wvalid (o_sys_wvalid),
+        .o_sys_w      (o_sys_w),
+        .i_sys_wready (i_sys_wready),
+        .i_sys_bvalid (i_sys_bvalid),
+        .i_sys_b      (i_sys_b),
+        .o_sys_bready (o_sys_bready),
+        .i_sys_rvalid (i_sys_rvalid),
+        .i_sys_r      (i_sys_r),
+        .o_sys_rready (o_sys_rready),
+        .o_bucket_busy(o_sys_bucket_busy),
+        .o_rd_err     (sys_rd_err),
+        .o_wr_err     (sys_wr_err),
+        .o_err_addr   (sys_err_addr)
+    );
+  end else begin : g_no_sys
+    // The hc attribute is ignored in variant D
+    // verilator lint_off UNUSEDSIGNAL
+    logic sys_unused;
+    assign sys_unused = i_mrd_hc ^ i_sys_op_valid ^ (^i_sys_op_mshr) ^ (^i_sys_op_flit) ^
+        i_sys_arready ^ i_sys_awready ^ i_sys_wready ^ i_sys_bvalid ^ (^i_sys_b) ^
+        i_sys_rvalid ^ (^i_sys_r) ^ mem_r_take ^ sys_rsp_ready;
+    // verilator lint_on UNUSEDSIGNAL
+    assign mrd_to_sys        = 1'b0;
+    assign sys_rd_ready      = 1'b0;
+    assign sys_fill_valid    = 1'b0;
+    assign sys_fill          = '0;
+    assign sys_done_valid    = 1'b0;
+    assign sys_done          = '0;
+    assign sys_rsp_valid     = 1'b0;
+    assign sys_rsp           = '0;
+    assign sys_rd_err        = 1'b0;
+    assign sys_wr_err        = 1'b0;
+    assign sys_err_addr      = '0;
+    assign o_sys_arvalid     = 1'b0;
+    assign o_sys_ar          = '0;
+    assign o_sys_awvalid     = 1'b0;
+    assign o_sys_aw          = '0;
+    assign o_sys_wvalid      = 1'b0;
+    assign o_sys_w           = '0;
+    assign o_sys_bready      = 1'b1;
+    assign o_sys_rready      = 1'b1;
+    assign o_sys_bucket_busy = '0;
+  end
+
+  // Memory and system beats never land in the same cycle, and bank fill
+  // completions go ahead of system-port completions
+  assign o_mrd_ready     = mrd_to_sys ? sys_rd_ready : mem_mrd_ready;
+  assign fill_beat_valid = mem_fill_valid || sys_fill_valid;
+  assign fill_beat       = sys_fill_valid ? sys_fill : mem_fill;
+  assign o_fill_valid    = data_fill_valid || sys_done_valid;
+  assign o_fill          = data_fill_valid ? data_fill : sys_done;
+
+  // ===========================================================================
   // Events
   // ===========================================================================
   always_comb begin
@@ -198,9 +330,12 @@ module pbl_l2_back
     o_evt.data_uncorr  = ecc.uncorr;
     o_evt.ecc_addr     = {ecc.line, ecc.sector, ecc.word, 3'b000};
     o_evt.ecc_syndrome = ecc.syndrome;
-    o_evt.mem_rd_err   = rd_err;
-    o_evt.mem_wr_err   = wr_err;
-    o_evt.mem_err_addr = wr_err ? wr_err_addr : rd_err_addr;
+    o_evt.mem_rd_err   = rd_err || sys_rd_err;
+    o_evt.mem_wr_err   = wr_err || sys_wr_err;
+    if (wr_err) o_evt.mem_err_addr = wr_err_addr;
+    else if (sys_wr_err) o_evt.mem_err_addr = sys_err_addr;
+    else if (rd_err) o_evt.mem_err_addr = rd_err_addr;
+    else o_evt.mem_err_addr = sys_err_addr;
   end
 
   // ---------------------------------------------------------------------------
@@ -221,6 +356,8 @@ module pbl_l2_back
   a_drsp_slice :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_drsp_valid |-> (i_drsp.hdr.slice == SLICE_W'(SLICE_ID)));
+  a_fill_beats_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(mem_fill_valid && sys_fill_valid));
   a_fill_pulse_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_fill_valid));
 `endif

@@ -29,6 +29,11 @@ module pbl_l2_data
     input  logic                         i_drsp_valid,
     input  xrsp_flit_t                   i_drsp,
     output logic                         o_drsp_afull,
+    // System-port results
+    input  logic                         i_srsp_valid,
+    input  xrsp_flit_t                   i_srsp,
+    output logic                         o_srsp_ready,
+    input  logic                         i_token_hold,
     // Crossbar
     output logic                         o_rsp_valid,
     output xrsp_flit_t                   o_rsp_flit,
@@ -125,6 +130,10 @@ module pbl_l2_data
       .i_drsp_valid(i_drsp_valid),
       .i_drsp      (i_drsp),
       .o_drsp_afull(o_drsp_afull),
+      .i_srsp_valid(i_srsp_valid),
+      .i_srsp      (i_srsp),
+      .o_srsp_ready(o_srsp_ready),
+      .i_token_hold(i_token_hold),
       .o_rsp_valid (o_rsp_valid),
       .o_rsp_flit  (o_rsp_flit),
       .i_rsp_ready (i_rsp_ready)

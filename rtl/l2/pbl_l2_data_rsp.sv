@@ -18,6 +18,12 @@ module pbl_l2_data_rsp
     input  logic                                      i_drsp_valid,
     input  xrsp_flit_t                                i_drsp,
     output logic                                      o_drsp_afull,
+    // Results from the system port, kept out of the reserve held for T4
+    input  logic                                      i_srsp_valid,
+    input  xrsp_flit_t                                i_srsp,
+    output logic                                      o_srsp_ready,
+    // Holds a SYS_ACQ answer while reads it must outwait are outstanding
+    input  logic                                      i_token_hold,
     // Crossbar
     output logic                                      o_rsp_valid,
     output xrsp_flit_t                                o_rsp_flit,
@@ -47,9 +53,9 @@ module pbl_l2_data_rsp
   ) u_drsp (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (i_drsp_valid),
-      .i_hdr  (i_drsp.hdr),
-      .i_data (i_drsp.data),
+      .i_push (i_drsp_valid || (i_srsp_valid && o_srsp_ready)),
+      .i_hdr  (i_drsp_valid ? i_drsp.hdr : i_srsp.hdr),
+      .i_data (i_drsp_valid ? i_drsp.data : i_srsp.data),
       .o_count(drsp_count),
       .o_valid(drsp_valid),
       .o_hdr  (drsp_hdr),
@@ -58,6 +64,7 @@ module pbl_l2_data_rsp
   );
 
   assign o_drsp_afull = drsp_count >= DRSP_CNT_W'(DRSP_DEPTH - BANK_AFULL);
+  assign o_srsp_ready = !i_drsp_valid && (drsp_count < DRSP_CNT_W'(DRSP_DEPTH - BANK_AFULL - 1));
 
   // ===========================================================================
   // Source select, one flit per cycle
@@ -73,7 +80,7 @@ module pbl_l2_data_rsp
   xrsp_hdr_t                 m1_hdr_r;
   xrsp_hdr_t                 grant_hdr;
 
-  assign request = {drsp_valid, i_rb_valid};
+  assign request = {drsp_valid && !(i_token_hold && (drsp_hdr.kind == XRSP_TOKEN)), i_rb_valid};
   assign take = grant_valid && ((out_count + OUT_CNT_W'(m1_valid_r)) < OUT_CNT_W'(RSP_OUT_DEPTH));
 
   pbl_rr_arb #(

@@ -17,6 +17,7 @@ module pbl_l2_mem_axi
     output logic                          o_fill_valid,
     output fill_beat_t                    o_fill,
     input  logic       [  NUM_SECTOR-1:0] i_fill_space,
+    output logic                          o_r_take,
     // Write-back requests and their data
     input  logic                          i_wr_valid,
     input  wr_req_t                       i_wr,
@@ -139,6 +140,7 @@ module pbl_l2_mem_axi
   // Sectors between requested ones arrive in the burst and are dropped
   assign o_mem_rready = (!r_wanted || i_fill_space[r_sector]) && i_rst_n;
   assign r_take       = i_mem_rvalid && o_mem_rready;
+  assign o_r_take     = r_take;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

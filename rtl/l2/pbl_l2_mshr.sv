@@ -29,6 +29,10 @@ module pbl_l2_mshr
     input  logic                                             i_cmd_valid,
     input  mshr_cmd_t                                        i_cmd,
     input  xreq_flit_t                                       i_cmd_flit,
+    // Host-coherent path (variant I): the command is sent through the
+    // system port, and a SYS_ACQ token has reached T4
+    input  logic                                             i_cmd_direct,
+    input  logic                                             i_tok_arrive,
     // Replays and fill completions toward T0
     output logic                                             o_stage_valid,
     output op_t                                              o_stage_op,
@@ -37,6 +41,8 @@ module pbl_l2_mshr
     // Memory reads and fills
     output logic                                             o_mrd_valid,
     output mem_rd_t                                          o_mrd,
+    output logic                                             o_mrd_hc,
+    output logic                                             o_hc_wait,
     input  logic                                             i_mrd_ready,
     input  logic                                             i_fill_valid,
     input  fill_done_t                                       i_fill
@@ -70,6 +76,13 @@ module pbl_l2_mshr
   logic        [ L2_MSHRS-1:0][      TGT_W-1:0] tail_r;
   logic        [ L2_MSHRS-1:0][  TGT_CNT_W-1:0] tcount_r;
   logic        [ L2_MSHRS-1:0]                  busy;
+
+  // Host-coherent state: the fetch is a write-through or host atomic, the
+  // line is host-coherent, and the read was outstanding at a SYS_ACQ token
+  logic        [ L2_MSHRS-1:0]                  direct_r;
+  logic        [ L2_MSHRS-1:0]                  hc_r;
+  logic        [ L2_MSHRS-1:0]                  poison_r;
+  logic        [ L2_MSHRS-1:0]                  poison_now;
 
   // Target pool
   logic        [TGT_DEPTH-1:0]                  tgt_free_r;
@@ -248,11 +261,56 @@ module pbl_l2_mshr
     if (cmd_rearm) begin
       fetch_r[cmd_idx]   <= i_cmd.fetch;
       dirty_r[cmd_idx]   <= i_cmd.dirty;
-      arrived_r[cmd_idx] <= arrived_r[cmd_idx] & ~i_cmd.fetch;
+      // Host-coherent: only the new fetch may install, because a SYS_ACQ walk
+      // can have dropped sectors that arrived earlier
+      arrived_r[cmd_idx] <= '0;
       done_r[cmd_idx]    <= i_cmd.done;
     end
     if (cmd_again) done_r[cmd_idx] <= i_cmd.done;
     if (cmd_pop) done_r[cmd_idx] <= '0;
+    // A write-through or host atomic leaves no arrived sector and no error
+    // behind, because neither installed data
+    if (cmd_pop && direct_r[cmd_idx]) begin
+      arrived_r[cmd_idx] <= '0;
+      err_r[cmd_idx]     <= '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Host-coherent state
+  // ---------------------------------------------------------------------------
+  // A read outstanding when a SYS_ACQ token acts must not install its data,
+  // because the data may be older than the acquire
+  always_comb begin
+    for (int m = 0; m < L2_MSHRS; m++) begin
+      poison_now[m] = poison_r[m] || (i_tok_arrive && hc_r[m] && !direct_r[m] &&
+          ((state_r[m] == MS_FETCH) || (state_r[m] == MS_READY)));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      direct_r <= '0;
+      hc_r     <= '0;
+      poison_r <= '0;
+    end else begin
+      poison_r <= poison_now;
+      if (cmd_alloc || cmd_rearm) begin
+        direct_r[cmd_idx] <= i_cmd_direct;
+        hc_r[cmd_idx]     <= i_cmd_flit.hdr.hc;
+        poison_r[cmd_idx] <= 1'b0;
+      end
+      if (cmd_complete) poison_r[cmd_idx] <= 1'b0;
+      if (cmd_pop) direct_r[cmd_idx] <= 1'b0;
+    end
+  end
+
+  // A SYS_ACQ answer waits until every poisoned read has returned its data
+  always_comb begin
+    o_hc_wait = 1'b0;
+    for (int m = 0; m < L2_MSHRS; m++) begin
+      if (poison_r[m] && (state_r[m] == MS_FETCH)) o_hc_wait = 1'b1;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -393,6 +451,10 @@ module pbl_l2_mshr
     o_stage_op.marrived = arrived_r[stage_idx_r];
     o_stage_op.merr     = err_r[stage_idx_r];
     o_stage_op.mdone    = done_r[stage_idx_r];
+    // Host-coherent: a write-through or host atomic installs nothing and
+    // reports its sector done; a poisoned read installs nothing
+    if (direct_r[stage_idx_r] || poison_now[stage_idx_r]) o_stage_op.marrived = '0;
+    if (direct_r[stage_idx_r]) o_stage_op.mdone = done_r[stage_idx_r] | arrived_r[stage_idx_r];
     if (state_r[stage_idx_r] == MS_READY) begin
       o_stage_op.src      = OPSRC_COMPLETE;
       o_stage_op.hdr.kind = XREQ_LOAD;
@@ -408,7 +470,7 @@ module pbl_l2_mshr
   // ---------------------------------------------------------------------------
   // Memory reads
   // ---------------------------------------------------------------------------
-  assign mrdq_push     = cmd_alloc || cmd_rearm;
+  assign mrdq_push     = (cmd_alloc || cmd_rearm) && !i_cmd_direct;
   assign mrdq_push_idx = cmd_idx;
   assign mrdq_pop      = !mrdq_empty && i_mrd_ready;
 
@@ -436,6 +498,7 @@ module pbl_l2_mshr
     o_mrd.row                  = '0;
     o_mrd.row[L2_WAY_W+:SET_W] = line_r[mrdq_head][SET_W-1:0];
     o_mrd.row[L2_WAY_W-1:0]    = way_r[mrdq_head];
+    o_mrd_hc                   = hc_r[mrdq_head];
   end
 
   // ---------------------------------------------------------------------------
@@ -474,6 +537,9 @@ module pbl_l2_mshr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_look_match));
   a_stage_accept_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stage_accept |-> stage_valid_r);
+  a_direct_not_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mrd_valid |-> !direct_r[mrdq_head]);
   a_pop_last_frees :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (cmd_pop && pop_last) |-> free_now);
 `endif

@@ -103,6 +103,8 @@ module pbl_l2_slice
   logic                                                 stage_accept;
   logic                                                 mrd_valid;
   mem_rd_t                                              mrd;
+  logic                                                 mrd_hc;
+  logic                                                 hc_wait;
   logic                                                 mrd_ready;
   logic                                                 fill_valid;
   fill_done_t                                           fill;
@@ -127,6 +129,13 @@ module pbl_l2_slice
   // verilator lint_off UNUSEDSIGNAL
   l2_evt_t                                              tag_evt;
   // verilator lint_on UNUSEDSIGNAL
+
+  // Host-coherent path (variant I)
+  logic                                                 cmd_direct;
+  logic                                                 tok_arrive;
+  logic                                                 sys_op_valid;
+  logic       [         L2_MSHR_W-1:0]                  sys_op_mshr;
+  logic       [        NUM_BUCKET-1:0]                  sys_bucket_busy;
 
   // Status
   logic                                                 done_valid;
@@ -231,18 +240,23 @@ module pbl_l2_slice
       .i_cmd_valid   (mcmd_valid),
       .i_cmd         (mcmd),
       .i_cmd_flit    (mcmd_flit),
+      .i_cmd_direct  (cmd_direct),
+      .i_tok_arrive  (tok_arrive),
       .o_stage_valid (stage_valid),
       .o_stage_op    (stage_op),
       .o_stage_data  (stage_data),
       .i_stage_accept(stage_accept),
       .o_mrd_valid   (mrd_valid),
       .o_mrd         (mrd),
+      .o_mrd_hc      (mrd_hc),
+      .o_hc_wait     (hc_wait),
       .i_mrd_ready   (mrd_ready),
       .i_fill_valid  (fill_valid),
       .i_fill        (fill)
   );
 
   pbl_l2_back #(
+      .VARIANT   (VARIANT),
       .SLICE_SETS(SLICE_SETS),
       .SLICE_ID  (SLICE_ID)
   ) u_back (
@@ -263,6 +277,8 @@ module pbl_l2_slice
       .o_pw_release    (pw_release),
       .i_mrd_valid     (mrd_valid),
       .i_mrd           (mrd),
+      .i_mrd_hc        (mrd_hc),
+      .i_hc_wait       (hc_wait),
       .o_mrd_ready     (mrd_ready),
       .o_fill_valid    (fill_valid),
       .o_fill          (fill),
@@ -284,27 +300,51 @@ module pbl_l2_slice
       .i_mem_rvalid    (i_mem_rvalid),
       .i_mem_r         (i_mem_r),
       .o_mem_rready    (o_mem_rready),
+      .i_sys_op_valid  (sys_op_valid),
+      .i_sys_op_mshr   (sys_op_mshr),
+      .i_sys_op_flit   (mcmd_flit),
+      .o_sys_arvalid   (o_sys_arvalid),
+      .o_sys_ar        (o_sys_ar),
+      .i_sys_arready   (i_sys_arready),
+      .o_sys_awvalid   (o_sys_awvalid),
+      .o_sys_aw        (o_sys_aw),
+      .i_sys_awready   (i_sys_awready),
+      .o_sys_wvalid    (o_sys_wvalid),
+      .o_sys_w         (o_sys_w),
+      .i_sys_wready    (i_sys_wready),
+      .i_sys_bvalid    (i_sys_bvalid),
+      .i_sys_b         (i_sys_b),
+      .o_sys_bready    (o_sys_bready),
+      .i_sys_rvalid    (i_sys_rvalid),
+      .i_sys_r         (i_sys_r),
+      .o_sys_rready    (o_sys_rready),
       .o_bucket_busy   (back_bucket_busy),
+      .o_sys_bucket_busy(sys_bucket_busy),
       .o_evt           (back_evt)
   );
 
   // ---------------------------------------------------------------------------
-  // System port and maintenance, not yet connected
+  // Host-coherent path (variant I)
+  // ---------------------------------------------------------------------------
+  // Stores and atomics to host-coherent lines leave through the system port
+  // when T4 allocates or rearms their MSHR. A SYS_ACQ token acts when T4 pops
+  // it, and the MSHR command flit always carries the T4 header.
+  assign cmd_direct = (VARIANT == VARIANT_I) && mcmd_flit.hdr.hc &&
+      ((mcmd_flit.hdr.kind == XREQ_STORE) || (mcmd_flit.hdr.kind == XREQ_ATOMIC));
+  assign sys_op_valid = mcmd_valid && cmd_direct &&
+      ((mcmd.kind == MCMD_ALLOC) || (mcmd.kind == MCMD_REARM));
+  assign sys_op_mshr = (mcmd.kind == MCMD_ALLOC) ? free_idx : mcmd.mshr;
+  assign tok_arrive = (VARIANT == VARIANT_I) && pop_valid &&
+      (mcmd_flit.hdr.kind == XREQ_TOKEN) && (mcmd_flit.hdr.token == TOKEN_SYS_ACQ);
+
+  // ---------------------------------------------------------------------------
+  // Maintenance, not yet connected
   // ---------------------------------------------------------------------------
   // verilator lint_off UNUSEDSIGNAL
-  logic sys_unused;
-  assign sys_unused = i_sys_arready ^ i_sys_awready ^ i_sys_wready ^ i_sys_bvalid ^ (^i_sys_b) ^
-      i_sys_rvalid ^ (^i_sys_r) ^ i_maint_start ^ (^i_maint_cmd);
+  logic maint_unused;
+  assign maint_unused = i_maint_start ^ (^i_maint_cmd);
   // verilator lint_on UNUSEDSIGNAL
-  assign o_sys_arvalid = 1'b0;
-  assign o_sys_ar      = '0;
-  assign o_sys_awvalid = 1'b0;
-  assign o_sys_aw      = '0;
-  assign o_sys_wvalid  = 1'b0;
-  assign o_sys_w       = '0;
-  assign o_sys_bready  = 1'b1;
-  assign o_sys_rready  = 1'b1;
-  assign o_maint_busy  = 1'b0;
+  assign o_maint_busy = 1'b0;
 
   // ---------------------------------------------------------------------------
   // Requests held per bucket
@@ -333,7 +373,7 @@ module pbl_l2_slice
 
   always_comb begin
     for (int b = 0; b < NUM_BUCKET; b++) begin
-      o_bucket_busy[b] = back_bucket_busy[b] || (busy_cnt_r[b] != '0);
+      o_bucket_busy[b] = back_bucket_busy[b] || sys_bucket_busy[b] || (busy_cnt_r[b] != '0);
     end
   end
 

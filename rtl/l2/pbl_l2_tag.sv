@@ -739,10 +739,12 @@ module pbl_l2_tag
       (t4_valid_r && t4_act_r.done && (t4_op_r.hdr.kind == XREQ_LOAD) &&
        (t4_op_r.src == OPSRC_QUEUE)) |->
       ((t4_act_r.access == t4_op_r.hdr.sector_mask) && !t4_act_r.drsp));
+  // A host-coherent store whose write-through failed is answered directly
   a_one_response_store :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (t4_valid_r && t4_act_r.done && (t4_op_r.hdr.kind == XREQ_STORE)) |->
-      ((t4_act_r.access == t4_op_r.hdr.sector_mask) && !t4_act_r.drsp));
+      (((t4_act_r.access == t4_op_r.hdr.sector_mask) && !t4_act_r.drsp) ||
+       ((VARIANT == VARIANT_I) && t4_op_r.hdr.hc && (t4_act_r.access == '0) && t4_act_r.drsp)));
   a_answer_means_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (t4_valid_r && (t4_act_r.access != '0) && (t4_op_r.hdr.kind != XREQ_LOAD)) |->

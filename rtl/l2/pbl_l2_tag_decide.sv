@@ -39,6 +39,7 @@ module pbl_l2_tag_decide
   logic                    match_any;
   logic [   L2_MSHR_W-1:0] match_idx;
   logic                    ecc_bad;
+  logic                    direct_op;
 
   assign sect       = i_op.hdr.sector_mask;
   assign s          = sector_idx(sect);
@@ -46,6 +47,11 @@ module pbl_l2_tag_decide
   assign hit_any    = (i_hit != '0);
   assign match_any  = (i_match != '0);
   assign ecc_bad    = i_corr_any || (i_uncorr != '0);
+
+  // Host-coherent stores and atomics (variant I) go through the system port
+  // under an MSHR that holds the line until the host answers
+  assign direct_op  = (VARIANT == VARIANT_I) && i_op.hdr.hc &&
+      ((i_op.hdr.kind == XREQ_STORE) || (i_op.hdr.kind == XREQ_ATOMIC));
 
   always_comb begin
     hit_way = '0;
@@ -152,6 +158,14 @@ module pbl_l2_tag_decide
         if (hc_clean[w]) o_row[w] = '0;
       end
       o_act.row_write = (hc_clean != '0);
+      // Host-coherent: a line owned by an MSHR keeps its way but loses its
+      // sectors, because its fill may predate the acquire
+      for (int w = 0; w < L2_WAYS; w++) begin
+        if (i_row[w].lv && i_row[w].hc && i_row[w].pend && (i_row[w].valid != '0)) begin
+          o_row[w].valid  = '0;
+          o_act.row_write = 1'b1;
+        end
+      end
       if (hc_dirty != '0) begin
         o_act.walk_again = 1'b1;
         if (i_wbb_free) begin
@@ -213,16 +227,45 @@ module pbl_l2_tag_decide
           end
         end
         XREQ_STORE: begin
-          o_act.access       = sect;
-          o_act.access_op    = BANK_WRITE;
-          o_act.dirty_valid  = entry.dirty;
-          o_act.sector_valid = entry.valid | entry.dirty;
-          entry.dirty[s]     = 1'b1;
-          entry.valid[s]     = entry.valid[s] || full_store;
-          o_act.mcmd.kind    = MCMD_POP;
+          if (direct_op && !i_op.mdone[s]) begin
+            // Host-coherent: write through and wait for the B response
+            o_act.mcmd.kind  = MCMD_REARM;
+            o_act.mcmd.fetch = sect;
+            o_act.mcmd.way   = i_op.mway;
+          end else if (direct_op && i_op.merr[s]) begin
+            o_act.drsp        = 1'b1;
+            o_act.drsp_kind   = XRSP_ACK;
+            o_act.drsp_sector = s;
+            o_act.mcmd.kind   = MCMD_POP;
+          end else if (direct_op) begin
+            // Host-coherent: update the L2 copy, never dirty
+            o_act.access       = sect;
+            o_act.access_op    = BANK_WRITE;
+            o_act.sector_valid = entry.valid;
+            entry.valid[s]     = entry.valid[s] || full_store;
+            o_act.mcmd.kind    = MCMD_POP;
+          end else begin
+            o_act.access       = sect;
+            o_act.access_op    = BANK_WRITE;
+            o_act.dirty_valid  = entry.dirty;
+            o_act.sector_valid = entry.valid | entry.dirty;
+            entry.dirty[s]     = 1'b1;
+            entry.valid[s]     = entry.valid[s] || full_store;
+            o_act.mcmd.kind    = MCMD_POP;
+          end
         end
         default: begin
-          if (i_op.merr[s]) begin
+          if (direct_op) begin
+            // Host-coherent atomic: the back end answers it from the host
+            entry.valid[s] = 1'b0;
+            if (!i_op.mdone[s]) begin
+              o_act.mcmd.kind  = MCMD_REARM;
+              o_act.mcmd.fetch = sect;
+              o_act.mcmd.way   = i_op.mway;
+            end else begin
+              o_act.mcmd.kind = MCMD_POP;
+            end
+          end else if (i_op.merr[s]) begin
             o_act.drsp        = 1'b1;
             o_act.drsp_kind   = XRSP_ATOMIC;
             o_act.drsp_sector = s;
@@ -272,6 +315,7 @@ module pbl_l2_tag_decide
         XREQ_ATOMIC: missing = sect & ~entry.valid;
         default: missing = '0;
       endcase
+      if (direct_op) missing = sect;
       if (missing == '0) begin
         o_act.qact = QACT_POP;
         o_act.hit = 1'b1;
@@ -314,6 +358,10 @@ module pbl_l2_tag_decide
         o_act.mcmd.dirty = missing & entry.dirty;
         entry.pend       = 1'b1;
         o_act.row_write  = 1'b1;
+        if (direct_op) begin
+          o_act.mcmd.dirty = '0;
+          if (i_op.hdr.kind == XREQ_ATOMIC) entry.valid[s] = 1'b0;
+        end
       end
       o_row[hit_way] = entry;
 
@@ -329,13 +377,13 @@ module pbl_l2_tag_decide
       end else if ((victim_dirty != '0) && !i_wbb_free) begin
         o_act.qact = QACT_PARK;
         o_act.park = PARK_WBB;
-      end else if ((i_op.hdr.kind != XREQ_STORE) && !i_quota_ok) begin
+      end else if (((i_op.hdr.kind != XREQ_STORE) || direct_op) && !i_quota_ok) begin
         o_act.qact = QACT_PARK;
         o_act.park = PARK_QUOTA;
-      end else if ((i_op.hdr.kind != XREQ_STORE) && !i_mshr_free) begin
+      end else if (((i_op.hdr.kind != XREQ_STORE) || direct_op) && !i_mshr_free) begin
         o_act.qact = QACT_PARK;
         o_act.park = PARK_MSHR;
-      end else if ((i_op.hdr.kind != XREQ_STORE) && !i_tgt_free) begin
+      end else if (((i_op.hdr.kind != XREQ_STORE) || direct_op) && !i_tgt_free) begin
         o_act.qact = QACT_PARK;
         o_act.park = PARK_POOL;
       end else begin
@@ -346,7 +394,7 @@ module pbl_l2_tag_decide
         o_act.lru_write = 1'b1;
         o_lru           = lru_touch(i_lru, i_victim);
         entry           = fresh;
-        if (i_op.hdr.kind == XREQ_STORE) begin
+        if ((i_op.hdr.kind == XREQ_STORE) && !direct_op) begin
           if (victim_dirty[s]) begin
             // The eviction holds this bank in this cycle, so the write goes
             // round once more and then hits the new line

@@ -1,0 +1,9 @@
+// L2 slice testbench for the host-coherent path, reduced slice of 64 sets
+-f rtl/pbl_rtl.f
+--timescale 1ns/1ps
+-GSLICE_SETS=64
+dv/l2i/tb.vlt
+dv/l2/pbl_l2_axi_mem.sv
+dv/l2i/pbl_l2i_ace_slave.sv
+dv/l2i/tb.sv
+--top-module tb

@@ -1,0 +1,1093 @@
+// =============================================================================
+// tb.sv
+// L2 slice testbench for the host-coherent path
+// =============================================================================
+
+module tb
+  import pbl_pkg::*;
+#(
+    parameter int SLICE_SETS = 64
+);
+
+  localparam int SLICE_ID = 5;
+  localparam int SET_W = $clog2(SLICE_SETS);
+  localparam int NSRC = 4;
+  localparam int TXN_COUNT = 1 << XTXN_W;
+  localparam longint HC_BASE = 64'h80_0000_0000;
+  localparam int WAIT_LIMIT = 40000;
+
+  // ===========================================================================
+  // Clock, reset, slice and models
+  // ===========================================================================
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  logic                                      rst_n;
+  logic       [SLICE_LANES-1:0]              req_valid;
+  xreq_flit_t [SLICE_LANES-1:0]              req_flit;
+  logic       [   NUM_PART-1:0]              req_credit;
+  logic                                      rsp_valid;
+  xrsp_flit_t                                rsp_flit;
+  logic                                      rsp_ready;
+  logic                                      mem_awvalid;
+  mem_ax_t                                   mem_aw;
+  logic                                      mem_awready;
+  logic                                      mem_wvalid;
+  mem_w_t                                    mem_w;
+  logic                                      mem_wready;
+  logic                                      mem_bvalid;
+  mem_b_t                                    mem_b;
+  logic                                      mem_bready;
+  logic                                      mem_arvalid;
+  mem_ax_t                                   mem_ar;
+  logic                                      mem_arready;
+  logic                                      mem_rvalid;
+  mem_r_t                                    mem_r;
+  logic                                      mem_rready;
+  logic                                      sys_arvalid;
+  sys_ax_t                                   sys_ar;
+  logic                                      sys_arready;
+  logic                                      sys_awvalid;
+  sys_ax_t                                   sys_aw;
+  logic                                      sys_awready;
+  logic                                      sys_wvalid;
+  mem_w_t                                    sys_w;
+  logic                                      sys_wready;
+  logic                                      sys_bvalid;
+  sys_b_t                                    sys_b;
+  logic                                      sys_bready;
+  logic                                      sys_rvalid;
+  sys_r_t                                    sys_r;
+  logic                                      sys_rready;
+  logic       [   NUM_PART-1:0][L2_WAYS-1:0] way_mask;
+  logic       [   NUM_PART-1:0][QUOTA_W-1:0] quota;
+  logic                                      init_done;
+  l2_evt_t                                   evt;
+  logic       [ NUM_BUCKET-1:0]              bucket_busy;
+
+  pbl_l2_slice #(
+      .VARIANT   (VARIANT_I),
+      .SLICE_SETS(SLICE_SETS),
+      .SLICE_ID  (SLICE_ID)
+  ) u_slice (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_req_valid  (req_valid),
+      .i_req_flit   (req_flit),
+      .o_req_credit (req_credit),
+      .o_rsp_valid  (rsp_valid),
+      .o_rsp_flit   (rsp_flit),
+      .i_rsp_ready  (rsp_ready),
+      .o_mem_awvalid(mem_awvalid),
+      .o_mem_aw     (mem_aw),
+      .i_mem_awready(mem_awready),
+      .o_mem_wvalid (mem_wvalid),
+      .o_mem_w      (mem_w),
+      .i_mem_wready (mem_wready),
+      .i_mem_bvalid (mem_bvalid),
+      .i_mem_b      (mem_b),
+      .o_mem_bready (mem_bready),
+      .o_mem_arvalid(mem_arvalid),
+      .o_mem_ar     (mem_ar),
+      .i_mem_arready(mem_arready),
+      .i_mem_rvalid (mem_rvalid),
+      .i_mem_r      (mem_r),
+      .o_mem_rready (mem_rready),
+      .o_sys_arvalid(sys_arvalid),
+      .o_sys_ar     (sys_ar),
+      .i_sys_arready(sys_arready),
+      .o_sys_awvalid(sys_awvalid),
+      .o_sys_aw     (sys_aw),
+      .i_sys_awready(sys_awready),
+      .o_sys_wvalid (sys_wvalid),
+      .o_sys_w      (sys_w),
+      .i_sys_wready (sys_wready),
+      .i_sys_bvalid (sys_bvalid),
+      .i_sys_b      (sys_b),
+      .o_sys_bready (sys_bready),
+      .i_sys_rvalid (sys_rvalid),
+      .i_sys_r      (sys_r),
+      .o_sys_rready (sys_rready),
+      .i_maint_start(1'b0),
+      .i_maint_cmd  ('0),
+      .o_maint_busy (),
+      .i_way_mask   (way_mask),
+      .i_quota      (quota),
+      .i_frozen_ways('0),
+      .o_init_done  (init_done),
+      .o_evt        (evt),
+      .o_bucket_busy(bucket_busy),
+      .o_drain_seen ()
+  );
+
+  pbl_l2_axi_mem u_mem (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_awvalid(mem_awvalid),
+      .i_aw     (mem_aw),
+      .o_awready(mem_awready),
+      .i_wvalid (mem_wvalid),
+      .i_w      (mem_w),
+      .o_wready (mem_wready),
+      .o_bvalid (mem_bvalid),
+      .o_b      (mem_b),
+      .i_bready (mem_bready),
+      .i_arvalid(mem_arvalid),
+      .i_ar     (mem_ar),
+      .o_arready(mem_arready),
+      .o_rvalid (mem_rvalid),
+      .o_r      (mem_r),
+      .i_rready (mem_rready)
+  );
+
+  pbl_l2i_ace_slave u_host (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_arvalid(sys_arvalid),
+      .i_ar     (sys_ar),
+      .o_arready(sys_arready),
+      .i_awvalid(sys_awvalid),
+      .i_aw     (sys_aw),
+      .o_awready(sys_awready),
+      .i_wvalid (sys_wvalid),
+      .i_w      (sys_w),
+      .o_wready (sys_wready),
+      .o_bvalid (sys_bvalid),
+      .o_b      (sys_b),
+      .i_bready (sys_bready),
+      .o_rvalid (sys_rvalid),
+      .o_r      (sys_r),
+      .i_rready (sys_rready)
+  );
+
+  // ===========================================================================
+  // Test state
+  // ===========================================================================
+  string           test_name;
+  int              seed;
+  longint unsigned rng_state;
+  longint          cycle = 0;
+  bit              finished = 1'b0;
+  int              rsp_stall_pct = 0;
+  int              credit;
+  xreq_flit_t      send_q[$];
+  int              next_txn[NSRC+2];
+  xrsp_flit_t      rsp_log[int][$];
+  longint          rsp_at[int][$];
+  int              rd_err_events = 0;
+  int              wr_err_events = 0;
+  longint          wr_err_addr = -1;
+  int              sys_r_beats = 0;
+  int              checks = 0;
+
+  function automatic void fail(string reason);
+    if (!finished) begin
+      finished = 1'b1;
+      $display("TEST FAILED %s: %s (seed %0d, cycle %0d)", test_name, reason, seed, cycle);
+    end
+    $finish;
+  endfunction
+
+  function automatic void expect_eq(logic [63:0] got, logic [63:0] want, string what);
+    checks++;
+    if (got !== want) fail($sformatf("%s: got %h, expected %h", what, got, want));
+  endfunction
+
+  function automatic int unsigned rnd(int unsigned range);
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 7);
+    rng_state = rng_state ^ (rng_state << 17);
+    return (range == 0) ? 0 : int'(rng_state[43:12] % range);
+  endfunction
+
+  function automatic logic [63:0] rnd64();
+    return {rnd(32'hFFFF_FFFF), rnd(32'hFFFF_FFFF)};
+  endfunction
+
+  function automatic longint hc_line(int index, int set);
+    return (HC_BASE >> LINE_OFF_W) + longint'(index) * SLICE_SETS + longint'(set);
+  endfunction
+
+  function automatic longint dev_line(int index, int set);
+    return 64'h100 * SLICE_SETS + longint'(index) * SLICE_SETS + longint'(set);
+  endfunction
+
+  // ===========================================================================
+  // Flits
+  // ===========================================================================
+  function automatic xreq_flit_t base_flit(int src, longint line, bit hc);
+    xreq_flit_t flit;
+    flit             = '0;
+    flit.hdr.src     = SRC_W'(src);
+    flit.hdr.part    = '0;
+    flit.hdr.line    = LINE_ADDR_W'(line);
+    flit.hdr.bucket  = bucket_of(LINE_ADDR_W'(line));
+    flit.hdr.hc      = hc;
+    flit.hdr.scope   = SCOPE_GPU;
+    flit.hdr.txn     = XTXN_W'(next_txn[src]);
+    next_txn[src]    = (next_txn[src] + 1) % TXN_COUNT;
+    return flit;
+  endfunction
+
+  function automatic xreq_flit_t load_flit(int src, longint line, logic [3:0] mask, bit hc);
+    xreq_flit_t flit;
+    flit                 = base_flit(src, line, hc);
+    flit.hdr.kind        = XREQ_LOAD;
+    flit.hdr.sector_mask = mask;
+    return flit;
+  endfunction
+
+  function automatic xreq_flit_t store_flit(int src, longint line, int sector,
+                                            logic [31:0] bytes, logic [SECTOR_W-1:0] data,
+                                            bit hc);
+    xreq_flit_t flit;
+    flit                 = base_flit(src, line, hc);
+    flit.hdr.kind        = XREQ_STORE;
+    flit.hdr.sector_mask = 4'(1 << sector);
+    flit.hdr.byte_mask   = bytes;
+    flit.data            = data;
+    return flit;
+  endfunction
+
+  function automatic xreq_flit_t amo_flit(int src, longint line, int sector, int offset,
+                                          amo_op_e op, bit is64, logic [63:0] operand,
+                                          logic [63:0] compare, bit hc, scope_e scope);
+    xreq_flit_t flit;
+    flit                 = base_flit(src, line, hc);
+    flit.hdr.kind        = XREQ_ATOMIC;
+    flit.hdr.scope       = scope;
+    flit.hdr.sector_mask = 4'(1 << sector);
+    flit.hdr.byte_mask   = 32'(is64 ? 8'hFF : 8'h0F) << offset;
+    flit.hdr.amo_op      = op;
+    flit.hdr.amo_64      = is64;
+    flit.data[63:0]      = operand;
+    flit.data[127:64]    = compare;
+    return flit;
+  endfunction
+
+  function automatic xreq_flit_t token_flit(int src);
+    xreq_flit_t flit;
+    flit           = base_flit(src, 0, 1'b0);
+    flit.hdr.kind  = XREQ_TOKEN;
+    flit.hdr.token = TOKEN_SYS_ACQ;
+    return flit;
+  endfunction
+
+  function automatic int key_of(xreq_flit_t flit);
+    return int'(flit.hdr.src) * TXN_COUNT + int'(flit.hdr.txn);
+  endfunction
+
+  // SM semantics of each atomic, written from the interface specification
+  function automatic logic [63:0] sm_amo(amo_op_e op, bit is64, logic [63:0] old,
+                                         logic [63:0] operand, logic [63:0] compare);
+    logic [63:0] mask;
+    logic [63:0] a;
+    logic [63:0] b;
+    logic [63:0] result;
+    longint      sa;
+    longint      sb;
+    mask = is64 ? '1 : 64'hFFFF_FFFF;
+    a    = old & mask;
+    b    = operand & mask;
+    sa   = is64 ? longint'(a) : longint'($signed(a[31:0]));
+    sb   = is64 ? longint'(b) : longint'($signed(b[31:0]));
+    case (op)
+      AMO_ADD:  result = a + b;
+      AMO_SMIN: result = (sa < sb) ? a : b;
+      AMO_SMAX: result = (sa > sb) ? a : b;
+      AMO_UMIN: result = (a < b) ? a : b;
+      AMO_UMAX: result = (a > b) ? a : b;
+      AMO_AND:  result = a & b;
+      AMO_OR:   result = a | b;
+      AMO_XOR:  result = a ^ b;
+      AMO_EXCH: result = b;
+      AMO_CAS:  result = (a == (compare & mask)) ? b : a;
+      default:  result = a;
+    endcase
+    return result & mask;
+  endfunction
+
+  // AWATOP of each SM operation, from the interface specification
+  function automatic logic [5:0] atop_of(amo_op_e op);
+    case (op)
+      AMO_ADD:  return 6'b100000;
+      AMO_AND:  return 6'b100001;
+      AMO_XOR:  return 6'b100010;
+      AMO_OR:   return 6'b100011;
+      AMO_SMAX: return 6'b100100;
+      AMO_SMIN: return 6'b100101;
+      AMO_UMAX: return 6'b100110;
+      AMO_UMIN: return 6'b100111;
+      AMO_EXCH: return 6'b110000;
+      default:  return 6'b110001;
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Driver and response sink
+  // ===========================================================================
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      credit = PARTQ_DEPTH;
+      req_valid <= '0;
+      rsp_ready <= 1'b0;
+    end else begin
+      if (req_credit[0]) credit++;
+      req_valid <= '0;
+      if (send_q.size() > 0 && credit > 0 && init_done) begin
+        req_valid[0] <= 1'b1;
+        req_flit[0]  <= send_q.pop_front();
+        credit--;
+      end
+      if (rsp_valid && rsp_ready) begin
+        int key;
+        key = int'(rsp_flit.hdr.dst) * TXN_COUNT + int'(rsp_flit.hdr.txn);
+        if (rsp_flit.hdr.slice != SLICE_W'(SLICE_ID)) fail("response names another slice");
+        rsp_log[key].push_back(rsp_flit);
+        if (trace_key.exists(key))
+          $display("%0d rsp src %0d txn %0d kind %s sector %0d err %0d data %h", cycle,
+                   rsp_flit.hdr.dst, rsp_flit.hdr.txn, rsp_flit.hdr.kind.name(),
+                   rsp_flit.hdr.sector, rsp_flit.hdr.err, rsp_flit.data[255:0]);
+        rsp_at[key].push_back(cycle);
+      end
+      rsp_ready <= (rnd(100) >= rsp_stall_pct);
+      if (evt.mem_rd_err) rd_err_events++;
+      if (evt.mem_wr_err) begin
+        wr_err_events++;
+        wr_err_addr = longint'(evt.mem_err_addr);
+      end
+      if (sys_rvalid && sys_rready) sys_r_beats++;
+      if (sys_arvalid && sys_arready && (longint'(sys_ar.addr) >> LINE_OFF_W) == trace_line)
+        $display("%0d AR id %0d addr %h len %0d", cycle, sys_ar.id, sys_ar.addr, sys_ar.len);
+      if (sys_awvalid && sys_awready && (longint'(sys_aw.addr) >> LINE_OFF_W) == trace_line)
+        $display("%0d AW id %0d addr %h atop %b", cycle, sys_aw.id, sys_aw.addr, sys_aw.atop);
+      if (u_host.error_count != 0) fail(u_host.error_text);
+      if (u_mem.error_count != 0) fail(u_mem.error_text);
+      // Host-coherent lines never use the memory port
+      if (mem_arvalid && mem_arready && (longint'(mem_ar.addr) >= HC_BASE))
+        fail("memory-port read of a host-coherent line");
+      if (mem_awvalid && mem_awready && (longint'(mem_aw.addr) >= HC_BASE))
+        fail("memory-port write-back of a host-coherent line");
+    end
+  end
+
+  longint trace_line = -1;
+  bit     trace_key[int];
+
+  task automatic send(xreq_flit_t flit);
+    rsp_log.delete(key_of(flit));
+    rsp_at.delete(key_of(flit));
+    if (longint'(flit.hdr.line) == trace_line) begin
+      trace_key[key_of(flit)] = 1'b1;
+      $display("%0d send src %0d txn %0d kind %s mask %b bytes %h op %s data %h", cycle,
+               flit.hdr.src, flit.hdr.txn, flit.hdr.kind.name(), flit.hdr.sector_mask,
+               flit.hdr.byte_mask, flit.hdr.amo_op.name(), flit.data[127:0]);
+    end
+    send_q.push_back(flit);
+  endtask
+
+  task automatic wait_rsp(int key, int count, output xrsp_flit_t flit, output longint at);
+    int waited;
+    waited = 0;
+    while (!(rsp_log.exists(key) && rsp_log[key].size() >= count)) begin
+      @(posedge clk);
+      waited++;
+      if (waited > WAIT_LIMIT) fail($sformatf("no response for source %0d txn %0d",
+                                              key / TXN_COUNT, key % TXN_COUNT));
+    end
+    flit = rsp_log[key][count-1];
+    at   = rsp_at[key][count-1];
+  endtask
+
+  // Load: returns the line with the returned sectors and the worst error
+  task automatic do_load(int src, longint line, logic [3:0] mask, bit hc,
+                         output logic [LINE_W-1:0] data, output err_e err);
+    xreq_flit_t flit;
+    xrsp_flit_t rsp;
+    longint     at;
+    int         key;
+    flit = load_flit(src, line, mask, hc);
+    key  = key_of(flit);
+    rsp_log.delete(key);
+    rsp_at.delete(key);
+    send(flit);
+    data = '0;
+    err  = ERR_NONE;
+    for (int n = 1; n <= $countones(mask); n++) begin
+      wait_rsp(key, n, rsp, at);
+      if (rsp.hdr.kind != XRSP_DATA) fail("load answered with another kind");
+      if (!mask[rsp.hdr.sector]) fail("load answered with a sector it did not ask for");
+      data[SECTOR_W*rsp.hdr.sector+:SECTOR_W] = rsp.data;
+      if (rsp.hdr.err != ERR_NONE) err = rsp.hdr.err;
+    end
+  endtask
+
+  task automatic do_store(int src, longint line, int sector, logic [31:0] bytes,
+                          logic [SECTOR_W-1:0] data, bit hc, output err_e err,
+                          output longint at);
+    xreq_flit_t flit;
+    xrsp_flit_t rsp;
+    int         key;
+    flit = store_flit(src, line, sector, bytes, data, hc);
+    key  = key_of(flit);
+    rsp_log.delete(key);
+    rsp_at.delete(key);
+    send(flit);
+    wait_rsp(key, 1, rsp, at);
+    if (rsp.hdr.kind != XRSP_ACK) fail("store answered with another kind");
+    err = rsp.hdr.err;
+  endtask
+
+  task automatic do_amo(int src, longint line, int sector, int offset, amo_op_e op, bit is64,
+                        logic [63:0] operand, logic [63:0] compare, bit hc, scope_e scope,
+                        output logic [63:0] old, output err_e err);
+    xreq_flit_t flit;
+    xrsp_flit_t rsp;
+    longint     at;
+    int         key;
+    flit = amo_flit(src, line, sector, offset, op, is64, operand, compare, hc, scope);
+    key  = key_of(flit);
+    rsp_log.delete(key);
+    rsp_at.delete(key);
+    send(flit);
+    wait_rsp(key, 1, rsp, at);
+    if (rsp.hdr.kind != XRSP_ATOMIC) fail("atomic answered with another kind");
+    old = rsp.data[63:0];
+    err = rsp.hdr.err;
+  endtask
+
+  function automatic logic [SECTOR_W-1:0] host_sector(longint line, int sector);
+    logic [SECTOR_W-1:0] value;
+    for (int idx = 0; idx < SECTOR_BYTES; idx++) begin
+      value[8*idx+:8] = u_host.peek(line * LINE_BYTES + sector * SECTOR_BYTES + idx);
+    end
+    return value;
+  endfunction
+
+  function automatic void check_line(logic [LINE_W-1:0] data, longint line, logic [3:0] mask,
+                                     string what);
+    for (int s = 0; s < NUM_SECTOR; s++) begin
+      checks++;
+      if (mask[s] && (data[SECTOR_W*s+:SECTOR_W] != host_sector(line, s)))
+        fail($sformatf("%s: line %h sector %0d differs from host memory", what, line, s));
+    end
+  endfunction
+
+  task automatic settle(int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic quiesce();
+    int waited;
+    waited = 0;
+    while (!(u_host.idle() && u_mem.idle() && send_q.size() == 0) && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    settle(20);
+  endtask
+
+  // ===========================================================================
+  // Directed tests
+  // ===========================================================================
+  task automatic test_hc_read();
+    logic [LINE_W-1:0] data;
+    err_e              err;
+    int                reads;
+    longint            line;
+    line = hc_line(1, 3);
+    reads = u_host.n_read_once;
+    do_load(0, line, 4'b0101, 1'b1, data, err);
+    if (err != ERR_NONE) fail("hc load error");
+    check_line(data, line, 4'b0101, "hc load miss");
+    expect_eq(u_host.n_read_once - reads, 1, "ReadOnce count of a miss");
+    expect_eq(u_host.ar_log[u_host.ar_log.size()-1], line * LINE_BYTES, "ReadOnce address");
+    do_load(1, line, 4'b0101, 1'b1, data, err);
+    check_line(data, line, 4'b0101, "hc load hit");
+    expect_eq(u_host.n_read_once - reads, 1, "ReadOnce count after a hit");
+    do_load(1, line, 4'b1111, 1'b1, data, err);
+    check_line(data, line, 4'b1111, "hc load of the rest");
+    // A line without hc stays on the memory port
+    begin
+      int host_reads;
+      host_reads = u_host.n_read_once;
+      do_load(2, dev_line(1, 3), 4'b1111, 1'b0, data, err);
+      expect_eq(u_host.n_read_once, host_reads, "no ReadOnce for a device line");
+      for (int idx = 0; idx < LINE_BYTES; idx++)
+      expect_eq(data[8*idx+:8], u_mem.peek(dev_line(1, 3) * LINE_BYTES + idx), "device line");
+    end
+    // Many misses in flight at once
+    begin
+      int          keys[$];
+      int          peak;
+      xreq_flit_t  flit;
+      xrsp_flit_t  rsp;
+      longint      at;
+      u_host.lat_min = 200;
+      u_host.lat_max = 300;
+      for (int n = 0; n < 12; n++) begin
+        flit = load_flit(n % NSRC, hc_line(10 + n, n), 4'b0001, 1'b1);
+        keys.push_back(key_of(flit));
+        send(flit);
+      end
+      peak = 0;
+      repeat (120) begin
+        @(posedge clk);
+        if (u_host.rd_q.size() > peak) peak = u_host.rd_q.size();
+      end
+      for (int n = 0; n < 12; n++) wait_rsp(keys[n], 1, rsp, at);
+      $display("ReadOnce in flight at once: %0d", peak);
+      if (peak < 8) fail("hc reads were not overlapped");
+      u_host.lat_min = 10;
+      u_host.lat_max = 60;
+    end
+  endtask
+
+  task automatic test_wt_order();
+    logic [LINE_W-1:0]   data;
+    logic [SECTOR_W-1:0] value;
+    logic [SECTOR_W-1:0] expect_sector;
+    err_e                err;
+    longint              line;
+    longint              at;
+    int                  ptl;
+    int                  full;
+    int                  reads;
+    line = hc_line(2, 7);
+    do_load(0, line, 4'b1111, 1'b1, data, err);
+    reads = u_host.n_read_once;
+
+    // Partial store: WriteUniquePtl, acknowledged after B, L2 copy updated
+    ptl = u_host.n_write_ptl;
+    value = {8{32'hC0FF_EE00}} ^ SECTOR_W'(rnd64());
+    do_store(0, line, 1, 32'h00FF_0F0F, value, 1'b1, err, at);
+    if (err != ERR_NONE) fail("write-through error");
+    expect_eq(u_host.n_write_ptl - ptl, 1, "WriteUniquePtl count");
+    if (at <= u_host.last_b_cycle) fail("store acknowledged before its B response");
+    do_load(0, line, 4'b0010, 1'b1, data, err);
+    check_line(data, line, 4'b0010, "load after write-through");
+    expect_eq(u_host.n_read_once, reads, "load after write-through hits");
+
+    // Full store: WriteUniqueFull
+    full = u_host.n_write_full;
+    do_store(1, line, 2, '1, {8{32'h1234_5678}}, 1'b1, err, at);
+    expect_eq(u_host.n_write_full - full, 1, "WriteUniqueFull count");
+
+    // A load sent right behind a store waits for the B and sees the store
+    u_host.lat_min = 150;
+    u_host.lat_max = 150;
+    begin
+      xreq_flit_t sflit;
+      xreq_flit_t lflit;
+      xreq_flit_t s2flit;
+      xrsp_flit_t rsp;
+      longint     store_at;
+      longint     load_at;
+      longint     store2_at;
+      int         aws;
+      expect_sector = host_sector(line, 3);
+      expect_sector[63:0] = 64'hDEAD_BEEF_0BAD_F00D;
+      sflit = store_flit(2, line, 3, 32'h0000_00FF, {192'd0, 64'hDEAD_BEEF_0BAD_F00D}, 1'b1);
+      lflit = load_flit(2, line, 4'b1000, 1'b1);
+      s2flit = store_flit(2, line, 3, 32'h0000_FF00, {128'd0, 64'h1111_2222_3333_4444, 64'd0},
+                          1'b1);
+      aws = u_host.aw_exec_cycle.size();
+      send(sflit);
+      send(lflit);
+      send(s2flit);
+      wait_rsp(key_of(sflit), 1, rsp, store_at);
+      wait_rsp(key_of(lflit), 1, rsp, load_at);
+      if (load_at <= store_at) fail("load overtook the write-through ahead of it");
+      expect_eq(rsp.data[63:0], 64'hDEAD_BEEF_0BAD_F00D, "load behind a write-through");
+      wait_rsp(key_of(s2flit), 1, rsp, store2_at);
+      if (u_host.aw_exec_cycle.size() - aws != 2) fail("expected two write-throughs");
+      if (u_host.aw_exec_cycle[aws+1] <= u_host.b_cycle_log[u_host.b_cycle_log.size()-2])
+        fail("second write-through sent before the first B");
+    end
+    u_host.lat_min = 10;
+    u_host.lat_max = 60;
+
+    // Store to a line not in L2, then a load of it
+    begin
+      longint fresh;
+      fresh = hc_line(3, 9);
+      do_store(3, fresh, 0, 32'hF000_000F, {8{32'hA5A5_5A5A}}, 1'b1, err, at);
+      do_load(3, fresh, 4'b0001, 1'b1, data, err);
+      check_line(data, fresh, 4'b0001, "load after a write-through to an absent line");
+    end
+  endtask
+
+  task automatic test_amo_int();
+    amo_op_e     ops[10];
+    logic [63:0] old;
+    logic [63:0] operand;
+    logic [63:0] compare;
+    logic [63:0] prior;
+    logic [63:0] after;
+    logic [LINE_W-1:0] data;
+    err_e        err;
+    longint      line;
+    longint      addr;
+    int          reads;
+    int          offset;
+    ops = '{AMO_ADD, AMO_SMIN, AMO_SMAX, AMO_UMIN, AMO_UMAX, AMO_AND, AMO_OR, AMO_XOR, AMO_EXCH,
+            AMO_CAS};
+    for (int round = 0; round < 3; round++) begin
+      foreach (ops[i]) begin
+        for (int wide = 0; wide < 2; wide++) begin
+          for (int cas_hit = 0; cas_hit < ((ops[i] == AMO_CAS) ? 2 : 1); cas_hit++) begin
+            scope_e scope;
+            line   = hc_line(4 + round, i * 2 + wide);
+            offset = wide ? 8 * rnd(4) : 4 * rnd(8);
+            addr   = line * LINE_BYTES + 32 + offset;
+            scope  = scope_e'(rnd(3));
+            // Half of them find the sector valid in L2 first
+            if (rnd(2) == 0) do_load(0, line, 4'b0010, 1'b1, data, err);
+            prior  = u_host.peek_word(addr, wide ? 8 : 4);
+            operand = rnd64();
+            if (round == 1) operand = {1'b1, operand[62:0]};
+            compare = cas_hit ? prior : rnd64();
+            if (ops[i] == AMO_CAS && !wide) compare[63:32] = rnd64();
+            do_amo(1, line, 1, offset, ops[i], wide, operand, compare, 1'b1, scope, old, err);
+            if (err != ERR_NONE) fail("atomic error");
+            expect_eq(old, prior, $sformatf("old value of %s/%0d", ops[i].name(), wide ? 64 : 32));
+            expect_eq(u_host.last_atop, atop_of(ops[i]), $sformatf("AWATOP of %s", ops[i].name()));
+            after = u_host.peek_word(addr, wide ? 8 : 4);
+            expect_eq(after, sm_amo(ops[i], wide, prior, operand, compare),
+                      $sformatf("host word after %s/%0d", ops[i].name(), wide ? 64 : 32));
+            // The slice dropped its copy, so the next load reads the host
+            reads = u_host.n_read_once;
+            do_load(2, line, 4'b0010, 1'b1, data, err);
+            expect_eq(u_host.n_read_once - reads, 1, "load after an atomic reads the host");
+            check_line(data, line, 4'b0010, "load after an atomic");
+          end
+        end
+      end
+    end
+    // Atomics to a device line stay in L2
+    begin
+      int atomics;
+      atomics = u_host.n_atomic;
+      do_amo(0, dev_line(2, 5), 0, 0, AMO_ADD, 1'b1, 64'd5, '0, 1'b0, SCOPE_SYS, old, err);
+      expect_eq(u_host.n_atomic, atomics, "device-line atomic stays in L2");
+    end
+  endtask
+
+  // fp add vectors, optionally with the host changing the word between the
+  // read and the compare
+  task automatic test_amo_fp(bit contend);
+    int          fd;
+    string       op_name;
+    logic [31:0] vec_old;
+    logic [31:0] vec_operand;
+    logic [31:0] vec_new;
+    logic [63:0] old;
+    err_e        err;
+    int          count;
+    int          fails_before;
+    int          expected_fails;
+    string       line_text;
+    fd = $fopen("dv/tests/cases/amo_fp_vectors.txt", "r");
+    if (fd == 0) fail("cannot open dv/tests/cases/amo_fp_vectors.txt");
+    count = 0;
+    expected_fails = 0;
+    fails_before = u_host.n_compare_fail;
+    while (!$feof(fd)) begin
+      longint addr;
+      longint line;
+      int     offset;
+      amo_op_e op;
+      void'($fgets(line_text, fd));
+      if (line_text.len() < 8 || line_text.substr(0, 0) == "#") continue;
+      if ($sscanf(line_text, "%s %h %h %h", op_name, vec_old, vec_operand, vec_new) != 4) continue;
+      if (contend && (count % 4 != 0)) begin
+        count++;
+        continue;
+      end
+      op     = (op_name == "FADD32") ? AMO_FADD32 : AMO_FADD16X2;
+      line   = hc_line(20 + count % 8, count % SLICE_SETS);
+      offset = 4 * rnd(8);
+      addr   = line * LINE_BYTES + 64 + offset;
+      if (contend) begin
+        int          races;
+        logic [31:0] start;
+        logic [31:0] value;
+        races = 1 + rnd(3);
+        start = vec_old ^ 32'h0101_0001;
+        u_host.host_write(addr, 4, 64'(start));
+        u_host.watch_addr = addr;
+        u_host.watch_values.delete();
+        value = start;
+        for (int r = 1; r < races; r++) begin
+          value = value + 32'h0001_0003;
+          if (value == vec_old) value = value + 1;
+          u_host.watch_values.push_back(value);
+        end
+        u_host.watch_values.push_back(vec_old);
+        expected_fails += races;
+      end else begin
+        u_host.host_write(addr, 4, 64'(vec_old));
+      end
+      do_amo(count % NSRC, line, 2, offset, op, 1'b0, 64'(vec_operand), '0, 1'b1,
+             scope_e'(rnd(3)), old, err);
+      if (err != ERR_NONE) fail("fp atomic error");
+      expect_eq(old, 64'(vec_old), $sformatf("fp old value, vector %0d", count));
+      expect_eq(u_host.peek_word(addr, 4), 64'(vec_new), $sformatf("fp sum, vector %0d", count));
+      count++;
+    end
+    $fclose(fd);
+    u_host.watch_addr = -1;
+    if (count < 100) fail("too few fp vectors read");
+    if (contend)
+      expect_eq(u_host.n_compare_fail - fails_before, expected_fails, "failed compares");
+    $display("fp vectors checked: %0d", count);
+  endtask
+
+  task automatic test_errors();
+    logic [LINE_W-1:0] data;
+    logic [LINE_W-1:0] first;
+    logic [63:0]       old;
+    err_e              err;
+    longint            line;
+    longint            at;
+    int                reads;
+    int                events;
+
+    // ReadOnce error: answered ERR_DATA, nothing installed
+    line = hc_line(30, 11);
+    u_host.err_sector[line*LINE_BYTES+64] = AXI_RESP_SLVERR;
+    events = rd_err_events;
+    do_load(0, line, 4'b0110, 1'b1, data, err);
+    if (err != ERR_DATA) fail("ReadOnce SLVERR not reported");
+    if (rd_err_events == events) fail("ReadOnce error not logged");
+    u_host.err_sector.delete();
+    reads = u_host.n_read_once;
+    do_load(0, line, 4'b0100, 1'b1, data, err);
+    if (err != ERR_NONE) fail("error sticks after the fault cleared");
+    expect_eq(u_host.n_read_once - reads, 1, "failed sector was not installed");
+    check_line(data, line, 4'b0100, "load after a read error");
+
+    // DECERR too
+    u_host.err_sector[line*LINE_BYTES+96] = AXI_RESP_DECERR;
+    do_load(0, line, 4'b1000, 1'b1, data, err);
+    if (err != ERR_DATA) fail("ReadOnce DECERR not reported");
+    u_host.err_sector.delete();
+
+    // Write-through with a B error: ERR_DATA, logged, L2 copy unchanged
+    line = hc_line(31, 12);
+    do_load(1, line, 4'b0001, 1'b1, first, err);
+    u_host.err_sector[line*LINE_BYTES] = AXI_RESP_SLVERR;
+    events = wr_err_events;
+    do_store(1, line, 0, 32'h0000_000F, {8{32'hFFFF_FFFF}}, 1'b1, err, at);
+    if (err != ERR_DATA) fail("write-through B error not returned on the store");
+    if (wr_err_events == events) fail("write-through B error not logged");
+    expect_eq(wr_err_addr, line * LINE_BYTES, "logged write error address");
+    u_host.err_sector.delete();
+    do_load(1, line, 4'b0001, 1'b1, data, err);
+    if (err != ERR_NONE) fail("load after a failed write-through reports an error");
+    expect_eq(data[63:0], first[63:0], "L2 copy after a failed write-through");
+    check_line(data, line, 4'b0001, "host memory after a failed write-through");
+
+    // Atomic errors, integer and fp
+    u_host.err_sector[line*LINE_BYTES+32] = AXI_RESP_DECERR;
+    do_amo(2, line, 1, 8, AMO_ADD, 1'b1, 64'd1, '0, 1'b1, SCOPE_SYS, old, err);
+    if (err != ERR_DATA) fail("atomic DECERR not returned");
+    do_amo(2, line, 1, 4, AMO_FADD32, 1'b0, 64'h3F80_0000, '0, 1'b1, SCOPE_SYS, old, err);
+    if (err != ERR_DATA) fail("fp atomic read error not returned");
+    u_host.err_sector.delete();
+    do_amo(2, line, 1, 8, AMO_ADD, 1'b1, 64'd1, '0, 1'b1, SCOPE_SYS, old, err);
+    if (err != ERR_NONE) fail("atomic error sticks");
+  endtask
+
+  // NO_FILL_WAIT: a SYS acquire racing a ReadOnce in flight
+  task automatic test_sys_acq_race();
+    logic [LINE_W-1:0] data;
+    err_e              err;
+    xreq_flit_t        lflit;
+    xreq_flit_t        tflit;
+    xrsp_flit_t        rsp;
+    longint            token_at;
+    longint            load_at;
+    longint            line;
+    int                reads;
+    int                beats;
+    logic [SECTOR_W-1:0] fresh;
+    for (int round = 0; round < 4; round++) begin
+      line = hc_line(40 + round, 13);
+      u_host.lat_min = 300 + 50 * round;
+      u_host.lat_max = 300 + 50 * round;
+      reads = u_host.n_read_once;
+      beats = sys_r_beats;
+      lflit = load_flit(0, line, 4'b0001, 1'b1);
+      send(lflit);
+      while (u_host.n_read_once == reads) @(posedge clk);
+      // The host writes the line after the ReadOnce took its snapshot
+      fresh = SECTOR_W'(rnd64()) ^ {4{64'h0F0F_F0F0_1234_8765}};
+      for (int idx = 0; idx < SECTOR_BYTES; idx++) u_host.host_mem[line*LINE_BYTES+idx] = fresh[8*idx+:8];
+      settle(5 + 20 * round);
+      tflit = token_flit(1);
+      send(tflit);
+      wait_rsp(key_of(tflit), 1, rsp, token_at);
+      if (rsp.hdr.kind != XRSP_TOKEN) fail("token answered with another kind");
+      if (sys_r_beats == beats) fail("token answered before the ReadOnce in flight returned");
+      u_host.lat_min = 10;
+      u_host.lat_max = 60;
+      do_load(1, line, 4'b0001, 1'b1, data, err);
+      expect_eq(data[63:0], fresh[63:0], "load after the acquire returns the host write");
+      check_line(data, line, 4'b0001, "load after the acquire");
+      wait_rsp(key_of(lflit), 1, rsp, load_at);
+      if ((rsp.data != fresh) && (rsp.data[63:0] == fresh[63:0])) fail("torn load");
+    end
+  endtask
+
+  // ===========================================================================
+  // Random test: four sources own words, the host agent owns others
+  // ===========================================================================
+  localparam int RAND_LINES = 24;
+  localparam int HOST_OWNER = NSRC;
+
+  longint      rand_line[RAND_LINES];
+  bit          rand_hc[RAND_LINES];
+  byte unsigned model[longint];
+  longint      host_hist_at[longint][$];
+  logic [63:0] host_hist_val[longint][$];
+  longint      acq_at[NSRC];
+  int          rand_ops = 0;
+  bit          rand_stop = 1'b0;
+
+  function automatic int owner_of(longint addr);
+    return int'((addr / 8) % (NSRC + 1));
+  endfunction
+
+  function automatic byte unsigned model_byte(longint addr, bit hc);
+    if (model.exists(addr)) return model[addr];
+    return hc ? u_host.peek(addr) : u_mem.peek(addr);
+  endfunction
+
+  task automatic rand_source(int src);
+    logic [LINE_W-1:0] data;
+    logic [63:0]       old;
+    err_e              err;
+    longint            at;
+    while (!rand_stop) begin
+      int     pick;
+      int     li;
+      longint line;
+      bit     hc;
+      int     sector;
+      li     = rnd(RAND_LINES);
+      line   = rand_line[li];
+      hc     = rand_hc[li];
+      sector = rnd(4);
+      pick   = rnd(100);
+      if (pick < 45) begin
+        logic [3:0] mask;
+        longint     issue;
+        mask = 4'(1 + rnd(15));
+        issue = cycle;
+        do_load(src, line, mask, hc, data, err);
+        if (err != ERR_NONE) fail("random load error");
+        for (int s = 0; s < 4; s++) begin
+          if (!mask[s]) continue;
+          for (int idx = 0; idx < SECTOR_BYTES; idx++) begin
+            longint addr;
+            byte unsigned got;
+            addr = line * LINE_BYTES + s * SECTOR_BYTES + idx;
+            got  = data[8*(s*SECTOR_BYTES+idx)+:8];
+            if (owner_of(addr) == src) begin
+              checks++;
+              if (got != model_byte(addr, hc))
+                fail($sformatf("source %0d own byte %h: got %h, expected %h", src, addr, got,
+                               model_byte(addr, hc)));
+            end else if (hc && (owner_of(addr) == HOST_OWNER) && (acq_at[src] >= 0)) begin
+              // After an acquire, the host write seen prior it, or a later one
+              longint word;
+              int     low;
+              bit     ok;
+              word = (addr / 8) * 8;
+              low  = -1;
+              for (int n = 0; n < host_hist_at[word].size(); n++) begin
+                if (host_hist_at[word][n] < acq_at[src]) low = n;
+              end
+              ok = 1'b0;
+              if (low < 0 && got == u_host.init_byte(addr)) ok = 1'b1;
+              for (int n = (low < 0) ? 0 : low; n < host_hist_at[word].size(); n++) begin
+                if (host_hist_val[word][n][8*(addr-word)+:8] == got) ok = 1'b1;
+              end
+              checks++;
+              if (!ok) fail($sformatf("source %0d read host byte %h = %h, older than its acquire",
+                                      src, addr, got));
+            end
+          end
+        end
+      end else if (pick < 75) begin
+        logic [31:0]         bytes;
+        logic [SECTOR_W-1:0] value;
+        bytes = '0;
+        for (int w = 0; w < 4; w++) begin
+          if (owner_of(line * LINE_BYTES + sector * 32 + w * 8) == src && rnd(3) != 0)
+            bytes[w*8+:8] = 8'(rnd(256));
+        end
+        if (bytes == '0) continue;
+        for (int w = 0; w < 8; w++) value[w*32+:32] = rnd(32'hFFFF_FFFF);
+        for (int idx = 0; idx < 32; idx++) begin
+          if (bytes[idx]) model[line*LINE_BYTES+sector*32+idx] = value[8*idx+:8];
+        end
+        do_store(src, line, sector, bytes, value, hc, err, at);
+        if (err != ERR_NONE) fail("random store error");
+      end else if (pick < 92) begin
+        amo_op_e     op;
+        bit          wide;
+        int          offset;
+        longint      addr;
+        logic [63:0] prior;
+        logic [63:0] operand;
+        logic [63:0] compare;
+        logic [63:0] result;
+        int          word;
+        word = -1;
+        for (int w = 0; w < 4; w++) begin
+          if (owner_of(line * LINE_BYTES + sector * 32 + w * 8) == src) word = w;
+        end
+        if (word < 0) continue;
+        op      = amo_op_e'(rnd(10));
+        wide    = rnd(2);
+        offset  = word * 8 + (wide ? 0 : 4 * rnd(2));
+        addr    = line * LINE_BYTES + sector * 32 + offset;
+        prior  = '0;
+        for (int idx = 0; idx < (wide ? 8 : 4); idx++) prior[8*idx+:8] = model_byte(addr + idx, hc);
+        operand = rnd64();
+        compare = rnd(2) ? prior : rnd64();
+        result  = sm_amo(op, wide, prior, operand, compare);
+        for (int idx = 0; idx < (wide ? 8 : 4); idx++) model[addr+idx] = result[8*idx+:8];
+        do_amo(src, line, sector, offset, op, wide, operand, compare, hc, scope_e'(rnd(3)), old,
+               err);
+        if (err != ERR_NONE) fail("random atomic error");
+        checks++;
+        if (old != prior)
+          fail($sformatf("source %0d atomic %s at %h: old %h, expected %h", src, op.name(), addr,
+                         old, prior));
+      end else begin
+        xreq_flit_t tflit;
+        xrsp_flit_t rsp;
+        longint     sent;
+        tflit = token_flit(src);
+        sent  = cycle;
+        send(tflit);
+        wait_rsp(key_of(tflit), 1, rsp, at);
+        acq_at[src] = sent;
+        if (trace_line >= 0) $display("%0d token of source %0d sent at %0d answered", at, src, sent);
+      end
+      rand_ops++;
+    end
+  endtask
+
+  task automatic host_agent();
+    while (!rand_stop) begin
+      int     li;
+      longint word;
+      logic [63:0] value;
+      settle(1 + rnd(40));
+      li = rnd(RAND_LINES);
+      if (!rand_hc[li]) continue;
+      word = rand_line[li] * LINE_BYTES + 8 * rnd(16);
+      if (owner_of(word) != HOST_OWNER) continue;
+      value = rnd64();
+      u_host.host_write(word, 8, value);
+      if ((word >> LINE_OFF_W) == trace_line) $display("%0d host writes %h = %h", cycle, word, value);
+      host_hist_at[word].push_back(cycle);
+      host_hist_val[word].push_back(value);
+    end
+  endtask
+
+  task automatic test_rand(int ops);
+    for (int li = 0; li < RAND_LINES; li++) begin
+      rand_hc[li] = (li % 3 != 2);
+      // Half of the lines share one set, so that ways are replaced
+      rand_line[li] = rand_hc[li] ? hc_line(50 + li, (li < 12) ? 21 : rnd(SLICE_SETS)) :
+          dev_line(50 + li, (li < 12) ? 21 : rnd(SLICE_SETS));
+    end
+    way_mask[0] = 16'h00FF;
+    for (int src = 0; src < NSRC; src++) acq_at[src] = -1;
+    fork
+      rand_source(0);
+      rand_source(1);
+      rand_source(2);
+      rand_source(3);
+      host_agent();
+      begin
+        while (rand_ops < ops) @(posedge clk);
+        rand_stop = 1'b1;
+      end
+    join
+    quiesce();
+    // Every store and atomic of the sources reached host memory
+    foreach (model[addr]) begin
+      bit hc;
+      hc = (addr >= HC_BASE);
+      if (hc) begin
+        checks++;
+        if (u_host.peek(addr) != model[addr])
+          fail($sformatf("host byte %h holds %h, last written %h", addr, u_host.peek(addr),
+                         model[addr]));
+      end
+    end
+    $display("random operations: %0d, host writes: %0d words", rand_ops, host_hist_at.num());
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+  initial begin
+    int salt;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "hc_read";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("salt=%d", salt)) salt = 0;
+    if (!$value$plusargs("trace=%h", trace_line)) trace_line = -1;
+    rng_state = 64'h1234_5678_9ABC_DEF1 ^ (longint'(seed) << 20) ^ longint'(salt * 7919);
+    u_host.rng_state = u_host.rng_state ^ (longint'(seed + salt) << 8);
+    u_mem.rng_state = u_mem.rng_state ^ (longint'(seed + salt) << 12);
+    u_mem.read_lat_min = 20;
+    u_mem.read_lat_max = 80;
+    u_mem.b_lat_min = 10;
+    u_mem.b_lat_max = 40;
+    for (int src = 0; src < NSRC + 2; src++) next_txn[src] = 0;
+    way_mask = '0;
+    way_mask[0] = '1;
+    quota = '0;
+    quota[0] = QUOTA_W'(L2_MSHRS);
+    req_flit = '0;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    while (!init_done) @(posedge clk);
+
+    case (test_name)
+      "hc_read": test_hc_read();
+      "wt_order": test_wt_order();
+      "amo_int": test_amo_int();
+      "amo_fp": test_amo_fp(1'b0);
+      "amo_fp_contend": test_amo_fp(1'b1);
+      "errors": test_errors();
+      "sys_acq_race": test_sys_acq_race();
+      "rand_hc", "rand_hc_b": begin
+        u_host.ready_pct = 40 + rnd(60);
+        u_host.valid_pct = 40 + rnd(60);
+        u_host.lat_max = 20 + rnd(200);
+        rsp_stall_pct = rnd(40);
+        test_rand(3000);
+      end
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    quiesce();
+    if (u_host.error_count != 0) fail(u_host.error_text);
+    if (u_mem.error_count != 0) fail(u_mem.error_text);
+    if (checks == 0) fail("nothing was checked");
+    finished = 1'b1;
+    $display("checks: %0d", checks);
+    $display("TEST PASSED %s", test_name);
+    $finish;
+  end
+
+endmodule
