@@ -12,6 +12,7 @@ Poblano-L2
    xbar
    l2_slice
    l2_back
+   sys_i
    implementation
    protocol_models
    design_review

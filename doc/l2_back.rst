@@ -26,8 +26,14 @@ Module                     Function
 ``pbl_l2_data``            Four banks and the fill pulse merge
 ``pbl_l2_wbb``             Write-back buffer and pending-write table
 ``pbl_l2_mem_axi``         AXI4 memory master
+``pbl_l2_sys``             System-port engine, variant I only
 ``pbl_l2_back``            Back-end wrapper
 =========================  ===============================================
+
+In variant I the back end also sends host-coherent reads, write-throughs and
+atomics to the system port, merges their fill beats with those of the memory
+port and their completions with the bank fill pulses, as described in
+:doc:`sys_i`.
 
 2. Interface
 ============

@@ -44,6 +44,10 @@ The table lists the units and the modules that hold them.
      - ``pbl_regs``
      - one
      - :doc:`interface` section 6
+   * - Variant I system port
+     - ``pbl_sys_i``, ``pbl_l2_sys``
+     - one, and one engine per slice
+     - :doc:`sys_i`
    * - Core and tops
      - ``pbl_core``, ``pbl_top_d``, ``pbl_top_i``
      - one
@@ -54,9 +58,9 @@ The table lists the units and the modules that hold them.
      - shared
      - this document
 
-The L2 maintenance engine, the system-port bridges (``pbl_sys_d``,
-``pbl_sys_i``) and the reconfiguration sequencer are specified in the
-architecture plan and are not built yet. The README lists them as known issues.
+The L2 maintenance engine, the D system-port bridge (``pbl_sys_d``) and the
+reconfiguration sequencer are specified in the architecture plan and are not
+built yet. The README lists them as known issues.
 
 2. Data flow
 ============
@@ -241,12 +245,19 @@ were settled by those runs and are part of this specification.
        to empty. A generation may be closed only when the older one is empty.
    * - SYS acquire (I)
      - A slice answers SYS_ACQ only after every host-coherent read that it had
-       outstanding when the token arrived has filled. It then drops its
-       host-coherent lines.
+       outstanding when the token arrived has returned, and none of those
+       reads installs its data. The slice drops its host-coherent lines and
+       clears the sectors of those owned by an MSHR.
    * - Host-coherent write-through (I)
-     - A write-through holds the line's MSHR and reserves its way until the B
-       response. Loads to the line join its target list, and a store to a line
-       with a read or write-through outstanding parks.
+     - A write-through or host atomic holds the line's MSHR and reserves its
+       way until the host answers. Every later request to the line joins the
+       target list, and a store or atomic in the list is sent to the host only
+       when it replays, so a slice never has two system-port transactions on
+       one line.
+   * - Host-coherent atomics (I)
+     - Every atomic to a host-coherent line is performed by the host, at any
+       scope, because an atomic performed in L2 would leave a dirty
+       host-coherent line. Atomics to other lines are performed in L2.
    * - Bucket migration
      - A drain token is answered when the bucket has no MSHR in the old slice.
        The table flips only when that slice holds no line, MSHR or pending

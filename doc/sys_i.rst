@@ -1,0 +1,280 @@
+==============================
+Variant I System Port
+==============================
+
+1. Design
+=========
+
+In ``pbl_top_i`` lines with the host-coherent attribute (``hc``) are backed
+by host memory through one ACE5-Lite 256-bit master. Every slice has its own
+system-port engine (``pbl_l2_sys``, in the slice back end) that turns
+host-coherent misses, stores and atomics into ACE5-Lite transactions with
+local IDs. The block master (``pbl_sys_i``, in the top) merges the slices'
+channels onto the external port and prefixes each ID with the slice number.
+The port contract (transactions, attributes, IDs, ordering and outcomes) is
+given in :doc:`interface` section 5.6. This document describes how the
+design meets it.
+
+The rules that the slice follows for host-coherent lines are these:
+
+* a line is backed by the system port when the request that reaches it has
+  ``hc`` set, and by the memory port otherwise;
+* a read miss fetches the missing sectors with one ReadOnce, which returns
+  through the fill path of the memory port;
+* a store is written through, and its acknowledge leaves only after the B
+  response, so a host-coherent line is never dirty in L2;
+* an atomic is performed by the host after the slice has dropped its copy of
+  the sector, whatever the atomic's scope;
+* every one of these holds an MSHR on the line until the host answers, so a
+  slice never has two system-port transactions on one line, and later
+  requests to the line wait in the MSHR's target list.
+
+The modules are listed below.
+
+=====================  ==================================================
+Module                 Function
+=====================  ==================================================
+``pbl_sys_i``          Block master: AR and AW arbitration, W order, ID
+                       prefix, response routing
+``pbl_l2_sys``         Slice engine: slots, issue, responses, fp add loop
+``pbl_l2_back``        Routes hc reads, fill beats and completions
+``pbl_l2_mshr``        Marks write-through, atomic and poisoned MSHRs
+``pbl_l2_tag_decide``  Host-coherent decisions at T3
+=====================  ==================================================
+
+2. Block Master
+===============
+
+2.1 Ports
+---------
+
+The slice side of ``pbl_sys_i`` has one set of channels per slice, with the
+package types ``sys_ax_t``, ``mem_w_t``, ``sys_b_t`` and ``sys_r_t``. The
+external side is the ``o_sys_*`` / ``i_sys_*`` port of ``pbl_top_i``.
+
+==========================  =====  =========================================
+Port                        Dir    Description
+==========================  =====  =========================================
+``i_slc_arvalid[s]``,       in     Read address of slice ``s``, local ID
+``i_slc_ar[s]``
+``o_slc_arready[s]``        out    Read address taken
+``i_slc_awvalid[s]``,       in     Write address of slice ``s``
+``i_slc_aw[s]``
+``o_slc_awready[s]``        out    Write address taken
+``i_slc_wvalid[s]``,        in     Write data of slice ``s``
+``i_slc_w[s]``
+``o_slc_wready[s]``         out    Write data taken
+``o_slc_bvalid[s]``,        out    Write response routed to slice ``s``
+``o_slc_b[s]``
+``i_slc_bready[s]``         in     Slice takes the write response
+``o_slc_rvalid[s]``,        out    Read data routed to slice ``s``
+``o_slc_r[s]``
+``i_slc_rready[s]``         in     Slice takes the read beat
+==========================  =====  =========================================
+
+2.2 Operation
+-------------
+
+AR and AW each have a round-robin arbiter over the slices and a two-entry
+output buffer, so the external valid signals come from flops. A slice whose
+request is taken gets its ready in the same cycle, and the arbiter then moves
+past it. The external ID is ``{slice, local ID}``.
+
+Each AW handshake also pushes the slice number into a 16-entry AW-order queue.
+W beats are taken only from the slice at the head of that queue, through a
+two-entry buffer, and the queue is popped on the beat with WLAST. AW is not
+taken while the queue is full. W beats of a burst can reach the port before
+its AW, which AXI allows.
+
+R and B are not buffered. ``RID[7:4]`` and ``BID[7:4]`` select the slice, and
+the external ready is that slice's ready. The slice engines keep BREADY high
+outside reset and lower RREADY only for a fill beat whose bank has no fill
+buffer space, which clears without other traffic.
+
+The constant attributes are listed below.
+
+===================  ========  ==============================================
+Signal               Value     Reason
+===================  ========  ==============================================
+``AxDOMAIN``         ``01``    Inner shareable: host caches are snooped
+``AxCACHE``          ``1111``  Write-back, allocate: required for a shareable
+                               ReadOnce or WriteUnique
+``AxPROT``           ``010``   Unprivileged, non-secure, data
+``AxLOCK``           0         No exclusive accesses
+===================  ========  ==============================================
+
+3. Slice Engine
+===============
+
+3.1 Slots and Issue
+-------------------
+
+``pbl_l2_sys`` keeps 16 slots, one per local ID, so up to 16 transactions of
+a slice are in flight. A slot is taken at issue and freed when the
+transaction has completed, so a local ID is never reused while it is
+outstanding. Slot state is held in flops (about 3,600 bits).
+
+Three sources compete for the issue stage, one per cycle:
+
+1. a compare retry of the fp add loop, which keeps its slot;
+2. an operation from T4, a write-through or atomic, named by its MSHR index
+   in a 96-entry queue, with the request flit in a 96-row payload RAM;
+3. a host-coherent read from the MSHRs (``mem_rd_t`` with ``o_mrd_hc``).
+
+Operations and reads take turns when both wait. The issue stage reads the
+payload RAM, and the next stage builds the transaction into four-entry AR,
+AW and W buffers whose room is checked at issue. T4 can push an operation in
+any cycle, because an MSHR has at most one operation queued.
+
+3.2 Transactions
+----------------
+
+The table gives the transaction built for each kind of request.
+
+==================  ======================  ==================================
+Request             Transaction             Fields
+==================  ======================  ==================================
+hc read miss        ReadOnce                INCR, 32 B beats, lowest to
+                                            highest fetched sector
+hc store            WriteUniqueFull or      one beat, ``WSTRB`` = byte mask;
+                    WriteUniquePtl          Full only when all 32 are set
+int atomic          AtomicLoad, AtomicSwap  one beat at the word's lanes;
+                                            AND sends ``~operand`` as CLR
+CAS                 AtomicCompare           twice the operand size; compare
+                                            value on the word's lanes, swap
+                                            value on the other half
+fp32, fp16x2 add    ReadOnce of 4 bytes,    the add runs in the engine's own
+                    then AtomicCompare      binary32 and two binary16 adders
+==================  ======================  ==================================
+
+3.3 Responses
+-------------
+
+A ReadOnce beat is sent to the bank of its sector as a fill beat, with the
+MSHR, row and line kept in the slot, and the data bank then pulses the MSHR's
+fill input as for a memory fill. A memory-port beat has the fill path first:
+the engine takes a beat only in a cycle in which the memory port takes none,
+and only while the bank has room, which keeps the two streams one beat per
+cycle.
+
+A write-through completes on its B response. An atomic completes when both
+its R and B have arrived, in either order. A completion pulses the MSHR's
+fill input for the operation's sector (with the error bit), and an atomic
+also sends its ``XRSP_ATOMIC`` flit, with the old value from R, into the
+slice's direct-response buffer. That buffer keeps four entries for T4, so the
+engine pushes only while at most two are used and T4 is not pushing.
+
+3.4 Floating-point Add Loop
+---------------------------
+
+AXI5 has no floating-point atomic. An fp add first reads the 32-bit word with
+a ReadOnce, adds the operand in the engine (round to nearest even, canonical
+NaN, as in the banks), and sends an AtomicCompare with the value read as the
+compare value and the sum as the swap value. When the R data of the compare
+differs from the compare value, the host changed the word in between: the
+engine adds again to the value returned and sends another compare. The loop
+ends when a compare succeeds, and the old value returned to the SM is the
+compare value of that successful compare. An error on any R or B ends the
+loop with ``ERR_DATA``.
+
+4. Host-coherent Decisions in the Slice
+=======================================
+
+The slice decides at T3 as in :doc:`l2_slice` section 7, with the changes
+below for a store or atomic with ``hc`` set (a "direct" request) in variant
+I. Loads are unchanged: a host-coherent load that misses allocates an MSHR,
+and the MSHR's read goes to the system port because its ``hc`` bit is set.
+
+===========================  ================================================
+Case                         Action
+===========================  ================================================
+line has a live MSHR         join its target list, as every request does
+line present, no MSHR        allocate an MSHR on the hit way with the
+                             request's sector; an atomic clears the sector's
+                             valid bit
+line absent                  allocate the victim way and an MSHR
+replay, not yet sent         rearm the MSHR: the request is sent to the host
+                             and waits for its completion
+replay, store completed      ``BANK_WRITE`` with the line's valid bits and no
+                             dirty bit, so only valid sectors are updated;
+                             ``XRSP_ACK`` from the bank
+replay, store failed         direct ``XRSP_ACK`` with ``ERR_DATA``
+replay, atomic completed     pop with no response
+===========================  ================================================
+
+A direct MSHR pushes no memory read and installs nothing when it completes.
+Its completion is reported to the replay through ``mdone``, and its arrived
+sectors and error bits are cleared when it pops, so the next request on the
+MSHR starts clean. Because the MSHR keeps the line until the host answers,
+every later request waits behind the write-through, and the store's
+acknowledge reaches the SM after the host has the data, which is what makes
+a GPU-scope release also a system release. The request stays counted in the
+slice's per-bucket counters until it pops, and the engine also marks the
+buckets of its busy write and atomic slots in ``o_bucket_busy``.
+
+5. System Acquire
+=================
+
+A ``TOKEN_SYS_ACQ`` token is popped at T4 and queued for the walk of
+:doc:`l2_slice` section 12, which drops the clean host-coherent lines and
+clears the valid bits of host-coherent lines owned by an MSHR. Two more rules
+close the race between the acquire and a ReadOnce in flight (the NO_FILL_WAIT
+counterexample in :doc:`protocol_models`):
+
+* when the token pops, every MSHR whose host-coherent read is in flight, or
+  has returned but is not yet installed, is poisoned, and a poisoned MSHR installs
+  nothing, so its waiting loads fetch again with a new ReadOnce;
+* the token's answer waits in the direct-response buffer until no poisoned
+  MSHR still waits for read data (``o_hc_wait``).
+
+A completion already past T0 when the token pops installs its sectors, and
+the walk, which reaches every set later, clears them again. A rearmed MSHR
+installs only the sectors of its new read, so sectors cleared by a walk are
+never revived.
+
+6. Errors
+=========
+
+The table gives the action taken for each system-port error.
+
+==============================  ============================================
+Error                           Action
+==============================  ============================================
+ReadOnce beat SLVERR or DECERR  sector not installed, waiting loads get
+                                ``ERR_DATA``, ``mem_rd_err`` event
+B error on a write-through      store answered ``ERR_DATA``, L2 copy not
+                                updated, ``mem_wr_err`` event with the line
+                                address
+R or B error on an atomic       ``XRSP_ATOMIC`` with ``ERR_DATA``
+error in the fp add loop        ``XRSP_ATOMIC`` with ``ERR_DATA``
+==============================  ============================================
+
+7. Reset
+========
+
+While ``i_rst_n`` is low the block master and the engines drive every valid
+and ready low, and slot, queue and buffer state is cleared. Transactions in
+flight are abandoned, so the host fabric model must be reset with the block.
+
+8. Verification Status
+======================
+
+Two testbenches cover this unit. ``dv/sysi`` tests the block master alone with
+four slice models and a fabric model that answers in random order: round-robin
+fairness (no requester waits behind more than three grants), W order against
+AW order, ID prefix and routing with up to 112 transactions outstanding,
+backpressure on every channel, random mixes and a reset in mid-traffic
+(7 tests). ``dv/l2i`` tests one slice in variant I against an ACE5-Lite host
+model with its own memory, latency and backpressure, which executes ReadOnce,
+WriteUnique and the AXI5 atomics with its own arithmetic, and a host agent
+that writes host memory directly (9 tests): host-coherent reads with up to
+12 ReadOnce overlapped, write-through ordering (a load behind a store waits
+for its B; a second store is sent after the first B), every integer atomic at
+32 and 64 bits with its ``AWATOP``, every vector of
+``dv/tests/cases/amo_fp_vectors.txt`` through the fp loop, a quarter of them
+with the host changing the word up to three times between read and compare,
+each error response, the SYS acquire racing a ReadOnce in flight, and random
+traffic from four sources with the host agent and acquires, checked against
+per-source ownership of words and host-write history. The top-level tests of
+``pbl_top_i`` are written separately. Timing at 533 MHz has not been run for
+these modules.

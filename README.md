@@ -98,15 +98,13 @@ runs are in `make test-long` and were not run on this design.
 
 Each line gives the issue and its reason. The design is not ready for release.
 
-- The system-port bridges are not built. In `pbl_top_d` the AXI4 slave holds its
-  ready signals low and never responds; in `pbl_top_i` the ACE5-Lite master
-  never issues. Host and peer traffic, ReadOnce, write-through of
-  host-coherent lines and AXI5 atomics are therefore missing, and host-coherent
-  lines are backed by the memory port. A SYS acquire in variant I makes every
-  slice drop its clean host-coherent lines and write back dirty ones, but the
-  slice answers without waiting for host-coherent reads that were in flight
-  when the token arrived (the protocol model's `NO_FILL_WAIT` counterexample),
-  so second-review case 3 is closed in the L1 only.
+- The D system-port bridge is not built. In `pbl_top_d` the AXI4 slave holds
+  its ready signals low and never responds, so host and peer traffic is
+  missing.
+- Variant I: the ACE5-Lite master and the slices' host-coherent path are built
+  and tested at the slice (`dv/l2i`) and alone (`dv/sysi`), not yet at the top
+  level. One slice that cannot take an R beat stalls the R channel for every
+  slice until its fill buffer drains. Their timing at 533 MHz has not been run.
 - The L2 maintenance engine and the reconfiguration sequencer (shadow
   registers, commit, way repartitioning, bucket migration, carveout changes)
   are not built. The configuration registers are live and must be changed only
@@ -133,8 +131,8 @@ Each line gives the issue and its reason. The design is not ready for release.
 - The coverage and formal targets are not built.
 - Requests waiting on one L2 MSHR replay one at a time, about 6 cycles each, so
   many loads to one missing line are slow.
-- Not tested: tag-RAM ECC errors, host-coherent behaviour, errors on store
-  acknowledgements at the L1, and variant I with 16 slices at the L1.
+- Not tested: tag-RAM ECC errors, errors on store acknowledgements at the L1,
+  and variant I with 16 slices at the L1.
 - CI time: `make ci` took 20 minutes on an 8-core machine, over the
   ten-minute aim, because each top-level 4 x 4 build takes about 11 minutes to
   compile. A 2-core machine will take considerably longer.
