@@ -203,7 +203,7 @@ replay, atomic completed     pop with no response
 ===========================  ================================================
 
 A direct MSHR pushes no memory read and installs nothing when it completes.
-Its completion is reported to the replay through ``mdone``, and its arrived
+Its completion is reported to its first replay through ``mdone``, and its arrived
 sectors and error bits are cleared when it pops, so the next request on the
 MSHR starts clean. Because the MSHR keeps the line until the host answers,
 every later request waits behind the write-through, and the store's
@@ -221,33 +221,16 @@ clears the valid bits of host-coherent lines owned by an MSHR. Two more rules
 close the race between the acquire and a ReadOnce in flight (the NO_FILL_WAIT
 counterexample in :doc:`protocol_models`):
 
-* when the token pops, every MSHR whose host-coherent read is in flight, or
-  has returned but is not yet installed, is poisoned, and a poisoned MSHR installs
-  nothing, so its waiting loads fetch again with a new ReadOnce;
+* when the token pops, every MSHR holding a host-coherent read is poisoned,
+  and a poisoned MSHR installs nothing until it fetches again, so its waiting
+  loads fetch again with a new ReadOnce;
 * the token's answer waits in the direct-response buffer until no poisoned
   MSHR still waits for read data (``o_hc_wait``).
 
-A completion already past T0 when the token pops installs its sectors, and
-the walk, which reaches every set later, clears them again. A rearmed MSHR
+A replay already past T0 when the token pops installs its sectors, and the
+walk, which reaches every set later, clears them again. A rearmed MSHR
 installs only the sectors of its new read, so sectors cleared by a walk are
 never revived.
-
-6. Errors
-=========
-
-The table gives the action taken for each system-port error.
-
-==============================  ============================================
-Error                           Action
-==============================  ============================================
-ReadOnce beat SLVERR or DECERR  sector not installed, waiting loads get
-                                ``ERR_DATA``, ``mem_rd_err`` event
-B error on a write-through      store answered ``ERR_DATA``, L2 copy not
-                                updated, ``mem_wr_err`` event with the line
-                                address
-R or B error on an atomic       ``XRSP_ATOMIC`` with ``ERR_DATA``
-error in the fp add loop        ``XRSP_ATOMIC`` with ``ERR_DATA``
-==============================  ============================================
 
 7. Reset
 ========
