@@ -232,6 +232,23 @@ walk, which reaches every set later, clears them again. A rearmed MSHR
 installs only the sectors of its new read, so sectors cleared by a walk are
 never revived.
 
+6. Errors
+=========
+
+The table gives the action taken for each system-port error.
+
+==============================  ============================================
+Error                           Action
+==============================  ============================================
+ReadOnce beat SLVERR or DECERR  sector not installed, waiting loads get
+                                ``ERR_DATA``, ``mem_rd_err`` event
+B error on a write-through      store answered ``ERR_DATA``, L2 copy not
+                                updated, ``mem_wr_err`` event with the line
+                                address
+R or B error on an atomic       ``XRSP_ATOMIC`` with ``ERR_DATA``
+error in the fp add loop        ``XRSP_ATOMIC`` with ``ERR_DATA``
+==============================  ============================================
+
 7. Reset
 ========
 
