@@ -13,6 +13,8 @@ Poblano-L2
    l2_slice
    l2_back
    sys_i
+   sys_d
+   reconfig
    implementation
    protocol_models
    design_review

@@ -22,6 +22,10 @@ The testbench is in ``dv/l1`` and is built twice, once per argument file.
      - ``dv/l1/tests_i4.txt``
      - ``VARIANT_I``
      - 4
+   * - ``dv/l1/tb_i16.f``
+     - ``dv/l1/tests_i16.txt``
+     - ``VARIANT_I``
+     - 16
 
 1. Structure
 ============
@@ -49,7 +53,8 @@ The table lists the models and what each one does.
        sector, byte-run, word and scattered masks, all twelve atomics at both
        widths, and fences of both kinds at every scope.
    * - Response backpressure
-     - ``i_sm_rsp_ready`` is dropped at random for at most 3 cycles in a row.
+     - ``i_sm_rsp_ready`` is dropped at random, for at most 3 cycles in a row
+       unless a test sets a longer run.
    * - Crossbar input
      - Takes one flit per cycle into an 8-entry queue, fails a flit sent
        without a credit, and moves the head to its slice at a random rate,
@@ -66,7 +71,7 @@ The table lists the models and what each one does.
        more than 256 cycles fails the test.
    * - Shared-memory driver
      - Random reads and writes over all eight ways with its own copy of the
-       carveout rows. A read is checked two cycles after ``i_smem_en``, only
+       carveout rows, and whole-row writes to rows that a test names. A read is checked two cycles after ``i_smem_en``, only
        on sectors written since the row last entered the carveout. Rows
        outside the carveout must read as zero.
    * - Sequencer
@@ -139,7 +144,9 @@ The table gives the expected value or event for every other response and flit.
    * - LOAD flit
      - Non-empty sector mask and a scope other than 3
    * - Store response
-     - ``ERR_NONE``, zero data, after every ACK of the store was accepted
+     - Zero data, after every ACK of the store was accepted; ``ERR_DATA`` when
+       the slice model set an error on any of its ACK flits, else
+       ``ERR_NONE``
    * - Atomic response
      - The old value computed by the slice model, after the ATOMIC response
        flit was accepted, or ``ERR_DATA`` when its sector is marked for an
@@ -278,6 +285,58 @@ every request is answered and every expected flit was sent.
      - 6,000 random requests with shared-memory traffic and five carveout changes
        through the quiesce handshake. At ``o_quiesced`` no request may be open
        and no flit in flight.
+   * - ``partial_load``
+     - A store that covers part of one or more sectors of a cached line, with
+       a load of the line directly behind it, from the same or another warp.
+       The load must return the stored bytes, and its other bytes must equal
+       the model's L2 line once every store is acknowledged.
+   * - ``partial_b2b``
+     - Two to six partial stores back to back to one sector of a cached line,
+       then a load of the sector right behind them and another after the
+       drain. Both must equal the model's line after the stores.
+   * - ``merge_install``
+     - As ``dr09`` and ``rv2_store_behind_install``, with masks that always
+       leave a sector partly written, so the merge write-back races the
+       install of the same line.
+   * - ``dr14``
+     - Lines A and B in ways 0 and 1 of an empty set (one bank row pair). A
+       partial store hit on A is followed by the install of B (fill released
+       from 3 cycles before to 6 cycles after the store), by a load of B, or
+       by stores to B and A, at every distance from 0 to 6 cycles. Loads of A
+       and B must return the stored bytes and the model's lines.
+   * - ``dr15``
+     - A load of a line directly, one, two and three slots behind an atomic to
+       it; and loads of all eight lines of a full set issued from 3 cycles
+       before to 8 cycles after the fill whose install evicts one of them.
+       Every value is checked by the model.
+   * - ``dr16``
+     - CoRR at GPU and SYS scope: a scoped load must return the model's line,
+       and the CTA-scope load after it the same line, with a cached copy and a
+       same-sector store, with an older MSHR closed by a store, and with two
+       MSHRs of the line completing out of order (the older fill held by
+       transaction).
+   * - ``dr19``
+     - Twelve bursts of eight warps answered from one fill, beside a stream of
+       CTA hits, with GPU acquires and GPU or SYS releases (each behind a
+       store) issued every 3 cycles around each burst. Every acquire within 4
+       cycles and every release within 10 cycles of its last acknowledgement,
+       with at least 40 of each measured.
+   * - ``hit_bw``
+     - Back-to-back CTA hits of 16 cached lines for 2,000 cycles: one request
+       accepted and one 128 B response returned in every cycle. Then the same
+       with SM backpressure: a 128 B response in every cycle in which
+       ``i_sm_rsp_ready`` is high.
+   * - ``ack_err``
+     - Stores to lines with an error set on the ACK of one sector, each
+       followed by a GPU or SYS release. Stores with an errored ACK must
+       answer ``ERR_DATA`` and the releases must still complete.
+   * - ``carve_seq``
+     - Carveout 0, then 2, 6 and 0 ways, each change through the quiesce
+       handshake. Before each change the eight lines of one set are loaded,
+       after it the carveout rows of that set are written through the
+       shared-memory port and the lines are loaded again, then 1,500 random
+       requests run. A load that hit a way that moved would return
+       shared-memory data and fail the model.
 
 The table lists the random tests. A name ending in ``_<n>`` runs the test of
 that name with a different seed. Each starts from a random carveout code.
@@ -305,6 +364,41 @@ that name with a different seed. Each starts from a random carveout code.
      - 10,000 requests from all 64 warps
    * - ``rand_malformed``
      - 6,000 requests of which 6% are malformed
+   * - ``rand_ackerr``
+     - 6,000 requests with an error on 5% of ACK flits
+   * - ``rand_full``
+     - 5,000 requests with slow credits, slice latency of 40 to 300 cycles and
+       SM backpressure in runs of up to 12 cycles, then 5,000 mostly hitting
+       requests with backpressure in runs of up to 20 cycles. The MSHRs, the
+       outbound queue and the hit response buffer must each be found full at
+       P0 in some cycle.
+
+Every test runs with the RTL assertions on. Those of ``pbl_l1_pipe`` check
+that an operation in P3 always has the MSHR, outbound entry and response entry
+it was admitted with (``a_no_replay``), that P1 to P4 move every cycle, and
+that a merge write meets an empty P3.
+
+The table lists the tests that cover the L1 cases of the design review.
+
+.. list-table:: Design review cases
+   :header-rows: 1
+
+   * - Case
+     - Tests
+   * - DR-09, store arriving across an install
+     - ``dr09`` (offsets -3 to 12), ``rv2_store_behind_install``,
+       ``merge_install``
+   * - DR-14, merge write against the next access of the way pair
+     - ``dr14``, ``partial_load``, ``partial_b2b``, ``merge_install``
+   * - DR-15, tag write retired two stages ahead
+     - ``dr15``
+   * - DR-16, CoRR after a scoped load
+     - ``dr16``, ``rv5_gpu_poll``
+   * - DR-18, no replay from P3
+     - ``a_no_replay`` in every test, ``rand_full``, ``rand_full_2``,
+       ``rand_bp``
+   * - DR-19, fence latency beside hits and answer bursts
+     - ``dr19``, ``dr02``, ``rv6_acquire16``
 
 4. Running
 ==========
@@ -321,8 +415,10 @@ testbench with the L1 sources with no error or warning.
 5. Results
 ==========
 
-The table gives the last recorded run of both builds with runner seeds 1, 2
-and 3 (78 runs per build).
+The table gives the last recorded run of the three builds with runner seeds 1,
+2 and 3. Each build was compiled with the Verilator flags of ``dv/run.py``, one
+build at a time, and every line of its test list was run with the same pass
+rule (``TEST PASSED <name>``, exit code 0, no assertion or error message).
 
 .. list-table:: Results
    :header-rows: 1
@@ -332,18 +428,20 @@ and 3 (78 runs per build).
      - Runs passed
      - Runs failed
    * - ``tb.f`` (D, 16 slices)
-     - 26
-     - 78
+     - 39
+     - 117
      - 0
    * - ``tb_i4.f`` (I, 4 slices)
-     - 26
-     - 78
+     - 39
+     - 117
+     - 0
+   * - ``tb_i16.f`` (I, 16 slices)
+     - 13
+     - 39
      - 0
 
-Runner seeds 4 to 7 also pass on both builds.
-
-The largest fence latencies measured in the seed 1 runs of both builds are
-given below. Each is counted as section 2.4 describes.
+The largest fence latencies measured in these runs are given below. Each is
+counted as section 2.4 describes.
 
 .. list-table:: Largest measured fence latency (cycles)
    :header-rows: 1
@@ -358,29 +456,54 @@ given below. Each is counted as section 2.4 describes.
      - 3
      - 4
    * - SYS acquire (I), after the last token answer
-     - 5
+     - 10 (4 slices), 4 (16 slices)
      - none
    * - GPU release, after the last acknowledgement
-     - 7
+     - 8
      - 10
    * - SYS release, after the last acknowledgement
-     - 6
+     - 7
      - 10
-   * - CTA acquire
-     - 6
-     - none
-   * - CTA release
-     - 6
-     - none
 
-In the seed 1 run of ``tb.f``, ``dr02`` completed 273 acquires beside 1,234
-hit-stream loads, ``dr06`` held exactly 32 line fetches while responses were
-frozen, and ``smem_hits`` accepted 1,999 requests in 2,000 cycles beside 1,082
-checked shared-memory reads.
+The table gives the measured figures of the seed 1 run of ``tb.f``.
 
-The checks were also run against deliberately wrong slice models (a corrupted
-data byte, stale data on GPU loads, a wrong atomic old value), and each was
-caught by ``rand_basic`` and ``rand_ext``.
+.. list-table:: Measured figures, ``tb.f`` seed 1
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ``hit_bw``, back-to-back hits
+     - 2,000 requests accepted and 2,000 lines of 128 B returned in 2,000
+       cycles
+   * - ``hit_bw``, with SM backpressure
+     - 1,381 lines returned in the 1,381 cycles with ``i_sm_rsp_ready`` high
+   * - ``dr19``
+     - 137 GPU acquires, all in 2 cycles; 156 GPU and SYS releases, all
+       within 4 cycles of the last acknowledgement
+   * - ``dr02``
+     - 289 acquires beside 1,180 hit-stream loads
+   * - ``dr06``
+     - Exactly 32 line fetches held while responses were frozen
+   * - ``smem_hits``
+     - 1,999 requests in 2,000 cycles beside 1,069 checked shared-memory
+       reads
+   * - ``rand_full``
+     - P0 found the MSHRs full in 18,390 cycles, the outbound queue in 3,358
+       and the hit response buffer in 5,975
+   * - ``rand_ackerr``
+     - 149 stores answered ``ERR_DATA``
+
+With the empty slot after a partial store removed from P0 (one deliberate RTL
+fault, ``tb.f``, seed 1), ``a_merge_slot_empty`` failed in ``dr14``,
+``partial_load``, ``partial_b2b``, ``merge_install`` and ``rand_basic``. Run
+again with assertions off (``+verilator+noassert``), ``dr14``,
+``partial_load`` and ``partial_b2b`` each failed on a load value that the
+model does not allow.
+
+Earlier versions of the checks were also run against deliberately wrong slice
+models (a corrupted data byte, stale data on GPU loads, a wrong atomic old
+value), and each was caught by ``rand_basic`` and ``rand_ext``. That was not
+repeated for this version.
 
 6. Limits
 =========
@@ -388,5 +511,8 @@ caught by ``rand_basic`` and ``rand_ext``.
 The testbench does not check that a CTA release waits for the warp's stores to
 pass P3, because P3 is not visible at the ports. CTA-scope message passing
 between warps is not part of the legal-value bound, so a CTA acquire does not
-raise it. Error flags are not injected on ACK flits, because the interface
-specification answers stores with ``ERR_NONE`` only.
+raise it. The latency limits are not checked while the SM holds
+``i_sm_rsp_ready`` low, as section 2.4 describes. ``rand_full`` reads three
+admission signals inside ``pbl_l1_pipe`` (MSHR, outbound queue and response
+buffer room) only to confirm that each resource ran full; every other check
+uses the ports.

@@ -1,4 +1,7 @@
 // Variant D, 16 SM x 16 slice, 256 sets per slice
+// build-memory: 6
+// run-memory: 1
+// timeout-scale: 4
 -f rtl/pbl_rtl.f
 dv/top/waivers.vlt
 dv/common/pbl_tb_pkg.sv
@@ -6,6 +9,8 @@ dv/common/pbl_ref_model.sv
 dv/common/pbl_sm_bfm.sv
 dv/common/pbl_mem_model.sv
 dv/common/pbl_apb_bfm.sv
+dv/common/pbl_host_axi_bfm.sv
+dv/common/pbl_ace_slave_model.sv
 dv/top/tb.sv
 +incdir+dv/top
 -GNUM_SM=16
