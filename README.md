@@ -109,14 +109,10 @@ Each line gives the issue and its reason. The design is not ready for release.
 - The variant D host port returns R bursts in AR order across IDs, so a slow
   read holds up later reads of other IDs, and it has no exclusive monitor
   (exclusive accesses get OKAY).
-- The variant I system-port bridge is not built: in `pbl_top_i` the ACE5-Lite
-  master never issues. ReadOnce, write-through of
-  host-coherent lines and AXI5 atomics are therefore missing, and host-coherent
-  lines are backed by the memory port. A SYS acquire in variant I makes every
-  slice drop its clean host-coherent lines and write back dirty ones, but the
-  slice answers without waiting for host-coherent reads that were in flight
-  when the token arrived (the protocol model's `NO_FILL_WAIT` counterexample),
-  so second-review case 3 is closed in the L1 only.
+- Variant I: the ACE5-Lite master and the slices' host-coherent path are built
+  and tested at the slice (`dv/l2i`) and alone (`dv/sysi`), not yet at the top
+  level. One slice that cannot take an R beat stalls the R channel for every
+  slice until its fill buffer drains. Their timing at 533 MHz has not been run.
 - The L2 maintenance engine is not built: each slice holds `o_maint_busy`
   low, so software maintenance commands and the clean steps of a commit end
   at once and write nothing back. Until it is, a commit that moves a bucket
@@ -146,8 +142,8 @@ Each line gives the issue and its reason. The design is not ready for release.
 - The coverage and formal targets are not built.
 - Requests waiting on one L2 MSHR replay one at a time, about 6 cycles each, so
   many loads to one missing line are slow.
-- Not tested: tag-RAM ECC errors, host-coherent behaviour, errors on store
-  acknowledgements at the L1, and variant I with 16 slices at the L1.
+- Not tested: tag-RAM ECC errors, errors on store acknowledgements at the L1,
+  and variant I with 16 slices at the L1.
 - CI time: `make ci` took 20 minutes on an 8-core machine, over the
   ten-minute aim, because each top-level 4 x 4 build takes about 11 minutes to
   compile. A 2-core machine will take considerably longer.
