@@ -12,26 +12,26 @@ module pbl_rc_env
     parameter int NUM_SLICE = 4,
     parameter bit HOST_PORT = 1'b1
 ) (
-    input  logic                                       i_clk,
-    input  logic                                       i_rst_n,
-    input  cfg_t                                       i_cfg,
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    input  cfg_t                                        i_cfg,
     // Crossbar
-    input  logic       [NUM_BUCKET-1:0]                i_hold_mask,
-    input  logic                                       i_drain_req,
-    input  logic       [   SLICE_W-1:0]                i_drain_slice,
-    output logic                                       o_drain_sent,
-    input  logic                                       i_release,
-    output logic                                       o_hold_empty,
+    input  logic       [NUM_BUCKET-1:0]                 i_hold_mask,
+    input  logic                                        i_drain_req,
+    input  logic       [   SLICE_W-1:0]                 i_drain_slice,
+    output logic                                        o_drain_sent,
+    input  logic                                        i_release,
+    output logic                                        o_hold_empty,
     // Slices
-    input  logic       [ NUM_SLICE-1:0]                i_maint_start,
-    input  maint_cmd_t                                 i_maint_cmd,
-    output logic       [ NUM_SLICE-1:0]                o_maint_busy,
-    input  logic       [   L2_WAYS-1:0]                i_frozen_ways,
+    input  logic       [ NUM_SLICE-1:0]                 i_maint_start,
+    input  maint_cmd_t                                  i_maint_cmd,
+    output logic       [ NUM_SLICE-1:0]                 o_maint_busy,
+    input  logic       [   L2_WAYS-1:0]                 i_frozen_ways,
     output logic       [ NUM_SLICE-1:0][NUM_BUCKET-1:0] o_bucket_busy,
-    output logic       [ NUM_SLICE-1:0]                o_drain_seen,
+    output logic       [ NUM_SLICE-1:0]                 o_drain_seen,
     // L1s
-    input  logic       [    NUM_SM-1:0]                i_quiesce_req,
-    output logic       [    NUM_SM-1:0]                o_quiesced
+    input  logic       [    NUM_SM-1:0]                 i_quiesce_req,
+    output logic       [    NUM_SM-1:0]                 o_quiesced
 );
 
   localparam int NUM_SRC = NUM_SM + (HOST_PORT ? 1 : 0);
@@ -67,37 +67,37 @@ module pbl_rc_env
     longint t_done;
   } wb_t;
 
-  flit_t      inq           [NUM_SRC]              [$];
-  flit_t      holdq         [NUM_SRC]              [$];
-  bit         releasing     [NUM_SRC];
-  longint     last_arrive   [NUM_SRC]              [NUM_SLICE];
-  flit_t      transit       [NUM_SLICE]            [$];
-  flit_t      partq         [NUM_SLICE]            [NUM_PART]   [$];
-  flit_t      active        [NUM_SLICE]            [$];
-  int         busy_cnt      [NUM_SLICE]            [NUM_BUCKET];
-  line_t      lines         [NUM_SLICE]            [longint];
-  wb_t        wbs           [NUM_SLICE]            [$];
-  int         rr_part       [NUM_SLICE];
-  bit         walking       [NUM_SLICE];
-  longint     walk_end      [NUM_SLICE];
-  maint_cmd_t walk_cmd      [NUM_SLICE];
-  longint     walk_lines    [NUM_SLICE]            [$];
-  bit         mbusy         [NUM_SLICE];
-  int         seen_cnt      [NUM_SLICE];
-  int         src_out   [NUM_SRC];
-  int         part_out      [NUM_PART];
-  bit         idle_req_r    [NUM_SM];
-  bit         idle_ack_r    [NUM_SM];
-  bit         quiesced_r    [NUM_SM];
-  bit         drain_active;
-  int         drain_dst;
-  int         tokens_left;
-  int         sent_delay;
-  longint     flit_seq;
-  cfg_t       cfg_prev;
-  logic [NUM_BUCKET-1:0] hold_prev;
-  logic [NUM_SM-1:0] quiesce_prev;
-  longint     sm_apply_cycle [NUM_SM];
+  flit_t                       inq           [  NUM_SRC] [         $];
+  flit_t                       holdq         [  NUM_SRC] [         $];
+  bit                          releasing     [  NUM_SRC];
+  longint                      last_arrive   [  NUM_SRC] [ NUM_SLICE];
+  flit_t                       transit       [NUM_SLICE] [         $];
+  flit_t                       partq         [NUM_SLICE] [  NUM_PART] [$];
+  flit_t                       active        [NUM_SLICE] [         $];
+  int                          busy_cnt      [NUM_SLICE] [NUM_BUCKET];
+  line_t                       lines         [NUM_SLICE] [longint];
+  wb_t                         wbs           [NUM_SLICE] [         $];
+  int                          rr_part       [NUM_SLICE];
+  bit                          walking       [NUM_SLICE];
+  longint                      walk_end      [NUM_SLICE];
+  maint_cmd_t                  walk_cmd      [NUM_SLICE];
+  longint                      walk_lines    [NUM_SLICE] [         $];
+  bit                          mbusy         [NUM_SLICE];
+  int                          seen_cnt      [NUM_SLICE];
+  int                          src_out       [  NUM_SRC];
+  int                          part_out      [ NUM_PART];
+  bit                          idle_req_r    [   NUM_SM];
+  bit                          idle_ack_r    [   NUM_SM];
+  bit                          quiesced_r    [   NUM_SM];
+  bit                          drain_active;
+  int                          drain_dst;
+  int                          tokens_left;
+  int                          sent_delay;
+  longint                      flit_seq;
+  cfg_t                        cfg_prev;
+  logic       [NUM_BUCKET-1:0] hold_prev;
+  logic       [    NUM_SM-1:0] quiesce_prev;
+  longint                      sm_apply_cycle[   NUM_SM];
 
   // Lines of the pool, spread over every bucket
   function automatic longint pool_line(int idx);
@@ -135,8 +135,8 @@ module pbl_rc_env
     for (int src = 0; src < NUM_SRC; src++) begin
       inq[src].delete();
       holdq[src].delete();
-      releasing[src]   = 1'b0;
-      src_out[src] = 0;
+      releasing[src] = 1'b0;
+      src_out[src]   = 0;
       for (int slice = 0; slice < NUM_SLICE; slice++) last_arrive[src][slice] = 0;
     end
     for (int slice = 0; slice < NUM_SLICE; slice++) begin
@@ -146,9 +146,9 @@ module pbl_rc_env
       lines[slice].delete();
       for (int part = 0; part < NUM_PART; part++) partq[slice][part].delete();
       for (int bucket = 0; bucket < NUM_BUCKET; bucket++) busy_cnt[slice][bucket] = 0;
-      rr_part[slice]  = 0;
-      walking[slice]  = 1'b0;
-      mbusy[slice]    = 1'b0;
+      rr_part[slice] = 0;
+      walking[slice] = 1'b0;
+      mbusy[slice]   = 1'b0;
       walk_lines[slice].delete();
       seen_cnt[slice] = 0;
     end
@@ -172,8 +172,8 @@ module pbl_rc_env
   // ===========================================================================
   // Cycle update
   // ===========================================================================
-  logic                                 drain_sent_nxt;
-  logic [NUM_SLICE-1:0]                 seen_nxt;
+  logic                 drain_sent_nxt;
+  logic [NUM_SLICE-1:0] seen_nxt;
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -241,7 +241,8 @@ module pbl_rc_env
         walk_end[slice] = cycle + longint'(rand_range(walk_min, walk_max));
         walk_lines[slice].delete();
         foreach (lines[slice][line]) begin
-          if (cmd_selects(walk_cmd[slice], line, lines[slice][line])) walk_lines[slice].push_back(line);
+          if (cmd_selects(walk_cmd[slice], line, lines[slice][line]))
+            walk_lines[slice].push_back(line);
         end
       end else if (walking[slice] && cycle >= walk_end[slice]) begin
         longint selected[$];
@@ -281,8 +282,8 @@ module pbl_rc_env
     when = cycle + longint'(rand_range(xbar_lat_min, xbar_lat_max));
     if (when <= last_arrive[flit.src][slice]) when = last_arrive[flit.src][slice] + 1;
     last_arrive[flit.src][slice] = when;
-    flit.dst      = slice;
-    flit.t_arrive = when;
+    flit.dst                     = slice;
+    flit.t_arrive                = when;
     transit[slice].push_back(flit);
   endtask
 
@@ -296,8 +297,8 @@ module pbl_rc_env
       tokens_left  = NUM_SRC;
       for (int src = 0; src < NUM_SRC; src++) begin
         flit_t token;
-        token = '{default: 0};
-        token.id      = flit_seq;
+        token    = '{default: 0};
+        token.id = flit_seq;
         flit_seq++;
         token.src     = src;
         token.part    = (src < NUM_SM) ? int'(i_cfg.sm_part[src]) : int'(i_cfg.host_part);
@@ -369,22 +370,26 @@ module pbl_rc_env
           break;
         end
         if (int'(i_cfg.bucket_slice[head.bucket]) != slice) begin
-          tb_error($sformatf("slice %0d performs a request of bucket %0d after the table moved it",
-                             slice, head.bucket));
+          tb_error($sformatf(
+                   "slice %0d performs a request of bucket %0d after the table moved it",
+                   slice,
+                   head.bucket
+                   ));
         end
         if (lines[slice].exists(head.line)) begin
           if (head.store) lines[slice][head.line].dirty = 1'b1;
           head.t_done = cycle + longint'(rand_range(1, hit_lat_max));
         end else begin
-          logic [L2_WAYS-1:0] allowed;
-          int                 choice;
-          int                 way;
-          line_t              entry;
+          logic  [L2_WAYS-1:0] allowed;
+          int                  choice;
+          int                  way;
+          line_t               entry;
           allowed = i_cfg.way_mask[head.part] & ~i_frozen_ways;
           if (allowed == '0) continue;
           if (line_dirty_elsewhere(slice, head.line)) begin
-            tb_error($sformatf("slice %0d reads line %0h while another slice holds it dirty",
-                               slice, head.line));
+            tb_error($sformatf(
+                     "slice %0d reads line %0h while another slice holds it dirty", slice, head.line
+                     ));
           end
           choice = rand_range(0, $countones(allowed) - 1);
           way = 0;
@@ -394,12 +399,12 @@ module pbl_rc_env
               choice--;
             end
           end
-          entry.bucket = head.bucket;
-          entry.way    = way;
-          entry.dirty  = head.store;
-          entry.hc     = head.hc;
+          entry.bucket            = head.bucket;
+          entry.way               = way;
+          entry.dirty             = head.store;
+          entry.hc                = head.hc;
           lines[slice][head.line] = entry;
-          head.t_done = cycle + longint'(rand_range(miss_lat_min, miss_lat_max));
+          head.t_done             = cycle + longint'(rand_range(miss_lat_min, miss_lat_max));
         end
         void'(partq[slice][part].pop_front());
         active[slice].push_back(head);
@@ -433,8 +438,8 @@ module pbl_rc_env
   // ===========================================================================
   task automatic issue(int src, int part);
     flit_t flit;
-    flit         = '{default: 0};
-    flit.id      = flit_seq;
+    flit    = '{default: 0};
+    flit.id = flit_seq;
     flit_seq++;
     flit.src     = src;
     flit.part    = part;
@@ -451,17 +456,18 @@ module pbl_rc_env
   task automatic l1s();
     for (int sm = 0; sm < NUM_SM; sm++) begin
       // The L1 registers the request, the SM answers a cycle later
-      quiesced_r[sm] = i_quiesce_req[sm] && idle_req_r[sm] && idle_ack_r[sm] &&
-          (src_out[sm] == 0);
+      quiesced_r[sm] = i_quiesce_req[sm] && idle_req_r[sm] && idle_ack_r[sm] && (src_out[sm] == 0);
       idle_ack_r[sm] = idle_req_r[sm];
       idle_req_r[sm] = i_quiesce_req[sm];
-      if (!idle_req_r[sm] && !idle_ack_r[sm] && src_out[sm] < sm_outstanding_max &&
-          $urandom_range(99) < traffic_pct) begin
+      if (!idle_req_r[sm] && !idle_ack_r[sm] && src_out[sm] < sm_outstanding_max && $urandom_range(
+              99
+          ) < traffic_pct) begin
         issue(sm, int'(i_cfg.sm_part[sm]));
       end
     end
-    if (HOST_PORT && host_traffic && src_out[NUM_SM] < sm_outstanding_max &&
-        $urandom_range(99) < traffic_pct) begin
+    if (HOST_PORT && host_traffic && src_out[NUM_SM] < sm_outstanding_max && $urandom_range(
+            99
+        ) < traffic_pct) begin
       issue(NUM_SM, int'(i_cfg.host_part));
     end
   endtask
@@ -481,8 +487,12 @@ module pbl_rc_env
         if (mbusy[slice]) tb_error($sformatf("masks installed while slice %0d is busy", slice));
         foreach (lines[slice][line]) begin
           if (moved[lines[slice][line].way]) begin
-            tb_error($sformatf("masks installed with line %0h still in moving way %0d of slice %0d",
-                               line, lines[slice][line].way, slice));
+            tb_error($sformatf(
+                     "masks installed with line %0h still in moving way %0d of slice %0d",
+                     line,
+                     lines[slice][line].way,
+                     slice
+                     ));
             break;
           end
         end
@@ -499,26 +509,26 @@ module pbl_rc_env
         tb_error($sformatf("bucket %0d flipped with requests in old slice %0d", bucket, old_slice));
       foreach (wbs[old_slice][k]) begin
         if (wbs[old_slice][k].bucket == bucket)
-          tb_error($sformatf("bucket %0d flipped with a write-back pending in slice %0d", bucket,
-                             old_slice));
+          tb_error($sformatf(
+                   "bucket %0d flipped with a write-back pending in slice %0d", bucket, old_slice));
       end
       foreach (lines[old_slice][line]) begin
         if (lines[old_slice][line].bucket == bucket) begin
-          tb_error($sformatf("bucket %0d flipped with line %0h still in slice %0d", bucket, line,
-                             old_slice));
+          tb_error($sformatf(
+                   "bucket %0d flipped with line %0h still in slice %0d", bucket, line, old_slice));
           break;
         end
       end
       foreach (transit[old_slice][k]) begin
         if (!transit[old_slice][k].token && transit[old_slice][k].bucket == bucket)
-          tb_error($sformatf("bucket %0d flipped with a request on its way to slice %0d", bucket,
-                             old_slice));
+          tb_error($sformatf(
+                   "bucket %0d flipped with a request on its way to slice %0d", bucket, old_slice));
       end
       for (int part = 0; part < NUM_PART; part++) begin
         foreach (partq[old_slice][part][k]) begin
           if (!partq[old_slice][part][k].token && partq[old_slice][part][k].bucket == bucket)
-            tb_error($sformatf("bucket %0d flipped with a request queued in slice %0d", bucket,
-                               old_slice));
+            tb_error($sformatf(
+                     "bucket %0d flipped with a request queued in slice %0d", bucket, old_slice));
         end
       end
     end
@@ -532,8 +542,9 @@ module pbl_rc_env
         sm_apply_cycle[sm] = cycle;
       end
       if (sm_apply_cycle[sm] >= 0 && cycle - sm_apply_cycle[sm] <= 1 && !i_quiesce_req[sm])
-        tb_error($sformatf("SM %0d released %0d cycles after its new settings", sm,
-                           cycle - sm_apply_cycle[sm]));
+        tb_error($sformatf(
+                 "SM %0d released %0d cycles after its new settings", sm, cycle - sm_apply_cycle[sm]
+                 ));
     end
   endtask
 
@@ -551,8 +562,9 @@ module pbl_rc_env
       for (int part = 0; part < NUM_PART; part++) begin
         if (partq[slice][part].size() != 0 &&
             cycle - partq[slice][part][0].t_issue > hang_limit) begin
-          tb_error($sformatf("request waits over %0d cycles in slice %0d partition %0d", hang_limit,
-                             slice, part));
+          tb_error(
+              $sformatf(
+              "request waits over %0d cycles in slice %0d partition %0d", hang_limit, slice, part));
           partq[slice][part][0].t_issue = cycle;
         end
       end
@@ -603,15 +615,15 @@ module pbl_rc_env
   // Fill every slice with dirty lines, each in a way of its partition
   task automatic preload_dirty(int part, int count);
     for (int k = 0; k < count; k++) begin
-      longint line;
-      int     bucket;
-      int     slice;
-      int     way;
-      line_t  entry;
-      logic [L2_WAYS-1:0] allowed;
-      line   = pool_line(line_pool + k);
+      longint               line;
+      int                   bucket;
+      int                   slice;
+      int                   way;
+      line_t                entry;
+      logic   [L2_WAYS-1:0] allowed;
+      line = pool_line(line_pool + k);
       bucket = int'(bucket_of(LINE_ADDR_W'(line)));
-      slice  = int'(i_cfg.bucket_slice[bucket]);
+      slice = int'(i_cfg.bucket_slice[bucket]);
       allowed = i_cfg.way_mask[part];
       way = 0;
       for (int w = k % L2_WAYS; w < k % L2_WAYS + L2_WAYS; w++) begin
@@ -620,10 +632,10 @@ module pbl_rc_env
           break;
         end
       end
-      entry.bucket = bucket;
-      entry.way    = way;
-      entry.dirty  = 1'b1;
-      entry.hc     = (k % 3 == 0);
+      entry.bucket       = bucket;
+      entry.way          = way;
+      entry.dirty        = 1'b1;
+      entry.hc           = (k % 3 == 0);
       lines[slice][line] = entry;
     end
   endtask

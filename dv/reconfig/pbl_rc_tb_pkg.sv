@@ -31,35 +31,35 @@ package pbl_rc_tb_pkg;
   // ---------------------------------------------------------------------------
   // What the running commit is expected to move
   // ---------------------------------------------------------------------------
-  bit                                 commit_open;
-  cfg_t                               exp_cfg;
-  logic [L2_WAYS-1:0]                 exp_move_ways;
-  logic [NUM_BUCKET-1:0]              exp_move_buckets;
-  logic [MAX_SLICE-1:0]               exp_old_slices;
-  logic [MAX_SM-1:0]                  exp_sm_move;
-  logic [MAX_SM-1:0]                  exp_sm_change;
-  bit                                 exp_quota_change;
+  bit commit_open;
+  cfg_t exp_cfg;
+  logic [L2_WAYS-1:0] exp_move_ways;
+  logic [NUM_BUCKET-1:0] exp_move_buckets;
+  logic [MAX_SLICE-1:0] exp_old_slices;
+  logic [MAX_SM-1:0] exp_sm_move;
+  logic [MAX_SM-1:0] exp_sm_change;
+  bit exp_quota_change;
 
   // ---------------------------------------------------------------------------
   // Event log of one commit, in the order the steps must run
   // ---------------------------------------------------------------------------
   typedef enum int {
-    EV_NONE        = 0,
-    EV_QUIESCE     = 1,
-    EV_FREEZE      = 2,
-    EV_WAYS_MAINT  = 3,
-    EV_INSTALL     = 4,
-    EV_HOLD        = 5,
-    EV_DRAIN       = 6,
-    EV_BKT_MAINT   = 7,
-    EV_FLIP        = 8,
-    EV_SM_APPLY    = 9,
-    EV_UNQUIESCE   = 10,
-    EV_DONE        = 11
+    EV_NONE       = 0,
+    EV_QUIESCE    = 1,
+    EV_FREEZE     = 2,
+    EV_WAYS_MAINT = 3,
+    EV_INSTALL    = 4,
+    EV_HOLD       = 5,
+    EV_DRAIN      = 6,
+    EV_BKT_MAINT  = 7,
+    EV_FLIP       = 8,
+    EV_SM_APPLY   = 9,
+    EV_UNQUIESCE  = 10,
+    EV_DONE       = 11
   } event_e;
 
   event_e last_event = EV_NONE;
-  bit     seen_event[12];
+  bit seen_event[12];
   longint event_cycle[12];
 
   // Completions of untouched work while a commit ran
@@ -130,32 +130,32 @@ package pbl_rc_tb_pkg;
     logic [3:0]  strb;
   } apb_req_t;
 
-  apb_req_t    apb_q[$];
-  int          apb_issued = 0;
-  int          apb_done = 0;
+  apb_req_t apb_q[$];
+  int apb_issued = 0;
+  int apb_done = 0;
   logic [31:0] apb_rdata;
-  bit          apb_err;
+  bit apb_err;
 
   // ---------------------------------------------------------------------------
   // Reference configuration
   // ---------------------------------------------------------------------------
   // Packed, so copies into the many inlined calls stay small
   typedef struct packed {
-    logic [3:0]                   host_part;
-    logic [MAX_SM-1:0][3:0]       sm_part;
-    logic [MAX_SM-1:0][3:0]       carve;
-    logic [NUM_PART-1:0][15:0]    way_mask;
-    logic [NUM_PART-1:0][6:0]     quota;
-    logic [NUM_BUCKET-1:0][3:0]   slice_of;
+    logic [3:0]                 host_part;
+    logic [MAX_SM-1:0][3:0]     sm_part;
+    logic [MAX_SM-1:0][3:0]     carve;
+    logic [NUM_PART-1:0][15:0]  way_mask;
+    logic [NUM_PART-1:0][6:0]   quota;
+    logic [NUM_BUCKET-1:0][3:0] slice_of;
   } conf_t;
 
-  conf_t                ref_live;
-  conf_t                ref_shadow;
-  logic [11:0]          cfg_addrs[$];
+  conf_t ref_live;
+  conf_t ref_shadow;
+  logic [11:0] cfg_addrs[$];
   logic [MAX_SLICE-1:0] drains_seen;
-  maint_cmd_t           exp_maint;
-  bit                   maint_open;
-  int                   maint_starts;
+  maint_cmd_t exp_maint;
+  bit maint_open;
+  int maint_starts;
 
   // Class methods are not inlined at each call, which keeps the testbench
   // build small
@@ -173,7 +173,7 @@ package pbl_rc_tb_pkg;
     endfunction
 
     static task apb(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
-                       input logic [3:0] strb, output logic [31:0] rdata, output bit err);
+                    input logic [3:0] strb, output logic [31:0] rdata, output bit err);
       apb_req_t req;
       int       ticket;
       req.write = write;
@@ -189,7 +189,7 @@ package pbl_rc_tb_pkg;
     endtask
 
     static task wr(input logic [11:0] addr, input logic [31:0] data, input bit expect_err = 0,
-                      input logic [3:0] strb = 4'hF);
+                   input logic [3:0] strb = 4'hF);
       logic [31:0] unused;
       bit          err;
       apb(1, addr, data, strb, unused, err);
@@ -205,7 +205,7 @@ package pbl_rc_tb_pkg;
     endtask
 
     static task expect_rd(input logic [11:0] addr, input logic [31:0] value,
-                             input logic [31:0] mask = '1);
+                          input logic [31:0] mask = '1);
       logic [31:0] data;
       rd(addr, data);
       if ((data & mask) != (value & mask))
@@ -234,7 +234,8 @@ package pbl_rc_tb_pkg;
         conf.way_mask[part] = (part == 0) ? 'hFFFF : 0;
         conf.quota[part]    = (part == 0) ? 96 : 0;
       end
-      for (int bucket = 0; bucket < NUM_BUCKET; bucket++) conf.slice_of[bucket] = bucket % num_slice;
+      for (int bucket = 0; bucket < NUM_BUCKET; bucket++)
+      conf.slice_of[bucket] = bucket % num_slice;
       return conf;
     endfunction
 
@@ -245,11 +246,15 @@ package pbl_rc_tb_pkg;
       for (int sm = 0; sm < num_sm; sm++) owns[conf.sm_part[sm]] = 1;
       if (host_port) owns[conf.host_part] = 1;
       for (int a = 0; a < NUM_PART; a++)
-      for (int b = a + 1; b < NUM_PART; b++) if ((conf.way_mask[a] & conf.way_mask[b]) != 0) return E_WAY_OVERLAP;
-      for (int part = 0; part < NUM_PART; part++) if (owns[part] && conf.way_mask[part] == 0) return E_EMPTY_MASK;
+      for (int b = a + 1; b < NUM_PART; b++)
+      if ((conf.way_mask[a] & conf.way_mask[b]) != 0) return E_WAY_OVERLAP;
+      for (int part = 0; part < NUM_PART; part++)
+      if (owns[part] && conf.way_mask[part] == 0) return E_EMPTY_MASK;
       for (int part = 0; part < NUM_PART; part++) if (conf.quota[part] > 96) return E_QUOTA_RANGE;
-      for (int part = 0; part < NUM_PART; part++) if (owns[part] && conf.quota[part] == 0) return E_QUOTA_ZERO;
-      for (int bucket = 0; bucket < NUM_BUCKET; bucket++) if (conf.slice_of[bucket] >= num_slice) return E_BUCKET_SLICE;
+      for (int part = 0; part < NUM_PART; part++)
+      if (owns[part] && conf.quota[part] == 0) return E_QUOTA_ZERO;
+      for (int bucket = 0; bucket < NUM_BUCKET; bucket++)
+      if (conf.slice_of[bucket] >= num_slice) return E_BUCKET_SLICE;
       for (int sm = 0; sm < num_sm; sm++) if (conf.carve[sm] > 3) return E_CARVEOUT_CODE;
       return E_OK;
     endfunction
@@ -303,7 +308,7 @@ package pbl_rc_tb_pkg;
         value.quota[part]    = QUOTA_W'(conf.quota[part]);
       end
       for (int bucket = 0; bucket < NUM_BUCKET; bucket++)
-        value.bucket_slice[bucket] = SLICE_W'(conf.slice_of[bucket]);
+      value.bucket_slice[bucket] = SLICE_W'(conf.slice_of[bucket]);
       return value;
     endfunction
 
@@ -357,13 +362,13 @@ package pbl_rc_tb_pkg;
 
     // Write the shadow set, commit, check the outcome and wait for the end
     static task commit(conf_t conf, input longint limit = 200000, input bit poll_steps = 0);
-      int          code;
-      int          busy;
-      int          step;
-      int          err;
-      int          last_step;
-      logic [31:0] data;
-      longint      start;
+      int            code;
+      int            busy;
+      int            step;
+      int            err;
+      int            last_step;
+      logic   [31:0] data;
+      longint        start;
       write_shadow(conf);
       code = ref_code(conf);
       clear_irq();
@@ -376,8 +381,8 @@ package pbl_rc_tb_pkg;
       read_status(busy, step, err);
       if (code != E_OK) begin
         if (busy != 0 || err != code)
-          tb_error($sformatf("illegal set: STATUS busy %0d error %0d, expected error %0d", busy, err,
-                             code));
+          tb_error($sformatf(
+                   "illegal set: STATUS busy %0d error %0d, expected error %0d", busy, err, code));
         expect_rd(REG_IRQ_STATUS, 32'(1 << IRQ_REJECT), 32'h70);
         check_regs(ref_live, LIVE);
         return;
@@ -447,12 +452,13 @@ package pbl_rc_tb_pkg;
       exp_maint.part    = PART_W'(part);
       exp_maint.line_lo = LINE_ADDR_W'(lo);
       exp_maint.line_hi = LINE_ADDR_W'(hi);
-      maint_open = (expect_code == E_OK);
-      maint_starts = 0;
+      maint_open        = (expect_code == E_OK);
+      maint_starts      = 0;
       wr(REG_MAINT_CMD, 32'(sel) | 32'(act << 4) | 32'(part << 8));
       start = cycle;
       read_status(busy, step, err);
-      if (err != expect_code) tb_error($sformatf("MAINT_CMD error %0d, expected %0d", err, expect_code));
+      if (err != expect_code)
+        tb_error($sformatf("MAINT_CMD error %0d, expected %0d", err, expect_code));
       if (expect_code != E_OK) begin
         if (busy != 0) tb_error("refused maintenance command shows busy");
         expect_rd(REG_IRQ_STATUS, 32'(1 << IRQ_REJECT), 32'h70);
@@ -465,7 +471,8 @@ package pbl_rc_tb_pkg;
       end
       if (busy != 0) tb_error("maintenance command did not end");
       expect_rd(REG_IRQ_STATUS, 32'(1 << IRQ_MAINT_DONE), 32'h70);
-      if (maint_starts != 1) tb_error($sformatf("%0d maintenance starts, expected 1", maint_starts));
+      if (maint_starts != 1)
+        tb_error($sformatf("%0d maintenance starts, expected 1", maint_starts));
       maint_open = 0;
       maint_cmds_done++;
     endtask

@@ -3,11 +3,11 @@
 // Sequencer and register tests, included in the testbench top
 // =============================================================================
 
-string  test_name = "regs_reset";
-string  test_name_base;
-int     seed = 1;
-int     rseed = 0;
-int     iters = 20;
+string test_name = "regs_reset";
+string test_name_base;
+int seed = 1;
+int rseed = 0;
+int iters = 20;
 longint max_cycles = 3_000_000;
 
 // =============================================================================
@@ -51,7 +51,8 @@ function automatic conf_t conf_random(conf_t base);
   used = 1 + int'($urandom_range(3));
   cut[0] = 0;
   cut[used] = 16;
-  for (int k = 1; k < used; k++) cut[k] = cut[k-1] + 1 + int'($urandom_range(16 - cut[k-1] - (used - k) - 1));
+  for (int k = 1; k < used; k++)
+  cut[k] = cut[k-1] + 1 + int'($urandom_range(16 - cut[k-1] - (used - k) - 1));
   for (int part = 0; part < NUM_PART; part++) begin
     conf.way_mask[part] = 0;
     conf.quota[part]    = int'($urandom_range(96));
@@ -67,7 +68,8 @@ function automatic conf_t conf_random(conf_t base);
       conf.quota[part] = 1 + int'($urandom_range(95));
     end
     for (int sm = 0; sm < NUM_SM; sm++) begin
-      if ($urandom_range(2) == 0) conf.sm_part[sm] = (int'($urandom_range(used - 1)) + rot) % NUM_PART;
+      if ($urandom_range(2) == 0)
+        conf.sm_part[sm] = (int'($urandom_range(used - 1)) + rot) % NUM_PART;
       else if (conf.way_mask[conf.sm_part[sm]] == 0) conf.sm_part[sm] = rot;
       if ($urandom_range(3) == 0) conf.carve[sm] = int'($urandom_range(3));
     end
@@ -96,7 +98,7 @@ function automatic conf_t conf_break(conf_t conf, output int code);
       code = E_EMPTY_MASK;
     end
     2: begin
-      conf.quota[int'($urandom_range(NUM_PART - 1))] = 97 + int'($urandom_range(30));
+      conf.quota[int'($urandom_range(NUM_PART-1))] = 97 + int'($urandom_range(30));
       code = E_QUOTA_RANGE;
     end
     3: begin
@@ -105,7 +107,8 @@ function automatic conf_t conf_break(conf_t conf, output int code);
     end
     4: begin
       if (NUM_SLICE < 16) begin
-        conf.slice_of[int'($urandom_range(NUM_BUCKET - 1))] = NUM_SLICE + int'($urandom_range(15 - NUM_SLICE));
+        conf.slice_of[int'($urandom_range(NUM_BUCKET-1))] = NUM_SLICE +
+            int'($urandom_range(15 - NUM_SLICE));
         code = E_BUCKET_SLICE;
       end else begin
         conf.carve[0] = 4 + int'($urandom_range(11));
@@ -113,7 +116,7 @@ function automatic conf_t conf_break(conf_t conf, output int code);
       end
     end
     default: begin
-      conf.carve[int'($urandom_range(NUM_SM - 1))] = 4 + int'($urandom_range(11));
+      conf.carve[int'($urandom_range(NUM_SM-1))] = 4 + int'($urandom_range(11));
       code = E_CARVEOUT_CODE;
     end
   endcase
@@ -141,9 +144,9 @@ endtask
 // Register map and reset values
 // =============================================================================
 task automatic test_regs_reset();
-  logic [11:0] holes[$];
-  logic [31:0] data;
-  conf_t       conf;
+  logic  [11:0] holes[$];
+  logic  [31:0] data;
+  conf_t        conf;
 
   rc::expect_rd(REG_ID, 32'h5042_4C32);
   rc::expect_rd(REG_BUILD, {VAR == VARIANT_I, 3'd0, 12'(SLICE_SETS), 8'(NUM_SLICE), 8'(NUM_SM)});
@@ -159,9 +162,30 @@ task automatic test_regs_reset();
   for (int part = 0; part < NUM_PART; part++) rc::expect_rd(REG_HIT_COUNT + 12'(8 * part), 32'h0);
 
   // Holes and read-only registers
-  holes = '{12'h018, 12'h01C, 12'h024, 12'h038, 12'h03C, 12'h0A0, 12'h0BC, 12'h0D4, 12'h0FC,
-            12'h11C, 12'h240, 12'h3FC, 12'h400, 12'h40C, 12'h41C, 12'h424, 12'h438, 12'h4A0,
-            12'h4C0, 12'h4D0, 12'h800, 12'hFFC};
+  holes = '{
+      12'h018,
+      12'h01C,
+      12'h024,
+      12'h038,
+      12'h03C,
+      12'h0A0,
+      12'h0BC,
+      12'h0D4,
+      12'h0FC,
+      12'h11C,
+      12'h240,
+      12'h3FC,
+      12'h400,
+      12'h40C,
+      12'h41C,
+      12'h424,
+      12'h438,
+      12'h4A0,
+      12'h4C0,
+      12'h4D0,
+      12'h800,
+      12'hFFC
+  };
   foreach (holes[k]) begin
     rc::rd(holes[k], data, 1);
     if (data != 0) tb_error($sformatf("hole 0x%03x reads %08x", holes[k], data));
@@ -342,11 +366,11 @@ endtask
 // Requests while busy
 // =============================================================================
 task automatic test_busy();
-  conf_t       conf;
-  logic [31:0] data;
-  int          busy;
-  int          step;
-  int          err;
+  conf_t        conf;
+  logic  [31:0] data;
+  int           busy;
+  int           step;
+  int           err;
 
   walk_min = 1500;
   walk_max = 2500;
@@ -381,17 +405,19 @@ task automatic test_busy();
   rc::wr(REG_MAINT_LO_HI, 32'h0);
   rc::wr(REG_MAINT_HI_LO, 32'h0);
   rc::wr(REG_MAINT_HI_HI, 32'h0);
-  maint_open = 1;
+  maint_open   = 1;
   maint_starts = 0;
   rc::wr(REG_MAINT_CMD, 32'h100);
   rc::read_status(busy, step, err);
   if (!busy || step != 7 || err != E_OK) tb_error("maintenance command not running");
   rc::wr(REG_COMMIT, 32'h1);
   rc::read_status(busy, step, err);
-  if (!busy || err != E_COMMIT_BUSY) tb_error($sformatf("commit during maintenance: error %0d", err));
+  if (!busy || err != E_COMMIT_BUSY)
+    tb_error($sformatf("commit during maintenance: error %0d", err));
   rc::wr(REG_MAINT_CMD, 32'h102);
   rc::read_status(busy, step, err);
-  if (!busy || err != E_MAINT_BUSY) tb_error($sformatf("maintenance during maintenance: error %0d", err));
+  if (!busy || err != E_MAINT_BUSY)
+    tb_error($sformatf("maintenance during maintenance: error %0d", err));
   // Shadow registers stay writable while only maintenance runs
   rc::wr(REG_QUOTA + 28, 32'd5);
   rc::expect_rd(REG_QUOTA + 28, 32'd5);
@@ -447,8 +473,8 @@ task automatic test_ways();
   for (int sm = 0; sm < NUM_SM; sm += 2) conf.sm_part[sm] = 1;
   start = cycle;
   rc::commit(conf, 200000, 1);
-  $display("shrink: %0d cycles, %0d untouched requests done during the way clean",
-           cycle - start, flow_done_during_ways);
+  $display("shrink: %0d cycles, %0d untouched requests done during the way clean", cycle - start,
+           flow_done_during_ways);
   if (flow_done_during_ways == 0) tb_error("no untouched request completed during the way clean");
 
   // Give partition 1 all ways back to partition 0 with no SM in it
@@ -469,7 +495,7 @@ endtask
 task automatic test_buckets();
   conf_t conf;
   conf_t back;
-  traffic_pct = 60;
+  traffic_pct  = 60;
   host_traffic = HOST_PORT;
   miss_lat_max = 200;
   for (int round = 0; round < 4; round++) begin
@@ -521,7 +547,7 @@ endtask
 // =============================================================================
 task automatic test_mixed();
   conf_t conf;
-  traffic_pct = 50;
+  traffic_pct  = 50;
   host_traffic = HOST_PORT;
   u_env.preload_dirty(0, 300);
   conf = conf_move_buckets(conf_split(ref_live), 10);
@@ -583,7 +609,8 @@ task automatic reset_now();
   if (hold_mask != '0 || frozen_ways != '0 || quiesce_req != '0 || maint_start != '0 ||
       drain_req || hold_release || pready)
     tb_error("sequencer outputs not idle in reset");
-  if (cfg != rc::cfg_of(rc::conf_default())) tb_error("live configuration not at its reset value in reset");
+  if (cfg != rc::cfg_of(rc::conf_default()))
+    tb_error("live configuration not at its reset value in reset");
   commit_open = 0;
   maint_open  = 0;
   ref_live    = rc::conf_default();
@@ -600,8 +627,8 @@ task automatic reset_now();
   penable <= 1'b1;
   @(negedge clk);
   if (!pready || pslverr || prdata != 32'h1)
-    tb_error($sformatf("first access after reset: ready %0d error %0d data %08x", pready, pslverr,
-                       prdata));
+    tb_error($sformatf(
+             "first access after reset: ready %0d error %0d data %08x", pready, pslverr, prdata));
   @(posedge clk);
   psel    <= 1'b0;
   penable <= 1'b0;
@@ -615,7 +642,7 @@ task automatic test_reset_mid();
   miss_lat_max = 300;
   for (int target = 1; target <= 7; target++) begin
     int gap;
-    traffic_pct = 60;
+    traffic_pct  = 60;
     host_traffic = HOST_PORT;
     rc::wait_cycles(300);
     if (target == 7) begin
@@ -676,7 +703,8 @@ task automatic test_random();
     host_idle_if_moving(conf, host_on);
     rc::commit(conf, 400000, k % 3 == 0);
     host_traffic = host_on;
-    if ($urandom_range(4) == 0) rc::maint(int'($urandom_range(2)), int'($urandom_range(1)), 0, 0, 64'hFFFF_FFFF);
+    if ($urandom_range(4) == 0)
+      rc::maint(int'($urandom_range(2)), int'($urandom_range(1)), 0, 0, 64'hFFFF_FFFF);
   end
   $display("random: %0d commits done", commits_done);
   drain_traffic();

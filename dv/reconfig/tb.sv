@@ -21,47 +21,47 @@ module tb;
   // ===========================================================================
   // Clock, reset, DUT
   // ===========================================================================
-  logic                                        clk;
-  logic                                        rst_n;
+  logic                                          clk;
+  logic                                          rst_n;
 
-  logic                                        psel;
-  logic                                        penable;
-  logic                                        pwrite;
-  logic       [  APB_ADDR_W-1:0]               paddr;
-  logic       [  APB_DATA_W-1:0]               pwdata;
-  logic       [APB_DATA_W/8-1:0]               pstrb;
-  logic       [  APB_DATA_W-1:0]               prdata;
-  logic                                        pready;
-  logic                                        pslverr;
-  logic                                        irq;
+  logic                                          psel;
+  logic                                          penable;
+  logic                                          pwrite;
+  logic       [  APB_ADDR_W-1:0]                 paddr;
+  logic       [  APB_DATA_W-1:0]                 pwdata;
+  logic       [APB_DATA_W/8-1:0]                 pstrb;
+  logic       [  APB_DATA_W-1:0]                 prdata;
+  logic                                          pready;
+  logic                                          pslverr;
+  logic                                          irq;
 
-  cfg_t                                        cfg;
-  shadow_t                                     shadow;
-  logic                                        commit_req;
-  logic                                        maint_req;
-  sw_maint_t                                   maint_sw;
-  logic                                        rc_busy;
-  logic                                        rc_commit_busy;
-  step_e                                       rc_step;
-  rc_err_e                                     rc_err;
-  logic                                        rc_commit_done;
-  logic                                        rc_maint_done;
-  logic                                        rc_reject;
-  logic       [  NUM_BUCKET-1:0]               hold_mask;
-  logic                                        drain_req;
-  logic       [     SLICE_W-1:0]               drain_slice;
-  logic                                        drain_sent;
-  logic                                        hold_release;
-  logic                                        hold_empty;
-  logic       [   NUM_SLICE-1:0]               maint_start;
-  maint_cmd_t                                  maint_cmd;
-  logic       [   NUM_SLICE-1:0]               maint_busy;
-  logic       [     L2_WAYS-1:0]               frozen_ways;
+  cfg_t                                          cfg;
+  shadow_t                                       shadow;
+  logic                                          commit_req;
+  logic                                          maint_req;
+  sw_maint_t                                     maint_sw;
+  logic                                          rc_busy;
+  logic                                          rc_commit_busy;
+  step_e                                         rc_step;
+  rc_err_e                                       rc_err;
+  logic                                          rc_commit_done;
+  logic                                          rc_maint_done;
+  logic                                          rc_reject;
+  logic       [  NUM_BUCKET-1:0]                 hold_mask;
+  logic                                          drain_req;
+  logic       [     SLICE_W-1:0]                 drain_slice;
+  logic                                          drain_sent;
+  logic                                          hold_release;
+  logic                                          hold_empty;
+  logic       [   NUM_SLICE-1:0]                 maint_start;
+  maint_cmd_t                                    maint_cmd;
+  logic       [   NUM_SLICE-1:0]                 maint_busy;
+  logic       [     L2_WAYS-1:0]                 frozen_ways;
   logic       [   NUM_SLICE-1:0][NUM_BUCKET-1:0] bucket_busy;
-  logic       [   NUM_SLICE-1:0]               drain_seen;
-  logic       [      NUM_SM-1:0]               quiesce_req;
-  logic       [      NUM_SM-1:0]               quiesced;
-  l2_evt_t    [   NUM_SLICE-1:0]               slice_evt;
+  logic       [   NUM_SLICE-1:0]                 drain_seen;
+  logic       [      NUM_SM-1:0]                 quiesce_req;
+  logic       [      NUM_SM-1:0]                 quiesced;
+  l2_evt_t    [   NUM_SLICE-1:0]                 slice_evt;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -212,20 +212,19 @@ module tb;
   // ===========================================================================
   // Order of events in a commit
   // ===========================================================================
-  cfg_t                 cfg_q;
-  logic [NUM_BUCKET-1:0] hold_q;
-  logic [L2_WAYS-1:0]   frozen_q;
-  logic [NUM_SM-1:0]    quiesce_q;
-  logic [NUM_SLICE-1:0] maint_busy_q;
-  longint               sm_apply_at;
+  cfg_t                    cfg_q;
+  logic   [NUM_BUCKET-1:0] hold_q;
+  logic   [   L2_WAYS-1:0] frozen_q;
+  logic   [    NUM_SM-1:0] quiesce_q;
+  logic   [ NUM_SLICE-1:0] maint_busy_q;
+  longint                  sm_apply_at;
 
   function automatic void log_event(event_e ev);
     if (!commit_open) begin
       tb_error($sformatf("event %s outside a commit", ev.name()));
       return;
     end
-    if (ev < last_event)
-      tb_error($sformatf("event %s after %s", ev.name(), last_event.name()));
+    if (ev < last_event) tb_error($sformatf("event %s after %s", ev.name(), last_event.name()));
     last_event = ev;
     if (!seen_event[ev]) event_cycle[ev] = cycle;
     seen_event[ev] = 1;
@@ -245,7 +244,8 @@ module tb;
     end else begin
       // The host partition changes in the cycle the commit is accepted
       if (cfg.host_part != cfg_q.host_part) begin
-        if (!commit_open || last_event != EV_NONE) tb_error("host partition changed outside the start");
+        if (!commit_open || last_event != EV_NONE)
+          tb_error("host partition changed outside the start");
         if (cfg.host_part != exp_cfg.host_part) tb_error("host partition differs from the shadow");
       end
 
@@ -253,7 +253,8 @@ module tb;
       if ((quiesce_req & ~quiesce_q) != '0) begin
         logic [NUM_SM-1:0] rise;
         rise = quiesce_req & ~quiesce_q;
-        if ((rise & ~NUM_SM'(exp_sm_change)) != '0) tb_error("quiesce raised for an SM that keeps its settings");
+        if ((rise & ~NUM_SM'(exp_sm_change)) != '0)
+          tb_error("quiesce raised for an SM that keeps its settings");
         if ((rise & NUM_SM'(exp_sm_move)) != '0) begin
           log_event(EV_QUIESCE);
           if (quiesce_req != NUM_SM'(exp_sm_move)) tb_error("first quiesce is not the moving SMs");
@@ -262,7 +263,8 @@ module tb;
       end
       if ((quiesce_q & ~quiesce_req) != '0) begin
         log_event(EV_UNQUIESCE);
-        if (quiesce_q != NUM_SM'(exp_sm_change)) tb_error("released SMs differ from the changed SMs");
+        if (quiesce_q != NUM_SM'(exp_sm_change))
+          tb_error("released SMs differ from the changed SMs");
       end
 
       // Ways
@@ -280,16 +282,23 @@ module tb;
           if (frozen_ways != exp_move_ways) tb_error("way clean without the freeze");
         end else if (maint_cmd.sel == MSEL_BUCKET) begin
           log_event(EV_BKT_MAINT);
-          if (maint_start != NUM_SLICE'(exp_old_slices)) tb_error("bucket clean not at the old slices");
+          if (maint_start != NUM_SLICE'(exp_old_slices))
+            tb_error("bucket clean not at the old slices");
           if (maint_cmd.act != MACT_CLEAN_INV || maint_cmd.buckets != exp_move_buckets)
             tb_error("bucket clean command wrong");
           for (int slice = 0; slice < NUM_SLICE; slice++) begin
             if (maint_start[slice] && u_env.seen_count(slice) != NUM_SRC)
-              tb_error($sformatf("bucket clean at slice %0d after %0d of %0d drain tokens", slice,
-                                 u_env.seen_count(slice), NUM_SRC));
+              tb_error($sformatf(
+                       "bucket clean at slice %0d after %0d of %0d drain tokens",
+                       slice,
+                       u_env.seen_count(
+                           slice
+                       ),
+                       NUM_SRC
+                       ));
             if (maint_start[slice] && (bucket_busy[slice] & exp_move_buckets) != '0)
-              tb_error($sformatf("bucket clean at slice %0d before its requests are answered",
-                                 slice));
+              tb_error($sformatf("bucket clean at slice %0d before its requests are answered", slice
+                       ));
           end
         end else begin
           if (!maint_open) tb_error("software maintenance command outside a command");
@@ -321,7 +330,8 @@ module tb;
       end
       if (cfg.bucket_slice != cfg_q.bucket_slice) begin
         log_event(EV_FLIP);
-        if (cfg.bucket_slice != exp_cfg.bucket_slice) tb_error("bucket table differs from the shadow");
+        if (cfg.bucket_slice != exp_cfg.bucket_slice)
+          tb_error("bucket table differs from the shadow");
         if (!hold_release) tb_error("table flipped without the release pulse");
         if (hold_mask != '0) tb_error("hold mask kept after the release");
         if (maint_busy_q != '0) tb_error("table flipped while a slice cleans");
@@ -338,19 +348,22 @@ module tb;
       end
 
       // Maintenance ends only when every slice has finished
-      if (rc_maint_done && maint_busy != '0)
-        tb_error("maintenance done while a slice is busy");
+      if (rc_maint_done && maint_busy != '0) tb_error("maintenance done while a slice is busy");
 
       if (rc_commit_done) begin
         log_event(EV_DONE);
         if (cfg != exp_cfg) tb_error("live configuration differs from the shadow at the end");
-        if (seen_event[EV_QUIESCE] != (exp_sm_move != '0)) tb_error("quiesce step missing or extra");
+        if (seen_event[EV_QUIESCE] != (exp_sm_move != '0))
+          tb_error("quiesce step missing or extra");
         if (seen_event[EV_FREEZE] != (exp_move_ways != '0)) tb_error("freeze missing or extra");
-        if (seen_event[EV_WAYS_MAINT] != (exp_move_ways != '0)) tb_error("way clean missing or extra");
+        if (seen_event[EV_WAYS_MAINT] != (exp_move_ways != '0))
+          tb_error("way clean missing or extra");
         if (seen_event[EV_HOLD] != (exp_move_buckets != '0)) tb_error("hold missing or extra");
-        if (seen_event[EV_BKT_MAINT] != (exp_move_buckets != '0)) tb_error("bucket clean missing or extra");
+        if (seen_event[EV_BKT_MAINT] != (exp_move_buckets != '0))
+          tb_error("bucket clean missing or extra");
         if (seen_event[EV_FLIP] != (exp_move_buckets != '0)) tb_error("flip missing or extra");
-        if (NUM_SLICE'(drains_seen) != NUM_SLICE'(exp_old_slices)) tb_error("drained slices differ");
+        if (NUM_SLICE'(drains_seen) != NUM_SLICE'(exp_old_slices))
+          tb_error("drained slices differ");
         if (seen_event[EV_SM_APPLY] != (exp_sm_change != '0)) tb_error("SM step missing or extra");
         if (quiesce_req != '0) tb_error("commit ended with SMs quiesced");
         commit_open = 0;
