@@ -58,9 +58,8 @@ The table lists the units and the modules that hold them.
      - shared
      - this document
 
-The L2 maintenance engine and the system-port bridges (``pbl_sys_d``,
-``pbl_sys_i``) are specified in the
-architecture plan and are not built yet. The README lists them as known issues.
+The variant D host port (``pbl_sys_d``) is described in :doc:`sys_d` and the
+reconfiguration sequencer in :doc:`reconfig`.
 
 2. Data flow
 ============
@@ -120,6 +119,9 @@ at the receiver. Responses never wait on requests:
 * the L1 reserves its fill buffer when it allocates an MSHR, counts store
   acknowledgements in counters, and reserves room for atomic results, so it
   always sinks response flits;
+* the L1 admits an operation at P0 only when its MSHR, store or atomic slot,
+  outbound queue entry and hit response entry are reserved, so its pipeline
+  never stalls after P0 and SM backpressure only holds new loads at the port;
 * the slice admits an operation at T0 only while its bank queues and its
   response buffers have room for everything already in T1 to T4;
 * the slice reserves its MSHR and fill path before it issues a memory read.
