@@ -99,7 +99,7 @@ runs are in `make test-long` and were not run on this design.
 | Miss path, 80% of one port at 300 cycles | 100.0% with 4 SMs into one slice | `dv/top/d4x4` `miss_bw` (`make test`) |
 | GPU acquire, 4 cycles or fewer | worst 2 (top), 3 under an acquire storm, 4 over all seed-1 L1 tests | `acq_latency`, `acq_storm` (`dv/top/d4x4`); every `dv/l1` test checks it (`make test`) |
 | Release, 10 cycles or fewer after the last write ack | worst 7 over all seed-1 L1 tests | every `dv/l1` test checks it (`make test`) |
-| Isolation during a shrink, 90% and 12,000 cycles | not measured: the L2 maintenance engine is not built | none |
+| Isolation during a shrink, 90% and 12,000 cycles | not measured: no top-level reconfiguration run yet | none |
 | 533 MHz on ASAP7 | not met in the unplaced, unbuffered netlists; see `doc/implementation.rst` | `make synth` |
 
 ## Known issues
@@ -117,14 +117,11 @@ Each line gives the issue and its reason. The design is not ready for release.
   slice answers without waiting for host-coherent reads that were in flight
   when the token arrived (the protocol model's `NO_FILL_WAIT` counterexample),
   so second-review case 3 is closed in the L1 only.
-- The L2 maintenance engine is not built: each slice holds `o_maint_busy`
-  low, so software maintenance commands and the clean steps of a commit end
-  at once and write nothing back. Until it is, a commit that moves a bucket
-  leaves the bucket's dirty lines in the old slice, and a later read through
-  the new slice can return stale memory data (DR-04). The reconfiguration
-  sequencer, the shadow registers and the commit checks are built and pass
-  their unit testbench (`dv/reconfig`) against behavioural slice, crossbar and
-  L1 models. The isolation target is not measured.
+- The reconfiguration sequencer, the shadow registers and the commit checks
+  pass their unit testbench (`dv/reconfig`) against behavioural slice,
+  crossbar and L1 models. Together with the slices' maintenance engine they
+  have not yet been run in a top-level test, so the isolation target is not
+  measured.
 - Bucket migration: the crossbar's hold, drain and release are built and tested
   at the crossbar. A slice's `o_bucket_busy` does not count commands still
   waiting in its bank queues.
