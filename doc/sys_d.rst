@@ -225,7 +225,8 @@ are taken in the first cycle the port opens, performs one burst of each type
 and reads the window back. ``rand`` runs 400 random bursts and reads every
 line back.
 
-Four faults were put into copies of the RTL by hand to see that the unit
+Every unit test passed on seeds 1 to 13, and both top-level tests on seeds
+1 to 3. Four faults were put into copies of the RTL by hand to see that the unit
 tests catch them: WRAP performed as INCR, strobes taken outside the beat
 lanes, the error flag dropped on R, and B sent before the stores were
 acknowledged. Each was caught. The arbitration bit stuck on the write side was

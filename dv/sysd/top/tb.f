@@ -1,0 +1,13 @@
+// Host port through pbl_top_d, 1 SM x 1 slice, 64 sets per slice
+-f rtl/pbl_rtl.f
+rtl/top/pbl_top_d.sv
+dv/sysd/waivers.vlt
+dv/top/waivers.vlt
+dv/common/pbl_tb_pkg.sv
+dv/common/pbl_ref_model.sv
+dv/common/pbl_mem_model.sv
+dv/sysd/pbl_sysd_tb_pkg.sv
+dv/sysd/pbl_sysd_axi_bfm.sv
+dv/sysd/top/tb.sv
++incdir+dv/sysd/top
+--top-module tb
