@@ -46,17 +46,17 @@ module pbl_sysd_axi_bfm
   // Transactions
   // ---------------------------------------------------------------------------
   class burst_c;
-    ax_t                   ax;
-    int                    serial;
-    longint                sectors     [$];
+    ax_t                     ax;
+    int                      serial;
+    longint                  sectors      [$];
     // writes
-    int                    w_sent;
-    logic            [1:0] exp_bresp;
+    int                      w_sent;
+    logic   [           1:0] exp_bresp;
     // reads
-    int                    r_seen;
-    logic [AXI_DATA_W-1:0] exp_data    [$];
-    bit                    exp_err     [$];
-    longint                t_first_beat;
+    int                      r_seen;
+    logic   [AXI_DATA_W-1:0] exp_data     [$];
+    bit                      exp_err      [$];
+    longint                  t_first_beat;
   endclass
 
   typedef struct {
@@ -67,29 +67,29 @@ module pbl_sysd_axi_bfm
   } w_beat_t;
 
   // Run settings
-  int     aw_gap_pct = 20;
-  int     w_gap_pct = 20;
-  int     ar_gap_pct = 20;
-  int     rready_pct = 80;
-  int     bready_pct = 80;
-  int     junk_strobe_pct = 0;
+  int      aw_gap_pct = 20;
+  int      w_gap_pct = 20;
+  int      ar_gap_pct = 20;
+  int      rready_pct = 80;
+  int      bready_pct = 80;
+  int      junk_strobe_pct = 0;
 
-  ax_t    aw_q[$];
-  burst_c aw_owner_q[$];
-  w_beat_t w_q[$];
-  ax_t    ar_q[$];
-  burst_c wr_wait[int][$];
-  burst_c rd_wait[int][$];
-  int     wr_busy[longint];
-  int     rd_busy[longint];
-  int     serial_next;
-  int     writes_done;
-  int     reads_done;
-  int     beats_read;
-  int     slverr_beats;
-  int     slverr_writes;
-  int     outstanding;
-  longint r_beat_cycles[$];
+  ax_t     aw_q                [$];
+  burst_c  aw_owner_q          [$];
+  w_beat_t w_q                 [$];
+  ax_t     ar_q                [$];
+  burst_c  wr_wait             [int]     [$];
+  burst_c  rd_wait             [int]     [$];
+  int      wr_busy             [longint];
+  int      rd_busy             [longint];
+  int      serial_next;
+  int      writes_done;
+  int      reads_done;
+  int      beats_read;
+  int      slverr_beats;
+  int      slverr_writes;
+  int      outstanding;
+  longint  r_beat_cycles       [$];
 
   initial begin
     o_awvalid = 1'b0;
@@ -104,7 +104,7 @@ module pbl_sysd_axi_bfm
   // ---------------------------------------------------------------------------
   function automatic void collect_sectors(burst_c burst);
     longint sector;
-    bit     seen[longint];
+    bit     seen   [longint];
     for (int n = 0; n <= burst.ax.len; n++) begin
       sector = axi_beat_addr(burst.ax.addr, burst.ax.size, burst.ax.len, burst.ax.burst, n) /
           SECTOR_BYTES;
@@ -118,8 +118,7 @@ module pbl_sysd_axi_bfm
   function automatic bit sectors_free(burst_c burst, bit is_write);
     foreach (burst.sectors[i]) begin
       if (is_write && rd_busy.exists(burst.sectors[i]) && rd_busy[burst.sectors[i]] > 0) return 0;
-      if (!is_write && wr_busy.exists(burst.sectors[i]) && wr_busy[burst.sectors[i]] > 0)
-        return 0;
+      if (!is_write && wr_busy.exists(burst.sectors[i]) && wr_busy[burst.sectors[i]] > 0) return 0;
     end
     return 1;
   endfunction
@@ -141,10 +140,10 @@ module pbl_sysd_axi_bfm
   // ---------------------------------------------------------------------------
   // strobe_mode: 0 random, 1 all lanes, 2 none
   task automatic write_burst(ax_t ax, int strobe_mode = 0);
-    burst_c  burst;
+    burst_c burst;
     w_beat_t beat;
-    longint  address;
-    longint  base;
+    longint address;
+    longint base;
     logic [AXI_STRB_W-1:0] lanes;
     logic [AXI_STRB_W-1:0] taken;
     burst        = new();
@@ -301,8 +300,12 @@ module pbl_sysd_axi_bfm
       end else begin
         burst = wr_wait[id].pop_front();
         if (burst.w_sent != burst.ax.len + 1)
-          tb_error($sformatf("B for write %0d after %0d of %0d W beats", burst.serial,
-                             burst.w_sent, burst.ax.len + 1));
+          tb_error($sformatf(
+                   "B for write %0d after %0d of %0d W beats",
+                   burst.serial,
+                   burst.w_sent,
+                   burst.ax.len + 1
+                   ));
         // Where no other write is outstanding on a sector, every store
         // to it must have been acknowledged by L2 before the B
         foreach (burst.sectors[i]) begin
@@ -310,8 +313,14 @@ module pbl_sysd_axi_bfm
             ack_check_q.push_back(burst.sectors[i]);
         end
         if (i_bresp != burst.exp_bresp)
-          tb_error($sformatf("write %0d (ID %0d, 0x%0h) BRESP %0d, expected %0d", burst.serial,
-                             id, burst.ax.addr, i_bresp, burst.exp_bresp));
+          tb_error($sformatf(
+                   "write %0d (ID %0d, 0x%0h) BRESP %0d, expected %0d",
+                   burst.serial,
+                   id,
+                   burst.ax.addr,
+                   i_bresp,
+                   burst.exp_bresp
+                   ));
         if (i_bresp == AXI_RESP_SLVERR) slverr_writes++;
         mark_sectors(burst, 1'b1, -1);
         writes_done++;
@@ -328,30 +337,51 @@ module pbl_sysd_axi_bfm
         tb_error($sformatf("R beat for ID %0d with no read outstanding", id));
       end else begin
         burst = rd_wait[id][0];
-        address = axi_beat_addr(burst.ax.addr, burst.ax.size, burst.ax.len, burst.ax.burst,
-                                burst.r_seen);
+        address =
+            axi_beat_addr(burst.ax.addr, burst.ax.size, burst.ax.len, burst.ax.burst, burst.r_seen);
         lanes = axi_beat_lanes(burst.ax.addr, burst.ax.size, burst.ax.len, burst.ax.burst,
                                burst.r_seen);
         if (i_rlast != (burst.r_seen == burst.ax.len))
-          tb_error($sformatf("read %0d beat %0d of %0d: RLAST %0d", burst.serial, burst.r_seen,
-                             burst.ax.len + 1, i_rlast));
+          tb_error($sformatf(
+                   "read %0d beat %0d of %0d: RLAST %0d",
+                   burst.serial,
+                   burst.r_seen,
+                   burst.ax.len + 1,
+                   i_rlast
+                   ));
         if (burst.exp_err[burst.r_seen]) begin
           if (i_rresp != AXI_RESP_SLVERR)
-            tb_error($sformatf("read %0d beat %0d at 0x%0h: RRESP %0d, expected SLVERR",
-                               burst.serial, burst.r_seen, address, i_rresp));
+            tb_error($sformatf(
+                     "read %0d beat %0d at 0x%0h: RRESP %0d, expected SLVERR",
+                     burst.serial,
+                     burst.r_seen,
+                     address,
+                     i_rresp
+                     ));
         end else begin
           if (i_rresp != AXI_RESP_OKAY)
-            tb_error($sformatf("read %0d beat %0d at 0x%0h: RRESP %0d, expected OKAY",
-                               burst.serial, burst.r_seen, address, i_rresp));
+            tb_error($sformatf(
+                     "read %0d beat %0d at 0x%0h: RRESP %0d, expected OKAY",
+                     burst.serial,
+                     burst.r_seen,
+                     address,
+                     i_rresp
+                     ));
           // The whole sector is returned; the transfer lanes are checked
           // apart so that a failure names them
           for (int lane = 0; lane < AXI_STRB_W; lane++) begin
             if (i_rdata[lane*8+:8] != burst.exp_data[burst.r_seen][lane*8+:8]) begin
               tb_error($sformatf(
                        "read %0d (ID %0d) beat %0d at 0x%0h lane %0d%s: %02x, expected %02x",
-                       burst.serial, id, burst.r_seen, address, lane,
-                       lanes[lane] ? "" : " (outside the transfer)", i_rdata[lane*8+:8],
-                       burst.exp_data[burst.r_seen][lane*8+:8]));
+                       burst.serial,
+                       id,
+                       burst.r_seen,
+                       address,
+                       lane,
+                       lanes[lane] ? "" : " (outside the transfer)",
+                       i_rdata[lane*8+:8],
+                       burst.exp_data[burst.r_seen][lane*8+:8]
+                       ));
               break;
             end
           end
@@ -373,22 +403,30 @@ module pbl_sysd_axi_bfm
   a_rvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rvalid && !o_rready) |=> i_rvalid);
   a_r_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_rvalid && !o_rready) |=> $stable({i_rid, i_rdata, i_rresp, i_rlast}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rvalid && !o_rready) |=> $stable(
+      {i_rid, i_rdata, i_rresp, i_rlast}
+  ));
   a_bvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_bvalid && !o_bready) |=> i_bvalid);
   a_b_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_bvalid && !o_bready) |=> $stable({i_bid, i_bresp}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_bvalid && !o_bready) |=> $stable(
+      {i_bid, i_bresp}
+  ));
   a_awvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_awvalid && !i_awready) |=> (o_awvalid && $stable({o_awid, o_awaddr, o_awlen})));
+      (o_awvalid && !i_awready) |=> (o_awvalid && $stable(
+      {o_awid, o_awaddr, o_awlen}
+  )));
   a_wvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_wvalid && !i_wready) |=> (o_wvalid && $stable({o_wdata, o_wstrb, o_wlast})));
+      (o_wvalid && !i_wready) |=> (o_wvalid && $stable(
+      {o_wdata, o_wstrb, o_wlast}
+  )));
   a_arvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_arvalid && !i_arready) |=> (o_arvalid && $stable({o_arid, o_araddr, o_arlen})));
+      (o_arvalid && !i_arready) |=> (o_arvalid && $stable(
+      {o_arid, o_araddr, o_arlen}
+  )));
   a_no_exokay :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(i_rvalid && i_rresp == AXI_RESP_EXOKAY) && !(i_bvalid && i_bresp == AXI_RESP_EXOKAY));

@@ -10,7 +10,7 @@ package pbl_sysd_tb_pkg;
   // Time and errors
   // ---------------------------------------------------------------------------
   longint cycle;
-  int     error_count;
+  int error_count;
 
   function automatic void tb_error(string msg);
     error_count++;
@@ -34,7 +34,7 @@ package pbl_sysd_tb_pkg;
   // ---------------------------------------------------------------------------
   byte unsigned ref_mem[longint];
   byte unsigned l2_mem[longint];
-  bit           poison[longint];
+  bit poison[longint];
 
   // Untouched memory reads as the shared memory model's default
   function automatic byte unsigned init_byte(longint addr);
@@ -55,7 +55,7 @@ package pbl_sysd_tb_pkg;
 
   // Sectors to check for unacknowledged stores when a B arrives, filled by
   // the master and drained by a model that sees the stores
-  bit     ack_check_on;
+  bit ack_check_on;
   longint ack_check_q[$];
 
   // ---------------------------------------------------------------------------
@@ -79,7 +79,7 @@ package pbl_sysd_tb_pkg;
       wrap_boundary = (start / (number_bytes * burst_length)) * (number_bytes * burst_length);
       address       = aligned + n * number_bytes;
       while (address >= wrap_boundary + number_bytes * burst_length)
-        address -= number_bytes * burst_length;
+      address -= number_bytes * burst_length;
       return address;
     end
     return aligned + n * number_bytes;

@@ -31,13 +31,13 @@ task automatic test_directed();
 
   // WRAP of 2, 4, 8 and 16 beats starting mid-container
   for (int shift = 0; shift < 4; shift++) begin
-    u_host.write_burst(make_ax(3, page + 64'h400 + shift * 64'h80 + 64'h20, (2 << shift) - 1, 3,
-                               AXI_BURST_WRAP));
-    u_host.read_burst(make_ax(4, page + 64'h800 + shift * 64'h200 + 64'h60, (2 << shift) - 1, 5,
-                              AXI_BURST_WRAP));
+    u_host.write_burst(
+        make_ax(3, page + 64'h400 + shift * 64'h80 + 64'h20, (2 << shift) - 1, 3, AXI_BURST_WRAP));
+    u_host.read_burst(
+        make_ax(4, page + 64'h800 + shift * 64'h200 + 64'h60, (2 << shift) - 1, 5, AXI_BURST_WRAP));
     u_host.wait_idle(2000);
-    u_host.read_burst(make_ax(3, page + 64'h400 + shift * 64'h80 + 64'h8, (2 << shift) - 1, 3,
-                              AXI_BURST_WRAP));
+    u_host.read_burst(
+        make_ax(3, page + 64'h400 + shift * 64'h80 + 64'h8, (2 << shift) - 1, 3, AXI_BURST_WRAP));
     u_host.wait_idle(2000);
   end
 
@@ -80,8 +80,8 @@ task automatic test_rand(int count, int num_ids, longint window);
   wait_open();
   random_traffic(count, num_ids, window);
   u_host.wait_idle(100000);
-  $display("%0d writes, %0d reads, %0d R beats; %0d loads and %0d stores at L2", u_host.writes_done,
-           u_host.reads_done, u_host.beats_read, u_xbar.loads, u_xbar.stores);
+  $display("%0d writes, %0d reads, %0d R beats; %0d loads and %0d stores at L2",
+           u_host.writes_done, u_host.reads_done, u_host.beats_read, u_xbar.loads, u_xbar.stores);
   $display("SLVERR on %0d R beats and %0d B; input queue peak %0d of %0d credits",
            u_host.slverr_beats, u_host.slverr_writes, u_xbar.occupancy_max, XBAR_IN_DEPTH);
   check_memory();
@@ -129,8 +129,8 @@ task automatic test_reset_mid();
     @(posedge clk);
     @(posedge clk);
     if (first_aw != first_open || first_ar != first_open)
-      tb_error($sformatf("first AW at %0d, AR at %0d, port open at %0d", first_aw, first_ar,
-                         first_open));
+      tb_error($sformatf(
+               "first AW at %0d, AR at %0d, port open at %0d", first_aw, first_ar, first_open));
     u_host.wait_idle(4000);
     u_host.aw_gap_pct = 20;
     u_host.ar_gap_pct = 20;

@@ -30,12 +30,12 @@ module pbl_sysd_xbar_model
   int         take_pct = 80;
   int         occupancy_max;
 
-  xreq_flit_t in_q[$];
-  pending_t   lane_q[NUM_LANES][$];
-  longint     lane_due[NUM_LANES];
-  xrsp_flit_t rsp_q[$];
-  longint     rsp_sector_q[$];
-  int         store_pending[longint];
+  xreq_flit_t in_q          [        $];
+  pending_t   lane_q        [NUM_LANES] [$];
+  longint     lane_due      [NUM_LANES];
+  xrsp_flit_t rsp_q         [        $];
+  longint     rsp_sector_q  [        $];
+  int         store_pending [longint];
   longint     loads;
   longint     stores;
 
@@ -78,10 +78,10 @@ module pbl_sysd_xbar_model
   function automatic void perform(xreq_flit_t flit);
     xrsp_flit_t rsp;
     longint     base;
-    rsp           = '0;
-    rsp.hdr.dst   = SRC_W'(HOST_SRC);
-    rsp.hdr.txn   = flit.hdr.txn;
-    rsp.hdr.err   = ERR_NONE;
+    rsp         = '0;
+    rsp.hdr.dst = SRC_W'(HOST_SRC);
+    rsp.hdr.txn = flit.hdr.txn;
+    rsp.hdr.err = ERR_NONE;
     for (int sector = 0; sector < NUM_SECTOR; sector++) begin
       if (!flit.hdr.sector_mask[sector]) continue;
       base           = (longint'(flit.hdr.line) << LINE_OFF_W) + sector * SECTOR_BYTES;
@@ -133,8 +133,10 @@ module pbl_sysd_xbar_model
       // A B was sent: the stores to its sectors must all be acknowledged
       while (ack_check_q.size() > 0) begin
         if (stores_in_flight(ack_check_q[0]) != 0)
-          tb_error($sformatf("B sent while a store to sector 0x%0h is unacknowledged",
-                             ack_check_q[0] * SECTOR_BYTES));
+          tb_error($sformatf(
+                   "B sent while a store to sector 0x%0h is unacknowledged",
+                   ack_check_q[0] * SECTOR_BYTES
+                   ));
         void'(ack_check_q.pop_front());
       end
 
@@ -147,8 +149,8 @@ module pbl_sysd_xbar_model
           store_pending[sector_of(i_req)]++;
         end
         if (in_q.size() > XBAR_IN_DEPTH)
-          tb_error($sformatf("host source sent %0d flits beyond its credits",
-                             in_q.size() - XBAR_IN_DEPTH));
+          tb_error($sformatf(
+                   "host source sent %0d flits beyond its credits", in_q.size() - XBAR_IN_DEPTH));
         if (in_q.size() > occupancy_max) occupancy_max = in_q.size();
       end
 

@@ -24,43 +24,43 @@ module tb
   // ===========================================================================
   // Ports
   // ===========================================================================
-  logic                  awvalid;
-  logic                  awready;
-  logic [ HOST_ID_W-1:0] awid;
-  logic [      PA_W-1:0] awaddr;
-  logic [           7:0] awlen;
-  logic [           2:0] awsize;
-  logic [           1:0] awburst;
-  logic                  awlock;
-  logic                  wvalid;
-  logic                  wready;
-  logic [AXI_DATA_W-1:0] wdata;
-  logic [AXI_STRB_W-1:0] wstrb;
-  logic                  wlast;
-  logic                  bvalid;
-  logic                  bready;
-  logic [ HOST_ID_W-1:0] bid;
-  logic [           1:0] bresp;
-  logic                  arvalid;
-  logic                  arready;
-  logic [ HOST_ID_W-1:0] arid;
-  logic [      PA_W-1:0] araddr;
-  logic [           7:0] arlen;
-  logic [           2:0] arsize;
-  logic [           1:0] arburst;
-  logic                  arlock;
-  logic                  rvalid;
-  logic                  rready;
-  logic [ HOST_ID_W-1:0] rid;
-  logic [AXI_DATA_W-1:0] rdata;
-  logic [           1:0] rresp;
-  logic                  rlast;
-  logic                  req_valid;
-  xreq_flit_t            req;
-  logic                  req_credit;
-  logic                  rsp_valid;
-  xrsp_flit_t            rsp;
-  logic                  rsp_ready;
+  logic                        awvalid;
+  logic                        awready;
+  logic       [ HOST_ID_W-1:0] awid;
+  logic       [      PA_W-1:0] awaddr;
+  logic       [           7:0] awlen;
+  logic       [           2:0] awsize;
+  logic       [           1:0] awburst;
+  logic                        awlock;
+  logic                        wvalid;
+  logic                        wready;
+  logic       [AXI_DATA_W-1:0] wdata;
+  logic       [AXI_STRB_W-1:0] wstrb;
+  logic                        wlast;
+  logic                        bvalid;
+  logic                        bready;
+  logic       [ HOST_ID_W-1:0] bid;
+  logic       [           1:0] bresp;
+  logic                        arvalid;
+  logic                        arready;
+  logic       [ HOST_ID_W-1:0] arid;
+  logic       [      PA_W-1:0] araddr;
+  logic       [           7:0] arlen;
+  logic       [           2:0] arsize;
+  logic       [           1:0] arburst;
+  logic                        arlock;
+  logic                        rvalid;
+  logic                        rready;
+  logic       [ HOST_ID_W-1:0] rid;
+  logic       [AXI_DATA_W-1:0] rdata;
+  logic       [           1:0] rresp;
+  logic                        rlast;
+  logic                        req_valid;
+  xreq_flit_t                  req;
+  logic                        req_credit;
+  logic                        rsp_valid;
+  xrsp_flit_t                  rsp;
+  logic                        rsp_ready;
 
   // ===========================================================================
   // Block under test and models
@@ -258,8 +258,8 @@ module tb
       if (l2_read(addr) != ref_mem[addr]) begin
         mismatches++;
         if (mismatches <= 5)
-          tb_error($sformatf("memory 0x%0h holds %02x, expected %02x", addr, l2_read(addr),
-                             ref_mem[addr]));
+          tb_error($sformatf(
+                   "memory 0x%0h holds %02x, expected %02x", addr, l2_read(addr), ref_mem[addr]));
       end
     end
     foreach (l2_mem[addr]) begin
@@ -289,8 +289,8 @@ module tb
   // ===========================================================================
   `include "pbl_sysd_tests.svh"
 
-  string  test_name;
-  int     seed;
+  string test_name;
+  int    seed;
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "directed";

@@ -55,8 +55,8 @@ task automatic test_smoke();
   u_host.read_burst(make_ax(2, WINDOW_BASE + 64'h800, 3, 5, AXI_BURST_INCR));
   u_host.wait_idle(20000);
   if (first_aw != first_open || first_ar != first_open)
-    tb_error($sformatf("first AW at %0d, AR at %0d, port open at %0d", first_aw, first_ar,
-                       first_open));
+    tb_error($sformatf(
+             "first AW at %0d, AR at %0d, port open at %0d", first_aw, first_ar, first_open));
   u_host.aw_gap_pct = 20;
   u_host.ar_gap_pct = 20;
   u_host.w_gap_pct  = 20;
@@ -97,8 +97,8 @@ endtask
 
 task automatic run_test(string name);
   case (name)
-    "smoke":  test_smoke();
-    "rand":   test_rand();
-    default:  tb_error($sformatf("unknown test %s", name));
+    "smoke": test_smoke();
+    "rand":  test_rand();
+    default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
