@@ -44,6 +44,10 @@ The table lists the units and the modules that hold them.
      - ``pbl_regs``
      - one
      - :doc:`interface` section 6
+   * - Reconfiguration sequencer
+     - ``pbl_reconfig``, ``pbl_reconfig_check``
+     - one
+     - :doc:`reconfig`
    * - Core and tops
      - ``pbl_core``, ``pbl_top_d``, ``pbl_top_i``
      - one
@@ -54,10 +58,8 @@ The table lists the units and the modules that hold them.
      - shared
      - this document
 
-The variant D host port (``pbl_sys_d``) is described in :doc:`sys_d`. The L2
-maintenance engine, the variant I system-port bridge (``pbl_sys_i``) and the
-reconfiguration sequencer are specified in the architecture plan and are not
-built yet. The README lists them as known issues.
+The variant D host port (``pbl_sys_d``) is described in :doc:`sys_d` and the
+reconfiguration sequencer in :doc:`reconfig`.
 
 2. Data flow
 ============
@@ -117,6 +119,9 @@ at the receiver. Responses never wait on requests:
 * the L1 reserves its fill buffer when it allocates an MSHR, counts store
   acknowledgements in counters, and reserves room for atomic results, so it
   always sinks response flits;
+* the L1 admits an operation at P0 only when its MSHR, store or atomic slot,
+  outbound queue entry and hit response entry are reserved, so its pipeline
+  never stalls after P0 and SM backpressure only holds new loads at the port;
 * the slice admits an operation at T0 only while its bank queues and its
   response buffers have room for everything already in T1 to T4;
 * the slice reserves its MSHR and fill path before it issues a memory read.
@@ -149,8 +154,7 @@ part of this specification. Each case is listed in :doc:`design_review`.
        every slice has answered. Then the acquire completes.
    * - Commit that empties a partition
      - SMs that change partition are idled and drained before any way moves,
-       and remapped and released after the new masks are installed. (Applies
-       to the sequencer, not built yet.)
+       and remapped and released after the new masks are installed.
    * - Polling with GPU-scope loads
      - GPU- and SYS-scope loads never hit in the L1. They invalidate the
        sectors they read and fetch them from L2 through a new MSHR, closing
@@ -185,6 +189,8 @@ The table gives the action for each error.
      - Answered ``ERR_MALFORMED`` by the L1; nothing leaves the L1
    * - APB access to an unmapped address or a read-only register write
      - ``PSLVERR``
+   * - Illegal commit or maintenance command
+     - Rejected whole, nothing changes; error code in ``STATUS``; interrupt
 
 8. Reset
 ========
@@ -197,6 +203,13 @@ walk has ended (``STATUS[0]``). A reset in mid-traffic abandons every request in
 flight: no response is sent for a request accepted before the reset, and
 memory-port transactions in flight are dropped by the block, so the memory
 model or fabric must be reset with it.
+
+A reset during a commit or a maintenance command ends it. Every register
+returns to its reset value, the shadow and the live configuration included,
+and every unit returns to its reset state: the crossbar holds, the frozen ways
+and the quiesce requests are dropped, and no drain is left pending. Dirty data
+that the command had not yet written back is lost with the rest of the L2
+contents.
 
 9. RAMs
 =======
