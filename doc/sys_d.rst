@@ -218,7 +218,7 @@ test            content
                 cycles must return at one beat per cycle
 =============== ==============================================================
 
-The bench ``dv/sysd/top`` runs the port through ``pbl_top_d`` with one SM
+The bench ``dv/sysd/top/d1x1`` runs the port through ``pbl_top_d`` with one SM
 and one slice of 64 sets and the shared memory model, with the SM ports idle.
 ``smoke`` presents a write and a read from reset release, checks that both
 are taken in the first cycle the port opens, performs one burst of each type
