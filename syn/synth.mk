@@ -28,7 +28,7 @@ syn_top_regs        := pbl_regs
 syn_file_regs       := rtl/top/pbl_regs.sv
 syn_params_regs     := -G NUM_SM=16 -G NUM_SLICE=16 -G SLICE_SETS=256
 
-.PHONY: synth $(addprefix synth-,$(SYN_UNITS))
+.PHONY: synth $(addprefix synth-,$(SYN_UNITS)) flops $(addprefix flops-,$(SYN_UNITS))
 
 # -----------------------------------------------------------------------------
 # Synthesis and slow-corner timing
@@ -50,6 +50,15 @@ $(addprefix synth-,$(SYN_UNITS)): synth-%: $(SYN_LIBS)
 	  yosys -q -l $(SYN_DIR)/$*/yosys.log -c syn/synth.tcl
 	SYN_TOP=$(syn_top_$*) SYN_OUT=$(SYN_DIR)/$* SYN_LIB_DIR=$(SYN_DIR)/lib \
 	  SYN_PERIOD=$(SYN_PERIOD) sta -no_init -exit syn/sta.tcl > $(SYN_DIR)/$*/sta.txt
+
+# Flip-flops and macros per sub-unit, from elaboration alone
+flops: $(addprefix flops-,$(SYN_UNITS))
+
+$(addprefix flops-,$(SYN_UNITS)): flops-%:
+	mkdir -p $(SYN_DIR)/$*
+	SYN_TOP=$(syn_top_$*) SYN_FILE=$(syn_file_$*) SYN_PARAMS="$(syn_params_$*)" \
+	  SYN_OUT=$(SYN_DIR)/$* TMPDIR=/tmp yosys -q -l $(SYN_DIR)/$*/flops.log -c syn/flops.tcl
+	cat $(SYN_DIR)/$*/flops.txt
 
 # Cell libraries unpacked once for Yosys and OpenSTA
 $(SYN_DIR)/lib/%.lib: $(SYN_NLDM)/%.lib.gz

@@ -214,6 +214,8 @@ module pbl_xbar
   // ---------------------------------------------------------------------------
   // Destination ports
   // ---------------------------------------------------------------------------
+  // At most one slice lane matches a destination, so the select is a flat
+  // AND-OR rather than a priority chain.
   always_comb begin
     for (int dst = 0; dst < NUM_DST; dst++) begin
       dst_in_flit[dst] = '0;
@@ -221,9 +223,9 @@ module pbl_xbar
         for (int lane = 0; lane < RSP_LANES; lane++) begin
           dst_match[dst][slice*RSP_LANES+lane] = voq_out_valid[slice][lane] &&
               (voq_out_dst[slice][lane] == DST_W'(dst));
-          if (dst_match[dst][slice*RSP_LANES+lane]) begin
-            dst_in_flit[dst] = dst_in_flit[dst] | voq_out_flit[slice][lane];
-          end
+          dst_in_flit[dst] = dst_in_flit[dst] |
+              (voq_out_flit[slice][lane] &
+               {$bits(xrsp_flit_t) {dst_match[dst][slice*RSP_LANES+lane]}});
         end
       end
       dst_in_valid[dst] = (dst_match[dst] != '0);
