@@ -18,7 +18,9 @@ puts "instances [sta::network_leaf_instance_count]"
 report_wns -max -digits 1
 report_tns -max -digits 1
 report_wns -min -digits 1
-puts "failing endpoints [llength [find_timing_paths -path_delay max -slack_max 0 -group_path_count 100000 -endpoint_path_count 1]]"
 report_checks -path_delay max -group_path_count 30 -endpoint_path_count 1 -format end
 report_checks -path_delay max -group_path_count 3 -endpoint_path_count 1 \
   -fields {fanout slew capacitance} -digits 1
+set failing [find_timing_paths -path_delay max -slack_max 0 -group_path_count 100000 \
+  -endpoint_path_count 1]
+puts "failing endpoints [llength $failing]"
