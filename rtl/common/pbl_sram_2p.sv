@@ -86,9 +86,13 @@ module pbl_sram_2p #(
     assign wtile     = waddr_ext[MACRO_ADDR_W+:TILE_W];
     assign wdata_pad = PAD_W'(i_wdata);
 
-    // Granule enables to bit mask
+    // Granule enables to bit mask. With a single granule the mask is constant
+    // and the macro write enable alone gates the write, so the enable does not
+    // fan out to every mask bit.
     for (genvar bit_index = 0; bit_index < PAD_W; bit_index++) begin : g_mask
-      if (bit_index < WIDTH) begin : g_used
+      if ((bit_index < WIDTH) && (NUM_GR == 1)) begin : g_whole
+        assign wmask_pad[bit_index] = 1'b1;
+      end else if (bit_index < WIDTH) begin : g_used
         assign wmask_pad[bit_index] = i_wen[bit_index/GRANULE];
       end else begin : g_pad
         assign wmask_pad[bit_index] = 1'b0;
