@@ -463,7 +463,7 @@ The table gives the reduced crossbar after synthesis in the flow.
 
 At 171,573 cells the crossbar is more than four times the 40,000-cell limit,
 so ``make pnr`` now lays it out by sub-units (section 1). The whole run took
-81 minutes in global placement alone (``3_3_place_gp``), with 22 routability
+81 minutes in global placement alone (``3_3_place_gp``), with 24 routability
 passes at a weighted congestion of 1.17.
 
 The next table gives the run time of each step of the crossbar layout.
