@@ -15,6 +15,7 @@ module pbl_l2_back
     input  logic       [NUM_SECTOR-1:0]                  i_bank_valid,
     input  bank_cmd_t  [NUM_SECTOR-1:0]                  i_bank_cmd,
     output logic       [NUM_SECTOR-1:0]                  o_bank_afull,
+    output logic       [NUM_SECTOR-1:0]                  o_bank_issue,
     // Responses made by T4 without a bank access
     input  logic                                         i_drsp_valid,
     input  xrsp_flit_t                                   i_drsp,
@@ -28,6 +29,7 @@ module pbl_l2_back
     input  logic       [           1:0][LINE_ADDR_W-1:0] i_pw_line,
     output logic       [           1:0]                  o_pw_hit,
     output logic                                         o_pw_release,
+    output logic       [  PW_DEPTH-1:0]                  o_pw_valid,
     // Memory reads from the MSHRs and sector fills back
     input  logic                                         i_mrd_valid,
     input  mem_rd_t                                      i_mrd,
@@ -109,6 +111,7 @@ module pbl_l2_back
       .o_rsp_valid  (o_rsp_valid),
       .o_rsp_flit   (o_rsp_flit),
       .i_rsp_ready  (i_rsp_ready),
+      .o_cmd_issue  (o_bank_issue),
       .o_ecc        (ecc)
   );
 
@@ -127,6 +130,7 @@ module pbl_l2_back
       .i_pw_line    (i_pw_line),
       .o_pw_hit     (o_pw_hit),
       .o_pw_release (o_pw_release),
+      .o_pw_valid   (o_pw_valid),
       .o_wr_valid   (wr_valid),
       .o_wr         (wr_req),
       .i_wr_ready   (wr_ready),

@@ -24,6 +24,11 @@ package pbl_l2_tag_pkg;
   localparam int TOK_DEPTH = 16;
   localparam int TOK_CNT_W = $clog2(TOK_DEPTH + 1);
 
+  // Walks sharing the set walker
+  localparam int WALK_N = 2;
+  localparam int WALK_SYS = 0;
+  localparam int WALK_MAINT = 1;
+
   // ---------------------------------------------------------------------------
   // Tag entry, one per way
   // ---------------------------------------------------------------------------
@@ -42,10 +47,9 @@ package pbl_l2_tag_pkg;
   // Pipeline operation
   // ---------------------------------------------------------------------------
   typedef enum logic [1:0] {
-    OPSRC_QUEUE    = 2'd0,
-    OPSRC_REPLAY   = 2'd1,
-    OPSRC_COMPLETE = 2'd2,
-    OPSRC_WALK     = 2'd3
+    OPSRC_QUEUE  = 2'd0,
+    OPSRC_REPLAY = 2'd1,
+    OPSRC_WALK   = 2'd3
   } op_src_e;
 
   typedef struct packed {
@@ -56,6 +60,7 @@ package pbl_l2_tag_pkg;
     logic [NUM_SECTOR-1:0] marrived;
     logic [NUM_SECTOR-1:0] merr;
     logic [NUM_SECTOR-1:0] mdone;
+    logic [WALK_N-1:0]     walk;
   } op_t;
 
   // ---------------------------------------------------------------------------
@@ -81,13 +86,11 @@ package pbl_l2_tag_pkg;
   // MSHR commands from T4
   // ---------------------------------------------------------------------------
   typedef enum logic [2:0] {
-    MCMD_ALLOC    = 3'd0,
-    MCMD_JOIN     = 3'd1,
-    MCMD_POP      = 3'd2,
-    MCMD_REARM    = 3'd3,
-    MCMD_AGAIN    = 3'd4,
-    MCMD_COMPLETE = 3'd5,
-    MCMD_RECHECK  = 3'd6
+    MCMD_ALLOC = 3'd0,
+    MCMD_JOIN  = 3'd1,
+    MCMD_POP   = 3'd2,
+    MCMD_REARM = 3'd3,
+    MCMD_AGAIN = 3'd4
   } mcmd_e;
 
   typedef struct packed {
@@ -133,6 +136,8 @@ package pbl_l2_tag_pkg;
     logic                          tok_push;
     logic                          tok_pop;
     logic                          walk_again;
+    logic                          walk_wait;
+    logic [L2_WAYS-1:0]            wait_ways;
   } t4_act_t;
 
   // ---------------------------------------------------------------------------
