@@ -27,7 +27,8 @@ TABLE = pathlib.Path(__file__).with_name("mutants.tsv")
 sys.path.insert(0, str(ROOT / "dv"))
 import run as runner  # noqa: E402
 
-DEFAULT_BENCH = {"l1": "l1", "xbar": "xbar@_4x4", "l2": "l2", "regs": "top/d1x1", "sys_i": "sysi"}
+DEFAULT_BENCH = {"l1": "l1", "xbar": "xbar@_4x4", "l2": "l2", "regs": "top/d1x1", "sys_i": "sysi",
+                 "maint": "l2"}
 # Unoptimised C++ builds faster, and the catching tests are short
 MUTANT_FLAGS = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
 
