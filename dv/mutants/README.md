@@ -20,3 +20,6 @@ cycle watchdog is.
 | `file`, `old`, `new` | The line as it stands and its faulty form |
 | `test` | Catching test as `<dv area>[@<tb suffix>]:<test name>`, or the eqy proof as `eqy:<module> <parameters>` |
 | `state` | `drawn` (not yet run), `ci` (run by `make mutants`), `equivalent` (eqy proves the faulty module equivalent to the original, with its submodules as shared black boxes), `survived: <reason>` (needs a new test), `waived: <reason>` |
+
+Rows removed because their line is gone: M04 and M18 (the L1 request-ready and
+outbound-queue push lines were rewritten in the L1 rework).
