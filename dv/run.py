@@ -4,7 +4,7 @@
 # Build and run every testbench listed under dv/
 # =============================================================================
 """Builds each dv/<area>/tb<suffix>.f with Verilator and runs the tests listed
-in the matching tests<suffix>.txt. Tests named *_long, and every test of a list
+in the matching tests<suffix>.txt. Tests named *_long or *_long<k>, and every test of a list
 holding the line '# bench: long', run only with --long; a testbench with no
 other test is then not built. A test passes only on its own closing line
 'TEST PASSED <name>' with exit code 0. A build error, crash, time-out or a
@@ -117,7 +117,7 @@ def parse_tests(path, include_long):
         if match:
             known = match.group(1).strip()
         name = words[0]
-        if name.endswith("_long") and not include_long:
+        if re.search(r"_long\d*$", name) and not include_long:
             continue
         tests.append((name, words[1:], known))
     return tests

@@ -1389,7 +1389,7 @@ initial begin
       break;
     end
   end
-  if (family.len() > 7 && family.substr(0, 6) == "litmus" && family != "litmus_reset") begin
+  if (family.len() > 7 && family.substr(0, 6) == "litmus_" && family != "litmus_reset") begin
     litmus_kind = family.substr(7, family.len() - 1);
     family = "litmus";
   end
