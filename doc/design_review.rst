@@ -54,7 +54,7 @@ The table lists the cases of the first review.
      - data corruption
      - The old slice reports a bucket drained only when it holds no request,
        write-back, pending write, write-through or system-port atomic of it.
-     - ``make model`` switch ``FLIP_EARLY``; ``dv/xbar`` tests ``migrate`` and ``drain_hold_full`` (crossbar part). The sequencer and the top-level migration test are not built yet.
+     - ``make model`` switch ``FLIP_EARLY``; ``dv/xbar`` tests ``migrate`` and ``drain_hold_full``; ``dv/reconfig`` tests ``buckets``, ``mixed``, ``random`` and ``reset_mid``; ``dv/l2`` tests ``bucket_drain`` and ``bucket_queued``; ``dv/top`` test ``reconf_dr04``
    * - DR-05
      - ``ld flag`` waits in a hold queue, the acquire completes, ``ld data``
        passes and returns the old value, then ``ld flag`` returns the new one.
@@ -62,7 +62,7 @@ The table lists the cases of the first review.
      - An acquire completes only after the warp's earlier loads and atomics are
        answered. The 4-cycle figure counts from the later of acceptance and
        that answer.
-     - ``dv/top`` tests ``litmus_mp`` and ``mp_interleave``. The run during a migration is not built yet.
+     - ``dv/top`` tests ``litmus_mp`` and ``mp_interleave``. No litmus test runs during a migration or a paused partition yet.
    * - DR-06
      - A load stalled in P2 on a full MSHR file blocks the install that would
        free an MSHR.
@@ -106,14 +106,14 @@ The table lists the cases of the first review.
      - target miss
      - Host-coherent writes are acknowledged only at the host's B response,
        so a SYS release is a GPU release and needs no token.
-     - ``dv/top`` test ``rel_latency`` for GPU release. Host-coherent write-through in variant I is not built yet.
+     - ``dv/top`` test ``rel_latency`` for GPU release; ``dv/l2i`` write-through tests (store answered only after B). The top-level release-latency test with host-coherent stores outstanding is not written yet.
    * - DR-12
      - T2 held the syndrome, the 16-way compare, the victim select, the MSHR
        lookup and the decision, about 2.0 ns against 1.876 ns.
      - cannot close timing
      - Five stages (lookups in T1, syndrome, compare and victim in T2, decide
        in T3, act in T4) and a one-cycle hold for a same-set operation.
-     - ``make synth`` timing of the slice (see the implementation document).
+     - Not yet confirmed or refuted: the placed timing run of the tag pipeline has not been done (see the implementation document).
    * - DR-13
      - Queues, staged store data and matchers in flops came to about 270,000
        cells in the reduced build, and narrow L1 columns needed 256 macros per
@@ -121,7 +121,7 @@ The table lists the cases of the first review.
      - cannot be laid out
      - Payloads in RAM with headers in flops, L1 store data in RAM, sector-wide
        L1 columns, and layout unit by unit.
-     - ``make synth`` cell counts per unit. ``make pnr`` is not run yet.
+     - ``make flops`` counts per sub-unit; 16 ``fakeram7_256x256`` data banks per L1. The reduced crossbar placed at 171,573 cells, over the layout limit, so the layout is not yet done unit by unit as planned.
 
 2. Second review
 ================
@@ -171,7 +171,7 @@ The table lists the cases of the second review. Each held for the plan.
      - hang
      - SMs that change partition are idled and drained before any way moves,
        and released after the masks are installed.
-     - Not yet run: the reconfiguration sequencer is not built. The rule is in the specification and the case is in the test plan.
+     - ``dv/reconfig`` tests ``ways``, ``sms``, ``mixed``, ``random``, ``random_2`` and ``reset_mid``; ``dv/top`` test ``reconf_empty_part``
    * - SR-5
      - A warp polling a flag with GPU-scope loads hits its own stale L1 copy
        forever.
@@ -186,3 +186,75 @@ The table lists the cases of the second review. Each held for the plan.
      - The scrub walks continuously without restarting. A value is free once
        every set group has been visited since it was last current.
      - ``dv/l1`` test ``rv6_acquire16``; ``dv/top`` test ``acq_storm``
+
+3. Review of the revisions
+==========================
+
+The first synthesis led to a revised plan (L1 admission without later stalls,
+L1 data in 16 single-port banks of 256 x 256 with merge writes, back-to-back
+target replay in the slice). One reviewer who had no part in the revision
+worked cases through it. The table lists the cases and their coverage.
+
+.. list-table:: Review of the revisions
+   :header-rows: 1
+   :widths: 6 34 10 28 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-14
+     - The merge write of a partial store hit meets the next access on its
+       single-port bank (an install to another row of the way pair, or a
+       load), so one of them is lost.
+     - data corruption
+     - P0 leaves the slot after a store that may merge empty, for SM requests
+       and installs alike.
+     - ``dv/l1`` tests ``dr14``, ``partial_load``, ``partial_b2b`` and
+       ``merge_install``; assertion ``a_merge_slot_empty``
+   * - DR-15
+     - The L1 tag bypass missed the write retired two stages ahead, so a load
+       two behind its own atomic or behind an install used a stale tag row.
+     - data corruption
+     - P2 also forwards the tag write retired last cycle.
+     - ``dv/l1`` tests ``dr15`` and ``rv2_store_behind_install``
+   * - DR-16
+     - A GPU-scope load returns the new value while an older L1 copy stays
+       valid, and the warp's next CTA-scope load returns the old value.
+     - forbidden outcome
+     - GPU- and SYS-scope loads invalidate the resident sectors they request
+       and close those sectors in older MSHRs of the line.
+     - ``dv/l1`` tests ``dr16`` and ``rv5_gpu_poll``; ``dv/top`` test
+       ``litmus_corr``
+   * - DR-17
+     - With back-to-back replay, a new request to the line overtakes targets
+       still waiting, so a load misses its own SM's earlier store.
+     - data corruption
+     - The MSHR stays visible until its last target has replayed, and
+       matching requests join its list.
+     - ``dv/l2`` test ``replay_dr17``
+   * - DR-18
+     - A replay from P3 reorders a warp's own operations.
+     - data corruption
+     - Every resource, the merge slot included, is reserved at P0. The L1 has
+       no replay path.
+     - Assertion ``a_no_replay`` in every L1 and top-level test; ``dv/l1``
+       tests ``rand_full``, ``rand_full_2`` and ``rand_bp``
+   * - DR-19
+     - Fence completions queued behind hits and fill answers take about 12
+       cycles, against 4.
+     - target miss
+     - Fence completions bypass the response buffer with priority on the SM
+       response port.
+     - ``dv/l1`` tests ``dr19``, ``dr02`` and ``rv6_acquire16``; ``dv/top``
+       tests ``acq_latency`` and ``rel_latency``
+   * - DR-20
+     - The claim that 16 SMs are answered within 32 cycles of a fill is wrong
+       for whole-line loads, which need 64 flits.
+     - wrong figure
+     - The figure applies to one-sector loads (about 40 cycles), and the
+       response RAM absorbs the replay burst.
+     - ``dv/l2`` test ``replay_burst_dr20``, listed as known failing: the
+       last answer leaves 43 cycles after the fill against a bound of 40
+

@@ -501,12 +501,9 @@ pulse during the init walk is taken, and the walk begins when
 14. Limitations
 ===============
 
-The write-through handling of host-coherent lines in variant I, with stores
-acknowledged only at the host's B response, is not built. Host-coherent
-lines are therefore written back like other lines, and the system acquire
-walk writes back the dirty ones.
-The ``sys_bucket_busy`` input of the bucket counters is therefore tied to
-zero.
+In variant I, host-coherent stores and atomics are handled by the back end's
+system-port engine (:doc:`sys_i`), which drives the ``sys_bucket_busy`` input
+of the bucket counters.
 
 A maintenance command that selects lines with fills pending waits at each
 such set for those fills. Under heavy miss traffic into the selection, a
