@@ -17,6 +17,8 @@ string  expect_error = "";
 
 // Rounds of a litmus run, each covering every scope pair once per placement
 int     litmus_rounds_ci = 50;
+// Rounds of one CI part, 16 runs of each scope pair
+int     litmus_part_rounds = 8;
 
 function automatic bit contains(string text, string part);
   for (int i = 0; i + part.len() <= text.len(); i++) begin
@@ -1386,6 +1388,17 @@ initial begin
         rounds = 125;
         void'($urandom(seed + 1000 * test_name.substr(i + 5, test_name.len() - 1).atoi()));
       end
+      break;
+    end
+  end
+  // A CI litmus run is split into parts named <test>_part<k> of a few rounds
+  // each, because the reference model's check time grows faster than the
+  // number of rounds in one simulation
+  for (int i = 0; i + 5 <= family.len(); i++) begin
+    if (family.substr(i, i + 4) == "_part") begin
+      rounds = litmus_part_rounds;
+      void'($urandom(seed + 1000 * family.substr(i + 5, family.len() - 1).atoi()));
+      family = family.substr(0, i - 1);
       break;
     end
   end
