@@ -680,10 +680,11 @@ runs on the top level.
 9. Results
 ==========
 
-The table gives the last runs, at seed 1, of the reduced builds against the
-committed RTL. ``d1x1`` passes all 20 of its tests at seed 1 (and passed
-seeds 2 to 6 on an earlier build). The full builds (``d16x16``, ``i16x16``)
-and ``i1x1`` were not run.
+The table gives a ``make ci`` run at seed 1 of the reduced builds. The litmus
+tests of that run were the single 50-round runs, which exceeded the 300 s
+time-out; the seven-part lists that replace them had not run when this table
+was written. The full builds (``d16x16``, ``i16x16``), the 16 x 16 builds of 64
+sets and the 1 x 1 builds were not run.
 
 .. list-table:: Results at seed 1
    :header-rows: 1
@@ -692,17 +693,17 @@ and ``i1x1`` were not run.
      - ``d4x4``
      - ``i4x4``
      - Target
-   * - Tests passed
-     - 21 of 22
-     - 21 of 22
-     - all
+   * - Tests failed, litmus aside
+     - ``host_rand``, ``host_partial``
+     - ``host_err``
+     - none
    * - L2 hit bandwidth, fraction of 4 x 32 B/clk
-     - 93.6%
-     - 93.6%
+     - 94.4%
+     - 94.4%
      - 85%
    * - Miss path, fraction of 32 B/clk on one port, four SMs
-     - 100.0%
-     - 100.0%
+     - 80.0%
+     - 80.0%
      - 80%
    * - GPU acquire latency, worst
      - 2 cycles
@@ -716,31 +717,26 @@ and ``i1x1`` were not run.
      - 0 cycles
      - 0 cycles
      - 10 cycles
+   * - Isolation, partition 1 bandwidth kept during the shrink
+     - 100.0%
+     - 99.9%
+     - 90%
+   * - Isolation, shrink time (4 slices of 64 sets)
+     - 2,043 cycles
+     - 2,052 cycles
+     - 12,000 cycles
    * - SYS acquire in variant I, worst
      - n/a
-     - 100 cycles
+     - 105 cycles
      - none
 
-The figures above come from the runs before the system-port, host and
-reconfiguration tests were added and before the litmus tests were lengthened;
-``rand_small`` has passed in both reduced builds since. The hit bandwidth is
-measured at four SMs; the 16-SM figure the target names needs the full build.
-
-The tests added with the host models and the reconfiguration layer (section 4
-from ``host_rand`` on, section 7, ``litmus_reset`` and the 50-round litmus
-runs) were checked by Verilator lint of both reduced builds and have not yet
-been run at the top level, so no outcome, histogram or isolation figure is
-given for them here.
+The failing host tests are listed as known failures with their first wrong
+byte. The hit bandwidth is measured at four SMs, and the isolation figures at
+a quarter of the full slice count and a quarter of its sets.
 
 10. Not yet covered
 ===================
 
-The system-port tests, the reconfiguration and maintenance tests and the
-isolation measurement are written from the interface specification (sections
-5 and 6). The variant D host bridge and the reconfiguration sequencer reached
-the testbench's branch only after its last top-level build, and the slices'
-host-coherent path of variant I has not reached it, so these tests are listed
-as known failures until they have run, and no figure from them is claimed.
 The following are not tested at all:
 
 * a host write that meets an uncorrectable data error (``BRESP`` SLVERR in
