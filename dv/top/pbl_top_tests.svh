@@ -1395,7 +1395,8 @@ initial begin
   // each, because the reference model's check time grows faster than the
   // number of rounds in one simulation
   for (int i = 0; i + 5 <= family.len(); i++) begin
-    if (family.substr(i, i + 4) == "_part") begin
+    if (i + 5 < family.len() && family.substr(i, i + 4) == "_part" &&
+        family.getc(i + 5) >= "0" && family.getc(i + 5) <= "9") begin
       rounds = litmus_part_rounds;
       void'($urandom(seed + 1000 * family.substr(i + 5, family.len() - 1).atoi()));
       family = family.substr(0, i - 1);
