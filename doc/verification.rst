@@ -681,9 +681,12 @@ runs on the top level.
 ==========
 
 The table gives a ``make ci`` run at seed 1 of the reduced builds. The litmus
-tests of that run were the single 50-round runs, which exceeded the 300 s
-time-out; the seven-part lists that replace them had not run when this table
-was written. The full builds (``d16x16``, ``i16x16``), the 16 x 16 builds of 64
+tests of that run were single 50-round runs, and three of them exceeded the
+300 s time-out. The seven-part lists that replace them were not run as such.
+The same five litmus tests were run instead at 8 rounds with seeds 1001 to
+7007 on that build of both variants (70 runs, each taking a few seconds), and
+every run passed. Their histograms show the relaxed outcomes where the scopes
+allow them, for example ``00`` for SB at CTA scope across two SMs. The full builds (``d16x16``, ``i16x16``), the 16 x 16 builds of 64
 sets and the 1 x 1 builds were not run.
 
 .. list-table:: Results at seed 1
