@@ -170,6 +170,7 @@ Each line gives the issue and its reason. The design is not ready for release.
   M19, M20, M22, M23, M25, M26, M28, M29, M30, M32; no row is drawn yet for
   `pbl_reconfig` or `pbl_sys_d`.
 - The coverage and formal targets are not built.
-- CI time: a `make ci` run took more than 40 minutes on 8 cores, against the
-  ten-minute aim, because each reduced top-level build takes about 20 minutes
-  to compile. A 2-core machine will take considerably longer.
+- CI time: the last `make ci` run on 8 cores, shared with other jobs, took 48
+  minutes up to the end of `make test`, against the ten-minute aim, because
+  each reduced top-level build takes about 20 minutes to compile. A 2-core
+  machine will take considerably longer.
