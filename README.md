@@ -164,11 +164,13 @@ Each line gives the issue and its reason. The design is not ready for release.
 - Reconfiguration: the host cannot be idled, so software must keep the host
   port idle during a commit that changes `HOST_PART`. A maintenance command
   over sets with many fills pending took 1,200 to 3,800 cycles in `dv/l2`.
-- Mutants: 30 rows in the table. Killed and run in CI: M03, M05, M06, M07, M11, M13,
-  M14, M17, M21, M27, M31; M24 is proved equivalent with eqy. M04 and M18 left
-  the table with their lines. Not run: M01, M02, M08, M09, M10, M12, M15, M16,
-  M19, M20, M22, M23, M25, M26, M28, M29, M30, M32; no row is drawn yet for
-  `pbl_reconfig` or `pbl_sys_d`.
+- Mutants: 30 rows in the table. Killed and run in CI: M01, M02, M03, M05,
+  M06, M07, M08, M10, M11, M13, M14, M16, M17, M19, M20, M21, M27, M28, M29,
+  M30, M31, M32; M24 is proved equivalent with eqy. M12, M15 and M26 (L1)
+  survived and need new tests. M09 and M22 were caught only by
+  `replay_burst_dr20`, which fails without them, so they count as not run, as
+  do M23 and M25 (registers, top-level bench). M04 and M18 left the table with
+  their lines. No row is drawn yet for `pbl_reconfig` or `pbl_sys_d`.
 - The coverage and formal targets are not built.
 - CI time: the last `make ci` run on 8 cores, shared with other jobs, took 48
   minutes up to the end of `make test`, against the ten-minute aim, because
