@@ -67,10 +67,11 @@ export DESIGN_NICKNAME = pbl_$(PBL_UNIT)_$(PBL_VARIANT)
 # -----------------------------------------------------------------------------
 # Packages go first because slang reads every file in one pass.
 PBL_PACKAGES := $(addprefix $(PBL_ROOT)/rtl/, \
-                  common/pbl_pkg.sv l1/pbl_l1_pkg.sv l2/pbl_l2_tag_pkg.sv l2/pbl_l2_data_pkg.sv)
+                  common/pbl_pkg.sv l1/pbl_l1_pkg.sv l2/pbl_l2_tag_pkg.sv l2/pbl_l2_data_pkg.sv \
+                  sys/pbl_sys_d_pkg.sv top/pbl_reconfig_pkg.sv)
 PBL_MODULES  := $(filter-out $(PBL_PACKAGES), \
-                  $(wildcard $(addprefix $(PBL_ROOT)/rtl/,common/*.sv l1/*.sv l2/*.sv xbar/*.sv)) \
-                  $(PBL_ROOT)/rtl/top/pbl_regs.sv)
+                  $(wildcard $(addprefix $(PBL_ROOT)/rtl/,common/*.sv l1/*.sv l2/*.sv xbar/*.sv sys/*.sv)) \
+                  $(addprefix $(PBL_ROOT)/rtl/top/,pbl_regs.sv pbl_reconfig.sv pbl_reconfig_check.sv))
 
 export VERILOG_FILES      = $(PBL_PACKAGES) $(PBL_MODULES)
 export VERILOG_DEFINES    = -D PBL_MACROS
