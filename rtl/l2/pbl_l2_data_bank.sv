@@ -43,9 +43,15 @@ module pbl_l2_data_bank
   localparam int RESV_W = AMO_WRITE_C - 1;
   localparam int RB_CNT_W = $clog2(RSPBUF_DEPTH + 1);
   localparam int FD_CNT_W = $clog2(FDONE_DEPTH + 1);
+  localparam int FS_CNT_W = $clog2(FILL_STAGE_DEPTH + 1);
   localparam logic [BANK_QPTR_W:0] FILL_ROOM = 6;
   localparam logic [BANK_QPTR_W:0] FILL_URGENT = 7;
   localparam logic [WORDS_PER_SEC-1:0] ALL_WORDS = '1;
+
+  // Fill buffer rows follow the queue rows in the payload RAM
+  function automatic logic [PAY_ADDR_W-1:0] fill_row(input logic [FILL_PTR_W-1:0] slot);
+    return PAY_ADDR_W'(BANK_QDEPTH) + PAY_ADDR_W'(slot);
+  endfunction
 
   // ===========================================================================
   // Command queue
@@ -58,12 +64,13 @@ module pbl_l2_data_bank
   bank_entry_t                   cmd_entry;
   bank_entry_t                   fill_entry;
   logic                          t4_push;
+  logic                          t4_payload;
   logic                          fill_push;
   logic                          issue;
-  logic        [   SECTOR_W-1:0] qpay_rdata;
 
-  assign q_free  = (BANK_QPTR_W + 1)'(BANK_QDEPTH) - q_count_r;
-  assign t4_push = i_cmd_valid;
+  assign q_free     = (BANK_QPTR_W + 1)'(BANK_QDEPTH) - q_count_r;
+  assign t4_push    = i_cmd_valid;
+  assign t4_payload = t4_push && ((cmd_entry.kind == DOP_WRITE) || (cmd_entry.kind == DOP_ATOMIC));
 
   always_comb begin
     cmd_entry              = '0;
@@ -104,28 +111,15 @@ module pbl_l2_data_bank
     end
   end
 
-  pbl_sram_2p #(
-      .DEPTH(BANK_QDEPTH),
-      .WIDTH(SECTOR_W)
-  ) u_qpay (
-      .i_clk  (i_clk),
-      .i_ren  (issue),
-      .i_raddr(q_rd_r),
-      .o_rdata(qpay_rdata),
-      .i_wen  (t4_push),
-      .i_waddr(q_wr_r),
-      .i_wdata(i_cmd.wdata)
-  );
-
   // ===========================================================================
-  // Fill staging
+  // Fill buffer
   // ===========================================================================
-  fill_hdr_t                  fb_hdr_r   [FILL_DEPTH];
+  fill_hdr_t                  fb_hdr_r     [FILL_DEPTH];
   logic      [FILL_PTR_W-1:0] fb_wr_r;
   logic      [FILL_PTR_W-1:0] fb_rd_r;
   logic      [  FILL_PTR_W:0] fb_count_r;
   logic      [  FILL_PTR_W:0] fb_pend_r;
-  logic      [  SECTOR_W-1:0] fill_rdata;
+  logic                       fill_written;
   logic                       fill_issue;
 
   // A fill enters the queue only while the T4 reserve stays free after it
@@ -143,6 +137,7 @@ module pbl_l2_data_bank
     end
   end
 
+  // Only sectors already in the payload RAM count as pending
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fb_wr_r    <= '0;
@@ -153,28 +148,80 @@ module pbl_l2_data_bank
       fb_wr_r    <= fb_wr_r + FILL_PTR_W'(i_fill_valid);
       fb_rd_r    <= fb_rd_r + FILL_PTR_W'(fill_issue);
       fb_count_r <= fb_count_r + (FILL_PTR_W + 1)'(i_fill_valid) - (FILL_PTR_W + 1)'(fill_issue);
-      fb_pend_r  <= fb_pend_r + (FILL_PTR_W + 1)'(i_fill_valid) - (FILL_PTR_W + 1)'(fill_push);
+      fb_pend_r  <= fb_pend_r + (FILL_PTR_W + 1)'(fill_written) - (FILL_PTR_W + 1)'(fill_push);
     end
   end
 
-  pbl_sram_2p #(
-      .DEPTH(FILL_DEPTH),
-      .WIDTH(SECTOR_W)
-  ) u_fill_data (
+  // ===========================================================================
+  // Payload RAM write port
+  // ===========================================================================
+  // T4 write data always takes the port. A fill sector that meets it waits in
+  // a two-entry stage, and staged sectors are written in arrival order.
+  fill_stage_t                  stage_in;
+  fill_stage_t                  stage_head;
+  logic                         stage_push;
+  logic                         stage_pop;
+  logic                         stage_empty;
+  logic        [  FS_CNT_W-1:0] stage_count;
+  logic                         stage_blocked_r;
+  logic                         pay_wen;
+  logic        [PAY_ADDR_W-1:0] pay_waddr;
+  logic        [  SECTOR_W-1:0] pay_wdata;
+
+  assign stage_in     = '{slot: fb_wr_r, data: i_fill.data};
+  assign stage_push   = i_fill_valid && (t4_payload || !stage_empty);
+  assign stage_pop    = !t4_payload && !stage_empty;
+  assign fill_written = !t4_payload && (i_fill_valid || !stage_empty);
+
+  pbl_fifo #(
+      .WIDTH($bits(fill_stage_t)),
+      .DEPTH(FILL_STAGE_DEPTH),
+      .CNT_W(FS_CNT_W)
+  ) u_fill_stage (
       .i_clk  (i_clk),
-      .i_ren  (fill_issue),
-      .i_raddr(fb_rd_r),
-      .o_rdata(fill_rdata),
-      .i_wen  (i_fill_valid),
-      .i_waddr(fb_wr_r),
-      .i_wdata(i_fill.data)
+      .i_rst_n(i_rst_n),
+      .i_push (stage_push),
+      .i_data (stage_in),
+      .i_pop  (stage_pop),
+      .o_data (stage_head),
+      .o_empty(stage_empty),
+      .o_full (),
+      .o_count(stage_count)
   );
 
-  assign o_fill_space = (FILL_PTR_W + 1)'(FILL_DEPTH) - fb_count_r >= (FILL_PTR_W + 1)'(2);
+  always_comb begin
+    pay_wen = t4_payload || fill_written;
+    if (t4_payload) begin
+      pay_waddr = PAY_ADDR_W'(q_wr_r);
+      pay_wdata = i_cmd.wdata;
+    end else if (!stage_empty) begin
+      pay_waddr = fill_row(stage_head.slot);
+      pay_wdata = stage_head.data;
+    end else begin
+      pay_waddr = fill_row(fb_wr_r);
+      pay_wdata = i_fill.data;
+    end
+  end
+
+  // A staged fill that T4 data keeps off the port holds T0 off, so that the
+  // stage drains within the commands already past T0.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_blocked_r <= 1'b0;
+    end else begin
+      stage_blocked_r <= t4_payload && !stage_empty;
+    end
+  end
+
+  // The stage must have room for this sector and the one arriving now, in
+  // case both meet T4 data.
+  assign o_fill_space = ((FILL_PTR_W + 1)'(FILL_DEPTH) - fb_count_r >= (FILL_PTR_W + 1)'(2))
+                     && ((stage_count + FS_CNT_W'(i_fill_valid)) < FS_CNT_W'(FILL_STAGE_DEPTH));
 
   // Fills waiting on a loaded queue hold T0 off so they cannot starve
   assign o_afull = (q_free <= (BANK_QPTR_W + 1)'(BANK_AFULL))
-                || ((fb_pend_r != '0) && (q_free < FILL_URGENT));
+                || ((fb_pend_r != '0) && (q_free < FILL_URGENT))
+                || stage_blocked_r;
 
   // ===========================================================================
   // Issue stage
@@ -297,11 +344,31 @@ module pbl_l2_data_bank
     end
   end
 
-  assign rb_block   = head.rsp && ((rb_count + rb_inflight) >= RB_CNT_W'(RSPBUF_DEPTH));
-  assign fd_block   = head.fill && ((fd_count + fd_inflight) >= FD_CNT_W'(FDONE_DEPTH));
-  assign issue      = head_valid && !hazard && !port_busy && !rb_block && !fd_block;
-  assign fill_issue = issue && (head_entry.kind == DOP_FILL);
+  assign rb_block    = head.rsp && ((rb_count + rb_inflight) >= RB_CNT_W'(RSPBUF_DEPTH));
+  assign fd_block    = head.fill && ((fd_count + fd_inflight) >= FD_CNT_W'(FDONE_DEPTH));
+  assign issue       = head_valid && !hazard && !port_busy && !rb_block && !fd_block;
+  assign fill_issue  = issue && (head_entry.kind == DOP_FILL);
   assign o_cmd_issue = issue && (head_entry.kind != DOP_FILL);
+
+  // The head's row is read in every cycle, so issue stays off the RAM enable.
+  // Stage 1 takes the data only when the head issued.
+  logic [PAY_ADDR_W-1:0] pay_raddr;
+  logic [  SECTOR_W-1:0] pay1;
+
+  assign pay_raddr = (head_entry.kind == DOP_FILL) ? fill_row(fb_rd_r) : PAY_ADDR_W'(q_rd_r);
+
+  pbl_sram_2p #(
+      .DEPTH(PAY_DEPTH),
+      .WIDTH(SECTOR_W)
+  ) u_payload (
+      .i_clk  (i_clk),
+      .i_ren  (head_valid),
+      .i_raddr(pay_raddr),
+      .o_rdata(pay1),
+      .i_wen  (pay_wen),
+      .i_waddr(pay_waddr),
+      .i_wdata(pay_wdata)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -327,7 +394,6 @@ module pbl_l2_data_bank
   // ===========================================================================
   // Data array and check bits
   // ===========================================================================
-  logic [     SECTOR_W-1:0] pay1;
   logic [     SECTOR_W-1:0] pay2_r;
   logic [     SECTOR_W-1:0] pay3_r;
   logic                     sram_en;
@@ -344,8 +410,6 @@ module pbl_l2_data_bank
   logic [MASK_PER_WORD-1:0] newmask_r  [4:LAST_C];
   logic                     poison_r   [4:LAST_C];
   logic [       WORD_W-1:0] amo_result;
-
-  assign pay1 = (st_r[1].kind == DOP_FILL) ? fill_rdata : qpay_rdata;
 
   always_comb begin
     row6_data = mdata_r[LAST_C];
@@ -699,6 +763,32 @@ module pbl_l2_data_bank
   a_amo_result_timed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (st_r[LAST_C].valid && (st_r[LAST_C].kind == DOP_ATOMIC)) |-> amo_valid_out);
+
+  // Payload RAM
+  logic        [FILL_DEPTH-1:0] fill_in_ram_q;
+  int unsigned                  stage_wait_q;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_in_ram_q <= '0;
+      stage_wait_q  <= 0;
+    end else begin
+      if (fill_issue) fill_in_ram_q[fb_rd_r] <= 1'b0;
+      if (fill_written) fill_in_ram_q[pay_waddr[FILL_PTR_W-1:0]] <= 1'b1;
+      stage_wait_q <= (stage_empty || stage_pop) ? 0 : stage_wait_q + 1;
+    end
+  end
+
+  a_payload_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (head_valid && pay_wen) |-> (pay_raddr != pay_waddr));
+  a_fill_data_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_issue |-> fill_in_ram_q[fb_rd_r]);
+  a_fill_write_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fill_written |-> !fill_in_ram_q[pay_waddr[FILL_PTR_W-1:0]]);
+  a_stage_drains :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_wait_q < 16);
 `endif
 
 endmodule

@@ -22,6 +22,9 @@ package pbl_l2_data_pkg;
   localparam int BANK_AFULL = 4;
   localparam int FILL_DEPTH = 8;
   localparam int FILL_PTR_W = 3;
+  localparam int FILL_STAGE_DEPTH = 2;
+  localparam int PAY_DEPTH = BANK_QDEPTH + FILL_DEPTH;
+  localparam int PAY_ADDR_W = 5;
   localparam int RSPBUF_DEPTH = 8;
   localparam int FDONE_DEPTH = 4;
   localparam int DRSP_DEPTH = 8;
@@ -102,6 +105,12 @@ package pbl_l2_data_pkg;
     logic [LINE_ADDR_W-1:0] line;
     logic                   dirty;
   } fill_hdr_t;
+
+  // Fill sector waiting for the payload RAM write port
+  typedef struct packed {
+    logic [FILL_PTR_W-1:0] slot;
+    logic [SECTOR_W-1:0]   data;
+  } fill_stage_t;
 
   // ---------------------------------------------------------------------------
   // Eviction data into the write-back buffer
