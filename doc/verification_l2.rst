@@ -410,6 +410,28 @@ test                   what it checks
                        second store after the flush.
 =====================  ========================================================
 
+4.8 Bank payload RAM
+--------------------
+
+The test below watches bank 0 through hierarchical references and fails as
+a testbench error when a condition it must create does not occur.
+
+=====================  ========================================================
+test                   what it checks
+=====================  ========================================================
+``bank_payload``       Six rounds at 150 cycles of read latency: 16 loads of
+                       sector 0 of missing lines, then 240 partial stores to
+                       sector 0 from four sources, each on its own word, a
+                       sixth of them to the lines being filled. T4 write data
+                       must meet a landing fill sector at the write port, the
+                       fill stage must be full at least once, and a T4 push
+                       must meet a fill push. Then, with ``i_rsp_ready`` held
+                       low, 8 more sector-0 misses and 40 stores must fill the
+                       bank queue to 16 entries, and the stall lasts 400
+                       more cycles. Every load is checked by the reference,
+                       and memory holds every stored byte after the flush.
+=====================  ========================================================
+
 5. Atomic vectors
 =================
 

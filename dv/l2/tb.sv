@@ -2566,6 +2566,99 @@ module tb
   endtask
 
   // ===========================================================================
+  // Bank payload RAM write port
+  // ===========================================================================
+  // Bank 0 events seen since the last reset: T4 write data and a fill sector
+  // for the one write port in one cycle, a T4 push and a fill entering the
+  // queue in one cycle, the fill stage and queue occupancy
+  int payload_meet_count;
+  int push_pair_count;
+  int stage_held_count;
+  int stage_peak;
+  int queue_peak;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      payload_meet_count = 0;
+      push_pair_count    = 0;
+      stage_held_count   = 0;
+      stage_peak         = 0;
+      queue_peak         = 0;
+    end else begin
+      if (u_slice.u_back.u_data.g_bank[0].u_bank.t4_payload &&
+          u_slice.u_back.u_data.g_bank[0].u_bank.i_fill_valid)
+        payload_meet_count++;
+      if (u_slice.u_back.u_data.g_bank[0].u_bank.t4_push &&
+          u_slice.u_back.u_data.g_bank[0].u_bank.fill_push)
+        push_pair_count++;
+      if (u_slice.u_back.u_data.g_bank[0].u_bank.stage_blocked_r) stage_held_count++;
+      if (int'(u_slice.u_back.u_data.g_bank[0].u_bank.stage_count) > stage_peak)
+        stage_peak = int'(u_slice.u_back.u_data.g_bank[0].u_bank.stage_count);
+      if (int'(u_slice.u_back.u_data.g_bank[0].u_bank.q_count_r) > queue_peak)
+        queue_peak = int'(u_slice.u_back.u_data.g_bank[0].u_bank.q_count_r);
+    end
+  end
+
+  // Sector-0 loads that miss return their fills into bank 0 while partial
+  // stores to sector 0 stream into the same bank, each source on its own
+  // word. Then, with the crossbar taking no responses, stores fill the bank
+  // queue to its last entry while more sector-0 fills arrive.
+  task automatic test_bank_payload();
+    longint store_lines[$];
+    longint miss_lines [$];
+    int     uid;
+    longint start;
+    gap_pct = 0;
+    rsp_stall_pct = 0;
+    u_mem.read_lat_min = 150;
+    u_mem.read_lat_max = 150;
+    for (int idx = 0; idx < 8; idx++) store_lines.push_back(make_line(64'h3000 + idx, idx));
+
+    // Write data and fill sectors meet
+    for (int round = 0; round < 6; round++) begin
+      miss_lines.delete();
+      for (int idx = 0; idx < 16; idx++)
+        miss_lines.push_back(make_line(64'h3100 + round * 16 + idx, 8 + idx));
+      foreach (miss_lines[idx]) load(idx % 4, miss_lines[idx], 4'b0001, 0, uid);
+      for (int op = 0; op < 240; op++) begin
+        int     src;
+        longint line;
+        src  = op % 4;
+        line = (op % 6 == 5) ? miss_lines[rnd(16)] : store_lines[rnd(8)];
+        store(src, line, 0, 32'hFF << (8 * src), rnd_sector(), 0, uid);
+      end
+      wait_all();
+    end
+    $display("bank 0: %0d write-port meetings, %0d T4 and fill pushes together, stage peak %0d, held %0d cycles",
+             payload_meet_count, push_pair_count, stage_peak, stage_held_count);
+    if (payload_meet_count == 0) fail("testbench error: T4 write data never met a fill sector");
+    if (stage_peak < pbl_l2_data_pkg::FILL_STAGE_DEPTH)
+      fail("testbench error: the fill stage was never full");
+    if (push_pair_count == 0) fail("testbench error: a T4 push never met a fill push");
+
+    // Full queue behind stalled responses
+    rsp_stall_pct = 100;
+    repeat (2) @(posedge clk);
+    queue_peak = 0;
+    miss_lines.delete();
+    for (int idx = 0; idx < 8; idx++) miss_lines.push_back(make_line(64'h3200 + idx, 8 + idx));
+    foreach (miss_lines[idx]) load(idx % 4, miss_lines[idx], 4'b0001, 0, uid);
+    for (int op = 0; op < 40; op++) begin
+      store(op % 4, store_lines[rnd(8)], 0, 32'hFF << (8 * (op % 4)), rnd_sector(), 0, uid);
+    end
+    start = cycle;
+    while (queue_peak < pbl_l2_data_pkg::BANK_QDEPTH && cycle - start < 2000) @(posedge clk);
+    if (queue_peak < pbl_l2_data_pkg::BANK_QDEPTH)
+      fail($sformatf("testbench error: bank 0 queue reached %0d entries, not %0d", queue_peak,
+                     pbl_l2_data_pkg::BANK_QDEPTH));
+    repeat (400) @(posedge clk);
+    rsp_stall_pct = 0;
+    wait_all();
+    flush_by_eviction();
+    check_memory();
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
   initial begin
@@ -2709,6 +2802,7 @@ module tb
       "tag_ecc_double":         test_tag_ecc(1'b1);
       "ecc_single":             test_ecc(1'b0);
       "ecc_double":             test_ecc(1'b1);
+      "bank_payload":           test_bank_payload();
       default:                  fail("unknown test");
     endcase
 
