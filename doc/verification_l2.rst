@@ -419,17 +419,20 @@ a testbench error when a condition it must create does not occur.
 =====================  ========================================================
 test                   what it checks
 =====================  ========================================================
-``bank_payload``       Six rounds at 150 cycles of read latency: 16 loads of
-                       sector 0 of missing lines, then 240 partial stores to
-                       sector 0 from four sources, each on its own word, a
-                       sixth of them to the lines being filled. T4 write data
-                       must meet a landing fill sector at the write port, the
-                       fill stage must be full at least once, and a T4 push
-                       must meet a fill push. Then, with ``i_rsp_ready`` held
-                       low, 8 more sector-0 misses and 40 stores must fill the
-                       bank queue to 16 entries, and the stall lasts 400
-                       more cycles. Every load is checked by the reference,
-                       and memory holds every stored byte after the flush.
+``bank_payload``       At 150 cycles of read latency, rounds of 16 loads of
+                       sector 0 of missing lines and 240 partial stores to
+                       sector 0 from four sources, each source on its own
+                       word and a sixth of the stores to the lines being
+                       filled. A source sends its stores 0, 4 or 8 cycles
+                       apart, by round. After at least six rounds and at most
+                       30, T4 write data must have met a landing fill sector
+                       at the write port, the fill stage must have been full,
+                       and a T4 push must have met a fill push. Then, with
+                       ``i_rsp_ready`` held low, 8 more sector-0 misses and
+                       40 stores must fill the bank queue to 16 entries, and
+                       the stall lasts 400 more cycles. Every load is checked
+                       by the reference, and memory holds every stored byte
+                       after the flush.
 =====================  ========================================================
 
 5. Atomic vectors

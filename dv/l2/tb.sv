@@ -2614,8 +2614,12 @@ module tb
     u_mem.read_lat_max = 150;
     for (int idx = 0; idx < 8; idx++) store_lines.push_back(make_line(64'h3000 + idx, idx));
 
-    // Write data and fill sectors meet
-    for (int round = 0; round < 6; round++) begin
+    // Write data and fill sectors meet. Dense store rounds fill the stage;
+    // sparser ones leave the queue room for a fill push beside a T4 push.
+    for (int round = 0; round < 30; round++) begin
+      if (round >= 6 && payload_meet_count != 0 && push_pair_count != 0 &&
+          stage_peak >= pbl_l2_data_pkg::FILL_STAGE_DEPTH)
+        break;
       miss_lines.delete();
       for (int idx = 0; idx < 16; idx++)
         miss_lines.push_back(make_line(64'h3100 + round * 16 + idx, 8 + idx));
@@ -2625,7 +2629,7 @@ module tb
         longint line;
         src  = op % 4;
         line = (op % 6 == 5) ? miss_lines[rnd(16)] : store_lines[rnd(8)];
-        store(src, line, 0, 32'hFF << (8 * src), rnd_sector(), 0, uid);
+        store(src, line, 0, 32'hFF << (8 * src), rnd_sector(), 4 * (round % 3), uid);
       end
       wait_all();
     end
