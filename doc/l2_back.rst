@@ -46,7 +46,7 @@ Port                           Dir    Description
 =============================  =====  ==================================================
 ``i_bank_valid[b]``            in     Bank command for bank ``b`` (sector ``b``)
 ``i_bank_cmd[b]``              in     ``bank_cmd_t``
-``o_bank_afull[b]``            out    Queue ``b`` is almost full or a fill waits (3.2)
+``o_bank_afull[b]``            out    Queue ``b`` is almost full or a fill waits (3.2, 3.3)
 ``i_drsp_valid``               in     Direct response flit
 ``i_drsp``                     in     ``xrsp_flit_t``
 ``o_drsp_afull``               out    Direct response buffer (8) has four or fewer free
@@ -95,11 +95,10 @@ Check code         extended Hamming over 72 bits
 3.2 Command Queue
 -----------------
 
-Each bank has an in-order command queue of 16 entries. The headers are kept
-in flops and the 32-byte payloads in a RAM. A push from T4 is always
-accepted, because ``o_bank_afull[b]`` is asserted while four or fewer entries
-are free and T0 issues nothing that needs a bank while any bank is almost
-full.
+Each bank has an in-order command queue of 16 entries, with the headers in
+flops. A push from T4 is always accepted, because ``o_bank_afull[b]`` is
+asserted while four or fewer entries are free and T0 issues nothing that
+needs a bank while any bank is almost full.
 
 Memory fills enter the same queue. A fetched sector is first placed in the
 bank's fill buffer (eight sectors), and it is moved into the queue only
@@ -110,7 +109,48 @@ asserted. T0 then stops, the queue drains and the fill enters, so a
 continuous stream of T4 commands cannot starve fills, and fills never block
 T4 pushes.
 
-3.3 Commands
+3.3 Payload RAM
+---------------
+
+The write data of queued writes and atomics and the sectors of the fill
+buffer are kept in one payload RAM per bank, of 24 rows of 256 bits with
+one read port and one write port (``pbl_sram_2p``). The table gives its
+rows.
+
+==========  ===============================  ==================================
+Rows        Content                          Written by
+==========  ===============================  ==================================
+n           Write data of queue entry n      T4 push of BANK_WRITE or
+            (n = 0 to 15)                    BANK_ATOMIC
+16 + n      Fill buffer entry n              Fill beat, directly or from the
+            (n = 0 to 7)                     fill stage
+==========  ===============================  ==================================
+
+A bank issues at most one command per cycle. The row of the command at the
+head of the queue is read in every cycle and taken when the command
+issues, so one read port serves both kinds. A T4 push with
+write data and an arriving fill sector can need the write port in the same
+cycle. The T4 data is then written, and the fill sector waits in a
+two-entry fill stage. Staged sectors are written in arrival order, one in
+each later cycle without T4 write data, before any newly arriving sector.
+A fill sector is offered to the queue only once it is in the RAM, so a
+fill never issues ahead of its data.
+
+Two rules bound the stage:
+
+* The fill room that the memory and system ports check one cycle before
+  a beat lands requires two free fill buffer entries and room in the
+  stage for the sector landing now and the next one, should both meet T4
+  write data. With an empty stage, sectors for one bank can land in
+  every cycle.
+* When T4 write data keeps a staged sector off the port, ``o_bank_afull[b]``
+  is asserted in the next cycle. T0 stops, and the stage drains within
+  the commands already in T1 to T4.
+
+A staged sector adds the cycles it waits to the fill latencies of
+section 3.5.
+
+3.4 Commands
 ------------
 
 A command is taken from the head of the queue when its array port slot, its
@@ -150,7 +190,7 @@ atomic, ``data[63:0]`` holds the old value, zero-extended for 32-bit
 operations, and the rest of the payload is zero. A BANK_WRITE flit payload
 is zero.
 
-3.4 Pipeline and Latency
+3.5 Pipeline and Latency
 ------------------------
 
 A command issues at stage 0 and accesses the array at stage 1. The word
@@ -294,7 +334,8 @@ the pins are these:
   their W beats in AW order.
 * BREADY is always high outside reset.
 * RREADY is low for a beat whose target bank has fewer than two free fill
-  buffer entries, and high for beats that are dropped.
+  buffer entries or no room in its fill stage (section 3.3), and high for
+  beats that are dropped.
 * Reads outstanding are limited by the MSHRs (96, one per ID), writes by
   the pending-write table (64, one per ID).
 
