@@ -2640,24 +2640,30 @@ module tb
       fail("testbench error: the fill stage was never full");
     if (push_pair_count == 0) fail("testbench error: a T4 push never met a fill push");
 
-    // Full queue behind stalled responses
-    rsp_stall_pct = 100;
-    repeat (2) @(posedge clk);
+    // Full queue behind stalled responses. Stores go to eight sets in turn, so
+    // T0 issues one per cycle and the four in T1 to T4 land in the reserve.
     queue_peak = 0;
-    miss_lines.delete();
-    for (int idx = 0; idx < 8; idx++) miss_lines.push_back(make_line(64'h3200 + idx, 8 + idx));
-    foreach (miss_lines[idx]) load(idx % 4, miss_lines[idx], 4'b0001, 0, uid);
-    for (int op = 0; op < 40; op++) begin
-      store(op % 4, store_lines[rnd(8)], 0, 32'hFF << (8 * (op % 4)), rnd_sector(), 0, uid);
+    for (int trial = 0; trial < 4 && queue_peak < pbl_l2_data_pkg::BANK_QDEPTH; trial++) begin
+      rsp_stall_pct = 100;
+      repeat (2) @(posedge clk);
+      queue_peak = 0;
+      miss_lines.delete();
+      for (int idx = 0; idx < 8; idx++)
+        miss_lines.push_back(make_line(64'h3300 + trial * 8 + idx, 8 + idx));
+      foreach (miss_lines[idx]) load(idx % 4, miss_lines[idx], 4'b0001, 0, uid);
+      for (int op = 0; op < 40; op++) begin
+        store(op % 4, store_lines[op % 8], 0, 32'hFF << (8 * (op % 4)), rnd_sector(), 0, uid);
+      end
+      start = cycle;
+      while (queue_peak < pbl_l2_data_pkg::BANK_QDEPTH && cycle - start < 2000) @(posedge clk);
+      $display("full-queue trial %0d: bank 0 queue reached %0d entries", trial, queue_peak);
+      repeat (400) @(posedge clk);
+      rsp_stall_pct = 0;
+      wait_all();
     end
-    start = cycle;
-    while (queue_peak < pbl_l2_data_pkg::BANK_QDEPTH && cycle - start < 2000) @(posedge clk);
     if (queue_peak < pbl_l2_data_pkg::BANK_QDEPTH)
       fail($sformatf("testbench error: bank 0 queue reached %0d entries, not %0d", queue_peak,
                      pbl_l2_data_pkg::BANK_QDEPTH));
-    repeat (400) @(posedge clk);
-    rsp_stall_pct = 0;
-    wait_all();
     flush_by_eviction();
     check_memory();
   endtask
