@@ -304,6 +304,14 @@ failed sector gets ``XRSP_ATOMIC`` with ``ERR_DATA`` and memory is not
 changed. A waiting store writes its bytes as usual. A later request that
 finds the sector not valid fetches it again.
 
+In variant I a ReadOnce that returns SLVERR or DECERR is handled in the same
+way, and every target waiting on it is answered as above. A host-coherent
+store or atomic waiting on the MSHR is sent to the host when it replays,
+and its answer depends only on the host's own response: the read error of
+its sector is dropped when the write-through or atomic is sent. A B error
+on a write-through answers the store ``XRSP_ACK`` with ``ERR_DATA``, leaves
+the L2 copy unchanged and is logged as ``mem_wr_err``.
+
 A correctable tag entry error is written back corrected and the operation
 replays, so the hit path does not wait for correction. Every entry of the
 set with an uncorrectable error is invalidated (its dirty data is lost) and

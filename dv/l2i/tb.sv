@@ -800,6 +800,154 @@ module tb
     if (err != ERR_NONE) fail("atomic error sticks");
   endtask
 
+  // Tag entry of a line, read from the tag RAM model; found is 0 when no way
+  // holds the line
+  function automatic pbl_l2_tag_pkg::tag_entry_t tag_entry(longint line, output bit found);
+    logic [pbl_l2_tag_pkg::ROW_W-1:0] row;
+    pbl_l2_tag_pkg::tag_entry_t       entry;
+    found = 1'b0;
+    row   = u_slice.u_tag.u_tag_ram.g_model.mem_r[SET_W'(line)];
+    for (int way = 0; way < L2_WAYS; way++) begin
+      entry = row[way*pbl_l2_tag_pkg::CODE_W+:pbl_l2_tag_pkg::ENTRY_W];
+      if (entry.lv && (longint'(entry.tag) == (line >> SET_W))) begin
+        found = 1'b1;
+        return entry;
+      end
+    end
+    return '0;
+  endfunction
+
+  function automatic void expect_not_valid(longint line, logic [3:0] mask, string what);
+    pbl_l2_tag_pkg::tag_entry_t entry;
+    bit                         found;
+    entry = tag_entry(line, found);
+    checks++;
+    if (found && ((entry.valid & mask) != '0))
+      fail($sformatf("%s: sectors %b of line %h installed valid", what, entry.valid, line));
+    if (found && entry.pend) fail($sformatf("%s: line %h left pending", what, line));
+  endfunction
+
+  // Sends a batch of flits together and waits for every answer
+  task automatic send_batch(xreq_flit_t flits[$], output xrsp_flit_t rsps[$]);
+    xrsp_flit_t rsp;
+    longint     at;
+    int         need;
+    foreach (flits[n]) send(flits[n]);
+    rsps.delete();
+    foreach (flits[n]) begin
+      need = (flits[n].hdr.kind == XREQ_LOAD) ? $countones(flits[n].hdr.sector_mask) : 1;
+      for (int k = 1; k <= need; k++) begin
+        wait_rsp(key_of(flits[n]), k, rsp, at);
+        rsps.push_back(rsp);
+      end
+    end
+  endtask
+
+  // A failed ReadOnce answers every target waiting on it with ERR_DATA and
+  // installs nothing; a write-through queued behind it still completes
+  task automatic test_fill_err();
+    logic [LINE_W-1:0] data;
+    err_e              err;
+    xreq_flit_t        flits[$];
+    xrsp_flit_t        rsps[$];
+    longint            line;
+    longint            at;
+    int                reads;
+    int                events;
+    logic [1:0]        codes[2];
+    codes = '{AXI_RESP_SLVERR, AXI_RESP_DECERR};
+
+    foreach (codes[round]) begin
+      line = hc_line(50 + round, 14 + round);
+      for (int s = 0; s < NUM_SECTOR; s++) u_host.err_sector[line*LINE_BYTES+32*s] = codes[round];
+      u_host.lat_min = 150;
+      u_host.lat_max = 150;
+      reads  = u_host.n_read_once;
+      events = rd_err_events;
+
+      // Loads from every source, one atomic, all waiting on one fill
+      flits.delete();
+      flits.push_back(load_flit(0, line, 4'b1111, 1'b1));
+      flits.push_back(load_flit(1, line, 4'b0001, 1'b1));
+      flits.push_back(load_flit(2, line, 4'b0100, 1'b1));
+      flits.push_back(load_flit(3, line, 4'b1010, 1'b1));
+      flits.push_back(amo_flit(1, line, 2, 8, AMO_ADD, 1'b1, 64'd5, '0, 1'b1, SCOPE_GPU));
+      flits.push_back(load_flit(0, line, 4'b0010, 1'b1));
+      send_batch(flits, rsps);
+      foreach (rsps[n]) begin
+        checks++;
+        if (rsps[n].hdr.err != ERR_DATA)
+          fail($sformatf("round %0d: target of source %0d txn %0d answered err %0d", round,
+                         rsps[n].hdr.dst, rsps[n].hdr.txn, rsps[n].hdr.err));
+      end
+      expect_eq(u_host.n_read_once - reads, 1, "ReadOnce count of the failed fill");
+      if (rd_err_events == events) fail("failed ReadOnce not logged");
+      quiesce();
+      expect_not_valid(line, 4'b1111, "after a failed fill");
+
+      // With the fault still present a later load reads again and fails again
+      reads = u_host.n_read_once;
+      do_load(2, line, 4'b0110, 1'b1, data, err);
+      if (err != ERR_DATA) fail("load after a failed fill did not fail again");
+      expect_eq(u_host.n_read_once - reads, 1, "ReadOnce count of the second failed fill");
+      expect_not_valid(line, 4'b1111, "after the second failed fill");
+
+      // Cleared, the line is fetched and then hits
+      u_host.err_sector.delete();
+      u_host.lat_min = 10;
+      u_host.lat_max = 60;
+      reads = u_host.n_read_once;
+      do_load(3, line, 4'b1111, 1'b1, data, err);
+      if (err != ERR_NONE) fail("load after the fault cleared reports an error");
+      check_line(data, line, 4'b1111, "load after the fault cleared");
+      expect_eq(u_host.n_read_once - reads, 1, "ReadOnce count after the fault cleared");
+      do_load(1, line, 4'b1111, 1'b1, data, err);
+      check_line(data, line, 4'b1111, "hit after the refetch");
+      expect_eq(u_host.n_read_once - reads, 1, "ReadOnce count of the hit");
+    end
+
+    // A write-through waiting behind a failed ReadOnce of its sector is
+    // written and acknowledged without error when the host accepts it
+    for (int s = 0; s < NUM_SECTOR; s++) begin
+      logic [SECTOR_W-1:0] value;
+      logic [31:0]         bytes;
+      xreq_flit_t          store;
+      line  = hc_line(52 + s, 20 + s);
+      value = SECTOR_W'({rnd64(), rnd64(), rnd64(), rnd64()});
+      bytes = (s % 2 == 0) ? 32'hFFFF_FFFF : 32'h00FF_F00F;
+      u_host.err_sector[line*LINE_BYTES+32*s] = AXI_RESP_SLVERR;
+      u_host.lat_min = 150;
+      u_host.lat_max = 150;
+      reads = u_host.n_read_once;
+      flits.delete();
+      flits.push_back(load_flit(0, line, 4'(1 << s), 1'b1));
+      store = store_flit(1, line, s, bytes, value, 1'b1);
+      flits.push_back(store);
+      foreach (flits[n]) send(flits[n]);
+      while (u_host.n_read_once == reads) @(posedge clk);
+      // The fault covers the ReadOnce only
+      u_host.err_sector.delete();
+      u_host.lat_min = 10;
+      u_host.lat_max = 60;
+      wait_rsp(key_of(flits[0]), 1, rsps[0], at);
+      if (rsps[0].hdr.err != ERR_DATA) fail("load on the failed ReadOnce answered without error");
+      wait_rsp(key_of(store), 1, rsps[0], at);
+      if (rsps[0].hdr.kind != XRSP_ACK) fail("store answered with another kind");
+      if (rsps[0].hdr.err != ERR_NONE)
+        fail($sformatf("sector %0d: write-through accepted by the host acknowledged with err %0d",
+                       s, rsps[0].hdr.err));
+      quiesce();
+      for (int idx = 0; idx < SECTOR_BYTES; idx++) begin
+        if (bytes[idx])
+          expect_eq(u_host.peek(line * LINE_BYTES + 32 * s + idx), value[8*idx+:8],
+                    "host byte after the write-through");
+      end
+      do_load(2, line, 4'(1 << s), 1'b1, data, err);
+      if (err != ERR_NONE) fail("load after the write-through reports an error");
+      check_line(data, line, 4'(1 << s), "load after the write-through");
+    end
+  endtask
+
   // NO_FILL_WAIT: a SYS acquire racing a ReadOnce in flight
   task automatic test_sys_acq_race();
     logic [LINE_W-1:0] data;
@@ -1070,6 +1218,7 @@ module tb
       "amo_fp": test_amo_fp(1'b0);
       "amo_fp_contend": test_amo_fp(1'b1);
       "errors": test_errors();
+      "fill_err": test_fill_err();
       "sys_acq_race": test_sys_acq_race();
       "rand_hc", "rand_hc_b": begin
         u_host.ready_pct = 40 + rnd(60);

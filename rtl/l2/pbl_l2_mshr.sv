@@ -270,6 +270,9 @@ module pbl_l2_mshr
       // can have dropped sectors that arrived earlier
       arrived_r[cmd_idx] <= '0;
       done_r[cmd_idx]    <= i_cmd.done;
+      // A sector fetched again drops its old read error, so a write-through
+      // behind a failed ReadOnce reports only its own B response
+      err_r[cmd_idx]     <= err_r[cmd_idx] & ~i_cmd.fetch;
     end
     if (cmd_again) done_r[cmd_idx] <= i_cmd.done;
     if (cmd_pop) done_r[cmd_idx] <= '0;
