@@ -123,7 +123,8 @@ T0 issues nothing while ``o_init_done`` is low, while any ``o_bank_afull``
 bit is set or while ``o_drsp_afull`` is set. An operation whose set equals
 the set of the operation issued in the previous cycle waits one cycle in T0,
 and another queue may issue in its place. Tokens do not access a set and are
-exempt from this rule.
+exempt from this rule. A target replay is also exempt when the operation
+ahead of it is a load replayed from the same MSHR (section 8).
 
 Tag state reaches T3 from the newest of the operation in T4, the write
 retired in the previous cycle, the write retired two cycles earlier and the
@@ -131,7 +132,9 @@ RAM. Because of the same-set rule the operation in T4 never shares the set
 of the operation in T3, so the forwarding is done at the T2 input, from the
 operation then in T4 and the write retired in the previous cycle. A read of
 the set being written in the same cycle is replaced entirely by the
-forwarded row.
+forwarded row. The one exception, a replay directly behind a load replay of
+its own MSHR, needs no forwarding because that load writes nothing that the
+replay behind it does not write again (section 8).
 
 6. Line state
 =============
@@ -218,14 +221,23 @@ owned way. The first replay also sets the valid bits of the sectors that
 arrived without error.
 
 The targets of one MSHR replay back to back. The MSHR streams its list into
-T0 one target per slot, and the same-set rule spaces them two cycles apart,
-without waiting for the previous target to act. One MSHR streams at a time,
+T0 one target per slot, without waiting for the previous target to act. A
+target follows a load target in the next cycle, and follows a store or an
+atomic two cycles later under the same-set rule. A load replay that pops
+changes only the valid bits (from the sectors arrived without error), the
+``pend`` bit and the LRU touch of the owned way, and the target behind it
+computes the same valid bits and LRU touch from the row it read, so nothing
+is lost when it writes the row a cycle later. A load that stops the stream
+squashes the target behind it. The target in T3 counts a pop of its own
+MSHR in T4 when it asks whether it is the last. One MSHR streams at a time,
 and MSHRs whose fills are complete wait in arrival order. A request that
 matches the MSHR while the list replays joins the end of the list and is
 streamed in turn, so the MSHR stays visible to lookups until its last
 target has acted and no request overtakes a waiting target (DR-17). With no
 other traffic, 16 loads of one sector are answered within 40 cycles of the
-fill completion (DR-20).
+fill completion (DR-20). The slice testbench measures 28 cycles, 15 for the
+replays, 4 from T0 to T4, 7 from the bank read to the response and 2 of
+staging (``replay_burst_dr20``, ``make test``).
 
 A replayed target that cannot act stops the stream: a load that needs a
 sector that is still not valid and did not fail makes the same MSHR fetch

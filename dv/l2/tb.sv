@@ -2483,6 +2483,53 @@ module tb
     check_memory();
   endtask
 
+  // Targets of every kind wait on one fill in random order, so replays follow
+  // each other directly behind loads and two cycles apart behind the others;
+  // more requests arrive while the list replays. Source n writes only bytes
+  // 8n to 8n+7 of the line.
+  function automatic logic [SECTOR_BYTES-1:0] owned_bytes(int src);
+    logic [7:0] chunk_mask;
+    chunk_mask = (rnd(3) == 0) ? 8'hFF : 8'(rnd(255) + 1);
+    return SECTOR_BYTES'(chunk_mask) << (8 * (src % 4));
+  endfunction
+
+  task automatic test_replay_mix();
+    gap_pct = 0;
+    rsp_stall_pct = 0;
+    u_mem.read_lat_min = 150;
+    u_mem.read_lat_max = 150;
+    for (int trial = 0; trial < 24; trial++) begin
+      longint line;
+      int     uid;
+      int     first_uid;
+      line = make_line(64'h2800 + trial, 5 * trial + 2);
+      for (int src = 0; src < 16; src++) begin
+        int pick;
+        pick = rnd(100);
+        if (src == 0 || pick < 55) begin
+          load(src, line, 4'(1 + rnd(15)), 0, uid);
+        end else if (pick < 85) begin
+          store(src, line, src / 4, owned_bytes(src), rnd_sector(), 0, uid);
+        end else begin
+          atomic(src, line * LINE_BYTES + 8 * src + 4 * rnd(2), AMO_ADD, 1'b0,
+                 64'(1 + rnd(1000)), '0, 0, uid);
+        end
+        if (src == 0) first_uid = uid;
+      end
+      while (!done_at.exists(first_uid)) @(posedge clk);
+      repeat (trial % 7) @(posedge clk);
+      for (int extra = 0; extra < 3; extra++) begin
+        int src;
+        src = rnd(16);
+        if (rnd(2) == 0) load(src, line, 4'(1 + rnd(15)), 0, uid);
+        else store(src, line, src / 4, owned_bytes(src), rnd_sector(), 0, uid);
+      end
+      wait_all();
+    end
+    flush_by_eviction();
+    check_memory();
+  endtask
+
   // Way of the set that holds the line, read from the tag RAM itself
   function automatic int find_way(longint line);
     logic [pbl_l2_ecc_tb_pkg::TAG_ROW_W-1:0] row;
@@ -2705,6 +2752,7 @@ module tb
       "bucket_queued":          test_bucket_bank_queue();
       "replay_burst_dr20":      test_replay_burst();
       "replay_dr17":            test_replay_dr17();
+      "replay_mix":             test_replay_mix();
       "tag_ecc_single":         test_tag_ecc(1'b0);
       "tag_ecc_double":         test_tag_ecc(1'b1);
       "ecc_single":             test_ecc(1'b0);

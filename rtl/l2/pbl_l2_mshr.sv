@@ -197,7 +197,10 @@ module pbl_l2_mshr
 
   assign o_free_idx     = free_idx_r;
 
-  assign o_query_last   = (tcount_r[i_query_mshr] == TGT_CNT_W'(1));
+  // A replay in T3 can sit directly behind a target of its own MSHR that
+  // pops in T4 now
+  assign o_query_last   = (tcount_r[i_query_mshr] == TGT_CNT_W'(1)) ||
+      ((tcount_r[i_query_mshr] == TGT_CNT_W'(2)) && cmd_pop && (cmd_idx == i_query_mshr));
   assign o_free_cnt     = free_cnt_r;
   assign o_tgt_free_cnt = tgt_free_cnt_r;
   assign o_part_cnt     = part_cnt_r;

@@ -266,8 +266,18 @@ module pbl_l2_tag
         (set_of(line) != set_of(t1_op_r.hdr.line));
   endfunction
 
+  // A replay may follow a load replay of its own MSHR directly. That load
+  // changes only the valid bits, pend and LRU of the pinned way, and the
+  // replay behind it computes the same valid bits and LRU touch, so the
+  // stale row it reads loses nothing. A load that stops its stream squashes
+  // the replay behind it.
+  logic replay_follow;
+
+  assign replay_follow = t1_valid_r && (t1_op_r.src == OPSRC_REPLAY) &&
+      (t1_op_r.hdr.kind == XREQ_LOAD) && (t1_op_r.mshr == i_stage_op.mshr);
+
   assign can_issue = !init_busy_r && (i_bank_afull == '0) && !i_drsp_afull;
-  assign stage_set_ok = set_clear(i_stage_op.hdr.line, 1'b0);
+  assign stage_set_ok = set_clear(i_stage_op.hdr.line, 1'b0) || replay_follow;
 
   always_comb begin
     for (int p = 0; p < NUM_PART; p++) begin
@@ -763,13 +773,24 @@ module pbl_l2_tag
   logic t4_set_user;
   assign t4_set_user = t4_valid_r && uses_set(t4_op_r.src, t4_op_r.hdr.kind);
 
-  // Same-set rule: the operations in T3 and T4 never share a set
+  // Same-set rule: the operations in T3 and T4 never share a set, except a
+  // replay directly behind a load replay of its own MSHR
+  logic t3_follows_t4;
+  assign t3_follows_t4 = (t3_op_r.src == OPSRC_REPLAY) && (t4_op_r.src == OPSRC_REPLAY) &&
+      (t4_op_r.hdr.kind == XREQ_LOAD) && (t3_op_r.mshr == t4_op_r.mshr);
+
   a_same_set_gap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (t3_valid_r && uses_set(
       t3_op_r.src, t3_op_r.hdr.kind
-  ) && t4_set_user) |-> (set_of(
+  ) && t4_set_user && !t3_follows_t4) |-> (set_of(
       t3_op_r.hdr.line
   ) != t4_set));
+  // The load ahead either pops, leaving the row the follower computes, or
+  // squashes it
+  a_follow_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (t3_valid_r && t4_valid_r && t3_follows_t4) |->
+      (t4_act_r.mcmd_valid && ((t4_act_r.mcmd.kind == MCMD_POP) || replay_squash)));
   a_no_issue_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       init_busy_r |-> !(o_issue_valid || o_stage_accept));
