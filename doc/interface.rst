@@ -398,9 +398,12 @@ address, in beat order:
   whole sector on all 32 byte lanes, so lanes outside the transfer hold the
   neighbouring bytes of memory;
 * a write beat sends one store for that sector whose byte mask is ``WSTRB``
-  restricted to the byte lanes of the beat (the ``2^AxSIZE`` bytes of the
-  size-aligned container of the beat address). Strobes outside those lanes
-  are ignored, and a beat with no remaining strobe sends no store.
+  restricted to the byte lanes of the beat. These are the AXI4 byte lanes,
+  from the beat address to the end of its size-aligned container of
+  ``2^AxSIZE`` bytes, so the lanes below an unaligned address are excluded
+  (the first beat of an INCR burst and every beat of a FIXED burst). Strobes
+  outside those lanes are ignored, and a beat with no remaining strobe sends
+  no store.
 
 Only the strobed bytes are written in L2, so a host write to a line that holds
 partial dirty bytes merges byte by byte and needs no fill. The number of W

@@ -92,8 +92,10 @@ field            LOAD                                STORE
 ``data``         not used                            ``WDATA``
 ================ =================================== ===========================
 
-The beat lanes are the ``2^AxSIZE`` bytes of the size-aligned container of
-the beat address. A W beat whose masked strobes are all zero is accepted
+The beat lanes run from the beat address to the end of its size-aligned
+container of ``2^AxSIZE`` bytes. They are formed as the container mask ANDed
+with all ones shifted up by the address bits 4:0, which removes the lanes
+below an unaligned address and leaves aligned beats unchanged. A W beat whose masked strobes are all zero is accepted
 without a flit and counts as done. Responses are told apart by ``kind``: a
 DATA flit fills the read slot named by ``txn`` and an ACK flit counts down
 the burst entry named by ``txn``. An ``err`` other than ERR_NONE marks the
@@ -219,14 +221,30 @@ test            content
 =============== ==============================================================
 
 The bench ``dv/sysd/top/d1x1`` runs the port through ``pbl_top_d`` with one SM
-and one slice of 64 sets and the shared memory model, with the SM ports idle.
-``smoke`` presents a write and a read from reset release, checks that both
-are taken in the first cycle the port opens, performs one burst of each type
-and reads the window back. ``rand`` runs 400 random bursts and reads every
-line back.
+and one slice of 64 sets and the shared memory model. The port is driven by
+either the unit BFM, which checks against its own byte image, or the host BFM
+of the top-level bench, which reports every host write and read to the scoped
+memory model. The SM port is driven by the top-level SM BFM, whose loads are
+checked against the same model. The tests are listed below.
 
-Every unit test passed on seeds 1 to 13, and both top-level tests on seeds
-1 to 3. Four faults were put into copies of the RTL by hand to see that the unit
+=============== ==============================================================
+test            content
+=============== ==============================================================
+``smoke``       a write and a read presented from reset release and taken in
+                the first open cycle, one burst of each type, window read back
+``rand``        400 random bursts on 4 IDs, every line read back
+``unaligned``   partial SM store, then an unaligned INCR or FIXED (or aligned
+                narrow and WRAP) host write with every strobe high, its B, a
+                GPU-scope SM load and a host read of the line
+``partial``     64 rounds of a partial SM store, one or two random host
+                writes inside the line with random strobes inside and outside
+                the beat lanes, sometimes a racing SM store, then a GPU-scope
+                SM load and a host read of the line
+=============== ==============================================================
+
+Every unit test passed on seeds 1 to 4, and the four ``d1x1`` tests on seeds
+1 to 6. Before the write lanes were cut at an unaligned address, ``directed``,
+``junk_strobe`` and ``unaligned`` failed on seed 1. Four faults were put into copies of the RTL by hand to see that the unit
 tests catch them: WRAP performed as INCR, strobes taken outside the beat
 lanes, the error flag dropped on R, and B sent before the stores were
 acknowledged. Each was caught. The arbitration bit stuck on the write side was

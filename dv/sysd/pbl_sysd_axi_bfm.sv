@@ -138,7 +138,7 @@ module pbl_sysd_axi_bfm
   // ---------------------------------------------------------------------------
   // Issue tasks, called by the tests
   // ---------------------------------------------------------------------------
-  // strobe_mode: 0 random, 1 all lanes, 2 none
+  // strobe_mode: 0 random, 1 all lanes, 2 none, 3 every strobe of the bus
   task automatic write_burst(ax_t ax, int strobe_mode = 0);
     burst_c burst;
     w_beat_t beat;
@@ -161,12 +161,12 @@ module pbl_sysd_axi_bfm
       unique case (strobe_mode)
         1: beat.strb = lanes;
         2: beat.strb = '0;
+        3: beat.strb = '1;
         default: beat.strb = (($urandom % 4) == 0) ? lanes : (lanes & AXI_STRB_W'($urandom));
       endcase
-      // Strobes outside the container lanes are specified as ignored
-      if (($urandom % 100) < junk_strobe_pct)
-        beat.strb |= AXI_STRB_W'($urandom) & ~container_lanes(address, ax.size);
-      taken = beat.strb & container_lanes(address, ax.size);
+      // Strobes outside the beat lanes are specified as ignored
+      if (($urandom % 100) < junk_strobe_pct) beat.strb |= AXI_STRB_W'($urandom) & ~lanes;
+      taken = beat.strb & lanes;
       for (int lane = 0; lane < AXI_STRB_W; lane++) begin
         if (taken[lane]) ref_mem[base+lane] = beat.data[lane*8+:8];
       end

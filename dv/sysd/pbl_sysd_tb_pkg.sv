@@ -104,16 +104,4 @@ package pbl_sysd_tb_pkg;
     return lanes;
   endfunction
 
-  // Lanes of the size-aligned container, where the port takes strobes from
-  function automatic logic [DBB-1:0] container_lanes(longint address, int size);
-    longint number_bytes;
-    int lower;
-    logic [DBB-1:0] lanes;
-    number_bytes = longint'(1) << size;
-    lower        = int'(((address / number_bytes) * number_bytes) % DBB);
-    lanes        = '0;
-    for (int lane = lower; lane < lower + int'(number_bytes); lane++) lanes[lane] = 1'b1;
-    return lanes;
-  endfunction
-
 endpackage

@@ -29,6 +29,15 @@ task automatic test_directed();
     u_host.wait_idle(2000);
   end
 
+  // Unaligned INCR and FIXED beats with every strobe high: the lanes below
+  // the address are outside the transfer and keep their bytes
+  u_host.write_burst(make_ax(2, page + 64'h305, 2, 3, AXI_BURST_INCR), 3);
+  u_host.write_burst(make_ax(2, page + 64'h353, 1, 4, AXI_BURST_FIXED), 3);
+  u_host.write_burst(make_ax(2, page + 64'h389, 1, 5, AXI_BURST_INCR), 3);
+  u_host.wait_idle(2000);
+  u_host.read_burst(make_ax(2, page + 64'h300, 6, 5, AXI_BURST_INCR));
+  u_host.wait_idle(2000);
+
   // WRAP of 2, 4, 8 and 16 beats starting mid-container
   for (int shift = 0; shift < 4; shift++) begin
     u_host.write_burst(

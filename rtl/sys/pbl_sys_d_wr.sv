@@ -54,6 +54,7 @@ module pbl_sys_d_wr
   logic     [WR_BURST_W-1:0]                beat_burst;
   logic     [    LANE_W-1:0]                lane_base;
   logic     [AXI_STRB_W-1:0]                lane_width;
+  logic     [AXI_STRB_W-1:0]                container_lanes;
 
   logic     [WR_BURST_W-1:0]                alloc_r;
   logic     [WR_BURST_W-1:0]                retire_r;
@@ -120,10 +121,13 @@ module pbl_sys_d_wr
   // Lanes of the size-aligned container of the beat address
   assign lane_base = beat_addr[LANE_W-1:0] & ~((LANE_W'(1) << beat_size) - LANE_W'(1));
   assign lane_width = (AXI_STRB_W'(1) << (AXI_STRB_W'(1) << beat_size)) - AXI_STRB_W'(1);
+  assign container_lanes = (beat_size == MAX_SIZE) ? '1 : (lane_width << lane_base);
 
+  // The lanes below an unaligned address are outside the transfer. Only the
+  // first INCR beat and every FIXED beat keep an unaligned address.
   assign o_beat_valid = beat_valid;
   assign o_beat_sector = beat_addr[PA_W-1:SECTOR_OFF_W];
-  assign o_beat_lanes = (beat_size == MAX_SIZE) ? '1 : (lane_width << lane_base);
+  assign o_beat_lanes = container_lanes & ({AXI_STRB_W{1'b1}} << beat_addr[LANE_W-1:0]);
   assign o_beat_burst = beat_burst;
 
   // ---------------------------------------------------------------------------

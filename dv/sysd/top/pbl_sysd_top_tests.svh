@@ -95,10 +95,228 @@ task automatic test_rand();
            u_host.beats_read);
 endtask
 
+// =============================================================================
+// Host writes checked by the memory model through SM loads
+// =============================================================================
+localparam longint MODEL_BASE = 64'h00_0010_0000;
+
+longint model_line = MODEL_BASE;
+
+function automatic longint new_line();
+  longint line;
+  line = model_line;
+  model_line += LINE_BYTES;
+  return line;
+endfunction
+
+function automatic logic [LINE_W-1:0] random_line_data();
+  logic [LINE_W-1:0] data;
+  for (int word = 0; word < LINE_W / 32; word++) data[word*32+:32] = $urandom;
+  return data;
+endfunction
+
+function automatic logic [LINE_BYTES-1:0] random_line_mask();
+  logic [LINE_BYTES-1:0] mask;
+  for (int word = 0; word < LINE_BYTES / 32; word++) mask[word*32+:32] = $urandom;
+  return mask;
+endfunction
+
+function automatic pbl_tb_pkg::host_txn model_txn(bit write, int id, longint addr, int len,
+                                                  int size, logic [1:0] burst);
+  pbl_tb_pkg::host_txn txn;
+  txn        = new();
+  txn.write  = write;
+  txn.id     = 8'(id);
+  txn.thread = id;
+  txn.addr   = addr;
+  txn.len    = len;
+  txn.size   = 3'(size);
+  txn.burst  = burst;
+  return txn;
+endfunction
+
+// Strobes of one beat, sometimes on lanes outside the transfer, which the
+// port must ignore
+function automatic logic [AXI_STRB_W-1:0] model_strobe(logic [AXI_STRB_W-1:0] lanes);
+  int pick;
+  pick = $urandom % 6;
+  unique case (pick)
+    0:       return lanes;
+    1:       return lanes & AXI_STRB_W'($urandom);
+    2:       return '1;
+    3:       return AXI_STRB_W'($urandom);
+    4:       return '0;
+    default: return lanes & (AXI_STRB_W'(1) << ($urandom % AXI_STRB_W));
+  endcase
+endfunction
+
+function automatic void add_beats(pbl_tb_pkg::host_txn txn, bit all_lanes);
+  for (int beat = 0; beat <= txn.len; beat++) begin
+    logic [AXI_STRB_W-1:0] lanes;
+    logic [AXI_DATA_W-1:0] data;
+    lanes = pbl_tb_pkg::axi_beat_lanes(txn.addr, txn.len, txn.size, txn.burst, beat);
+    for (int word = 0; word < AXI_DATA_W / 32; word++) data[word*32+:32] = $urandom;
+    txn.data.push_back(data);
+    txn.strb.push_back(all_lanes ? '1 : model_strobe(lanes));
+  end
+endfunction
+
+// Any burst that stays inside one line
+function automatic pbl_tb_pkg::host_txn line_write(int id, longint line);
+  logic   [1:0] burst;
+  int           size;
+  int           len;
+  longint       bytes;
+  longint       addr;
+  int           pick;
+  pick = $urandom % 4;
+  unique case (pick)
+    0:       burst = AXI_BURST_WRAP;
+    1:       burst = AXI_BURST_FIXED;
+    default: burst = AXI_BURST_INCR;
+  endcase
+  size = $urandom % 6;
+  unique case (burst)
+    AXI_BURST_WRAP:  len = (2 << ($urandom % 4)) - 1;
+    AXI_BURST_FIXED: len = $urandom % 4;
+    default:         len = $urandom % 16;
+  endcase
+
+  // Shrink to the line
+  forever begin
+    bytes = (burst == AXI_BURST_FIXED) ? longint'(1) << size : longint'(len + 1) << size;
+    if (bytes <= LINE_BYTES) break;
+    if (burst == AXI_BURST_WRAP && len > 1) len = (len + 1) / 2 - 1;
+    else if (burst == AXI_BURST_INCR && len > 0) len = len / 2;
+    else size--;
+  end
+
+  // WRAP starts aligned, INCR and FIXED anywhere in their first beat
+  addr = line + longint'($urandom % (LINE_BYTES - bytes + 1));
+  if (burst == AXI_BURST_WRAP || ($urandom % 2) == 0) addr &= ~((longint'(1) << size) - 1);
+  line_write = model_txn(1, id, addr, len, size, burst);
+  add_beats(line_write, 1'b0);
+endfunction
+
+task automatic model_host_run(pbl_tb_pkg::host_txn txn);
+  u_model_host.wait_txn(u_model_host.issue(txn));
+endtask
+
+task automatic model_host_idle();
+  while (u_model_host.outstanding_txns() != 0) @(posedge clk);
+endtask
+
+task automatic sm_op(sm_req_t req);
+  int id;
+  id = pbl_tb_pkg::push_req(0, req);
+  while (id >= 0 && !pbl_tb_pkg::ops[id].done) @(posedge clk);
+endtask
+
+function automatic sm_req_t sm_store_req(int warp, longint line, logic [LINE_BYTES-1:0] bytes,
+                                         logic [LINE_W-1:0] data);
+  sm_req_t req;
+  req           = '0;
+  req.op        = SM_STORE;
+  req.warp      = WARP_W'(warp);
+  req.scope     = SCOPE_GPU;
+  req.addr      = PA_W'(line);
+  req.byte_mask = bytes;
+  req.data      = data;
+  return req;
+endfunction
+
+function automatic sm_req_t sm_load_req(int warp, longint line);
+  sm_req_t req;
+  req             = '0;
+  req.op          = SM_LOAD;
+  req.warp        = WARP_W'(warp);
+  req.scope       = SCOPE_GPU;
+  req.addr        = PA_W'(line);
+  req.sector_mask = '1;
+  return req;
+endfunction
+
+// The whole line read back by the host
+task automatic model_host_read_line(int id, longint line);
+  model_host_run(model_txn(0, id, line, 3, 5, AXI_BURST_INCR));
+endtask
+
+function automatic void model_summary();
+  $display("memory model: %0d SM loads, %0d bytes checked, %0d host bytes written",
+           pbl_ref_model::loads_checked, pbl_ref_model::bytes_checked,
+           u_model_host.host_bytes_written);
+  if (pbl_ref_model::loads_checked == 0) tb_error("no SM load was checked");
+endfunction
+
+// -----------------------------------------------------------------------------
+// Unaligned and narrow writes over partial dirty bytes, all strobes set
+// -----------------------------------------------------------------------------
+// Every strobe is high, so a lane below an unaligned start address would be
+// written if the port did not drop it.
+typedef struct {
+  int         offset;
+  int         len;
+  int         size;
+  logic [1:0] burst;
+} shape_t;
+
+task automatic test_unaligned();
+  shape_t shapes[$];
+  shapes = '{
+      '{offset: 'h05, len: 2, size: 3, burst: AXI_BURST_INCR},
+      '{offset: 'h13, len: 1, size: 4, burst: AXI_BURST_FIXED},
+      '{offset: 'h29, len: 1, size: 5, burst: AXI_BURST_INCR},
+      '{offset: 'h3e, len: 3, size: 2, burst: AXI_BURST_INCR},
+      '{offset: 'h41, len: 3, size: 0, burst: AXI_BURST_INCR},
+      '{offset: 'h68, len: 3, size: 2, burst: AXI_BURST_WRAP},
+      '{offset: 'h07, len: 0, size: 5, burst: AXI_BURST_FIXED}
+  };
+  model_host = 1'b1;
+  foreach (shapes[k]) begin
+    longint              line;
+    pbl_tb_pkg::host_txn txn;
+    line = new_line();
+    sm_op(sm_store_req(0, line, random_line_mask(), random_line_data()));
+    txn = model_txn(1, k % 4, line + shapes[k].offset, shapes[k].len, shapes[k].size,
+                    shapes[k].burst);
+    add_beats(txn, 1'b1);
+    model_host_run(txn);
+    sm_op(sm_load_req(1, line));
+    model_host_read_line(4 + k % 4, line);
+  end
+  model_summary();
+endtask
+
+// -----------------------------------------------------------------------------
+// Random host writes over partial dirty bytes, then SM and host reads
+// -----------------------------------------------------------------------------
+task automatic test_partial();
+  model_host = 1'b1;
+  for (int round = 0; round < 64; round++) begin
+    longint line;
+    int     handle;
+    line = new_line();
+    sm_op(sm_store_req(0, line, random_line_mask(), random_line_data()));
+
+    // One or two host writes, B awaited or not, an SM store racing some
+    handle = u_model_host.issue(line_write(round % 8, line));
+    if (round % 3 == 1) void'(u_model_host.issue(line_write((round + 3) % 8, line)));
+    if (round % 2 == 0) u_model_host.wait_txn(handle);
+    if (round % 4 == 2) sm_op(sm_store_req(2, line, random_line_mask(), random_line_data()));
+    model_host_idle();
+
+    sm_op(sm_load_req(1, line));
+    model_host_read_line(9, line);
+  end
+  model_summary();
+endtask
+
 task automatic run_test(string name);
   case (name)
-    "smoke": test_smoke();
-    "rand":  test_rand();
-    default: tb_error($sformatf("unknown test %s", name));
+    "smoke":     test_smoke();
+    "rand":      test_rand();
+    "unaligned": test_unaligned();
+    "partial":   test_partial();
+    default:     tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -7,6 +7,8 @@ dv/top/waivers.vlt
 dv/common/pbl_tb_pkg.sv
 dv/common/pbl_ref_model.sv
 dv/common/pbl_mem_model.sv
+dv/common/pbl_sm_bfm.sv
+dv/common/pbl_host_axi_bfm.sv
 dv/sysd/pbl_sysd_tb_pkg.sv
 dv/sysd/pbl_sysd_axi_bfm.sv
 dv/sysd/top/tb.sv
