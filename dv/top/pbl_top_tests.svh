@@ -1092,6 +1092,8 @@ task automatic test_hit_bw();
   longint bytes_start;
   longint bytes_end;
   longint window_start;
+  longint reads_start;
+  longint reads_end;
   real    fraction;
   base = alloc_lines(NUM_SLICE * 64);
   for (int k = 0; k < NUM_SLICE * 64; k++) lines.push_back(base + k * LINE_BYTES);
@@ -1113,17 +1115,26 @@ task automatic test_hit_bw();
   wait_cycles(1000);
   bytes_start = 0;
   for (int sm = 0; sm < NUM_SM; sm++) bytes_start += sm_rsp_bytes[sm];
+  reads_start = 0;
+  for (int port = 0; port < NUM_SLICE; port++) reads_start += mem_rd_bursts[port];
   window_start = cycle;
   wait_cycles(4000);
   bytes_end = 0;
   for (int sm = 0; sm < NUM_SM; sm++) bytes_end += sm_rsp_bytes[sm];
+  reads_end = 0;
+  for (int port = 0; port < NUM_SLICE; port++) reads_end += mem_rd_bursts[port];
   fraction = real'(bytes_end - bytes_start) / real'((cycle - window_start) * NUM_SM * SECTOR_BYTES);
   feed_stop = 1;
   wait fork;
   quiesce();
-  $display("L2 hit bandwidth: %0.1f%% of %0d x 32 B/clk (target 85%%)", fraction * 100.0, NUM_SM);
+  $display("L2 hit bandwidth: %0.1f%% of %0d x 32 B/clk (target 85%%), %0d memory reads in the window",
+           fraction * 100.0, NUM_SM, reads_end - reads_start);
   if (fraction < 0.85)
     tb_error($sformatf("L2 hit bandwidth %0.1f%% is below the 85%% target", fraction * 100.0));
+
+  // A miss in the window would mean the figure is not the hit bandwidth
+  if (reads_end != reads_start)
+    tb_error($sformatf("%0d memory reads during the hit window", reads_end - reads_start));
 endtask
 
 // Streaming misses into slice 0 from up to four SMs at 300 cycles
@@ -1349,11 +1360,34 @@ endtask
 // ===========================================================================
 // Main
 // ===========================================================================
+string test_family = "none";
+string litmus_kind = "";
+int    test_rounds;
+int    random_args[5];
+bit    dispatched;
+bit    claimed;
+
+// Number after a <tag> that ends the name, with the family before it: 0
+// when the tag itself ends the name, -1 when the name has no such tag
+function automatic int name_part(string name, string tag, output string family);
+  family = name;
+  for (int i = name.len() - tag.len(); i > 0; i--) begin
+    bit digits;
+    if (name.substr(i, i + tag.len() - 1) != tag) continue;
+    digits = 1;
+    for (int k = i + tag.len(); k < name.len(); k++)
+    digits &= name.getc(k) >= "0" && name.getc(k) <= "9";
+    if (!digits) continue;
+    family = name.substr(0, i - 1);
+    if (i + tag.len() == name.len()) return 0;
+    return name.substr(i + tag.len(), name.len() - 1).atoi();
+  end
+  return -1;
+endfunction
+
 initial begin
   string family;
-  string litmus_kind;
-  int    rounds;
-  int    random_args[5];
+  int    part;
   void'($value$plusargs("test=%s", test_name));
   void'($value$plusargs("seed=%d", seed));
   void'($value$plusargs("max_cycles=%d", max_cycles));
@@ -1373,85 +1407,105 @@ initial begin
            NUM_SLICE, SLICE_SETS, VARIANT ? "I" : "D");
 
   apply_reset(10);
-  // Each test task is called from one place only, because Verilator
-  // inlines a task at every call and the build time grows with each copy
+
   // A long run is named <test>_long, or <test>_long<k> for the k-th of
   // several parts of a litmus run that would not fit one time-out
-  family = test_name;
-  rounds = litmus_rounds_ci;
-  for (int i = 0; i + 5 <= test_name.len(); i++) begin
-    if (test_name.substr(i, i + 4) == "_long") begin
-      family = test_name.substr(0, i - 1);
-      rounds = 500;
-      if (!$test$plusargs("max_cycles")) max_cycles = 4000000;
-      if (i + 5 < test_name.len()) begin
-        rounds = 125;
-        void'($urandom(seed + 1000 * test_name.substr(i + 5, test_name.len() - 1).atoi()));
-      end
-      break;
+  test_rounds = litmus_rounds_ci;
+  part = name_part(test_name, "_long", family);
+  if (part >= 0) begin
+    test_rounds = 500;
+    if (!$test$plusargs("max_cycles")) max_cycles = 4000000;
+    if (part > 0) begin
+      test_rounds = 125;
+      void'($urandom(seed + 1000 * part));
     end
   end
+
   // A CI litmus run is split into parts named <test>_part<k> of a few rounds
   // each, because the reference model's check time grows faster than the
   // number of rounds in one simulation
-  for (int i = 0; i + 5 <= family.len(); i++) begin
-    if (i + 5 < family.len() && family.substr(i, i + 4) == "_part" &&
-        family.getc(i + 5) >= "0" && family.getc(i + 5) <= "9") begin
-      rounds = litmus_part_rounds;
-      void'($urandom(seed + 1000 * family.substr(i + 5, family.len() - 1).atoi()));
-      family = family.substr(0, i - 1);
-      break;
-    end
+  part = name_part(family, "_part", test_family);
+  if (part > 0) begin
+    test_rounds = litmus_part_rounds;
+    void'($urandom(seed + 1000 * part));
+  end else begin
+    test_family = family;
   end
-  if (family.len() > 7 && family.substr(0, 6) == "litmus_" && family != "litmus_reset") begin
-    litmus_kind = family.substr(7, family.len() - 1);
-    family = "litmus";
+
+  if (test_family.len() > 7 && test_family.substr(0, 6) == "litmus_" &&
+      test_family != "litmus_reset") begin
+    litmus_kind = test_family.substr(7, test_family.len() - 1);
+    test_family = "litmus";
   end
-  case (family)
+  case (test_family)
     "rand_small", "detect_stale", "detect_dup", "detect_drop": random_args = '{4, 0, 150, 4, 3};
     "rand_large": random_args = '{48, 1, 150, 4, 3};
     "rand_bp":    random_args = '{8, 0, 120, 4, 5};
     default:      random_args = '{0, 0, 0, 0, 0};
   endcase
-  if (random_args[0] != 0) family = "random";
+  if (random_args[0] != 0) test_family = "random";
 
-  case (family)
-    "directed":              test_directed();
-    "malformed":             test_malformed();
-    "atomic":                test_atomic();
-    "random":
-    test_random(random_args[0], random_args[1] != 0, random_args[2], random_args[3], random_args[4]);
-    "reset_mid":             test_reset_mid();
-    "litmus":                test_litmus(litmus_kind, rounds);
-    "litmus_reset":          test_litmus_reset("mp", 10);
-    "poll_flag":             test_poll_flag();
-    "acq_storm":             test_acq_storm();
-    "mp_interleave":         test_mp_interleave();
-    "mem_err":               test_mem_err();
-    "hit_bw":                test_hit_bw();
-    "miss_bw":               test_miss_bw();
-    "acq_latency":           test_acq_latency();
-    "rel_latency":           test_rel_latency();
-    "smem":                  test_smem();
-    "regs":                  test_regs();
-    "host_rand":             test_host_rand();
-    "host_mp":               test_host_mp(rounds == 500 ? 200 : 12);
-    "host_partial":          test_host_partial();
-    "host_err":              test_host_err();
-    "host_reset":            test_host_reset();
-    "sys_acq_fill":          test_sys_acq_fill();
-    "sys_atomic":            test_sys_atomic();
-    "isolation":             test_isolation();
-    "reconf_atomic_migrate": test_reconf_atomic_migrate();
-    "reconf_way_mshr":       test_reconf_way_mshr();
-    "reconf_empty_part":     test_reconf_empty_part();
-    "reconf_hold_full":      test_reconf_hold_full();
-    "reconf_illegal":        test_reconf_illegal();
-    "reconf_reset":          test_reconf_reset();
-    "reconf_dr04":           test_reconf_dr04();
-    "reconf_rand":           test_reconf_rand(rounds == 500 ? 60 : 12);
-    "maint":                 test_maint();
-    default:                 tb_error($sformatf("unknown test %s", test_name));
-  endcase
-  finish_test();
+  // Every test runs in its own initial block below and claims the run in
+  // the cycle of dispatch
+  dispatched = 1;
+  wait_cycles(1);
+  if (!claimed) tb_error($sformatf("unknown test %s", test_name));
 end
+
+task automatic run_random();
+  test_random(random_args[0], random_args[1] != 0, random_args[2], random_args[3], random_args[4]);
+endtask
+
+// ===========================================================================
+// Test dispatch
+// ===========================================================================
+// Each test task is called from one initial block of its own. Verilator
+// inlines a task at every call and compiles each initial block into one
+// C++ function, so a single dispatch process would hold every test and
+// leave one very large function on the build's critical path.
+`define PBL_TOP_TEST(NAME, CALL) \
+  initial begin \
+    wait (dispatched); \
+    if (test_family == NAME) begin \
+      claimed = 1; \
+      CALL; \
+      finish_test(); \
+    end \
+  end
+
+`PBL_TOP_TEST("directed", test_directed())
+`PBL_TOP_TEST("malformed", test_malformed())
+`PBL_TOP_TEST("atomic", test_atomic())
+`PBL_TOP_TEST("random", run_random())
+`PBL_TOP_TEST("reset_mid", test_reset_mid())
+`PBL_TOP_TEST("litmus", test_litmus(litmus_kind, test_rounds))
+`PBL_TOP_TEST("litmus_reset", test_litmus_reset("mp", 10))
+`PBL_TOP_TEST("poll_flag", test_poll_flag())
+`PBL_TOP_TEST("acq_storm", test_acq_storm())
+`PBL_TOP_TEST("mp_interleave", test_mp_interleave())
+`PBL_TOP_TEST("mem_err", test_mem_err())
+`PBL_TOP_TEST("hit_bw", test_hit_bw())
+`PBL_TOP_TEST("miss_bw", test_miss_bw())
+`PBL_TOP_TEST("acq_latency", test_acq_latency())
+`PBL_TOP_TEST("rel_latency", test_rel_latency())
+`PBL_TOP_TEST("smem", test_smem())
+`PBL_TOP_TEST("regs", test_regs())
+`PBL_TOP_TEST("host_rand", test_host_rand())
+`PBL_TOP_TEST("host_mp", test_host_mp(test_rounds == 500 ? 200 : 12))
+`PBL_TOP_TEST("host_partial", test_host_partial())
+`PBL_TOP_TEST("host_err", test_host_err())
+`PBL_TOP_TEST("host_reset", test_host_reset())
+`PBL_TOP_TEST("sys_acq_fill", test_sys_acq_fill())
+`PBL_TOP_TEST("sys_atomic", test_sys_atomic())
+`PBL_TOP_TEST("isolation", test_isolation())
+`PBL_TOP_TEST("reconf_atomic_migrate", test_reconf_atomic_migrate())
+`PBL_TOP_TEST("reconf_way_mshr", test_reconf_way_mshr())
+`PBL_TOP_TEST("reconf_empty_part", test_reconf_empty_part())
+`PBL_TOP_TEST("reconf_hold_full", test_reconf_hold_full())
+`PBL_TOP_TEST("reconf_illegal", test_reconf_illegal())
+`PBL_TOP_TEST("reconf_reset", test_reconf_reset())
+`PBL_TOP_TEST("reconf_dr04", test_reconf_dr04())
+`PBL_TOP_TEST("reconf_rand", test_reconf_rand(test_rounds == 500 ? 60 : 12))
+`PBL_TOP_TEST("maint", test_maint())
+
+`undef PBL_TOP_TEST
