@@ -17,7 +17,8 @@ of its tb*.f (1 GiB by default); a run takes one core and '// run-memory: <GiB>'
 (0.5 GiB by default), and its time-out is scaled by '// timeout-scale: <n>'. Tests of a testbench start as
 soon as it is built. When PBL_TOP_LOCK names a file, top-level builds hold an
 flock on it while compiling, so that several checkouts on one machine build
-their top levels one at a time."""
+their top levels one at a time. Each build log ends with the verilation and
+C++ compile times and the size of the generated C++."""
 
 import argparse
 import concurrent.futures
@@ -151,13 +152,29 @@ def verilate(tb_file, obj_dir, extra, cwd, log):
             if lock:
                 fcntl.flock(lock, fcntl.LOCK_EX)
             start = time.monotonic()
-            result = subprocess.run(cmd, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
-                                    env=build_env())
-            handle.write(f"build time {time.monotonic() - start:.0f} s\n")
+            compile_start = None
+            proc = subprocess.Popen(cmd, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                    env=build_env(), text=True, errors="replace")
+            for line in proc.stdout:
+                # Verilator hands over to make once the C++ is written
+                if compile_start is None and re.match(r"make(\[\d+\])?: Entering|make -C ", line):
+                    compile_start = time.monotonic()
+                handle.write(line)
+            proc.wait()
+            end = time.monotonic()
+            if compile_start is not None:
+                handle.write(f"verilation time {compile_start - start:.0f} s\n")
+                handle.write(f"C++ compile time {end - compile_start:.0f} s\n")
+            sources = sorted(obj_dir.glob("*.cpp"), key=lambda path: path.stat().st_size)
+            if sources:
+                total = sum(path.stat().st_size for path in sources) / 1e6
+                handle.write(f"generated C++ {total:.1f} MB in {len(sources)} files, largest "
+                             f"{sources[-1].name} {sources[-1].stat().st_size / 1e6:.1f} MB\n")
+            handle.write(f"build time {end - start:.0f} s\n")
         finally:
             if lock:
                 lock.close()
-    return result.returncode == 0
+    return proc.returncode == 0
 
 
 def build(bench, tb_file, extra):
@@ -197,9 +214,12 @@ def main():
     parser.add_argument("--long", action="store_true")
     parser.add_argument("--timeout", type=int, default=300)
     parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--cores", type=int, default=0, help="cap on the cores used (default nproc)")
     opts = parser.parse_args()
 
     cores, mem_gib = machine()
+    if opts.cores > 0:
+        cores = min(cores, opts.cores)
     budget = Budget(cores, mem_gib)
     extra = ["--coverage-line", "--coverage-user"] if opts.coverage else []
     benches = find_benches(opts.areas)
