@@ -160,11 +160,14 @@ def verilate(tb_file, obj_dir, extra, cwd, log):
                 if compile_start is None and re.match(r"make(\[\d+\])?: Entering|make -C ", line):
                     compile_start = time.monotonic()
                 handle.write(line)
-            proc.wait()
+            # CPU time of Verilator, make and every compiler it ran
+            _, status, usage = os.wait4(proc.pid, 0)
+            proc.returncode = os.waitstatus_to_exitcode(status)
             end = time.monotonic()
             if compile_start is not None:
                 handle.write(f"verilation time {compile_start - start:.0f} s\n")
                 handle.write(f"C++ compile time {end - compile_start:.0f} s\n")
+            handle.write(f"build CPU time {usage.ru_utime + usage.ru_stime:.0f} s\n")
             sources = sorted(obj_dir.glob("*.cpp"), key=lambda path: path.stat().st_size)
             if sources:
                 total = sum(path.stat().st_size for path in sources) / 1e6
