@@ -12,13 +12,14 @@ missing closing line is a failure. Lines marked '# known: <reason>' are run
 and reported, and do not fail the suite.
 
 Builds and runs share one budget of cores (nproc) and memory (MemTotal). A
-build takes two cores and the memory given by the line '// build-memory: <GiB>'
-of its tb*.f (1 GiB by default); a run takes one core and '// run-memory: <GiB>'
-(0.5 GiB by default), and its time-out is scaled by '// timeout-scale: <n>'. Tests of a testbench start as
-soon as it is built. When PBL_TOP_LOCK names a file, top-level builds hold an
-flock on it while compiling, so that several checkouts on one machine build
-their top levels one at a time. Each build log ends with the verilation and
-C++ compile times and the size of the generated C++."""
+build takes the cores given by the line '// build-jobs: <n>' of its tb*.f (two
+by default) and the memory given by '// build-memory: <GiB>' (1 GiB by
+default); a run takes one core and '// run-memory: <GiB>' (0.5 GiB by default),
+and its time-out is scaled by '// timeout-scale: <n>'. Tests of a testbench
+start as soon as it is built. When PBL_TOP_LOCK names a file, top-level builds
+hold an flock on it while compiling, so that several checkouts on one machine
+build their top levels one at a time. Each build log ends with the verilation
+and C++ compile times and the size of the generated C++."""
 
 import argparse
 import concurrent.futures
@@ -138,9 +139,9 @@ def build_env():
     return env
 
 
-def verilate(tb_file, obj_dir, extra, cwd, log):
+def verilate(tb_file, obj_dir, extra, jobs, cwd, log):
     """Runs Verilator on one list; top-level lists hold PBL_TOP_LOCK."""
-    cmd = ["verilator", *VERILATOR_FLAGS, *extra, "-j", str(BUILD_JOBS), "-Mdir", str(obj_dir),
+    cmd = ["verilator", *VERILATOR_FLAGS, *extra, "-j", str(jobs), "-Mdir", str(obj_dir),
            "-o", "sim", "-f", str(tb_file.relative_to(cwd))]
     lock_path = os.environ.get("PBL_TOP_LOCK")
     top_level = tb_file.parent.parent.name == "top"
@@ -180,11 +181,11 @@ def verilate(tb_file, obj_dir, extra, cwd, log):
     return proc.returncode == 0
 
 
-def build(bench, tb_file, extra):
+def build(bench, tb_file, extra, jobs):
     out = ROOT / "build" / "test" / bench
     out.mkdir(parents=True, exist_ok=True)
     log = out / "build.log"
-    ok = verilate(tb_file, out / "obj", extra, ROOT, log)
+    ok = verilate(tb_file, out / "obj", extra, jobs, ROOT, log)
     return ok, out / "obj" / "sim", log
 
 
@@ -218,6 +219,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=300)
     parser.add_argument("--coverage", action="store_true")
     parser.add_argument("--cores", type=int, default=0, help="cap on the cores used (default nproc)")
+    parser.add_argument("--max-build-jobs", type=int, default=0,
+                        help="cap on the compile jobs of one build (default the list's)")
     opts = parser.parse_args()
 
     cores, mem_gib = machine()
@@ -249,9 +252,12 @@ def main():
 
     def build_and_run(bench, tb_file, tests):
         nonlocal failed
-        taken = budget.take(BUILD_JOBS, list_option(list_of[bench], "build-memory", 1.0))
+        jobs = list_option(list_of[bench], "build-jobs", BUILD_JOBS)
+        if opts.max_build_jobs > 0:
+            jobs = min(jobs, opts.max_build_jobs)
+        taken = budget.take(jobs, list_option(list_of[bench], "build-memory", 1.0))
         try:
-            ok, binary, log = build(bench, tb_file, extra)
+            ok, binary, log = build(bench, tb_file, extra, min(jobs, taken[0]))
         finally:
             budget.give(taken)
         print(f"built {bench} at {time.monotonic() - start:.0f} s{'' if ok else ' (failed)'}", flush=True)
