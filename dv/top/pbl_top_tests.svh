@@ -1408,16 +1408,17 @@ initial begin
 
   apply_reset(10);
 
-  // A long run is named <test>_long, or <test>_long<k> for the k-th of
-  // several parts of a litmus run that would not fit one time-out
+  // A long run is named <test>_long, or <test>_long<k> for the k-th part of
+  // a long litmus run. Long parts are as short as CI parts and take seeds of
+  // their own, so 63 of them give 1,008 runs of each scope pair.
   test_rounds = litmus_rounds_ci;
   part = name_part(test_name, "_long", family);
   if (part >= 0) begin
     test_rounds = 500;
     if (!$test$plusargs("max_cycles")) max_cycles = 4000000;
     if (part > 0) begin
-      test_rounds = 125;
-      void'($urandom(seed + 1000 * part));
+      test_rounds = litmus_part_rounds;
+      void'($urandom(seed + 1000 * part + 500));
     end
   end
 
