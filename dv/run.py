@@ -12,12 +12,14 @@ missing closing line is a failure. Lines marked '# known: <reason>' are run
 and reported, and do not fail the suite.
 
 Builds and runs share one budget of cores (nproc) and memory (MemTotal). A
-build takes two cores and the memory given by the line '// build-memory: <GiB>'
-of its tb*.f (1 GiB by default); a run takes one core and '// run-memory: <GiB>'
-(0.5 GiB by default), and its time-out is scaled by '// timeout-scale: <n>'. Tests of a testbench start as
-soon as it is built. When PBL_TOP_LOCK names a file, top-level builds hold an
-flock on it while compiling, so that several checkouts on one machine build
-their top levels one at a time."""
+build takes the cores given by the line '// build-jobs: <n>' of its tb*.f (two
+by default) and the memory given by '// build-memory: <GiB>' (1 GiB by
+default); a run takes one core and '// run-memory: <GiB>' (0.5 GiB by default),
+and its time-out is scaled by '// timeout-scale: <n>'. Tests of a testbench
+start as soon as it is built. When PBL_TOP_LOCK names a file, top-level builds
+hold an flock on it while compiling, so that several checkouts on one machine
+build their top levels one at a time. Each build log ends with the verilation
+and C++ compile times and the size of the generated C++."""
 
 import argparse
 import concurrent.futures
@@ -137,9 +139,9 @@ def build_env():
     return env
 
 
-def verilate(tb_file, obj_dir, extra, cwd, log):
+def verilate(tb_file, obj_dir, extra, jobs, cwd, log):
     """Runs Verilator on one list; top-level lists hold PBL_TOP_LOCK."""
-    cmd = ["verilator", *VERILATOR_FLAGS, *extra, "-j", str(BUILD_JOBS), "-Mdir", str(obj_dir),
+    cmd = ["verilator", *VERILATOR_FLAGS, *extra, "-j", str(jobs), "-Mdir", str(obj_dir),
            "-o", "sim", "-f", str(tb_file.relative_to(cwd))]
     lock_path = os.environ.get("PBL_TOP_LOCK")
     top_level = tb_file.parent.parent.name == "top"
@@ -151,20 +153,39 @@ def verilate(tb_file, obj_dir, extra, cwd, log):
             if lock:
                 fcntl.flock(lock, fcntl.LOCK_EX)
             start = time.monotonic()
-            result = subprocess.run(cmd, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
-                                    env=build_env())
-            handle.write(f"build time {time.monotonic() - start:.0f} s\n")
+            compile_start = None
+            proc = subprocess.Popen(cmd, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                    env=build_env(), text=True, errors="replace")
+            for line in proc.stdout:
+                # Verilator hands over to make once the C++ is written
+                if compile_start is None and re.match(r"make(\[\d+\])?: Entering|make -C ", line):
+                    compile_start = time.monotonic()
+                handle.write(line)
+            # CPU time of Verilator, make and every compiler it ran
+            _, status, usage = os.wait4(proc.pid, 0)
+            proc.returncode = os.waitstatus_to_exitcode(status)
+            end = time.monotonic()
+            if compile_start is not None:
+                handle.write(f"verilation time {compile_start - start:.0f} s\n")
+                handle.write(f"C++ compile time {end - compile_start:.0f} s\n")
+            handle.write(f"build CPU time {usage.ru_utime + usage.ru_stime:.0f} s\n")
+            sources = sorted(obj_dir.glob("*.cpp"), key=lambda path: path.stat().st_size)
+            if sources:
+                total = sum(path.stat().st_size for path in sources) / 1e6
+                handle.write(f"generated C++ {total:.1f} MB in {len(sources)} files, largest "
+                             f"{sources[-1].name} {sources[-1].stat().st_size / 1e6:.1f} MB\n")
+            handle.write(f"build time {end - start:.0f} s\n")
         finally:
             if lock:
                 lock.close()
-    return result.returncode == 0
+    return proc.returncode == 0
 
 
-def build(bench, tb_file, extra):
+def build(bench, tb_file, extra, jobs):
     out = ROOT / "build" / "test" / bench
     out.mkdir(parents=True, exist_ok=True)
     log = out / "build.log"
-    ok = verilate(tb_file, out / "obj", extra, ROOT, log)
+    ok = verilate(tb_file, out / "obj", extra, jobs, ROOT, log)
     return ok, out / "obj" / "sim", log
 
 
@@ -197,9 +218,14 @@ def main():
     parser.add_argument("--long", action="store_true")
     parser.add_argument("--timeout", type=int, default=300)
     parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--cores", type=int, default=0, help="cap on the cores used (default nproc)")
+    parser.add_argument("--max-build-jobs", type=int, default=0,
+                        help="cap on the compile jobs of one build (default the list's)")
     opts = parser.parse_args()
 
     cores, mem_gib = machine()
+    if opts.cores > 0:
+        cores = min(cores, opts.cores)
     budget = Budget(cores, mem_gib)
     extra = ["--coverage-line", "--coverage-user"] if opts.coverage else []
     benches = find_benches(opts.areas)
@@ -226,9 +252,12 @@ def main():
 
     def build_and_run(bench, tb_file, tests):
         nonlocal failed
-        taken = budget.take(BUILD_JOBS, list_option(list_of[bench], "build-memory", 1.0))
+        jobs = list_option(list_of[bench], "build-jobs", BUILD_JOBS)
+        if opts.max_build_jobs > 0:
+            jobs = min(jobs, opts.max_build_jobs)
+        taken = budget.take(jobs, list_option(list_of[bench], "build-memory", 1.0))
         try:
-            ok, binary, log = build(bench, tb_file, extra)
+            ok, binary, log = build(bench, tb_file, extra, min(jobs, taken[0]))
         finally:
             budget.give(taken)
         print(f"built {bench} at {time.monotonic() - start:.0f} s{'' if ok else ' (failed)'}", flush=True)
