@@ -240,10 +240,13 @@ test            content
                 writes inside the line with random strobes inside and outside
                 the beat lanes, sometimes a racing SM store, then a GPU-scope
                 SM load and a host read of the line
+``mixed``       600 SM loads and stores of every scope and 300 host writes and
+                full-line reads on 8 IDs, all at once on 8 shared lines, then
+                every line read back by both sides
 =============== ==============================================================
 
-Every unit test passed on seeds 1 to 4, and the four ``d1x1`` tests on seeds
-1 to 6. Before the write lanes were cut at an unaligned address, ``directed``,
+Every unit test passed on seeds 1 to 4, the first four ``d1x1`` tests on
+seeds 1 to 6 and ``mixed`` on seeds 1 to 9. Before the write lanes were cut at an unaligned address, ``directed``,
 ``junk_strobe`` and ``unaligned`` failed on seed 1. Four faults were put into copies of the RTL by hand to see that the unit
 tests catch them: WRAP performed as INCR, strobes taken outside the beat
 lanes, the error flag dropped on R, and B sent before the stores were

@@ -311,12 +311,64 @@ task automatic test_partial();
   model_summary();
 endtask
 
+// -----------------------------------------------------------------------------
+// SM and host traffic at once on a few shared lines
+// -----------------------------------------------------------------------------
+function automatic scope_e any_scope();
+  int pick;
+  pick = $urandom % 3;
+  return (pick == 0) ? SCOPE_CTA : (pick == 1) ? SCOPE_GPU : SCOPE_SYS;
+endfunction
+
+task automatic test_mixed();
+  longint lines[8];
+  model_host = 1'b1;
+  foreach (lines[k]) lines[k] = new_line();
+  fork
+    // SM worker
+    for (int n = 0; n < 600; n++) begin
+      sm_req_t req;
+      longint  line;
+      line = lines[$urandom%8];
+      if (($urandom % 2) == 0) begin
+        req = sm_store_req($urandom % 4, line, random_line_mask(), random_line_data());
+      end else begin
+        req             = sm_load_req($urandom % 4, line);
+        req.sector_mask = NUM_SECTOR'($urandom % 15 + 1);
+      end
+      req.scope = any_scope();
+      while (pbl_tb_pkg::outstanding(0) >= 8) @(posedge clk);
+      void'(pbl_tb_pkg::push_req(0, req));
+      if (($urandom % 4) == 0) @(posedge clk);
+    end
+    // Host worker
+    for (int n = 0; n < 300; n++) begin
+      longint line;
+      line = lines[$urandom%8];
+      while (u_model_host.outstanding_txns() >= 8) @(posedge clk);
+      if (($urandom % 2) == 0) void'(u_model_host.issue(line_write($urandom % 8, line)));
+      else void'(u_model_host.issue(model_txn(0, $urandom % 8, line, 3, 5, AXI_BURST_INCR)));
+      if (($urandom % 4) == 0) @(posedge clk);
+    end
+  join
+  while (pbl_tb_pkg::outstanding(0) != 0) @(posedge clk);
+  model_host_idle();
+
+  // Every line read back by both sides
+  foreach (lines[k]) begin
+    sm_op(sm_load_req(1, lines[k]));
+    model_host_read_line(9, lines[k]);
+  end
+  model_summary();
+endtask
+
 task automatic run_test(string name);
   case (name)
     "smoke":     test_smoke();
     "rand":      test_rand();
     "unaligned": test_unaligned();
     "partial":   test_partial();
+    "mixed":     test_mixed();
     default:     tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
