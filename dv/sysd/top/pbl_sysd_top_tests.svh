@@ -320,13 +320,10 @@ function automatic scope_e any_scope();
   return (pick == 0) ? SCOPE_CTA : (pick == 1) ? SCOPE_GPU : SCOPE_SYS;
 endfunction
 
-task automatic test_mixed();
-  longint lines[8];
-  model_host = 1'b1;
-  foreach (lines[k]) lines[k] = new_line();
+task automatic mixed_traffic(longint lines[8], int sm_count, int host_count);
   fork
     // SM worker
-    for (int n = 0; n < 600; n++) begin
+    for (int n = 0; n < sm_count; n++) begin
       sm_req_t req;
       longint  line;
       line = lines[$urandom%8];
@@ -342,7 +339,7 @@ task automatic test_mixed();
       if (($urandom % 4) == 0) @(posedge clk);
     end
     // Host worker
-    for (int n = 0; n < 300; n++) begin
+    for (int n = 0; n < host_count; n++) begin
       longint line;
       line = lines[$urandom%8];
       while (u_model_host.outstanding_txns() >= 8) @(posedge clk);
@@ -353,12 +350,68 @@ task automatic test_mixed();
   join
   while (pbl_tb_pkg::outstanding(0) != 0) @(posedge clk);
   model_host_idle();
+endtask
 
-  // Every line read back by both sides
+// Every line read back by both sides
+task automatic read_lines_back(longint lines[8]);
   foreach (lines[k]) begin
     sm_op(sm_load_req(1, lines[k]));
     model_host_read_line(9, lines[k]);
   end
+endtask
+
+task automatic test_mixed();
+  longint lines[8];
+  model_host = 1'b1;
+  foreach (lines[k]) lines[k] = new_line();
+  mixed_traffic(lines, 600, 300);
+  read_lines_back(lines);
+  model_summary();
+endtask
+
+// -----------------------------------------------------------------------------
+// Reset in the middle of SM and host traffic
+// -----------------------------------------------------------------------------
+// The old lines lose their dirty bytes with the reset, so the traffic after
+// it uses fresh lines. An SM load and a host read wait at the ports from the
+// first cycle after the reset.
+task automatic test_reset();
+  longint lines      [8];
+  int     sm_first;
+  int     host_first;
+  longint reset_end;
+  model_host = 1'b1;
+  foreach (lines[k]) lines[k] = new_line();
+  fork
+    mixed_traffic(lines, 100000, 100000);
+  join_none
+  repeat (600 + $urandom % 400) @(posedge clk);
+  rst_n <= 1'b0;
+  repeat (2) @(posedge clk);
+  disable fork;
+  repeat (8) @(posedge clk);
+  pbl_tb_pkg::drop_all(0);
+  u_model_host.drop_all_txns();
+
+  foreach (lines[k]) lines[k] = new_line();
+  sm_first   = pbl_tb_pkg::push_req(0, sm_load_req(1, lines[0]));
+  host_first = u_model_host.issue(model_txn(0, 3, lines[1], 3, 5, AXI_BURST_INCR));
+  @(negedge clk) rst_n = 1'b1;
+  reset_end = pbl_tb_pkg::cycle;
+  while (!pbl_tb_pkg::ops[sm_first].done) @(posedge clk);
+  u_model_host.wait_txn(host_first);
+  $display("after reset: SM load accepted %0d cycles, host read %0d cycles after release",
+           pbl_tb_pkg::ops[sm_first].t_accept - reset_end,
+           u_model_host.txns[host_first].t_accept - reset_end);
+  if (u_model_host.txns[host_first].t_accept != last_open)
+    tb_error($sformatf(
+             "host read waiting at reopening accepted at %0d, port open at %0d",
+             u_model_host.txns[host_first].t_accept,
+             last_open
+             ));
+
+  mixed_traffic(lines, 300, 150);
+  read_lines_back(lines);
   model_summary();
 endtask
 
@@ -369,6 +422,7 @@ task automatic run_test(string name);
     "unaligned": test_unaligned();
     "partial":   test_partial();
     "mixed":     test_mixed();
+    "reset":     test_reset();
     default:     tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -419,12 +419,16 @@ module tb
   longint first_open = -1;
   longint first_aw = -1;
   longint first_ar = -1;
+  longint last_open = -1;
+  bit     was_open = 1'b0;
 
   always @(posedge clk) begin
     init_d <= rst_n && u_dut.u_core.o_init_done;
     if ((host_awready || host_wready || host_arready) && !(rst_n && init_d))
       tb_error("host port ready while in reset or before init done");
     if (rst_n && init_d && first_open < 0) first_open = cycle;
+    if (rst_n && init_d && !was_open) last_open = cycle;
+    was_open = rst_n && init_d;
     if (host_awvalid && host_awready && first_aw < 0) first_aw = cycle;
     if (host_arvalid && host_arready && first_ar < 0) first_ar = cycle;
   end
