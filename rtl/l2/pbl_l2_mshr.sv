@@ -197,7 +197,10 @@ module pbl_l2_mshr
 
   assign o_free_idx     = free_idx_r;
 
-  assign o_query_last   = (tcount_r[i_query_mshr] == TGT_CNT_W'(1));
+  // A replay in T3 can sit directly behind a target of its own MSHR that
+  // pops in T4 now
+  assign o_query_last   = (tcount_r[i_query_mshr] == TGT_CNT_W'(1)) ||
+      ((tcount_r[i_query_mshr] == TGT_CNT_W'(2)) && cmd_pop && (cmd_idx == i_query_mshr));
   assign o_free_cnt     = free_cnt_r;
   assign o_tgt_free_cnt = tgt_free_cnt_r;
   assign o_part_cnt     = part_cnt_r;
@@ -270,6 +273,9 @@ module pbl_l2_mshr
       // can have dropped sectors that arrived earlier
       arrived_r[cmd_idx] <= '0;
       done_r[cmd_idx]    <= i_cmd.done;
+      // A sector fetched again drops its old read error, so a write-through
+      // behind a failed ReadOnce reports only its own B response
+      err_r[cmd_idx]     <= err_r[cmd_idx] & ~i_cmd.fetch;
     end
     if (cmd_again) done_r[cmd_idx] <= i_cmd.done;
     if (cmd_pop) done_r[cmd_idx] <= '0;
