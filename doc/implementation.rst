@@ -195,12 +195,12 @@ become. The L1 arrays are left out because the L1 is being reworked.
      - ``fakeregfile_64x64``
      - 20
    * - L2 slice
-     - Bank queue payloads (4)
-     - 16 x 256
-     - flip-flops
-     - 0
+     - Bank payload RAMs, queue write data and fill sectors (4)
+     - 24 x 256
+     - ``fakeregfile_64x64``
+     - 16
    * - L2 slice
-     - Bank fill data and response payloads (8), data response payload (1)
+     - Bank result payloads (4), data response payload (1)
      - 8 x 256
      - flip-flops
      - 0
@@ -220,10 +220,10 @@ become. The L1 arrays are left out because the L1 is being reworked.
      - flip-flops
      - 0
 
-The full-size slice has 159 macros (207 before the small arrays moved to
-flip-flops) and the full-size crossbar 196 (264 before). In the reduced
-build the slice has 99 macros and the crossbar 52. These counts come from
-``make flops``.
+The full-size slice has 175 macros (207 before the small arrays moved to
+flip-flops, 159 before the bank payload RAMs) and the full-size crossbar 196
+(264 before). In the reduced build the slice has 115 macros (99 before the
+bank payload RAMs) and the crossbar 52. These counts come from ``make flops``.
 
 4. Flip-flops
 =============
@@ -232,10 +232,13 @@ build the slice has 99 macros and the crossbar 52. These counts come from
 ------------
 
 The table gives the flip-flops of the slice by sub-unit, counted by
-``make flops`` (elaboration with ``PBL_MACROS``, flop arrays expanded to
-single bits, no logic mapping). The first two columns are the RTL before the
-partition queue and wrapper changes of this section, and the last two are the
-current RTL, whose tag pipeline also contains the maintenance engine.
+``make flops-l2_slice`` (elaboration with ``PBL_MACROS``, flop arrays
+expanded to single bits, no logic mapping), with ``syn_params_l2_slice`` set to
+``-G SLICE_SETS=64`` for the 64-set columns. The first two columns are the RTL
+before the partition queue and wrapper changes of this section, and the last
+two are the current RTL, whose tag pipeline also contains the maintenance
+engine and whose banks keep their write data and fill sectors in the payload
+RAM.
 
 .. list-table:: Slice flip-flops by sub-unit
    :header-rows: 1
@@ -258,13 +261,13 @@ current RTL, whose tag pipeline also contains the maintenance engine.
    * - MSHRs (``u_mshr``)
      - 11,367
      - 11,367
-     - 11,288
-     - 11,288
+     - 11,576
+     - 11,576
    * - Data banks (``u_back.u_data``, four banks)
      - 25,124
      - 25,124
-     - 60,952
-     - 60,952
+     - 36,424
+     - 36,424
    * - Data response merge (``u_back.u_data.u_rsp``)
      - 1,088
      - 1,088
@@ -288,8 +291,8 @@ current RTL, whose tag pipeline also contains the maintenance engine.
    * - Total
      - 62,219
      - 65,099
-     - 92,747
-     - 95,637
+     - 68,507
+     - 71,397
 
 The partition input queues held 16 headers of 102 bits per partition in
 flip-flops (13,056 bits). They now keep six head entries per partition in
@@ -301,9 +304,49 @@ drain. Six entries cover the four issued operations in T1 to T4, the one
 issuing at T0 and the two-cycle refill, so one partition can still issue
 every cycle from a backlog. The ports and their timing are unchanged.
 
-The data banks grow because their payload buffers (queue payload 16 x 256,
-fill data 8 x 256 and response buffer 8 x 256, each with its 256-bit read
-register) are 4,096 bits or fewer and are now flip-flops, 8,960 per bank.
+Each bank keeps the write data of its command queue (16 x 256) and its fill
+sectors (8 x 256) in one payload RAM of 24 x 256, described in section 3.3 of
+:doc:`l2_back`. At 6,144 bits the RAM maps to four ``fakeregfile_64x64``
+macros. The two flip-flop arrays that it replaces held 6,656 flip-flops per
+bank with their read registers. The fill stage that resolves write-port
+conflicts, its control and the RAM's read tile register add 524. The table
+gives the counts of ``make flops-l2_slice`` for the RTL with the two arrays in
+flip-flops and for the current RTL, at both sizes.
+
+.. list-table:: Bank payload RAM
+   :header-rows: 1
+
+   * - Item
+     - Arrays in flip-flops, 64 sets
+     - Arrays in flip-flops, 256 sets
+     - Payload RAM, 64 sets
+     - Payload RAM, 256 sets
+   * - Flip-flops per bank
+     - 15,238
+     - 15,238
+     - 9,106
+     - 9,106
+   * - Macros per bank
+     - 12
+     - 24
+     - 16
+     - 28
+   * - Flip-flops per slice
+     - 93,035
+     - 95,925
+     - 68,507
+     - 71,397
+   * - Macros per slice
+     - 99
+     - 159
+     - 115
+     - 175
+
+The result buffer of each bank (8 x 256 with its 256-bit read register)
+stays in flip-flops. All four banks can push a result in one cycle, so the
+four buffers cannot share a RAM with one write port, and each alone is
+under the macro limit.
+
 No array of the slice is over 4,096 bits and in flip-flops. The largest
 flip-flop arrays that remain are the MSHR line addresses (96 x 33, searched
 by every lookup), the bank command queues (16 x 115 per bank) and the LRU
