@@ -151,7 +151,7 @@ module pbl_host_axi_bfm
       logic [    LINE_W-1:0] data;
       logic [AXI_STRB_W-1:0] strb;
       addr = axi_beat_addr(txn.addr, txn.len, txn.size, txn.burst, beat);
-      strb = txn.strb[beat] & axi_beat_lanes(txn.addr, txn.len, txn.size, txn.burst, beat);
+      strb = txn.strb[beat] & axi_container_lanes(addr, txn.size);
       if (strb == '0) continue;
       mask = '0;
       data = '0;
@@ -166,6 +166,11 @@ module pbl_host_axi_bfm
       end
       txn.widx.push_back(host_write(txn.thread, cycle, line_base(PA_W'(addr)), mask, data));
       host_bytes_written += $countones(strb);
+      if (line_base(PA_W'(addr)) == trace_line)
+        $display("[%0d] trace host id %0d write 0x%010x len %0d size %0d burst %0d beat %0d mask %032x w%0d byte %0d: %s%02x",
+                 cycle, txn.id, txn.addr, txn.len, txn.size, txn.burst, beat, mask,
+                 txn.widx[$], trace_byte, mask[trace_byte] ? "write " : "-- ",
+                 data[trace_byte*8+:8]);
     end
   endfunction
 
@@ -211,6 +216,12 @@ module pbl_host_axi_bfm
                            txn.addr, beat, resp));
       return;
     end
+    if (line_base(PA_W'(addr)) == trace_line)
+      $display("[%0d] trace host id %0d read 0x%010x beat %0d answered byte %0d: %s%02x", cycle,
+               txn.id, txn.addr, beat, trace_byte,
+               (addr & ~longint'(AXI_STRB_W - 1)) == trace_line + (trace_byte & ~(AXI_STRB_W - 1)) &&
+               lanes[trace_byte%AXI_STRB_W] ? "read " : "-- ",
+               data[(trace_byte%AXI_STRB_W)*8+:8]);
     for (int lane = 0; lane < AXI_STRB_W; lane++) begin
       if (!lanes[lane]) continue;
       host_bytes_read++;
@@ -332,6 +343,9 @@ module pbl_host_axi_bfm
       tb_error($sformatf("host write id %0d addr 0x%010x answered BRESP %0d", i_bid,
                          txns[handle].addr, i_bresp));
     foreach (txns[handle].widx[k]) host_write_done(txns[handle].widx[k], cycle);
+    if (line_base(PA_W'(txns[handle].addr)) == trace_line)
+      $display("[%0d] trace host id %0d write 0x%010x B %0d", cycle, i_bid, txns[handle].addr,
+               i_bresp);
     txns[handle].t_done = cycle;
     txns[handle].done   = 1;
     host_txn_count++;
