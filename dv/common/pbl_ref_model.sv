@@ -10,6 +10,9 @@ package pbl_ref_model;
   // ---------------------------------------------------------------------------
   // Write history
   // ---------------------------------------------------------------------------
+  // Writes are appended in the order each agent issues them (an SM in
+  // acceptance order, the host in AW order and beat order), so a lower index
+  // of the same agent is an earlier write in that agent's order.
   typedef struct {
     int                    gid;
     int                    sm;
@@ -23,14 +26,23 @@ package pbl_ref_model;
   } write_t;
 
   write_t writes[$];
-  int byte_hist[longint][$];
   int store_write[int];
 
-  // Floor of a load for one byte, kept as the latest accept time of any
-  // write the load must not precede, overall and per SM
+  // Per byte: every write, each agent's writes with the running maximum of
+  // their acknowledge times, each warp's writes, and each agent's
+  // acknowledgements in time order with the latest write acknowledged so far
+  int byte_hist[longint][$];
+  int agent_hist[longint][int][$];
+  longint agent_ack_max[longint][int][$];
+  int warp_hist[longint][int][$];
+  longint acked_time[longint][int][$];
+  int acked_last[longint][int][$];
+
+  // Floor of a load for one byte: the latest accept time of any write the
+  // load must not precede, and per agent the latest such write
   typedef struct {
     longint any_accept;
-    longint sm_accept[NUM_AGENT];
+    int     agent_last[NUM_AGENT];
     bit     empty;
   } floor_t;
 
@@ -40,16 +52,25 @@ package pbl_ref_model;
   // Happens-before state per warp (gid = sm * NUM_WARP + warp)
   // ---------------------------------------------------------------------------
   longint warp_vc[int][int];
-  bit warp_seen[int][int];
-  int warp_seen_rel[int][$];
-  bit warp_seen_rel_set[int][int];
   int warp_last_rel[int];
   longint warp_fence_accept[int];
   longint warp_sys_acq[int];
   longint warp_rel_cover[int];
 
+  // Writes read by each warp, keyed by write and byte, with the order in
+  // which the warp learnt them and the latest write per byte and agent
+  bit warp_seen[int][int];
+  int seen_log[int][$];
+  int seen_last[int][longint][int];
+
+  // Releases whose writes a warp has read, before and after their merge
+  bit rel_pending[int][int];
+  bit rel_merged[int][int];
+  int merged_upto[int][int];
+
   longint rel_vc[int][int];
-  bit rel_seen[int][int];
+  int rel_gid[int];
+  int rel_log_len[int];
   scope_e rel_scope[int];
   int rel_sm[int];
   int num_rel;
@@ -60,6 +81,10 @@ package pbl_ref_model;
 
   function automatic int gid_of(int sm, logic [WARP_W-1:0] warp);
     return sm * NUM_WARP + int'(warp);
+  endfunction
+
+  function automatic int agent_of_gid(int gid);
+    return gid / NUM_WARP;
   endfunction
 
   // The host is reached by system scope only
@@ -75,22 +100,17 @@ package pbl_ref_model;
     return writes[widx].data[offset*8+:8];
   endfunction
 
+  function automatic longint min_time(longint a, longint b);
+    return a < b ? a : b;
+  endfunction
+
   // Known coherence order: acknowledged before the other was accepted, or
-  // both from one SM, which keeps same-address order. Host writes of
-  // different AXI IDs may pass each other, so the host is ordered only by
-  // its B responses.
+  // earlier in the order of one agent. Every agent keeps same-address
+  // order, the host by AW acceptance whatever the AXI ID.
   function automatic bit co_before_floor(int widx, floor_t floor);
     if (floor.empty) return 0;
     if (writes[widx].t_ack < floor.any_accept) return 1;
-    if (writes[widx].sm != HOST_SM && writes[widx].t_accept < floor.sm_accept[writes[widx].sm])
-      return 1;
-    return 0;
-  endfunction
-
-  function automatic bit co_before(int first, int second);
-    if (writes[first].t_ack < writes[second].t_accept) return 1;
-    return writes[first].sm == writes[second].sm && writes[first].sm != HOST_SM &&
-        writes[first].t_accept < writes[second].t_accept;
+    return widx < floor.agent_last[writes[widx].sm];
   endfunction
 
   // In variant I the L2 keeps host-coherent lines without snooping, so a
@@ -108,31 +128,164 @@ package pbl_ref_model;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // History index
+  // ---------------------------------------------------------------------------
+  // Position of a write in its agent's list for one byte
+  function automatic int agent_pos(longint addr, int agent, int widx);
+    int low;
+    int high;
+    low  = 0;
+    high = agent_hist[addr][agent].size();
+    while (low < high) begin
+      int mid;
+      mid = (low + high) / 2;
+      if (agent_hist[addr][agent][mid] < widx) low = mid + 1;
+      else high = mid;
+    end
+    return low;
+  endfunction
+
+  // Running maximum of acknowledge times from one position on
+  function automatic void redo_ack_max(longint addr, int agent, int from);
+    longint prior;
+    prior = (from > 0) ? agent_ack_max[addr][agent][from-1] : -1;
+    for (int k = from; k < agent_hist[addr][agent].size(); k++) begin
+      longint value;
+      value = writes[agent_hist[addr][agent][k]].t_ack;
+      if (value < prior) value = prior;
+      if (k > from && agent_ack_max[addr][agent][k] == value) break;
+      agent_ack_max[addr][agent][k] = value;
+      prior = value;
+    end
+  endfunction
+
+  function automatic void note_ack(int widx, longint t_ack);
+    writes[widx].t_ack = t_ack;
+    for (int i = 0; i < LINE_BYTES; i++) begin
+      longint addr;
+      int     agent;
+      int     pos;
+      if (!writes[widx].mask[i]) continue;
+      addr  = writes[widx].base + i;
+      agent = writes[widx].sm;
+      pos   = agent_pos(addr, agent, widx);
+      if (pos < agent_hist[addr][agent].size() && agent_hist[addr][agent][pos] == widx)
+        redo_ack_max(addr, agent, pos);
+
+      // Acknowledgements arrive in time order, so the insert is at the end
+      pos = acked_time[addr][agent].size();
+      while (pos > 0 && acked_time[addr][agent][pos-1] > t_ack) pos--;
+      acked_time[addr][agent].insert(pos, t_ack);
+      acked_last[addr][agent].insert(pos, widx);
+      for (int k = (pos > 0) ? pos : 1; k < acked_last[addr][agent].size(); k++) begin
+        if (acked_last[addr][agent][k] < acked_last[addr][agent][k-1])
+          acked_last[addr][agent][k] = acked_last[addr][agent][k-1];
+      end
+    end
+  endfunction
+
+  // Latest write of one agent acknowledged before limit, or -1
+  function automatic int acked_before(longint addr, int agent, longint limit);
+    int low;
+    int high;
+    if (!acked_time.exists(addr) || !acked_time[addr].exists(agent)) return -1;
+    low  = 0;
+    high = acked_time[addr][agent].size();
+    while (low < high) begin
+      int mid;
+      mid = (low + high) / 2;
+      if (acked_time[addr][agent][mid] < limit) low = mid + 1;
+      else high = mid;
+    end
+    return (low == 0) ? -1 : acked_last[addr][agent][low-1];
+  endfunction
+
+  // Number of writes of one warp to a byte accepted before limit
+  function automatic int warp_count_before(longint addr, int gid, longint limit);
+    int low;
+    int high;
+    if (!warp_hist.exists(addr) || !warp_hist[addr].exists(gid)) return 0;
+    low  = 0;
+    high = warp_hist[addr][gid].size();
+    while (low < high) begin
+      int mid;
+      mid = (low + high) / 2;
+      if (writes[warp_hist[addr][gid][mid]].t_accept < limit) low = mid + 1;
+      else high = mid;
+    end
+    return low;
+  endfunction
+
+  // Latest write of one warp accepted before limit, or -1
+  function automatic int warp_last_before(longint addr, int gid, longint limit);
+    int count;
+    count = warp_count_before(addr, gid, limit);
+    return (count == 0) ? -1 : warp_hist[addr][gid][count-1];
+  endfunction
+
+  // Latest write of one warp accepted before limit and acknowledged
+  // before now, or -1
+  function automatic int warp_last_acked(longint addr, int gid, longint limit, longint now);
+    for (int k = warp_count_before(addr, gid, limit) - 1; k >= 0; k--) begin
+      if (writes[warp_hist[addr][gid][k]].t_ack < now) return warp_hist[addr][gid][k];
+    end
+    return -1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Floor at acceptance
   // ---------------------------------------------------------------------------
+  function automatic void floor_add(inout floor_t floor, input int widx);
+    if (widx < 0) return;
+    floor.empty = 0;
+    if (writes[widx].t_accept > floor.any_accept) floor.any_accept = writes[widx].t_accept;
+    if (widx > floor.agent_last[writes[widx].sm]) floor.agent_last[writes[widx].sm] = widx;
+  endfunction
+
+  // Each rule keeps only the latest write per agent that it makes visible,
+  // because an earlier write of the same agent adds nothing to the floor
   function automatic floor_t floor_of(int gid, int sm, scope_e scope, longint addr, longint now);
     floor_t floor;
     floor.empty      = 1;
     floor.any_accept = -1;
-    foreach (floor.sm_accept[s]) floor.sm_accept[s] = -1;
+    foreach (floor.agent_last[a]) floor.agent_last[a] = -1;
     if (!byte_hist.exists(addr)) return floor;
-    foreach (byte_hist[addr][k]) begin
-      int     widx;
-      bit     must_see;
-      write_t wr;
-      widx = byte_hist[addr][k];
-      wr   = writes[widx];
-      if (wr.t_accept >= now) continue;
-      // AXI orders a host read after a host write only through the B
-      must_see = (wr.gid == gid) && sm != HOST_SM;
-      if (warp_vc.exists(gid) && warp_vc[gid].exists(wr.gid) && wr.t_accept < warp_vc[gid][wr.gid])
-        must_see = 1;
-      if (warp_seen.exists(gid) && warp_seen[gid].exists(seen_key(widx, addr))) must_see = 1;
-      if (ack_visible(wr, gid, sm, scope, now)) must_see = 1;
-      if (must_see) begin
-        floor.empty = 0;
-        if (wr.t_accept > floor.any_accept) floor.any_accept = wr.t_accept;
-        if (wr.t_accept > floor.sm_accept[wr.sm]) floor.sm_accept[wr.sm] = wr.t_accept;
+
+    // Own warp; AXI orders a host read after a host write only through the B
+    if (sm != HOST_SM) floor_add(floor, warp_last_before(addr, gid, now));
+
+    // Released to the warp
+    if (warp_vc.exists(gid) && warp_hist.exists(addr)) begin
+      foreach (warp_hist[addr][x]) begin
+        if (warp_vc[gid].exists(x))
+          floor_add(floor, warp_last_before(addr, x, min_time(warp_vc[gid][x], now)));
+      end
+    end
+
+    // Read by the warp
+    if (seen_last.exists(gid) && seen_last[gid].exists(addr)) begin
+      foreach (seen_last[gid][addr][x]) begin
+        if (writes[seen_last[gid][addr][x]].t_accept < now) floor_add(floor, seen_last[gid][addr][x]);
+      end
+    end
+
+    // Acknowledged and visible to this load
+    if (acked_time.exists(addr)) begin
+      foreach (acked_time[addr][x]) begin
+        if (sm == HOST_SM && x != HOST_SM) continue;
+        if (variant_i && sm != HOST_SM && x == HOST_SM) begin
+          if (warp_sys_acq.exists(gid))
+            floor_add(floor, acked_before(addr, x, min_time(now, warp_sys_acq[gid])));
+          continue;
+        end
+        if (scope == SCOPE_CTA && x != sm) continue;
+        floor_add(floor, acked_before(addr, x, now));
+      end
+    end
+    if (sm == HOST_SM && warp_hist.exists(addr)) begin
+      foreach (warp_hist[addr][x]) begin
+        if (agent_of_gid(x) == HOST_SM || !warp_rel_cover.exists(x)) continue;
+        floor_add(floor, warp_last_acked(addr, x, min_time(warp_rel_cover[x], now), now));
       end
     end
     return floor;
@@ -141,41 +294,71 @@ package pbl_ref_model;
   // ---------------------------------------------------------------------------
   // Legal value check for one byte
   // ---------------------------------------------------------------------------
+  // First position in an agent's list that the floor leaves legal: at or
+  // after the agent's latest must-see write, and past the prefix that was
+  // wholly acknowledged before the floor's latest accept
+  function automatic int first_candidate(longint addr, int agent, floor_t floor);
+    int low;
+    int high;
+    int first;
+    if (floor.empty) return 0;
+    first = (floor.agent_last[agent] >= 0) ? agent_pos(addr, agent, floor.agent_last[agent]) : 0;
+    low   = first;
+    high  = agent_hist[addr][agent].size();
+    while (low < high) begin
+      int mid;
+      mid = (low + high) / 2;
+      if (agent_ack_max[addr][agent][mid] < floor.any_accept) low = mid + 1;
+      else high = mid;
+    end
+    return low;
+  endfunction
+
   // Returns 1 when legal; the index of the only matching write goes to
   // match_idx, or -1 when none or several match
   function automatic bit byte_legal(longint addr, byte unsigned value, floor_t floor,
-                                    longint t_resp, output int match_idx, output string legal_text);
+                                    longint t_resp, output int match_idx);
     int match_count;
     bit legal;
-    legal       = 0;
+    legal       = floor.empty && value == mem_default(addr);
     match_count = 0;
     match_idx   = -1;
-    legal_text  = "";
-    if (floor.empty) begin
-      legal_text = $sformatf("init %02x", mem_default(addr));
-      if (value == mem_default(addr)) legal = 1;
-    end
-    if (byte_hist.exists(addr)) begin
-      foreach (byte_hist[addr][k]) begin
-        int widx;
-        widx = byte_hist[addr][k];
-        if (writes[widx].t_accept >= t_resp) continue;
-        if (co_before_floor(widx, floor)) continue;
-        if (writes[widx].value_open) begin
-          legal = 1;
-          legal_text = {legal_text, " any(atomic)"};
-          continue;
-        end
-        legal_text = {legal_text, $sformatf(" w%0d:%02x", widx, write_byte(widx, addr))};
-        if (write_byte(widx, addr) == value) begin
-          legal = 1;
-          match_count++;
-          match_idx = widx;
+    if (agent_hist.exists(addr)) begin
+      foreach (agent_hist[addr][agent]) begin
+        for (int k = first_candidate(addr, agent, floor); k < agent_hist[addr][agent].size(); k++)
+        begin
+          int widx;
+          widx = agent_hist[addr][agent][k];
+          if (writes[widx].t_accept >= t_resp || co_before_floor(widx, floor)) continue;
+          if (writes[widx].value_open) begin
+            legal = 1;
+            continue;
+          end
+          if (write_byte(widx, addr) == value) begin
+            legal = 1;
+            match_count++;
+            match_idx = widx;
+          end
         end
       end
     end
     if (match_count != 1) match_idx = -1;
     return legal;
+  endfunction
+
+  // The legal set as text, for a failure report
+  function automatic string legal_set_text(longint addr, floor_t floor, longint t_resp);
+    string text;
+    text = floor.empty ? $sformatf("init %02x", mem_default(addr)) : "";
+    if (!byte_hist.exists(addr)) return text;
+    foreach (byte_hist[addr][k]) begin
+      int widx;
+      widx = byte_hist[addr][k];
+      if (writes[widx].t_accept >= t_resp || co_before_floor(widx, floor)) continue;
+      if (writes[widx].value_open) text = {text, " any(atomic)"};
+      else text = {text, $sformatf(" w%0d:%02x", widx, write_byte(widx, addr))};
+    end
+    return text;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -200,37 +383,13 @@ package pbl_ref_model;
                      data: data, release_idx: release_idx, value_open: value_open});
     widx = writes.size() - 1;
     for (int i = 0; i < LINE_BYTES; i++) begin
-      if (mask[i]) byte_hist[base+i].push_back(widx);
+      if (!mask[i]) continue;
+      byte_hist[base+i].push_back(widx);
+      agent_hist[base+i][sm].push_back(widx);
+      agent_ack_max[base+i][sm].push_back(NEVER);
+      warp_hist[base+i][gid].push_back(widx);
     end
     return widx;
-  endfunction
-
-  function automatic void on_accept(int id);
-    sm_req_t                  req;
-    int                       sm;
-    int                       gid;
-    longint                   base;
-    logic    [LINE_BYTES-1:0] bytes;
-    scope_e                   scope;
-    req  = ops[id].req;
-    sm   = ops[id].sm;
-    gid  = gid_of(sm, req.warp);
-    base = line_base(req.addr);
-    if (is_malformed(req)) return;
-    case (req.op)
-      SM_LOAD, SM_ATOMIC: begin
-        bytes = (req.op == SM_LOAD) ? sector_bytes(req.sector_mask) : atomic_bytes(req);
-        scope = (req.op == SM_ATOMIC) ? SCOPE_GPU : req.scope;
-        for (int i = 0; i < LINE_BYTES; i++) begin
-          if (bytes[i]) load_floor[id][i] = floor_of(gid, sm, scope, base + i, cycle);
-        end
-        if (req.op == SM_ATOMIC) store_write[id] = new_write(gid, sm, cycle, base, bytes, '0, 1);
-      end
-      SM_STORE: begin
-        store_write[id] = new_write(gid, sm, cycle, base, req.byte_mask, req.data, 0);
-      end
-      default: warp_fence_accept[gid] = cycle;
-    endcase
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -266,6 +425,7 @@ package pbl_ref_model;
     return is64 ? result : {32'd0, result[31:0]};
   endfunction
 
+
   // ---------------------------------------------------------------------------
   // Response check
   // ---------------------------------------------------------------------------
@@ -276,15 +436,24 @@ package pbl_ref_model;
   endfunction
 
   function automatic void note_seen(int gid, int key);
-    int widx;
+    int     widx;
+    int     agent;
+    int     release_idx;
+    longint addr;
     if (key < 0) return;
     if (warp_seen.exists(gid) && warp_seen[gid].exists(key)) return;
     warp_seen[gid][key] = 1;
-    widx = key / LINE_BYTES;
-    if (writes[widx].release_idx < 0) return;
-    if (warp_seen_rel_set.exists(gid) && warp_seen_rel_set[gid].exists(widx)) return;
-    warp_seen_rel_set[gid][widx] = 1;
-    warp_seen_rel[gid].push_back(widx);
+    seen_log[gid].push_back(key);
+    widx  = key / LINE_BYTES;
+    addr  = writes[widx].base + longint'(key % LINE_BYTES);
+    agent = writes[widx].sm;
+    if (!(seen_last.exists(gid) && seen_last[gid].exists(addr) &&
+          seen_last[gid][addr].exists(agent) && seen_last[gid][addr][agent] >= widx))
+      seen_last[gid][addr][agent] = widx;
+    release_idx = writes[widx].release_idx;
+    if (release_idx < 0) return;
+    if (rel_merged.exists(gid) && rel_merged[gid].exists(release_idx)) return;
+    rel_pending[gid][release_idx] = 1;
   endfunction
 
   function automatic string scope_text(scope_e scope);
@@ -311,12 +480,8 @@ package pbl_ref_model;
       wr   = writes[widx];
       why  = "";
       if (wr.t_accept < t_accept) begin
-        if (wr.gid == gid) why = {why, " own-warp"};
-        if (warp_vc.exists(
-                gid
-            ) && warp_vc[gid].exists(
-                wr.gid
-            ) && wr.t_accept < warp_vc[gid][wr.gid])
+        if (wr.gid == gid && sm != HOST_SM) why = {why, " own-warp"};
+        if (warp_vc.exists(gid) && warp_vc[gid].exists(wr.gid) && wr.t_accept < warp_vc[gid][wr.gid])
           why = {why, " released-to-warp"};
         if (warp_seen.exists(gid) && warp_seen[gid].exists(seen_key(widx, addr)))
           why = {why, " read-by-warp"};
@@ -337,13 +502,10 @@ package pbl_ref_model;
     gid  = gid_of(ops[id].sm, req.warp);
     base = line_base(req.addr);
     for (int i = 0; i < LINE_BYTES; i++) begin
-      int    match_idx;
-      string legal_text;
+      int match_idx;
       if (!bytes[i]) continue;
       bytes_checked++;
-      if (!byte_legal(
-              base + i, data[i*8+:8], load_floor[id][i], ops[id].t_resp, match_idx, legal_text
-          )) begin
+      if (!byte_legal(base + i, data[i*8+:8], load_floor[id][i], ops[id].t_resp, match_idx)) begin
         tb_error($sformatf(
                  "sm%0d warp %0d %s %s 0x%010x byte %0d returned %02x, legal {%s } (accepted %0d, answered %0d)",
                  ops[id].sm,
@@ -355,7 +517,9 @@ package pbl_ref_model;
                  base,
                  i,
                  data[i*8+:8],
-                 legal_text,
+                 legal_set_text(
+                     base + i, load_floor[id][i], ops[id].t_resp
+                 ),
                  ops[id].t_accept,
                  ops[id].t_resp
                  ));
@@ -368,49 +532,110 @@ package pbl_ref_model;
     end
   endfunction
 
+  // A release keeps the warp's clock and the length of its seen log; the
+  // log only grows, so that prefix is the set the warp had read
   function automatic void on_release_done(int gid, int sm, scope_e scope);
     int r;
     r = num_rel++;
     if (warp_vc.exists(gid)) rel_vc[r] = warp_vc[gid];
     rel_vc[r][gid] = warp_fence_accept[gid];
-    if (warp_seen.exists(gid)) rel_seen[r] = warp_seen[gid];
-    rel_scope[r]       = scope;
-    rel_sm[r]          = sm;
+    rel_gid[r]     = gid;
+    rel_log_len[r] = seen_log.exists(gid) ? seen_log[gid].size() : 0;
+    rel_scope[r]   = scope;
+    rel_sm[r]      = sm;
     if (scope != SCOPE_CTA) warp_rel_cover[gid] = warp_fence_accept[gid];
     warp_last_rel[gid] = r;
   endfunction
 
+  // Merges every pending release of a matching scope, including releases
+  // learnt from the merged seen sets, until none is left. A merged release
+  // never changes, so it is merged once per warp, and the seen log of its
+  // warp is copied only past the part already merged.
   function automatic void on_acquire_done(int gid, int sm, scope_e scope);
+    bit progress;
     if (scope == SCOPE_SYS && warp_fence_accept.exists(gid)) warp_sys_acq[gid] = warp_fence_accept[gid];
-    if (!warp_seen_rel.exists(gid)) return;
-    foreach (warp_seen_rel[gid][k]) begin
-      int r;
-      r = writes[warp_seen_rel[gid][k]].release_idx;
-      if (!scopes_meet(rel_scope[r], rel_sm[r], scope, sm)) continue;
-      if (rel_vc.exists(r)) begin
+    do begin
+      int todo[$];
+      progress = 0;
+      if (rel_pending.exists(gid)) foreach (rel_pending[gid][r]) todo.push_back(r);
+      foreach (todo[k]) begin
+        int r;
+        int source;
+        int from;
+        r = todo[k];
+        if (!scopes_meet(rel_scope[r], rel_sm[r], scope, sm)) continue;
+        rel_pending[gid].delete(r);
+        rel_merged[gid][r] = 1;
+        progress = 1;
         foreach (rel_vc[r][x]) begin
           if (!warp_vc.exists(gid) || !warp_vc[gid].exists(x) || warp_vc[gid][x] < rel_vc[r][x])
             warp_vc[gid][x] = rel_vc[r][x];
         end
+        source = rel_gid[r];
+        from = (merged_upto.exists(gid) && merged_upto[gid].exists(source)) ? merged_upto[gid][source] : 0;
+        for (int j = from; j < rel_log_len[r]; j++) note_seen(gid, seen_log[source][j]);
+        if (rel_log_len[r] > from) merged_upto[gid][source] = rel_log_len[r];
       end
-      if (rel_seen.exists(r)) begin
-        foreach (rel_seen[r][w]) note_seen(gid, w);
-      end
-    end
+    end while (progress);
   endfunction
 
   function automatic void drop_write(int widx);
     for (int i = 0; i < LINE_BYTES; i++) begin
       longint addr;
+      int     agent;
+      int     gid;
+      int     pos;
       if (!writes[widx].mask[i]) continue;
-      addr = writes[widx].base + i;
+      addr  = writes[widx].base + i;
+      agent = writes[widx].sm;
+      gid   = writes[widx].gid;
       foreach (byte_hist[addr][k]) begin
         if (byte_hist[addr][k] == widx) begin
           byte_hist[addr].delete(k);
           break;
         end
       end
+      foreach (warp_hist[addr][gid][k]) begin
+        if (warp_hist[addr][gid][k] == widx) begin
+          warp_hist[addr][gid].delete(k);
+          break;
+        end
+      end
+      pos = agent_pos(addr, agent, widx);
+      if (pos < agent_hist[addr][agent].size() && agent_hist[addr][agent][pos] == widx) begin
+        agent_hist[addr][agent].delete(pos);
+        agent_ack_max[addr][agent].delete(pos);
+        if (pos < agent_hist[addr][agent].size()) redo_ack_max(addr, agent, pos);
+      end
     end
+  endfunction
+
+  function automatic void on_accept(int id);
+    sm_req_t                  req;
+    int                       sm;
+    int                       gid;
+    longint                   base;
+    logic    [LINE_BYTES-1:0] bytes;
+    scope_e                   scope;
+    req  = ops[id].req;
+    sm   = ops[id].sm;
+    gid  = gid_of(sm, req.warp);
+    base = line_base(req.addr);
+    if (is_malformed(req)) return;
+    case (req.op)
+      SM_LOAD, SM_ATOMIC: begin
+        bytes = (req.op == SM_LOAD) ? sector_bytes(req.sector_mask) : atomic_bytes(req);
+        scope = (req.op == SM_ATOMIC) ? SCOPE_GPU : req.scope;
+        for (int i = 0; i < LINE_BYTES; i++) begin
+          if (bytes[i]) load_floor[id][i] = floor_of(gid, sm, scope, base + i, cycle);
+        end
+        if (req.op == SM_ATOMIC) store_write[id] = new_write(gid, sm, cycle, base, bytes, '0, 1);
+      end
+      SM_STORE: begin
+        store_write[id] = new_write(gid, sm, cycle, base, req.byte_mask, req.data, 0);
+      end
+      default: warp_fence_accept[gid] = cycle;
+    endcase
   endfunction
 
   function automatic void on_response(int id);
@@ -491,7 +716,7 @@ package pbl_ref_model;
         load_floor.delete(id);
       end
       SM_STORE: begin
-        writes[store_write[id]].t_ack = cycle;
+        note_ack(store_write[id], cycle);
         store_write.delete(id);
       end
       SM_ATOMIC: begin
@@ -520,7 +745,7 @@ package pbl_ref_model;
         new_word = amo_apply(req.amo_op, req.amo_64, old_word, req.amo_operand, req.amo_compare);
         writes[widx].data[first*8+:64] = new_word;
         writes[widx].t_accept = ops[id].t_accept;
-        writes[widx].t_ack = cycle;
+        note_ack(widx, cycle);
 
         // fp16x2 sums are left to the atomic tests, so any value stays legal
         writes[widx].value_open = req.amo_op == AMO_FADD16X2;
@@ -562,7 +787,7 @@ package pbl_ref_model;
   endfunction
 
   function automatic void host_write_done(int widx, longint t_ack);
-    writes[widx].t_ack = t_ack;
+    note_ack(widx, t_ack);
   endfunction
 
   // A host fence takes effect at once; the test program issues it only
@@ -582,12 +807,11 @@ package pbl_ref_model;
   // Checks one byte a host read returned; 1 when legal
   function automatic bit host_check(int thread, longint addr, byte unsigned value, floor_t floor,
                                     longint t_accept, string what);
-    int    match_idx;
-    string legal_text;
+    int match_idx;
     bytes_checked++;
-    if (!byte_legal(addr, value, floor, cycle, match_idx, legal_text)) begin
+    if (!byte_legal(addr, value, floor, cycle, match_idx)) begin
       tb_error($sformatf("host thread %0d %s 0x%010x returned %02x, legal {%s } (accepted %0d)",
-                         thread, what, addr, value, legal_text, t_accept));
+                         thread, what, addr, value, legal_set_text(addr, floor, cycle), t_accept));
       dump_byte(addr, floor, host_gid(thread), HOST_SM, SCOPE_SYS, t_accept);
       return 0;
     end
@@ -602,26 +826,27 @@ package pbl_ref_model;
   // Final memory image: once every write is acknowledged, each byte must
   // hold a write that no other write is known to follow
   // ---------------------------------------------------------------------------
+  // Only the last write of each agent can be final, and only if it was
+  // acknowledged no earlier than the latest accept of any write to the byte
   function automatic bit final_legal(longint addr, byte unsigned value, output string legal_text);
-    bit legal;
+    bit     legal;
+    longint last_accept;
     legal_text = "";
     if (!byte_hist.exists(addr) || byte_hist[addr].size() == 0) begin
       legal_text = $sformatf("init %02x", mem_default(addr));
       return value == mem_default(addr);
     end
-    legal = 0;
+    last_accept = -1;
     foreach (byte_hist[addr][k]) begin
+      if (writes[byte_hist[addr][k]].t_accept > last_accept)
+        last_accept = writes[byte_hist[addr][k]].t_accept;
+    end
+    legal = 0;
+    foreach (agent_hist[addr][agent]) begin
       int widx;
-      bit later;
-      widx  = byte_hist[addr][k];
-      later = 0;
-      foreach (byte_hist[addr][j]) begin
-        if (j != k && co_before(widx, byte_hist[addr][j])) begin
-          later = 1;
-          break;
-        end
-      end
-      if (later) continue;
+      if (agent_hist[addr][agent].size() == 0) continue;
+      widx = agent_hist[addr][agent][$];
+      if (writes[widx].t_ack < last_accept) continue;
       if (writes[widx].value_open) return 1;
       legal_text = {legal_text, $sformatf(" w%0d:%02x", widx, write_byte(widx, addr))};
       if (write_byte(widx, addr) == value) legal = 1;
