@@ -57,20 +57,24 @@ package pbl_ref_model;
   longint warp_sys_acq[int];
   longint warp_rel_cover[int];
 
-  // Writes read by each warp, keyed by write and byte, with the order in
-  // which the warp learnt them and the latest write per byte and agent
-  bit warp_seen[int][int];
-  int seen_log[int][$];
+  // Writes read by each warp: per byte and agent the latest one, and a log
+  // of the entries that raised it, in the order the warp learnt them
   int seen_last[int][longint][int];
+  int seen_log[int][$];
 
-  // Releases whose writes a warp has read, before and after their merge
+  // Releases behind the writes a warp has read, directly or through a
+  // merged release, with their log; those still to merge; and how far each
+  // other warp's logs have been merged
+  bit rel_learnt[int][int];
+  int rel_log[int][$];
   bit rel_pending[int][int];
-  bit rel_merged[int][int];
-  int merged_upto[int][int];
+  int keys_merged[int][int];
+  int rels_merged[int][int];
 
   longint rel_vc[int][int];
   int rel_gid[int];
-  int rel_log_len[int];
+  int rel_key_len[int];
+  int rel_rel_len[int];
   scope_e rel_scope[int];
   int rel_sm[int];
   int num_rel;
@@ -435,25 +439,38 @@ package pbl_ref_model;
     return widx * LINE_BYTES + int'(addr & (LINE_BYTES - 1));
   endfunction
 
-  function automatic void note_seen(int gid, int key);
+  function automatic bit has_seen(int gid, longint addr, int agent, int widx);
+    return seen_last.exists(gid) && seen_last[gid].exists(addr) &&
+        seen_last[gid][addr].exists(agent) && seen_last[gid][addr][agent] >= widx;
+  endfunction
+
+  // Only a write later than the latest seen of its agent raises the floor,
+  // so only such a write enters the log
+  function automatic void learn_write(int gid, int key);
     int     widx;
-    int     agent;
-    int     release_idx;
     longint addr;
-    if (key < 0) return;
-    if (warp_seen.exists(gid) && warp_seen[gid].exists(key)) return;
-    warp_seen[gid][key] = 1;
+    widx = key / LINE_BYTES;
+    addr = writes[widx].base + longint'(key % LINE_BYTES);
+    if (has_seen(gid, addr, writes[widx].sm, widx)) return;
+    seen_last[gid][addr][writes[widx].sm] = widx;
     seen_log[gid].push_back(key);
-    widx  = key / LINE_BYTES;
-    addr  = writes[widx].base + longint'(key % LINE_BYTES);
-    agent = writes[widx].sm;
-    if (!(seen_last.exists(gid) && seen_last[gid].exists(addr) &&
-          seen_last[gid][addr].exists(agent) && seen_last[gid][addr][agent] >= widx))
-      seen_last[gid][addr][agent] = widx;
-    release_idx = writes[widx].release_idx;
+  endfunction
+
+  // A release that not even a SYS acquire of this warp meets is never
+  // merged, so it is logged for later releases but not kept pending
+  function automatic void learn_release(int gid, int release_idx);
     if (release_idx < 0) return;
-    if (rel_merged.exists(gid) && rel_merged[gid].exists(release_idx)) return;
-    rel_pending[gid][release_idx] = 1;
+    if (rel_learnt.exists(gid) && rel_learnt[gid].exists(release_idx)) return;
+    rel_learnt[gid][release_idx] = 1;
+    rel_log[gid].push_back(release_idx);
+    if (scopes_meet(rel_scope[release_idx], rel_sm[release_idx], SCOPE_SYS, agent_of_gid(gid)))
+      rel_pending[gid][release_idx] = 1;
+  endfunction
+
+  function automatic void note_seen(int gid, int key);
+    if (key < 0) return;
+    learn_write(gid, key);
+    learn_release(gid, writes[key/LINE_BYTES].release_idx);
   endfunction
 
   function automatic string scope_text(scope_e scope);
@@ -483,8 +500,7 @@ package pbl_ref_model;
         if (wr.gid == gid && sm != HOST_SM) why = {why, " own-warp"};
         if (warp_vc.exists(gid) && warp_vc[gid].exists(wr.gid) && wr.t_accept < warp_vc[gid][wr.gid])
           why = {why, " released-to-warp"};
-        if (warp_seen.exists(gid) && warp_seen[gid].exists(seen_key(widx, addr)))
-          why = {why, " read-by-warp"};
+        if (has_seen(gid, addr, wr.sm, widx)) why = {why, " seen-by-warp"};
         if (ack_visible(wr, gid, sm, scope, t_accept)) why = {why, " acknowledged"};
       end
       $display("    w%0d sm%0d warp %0d value %02x accepted %0d acknowledged %0d%s%s", widx, wr.sm,
@@ -532,15 +548,16 @@ package pbl_ref_model;
     end
   endfunction
 
-  // A release keeps the warp's clock and the length of its seen log; the
-  // log only grows, so that prefix is the set the warp had read
+  // A release keeps the warp's clock and the lengths of its logs; the logs
+  // only grow, so those prefixes are what the warp had seen
   function automatic void on_release_done(int gid, int sm, scope_e scope);
     int r;
     r = num_rel++;
     if (warp_vc.exists(gid)) rel_vc[r] = warp_vc[gid];
     rel_vc[r][gid] = warp_fence_accept[gid];
     rel_gid[r]     = gid;
-    rel_log_len[r] = seen_log.exists(gid) ? seen_log[gid].size() : 0;
+    rel_key_len[r] = seen_log.exists(gid) ? seen_log[gid].size() : 0;
+    rel_rel_len[r] = rel_log.exists(gid) ? rel_log[gid].size() : 0;
     rel_scope[r]   = scope;
     rel_sm[r]      = sm;
     if (scope != SCOPE_CTA) warp_rel_cover[gid] = warp_fence_accept[gid];
@@ -548,9 +565,9 @@ package pbl_ref_model;
   endfunction
 
   // Merges every pending release of a matching scope, including releases
-  // learnt from the merged seen sets, until none is left. A merged release
-  // never changes, so it is merged once per warp, and the seen log of its
-  // warp is copied only past the part already merged.
+  // learnt from the merged ones, until none is left. A release never
+  // changes, so it is merged once per warp, and the logs of its warp are
+  // read only past the part already merged.
   function automatic void on_acquire_done(int gid, int sm, scope_e scope);
     bit progress;
     if (scope == SCOPE_SYS && warp_fence_accept.exists(gid)) warp_sys_acq[gid] = warp_fence_accept[gid];
@@ -565,16 +582,18 @@ package pbl_ref_model;
         r = todo[k];
         if (!scopes_meet(rel_scope[r], rel_sm[r], scope, sm)) continue;
         rel_pending[gid].delete(r);
-        rel_merged[gid][r] = 1;
         progress = 1;
         foreach (rel_vc[r][x]) begin
           if (!warp_vc.exists(gid) || !warp_vc[gid].exists(x) || warp_vc[gid][x] < rel_vc[r][x])
             warp_vc[gid][x] = rel_vc[r][x];
         end
         source = rel_gid[r];
-        from = (merged_upto.exists(gid) && merged_upto[gid].exists(source)) ? merged_upto[gid][source] : 0;
-        for (int j = from; j < rel_log_len[r]; j++) note_seen(gid, seen_log[source][j]);
-        if (rel_log_len[r] > from) merged_upto[gid][source] = rel_log_len[r];
+        from = (keys_merged.exists(gid) && keys_merged[gid].exists(source)) ? keys_merged[gid][source] : 0;
+        for (int j = from; j < rel_key_len[r]; j++) learn_write(gid, seen_log[source][j]);
+        if (rel_key_len[r] > from) keys_merged[gid][source] = rel_key_len[r];
+        from = (rels_merged.exists(gid) && rels_merged[gid].exists(source)) ? rels_merged[gid][source] : 0;
+        for (int j = from; j < rel_rel_len[r]; j++) learn_release(gid, rel_log[source][j]);
+        if (rel_rel_len[r] > from) rels_merged[gid][source] = rel_rel_len[r];
       end
     end while (progress);
   endfunction
