@@ -14,12 +14,13 @@ export TMPDIR ?= /tmp
 
 top_of = pbl_top_$(firstword $(subst _, ,$(1)))
 
-.PHONY: ci lint elab test test-long mutants model clean
+.PHONY: ci lint elab test test-long mutants formal model clean
 
 ci:
 	$(MAKE) -j$(NPROC) lint elab
 	$(MAKE) test
 	$(MAKE) mutants
+	$(MAKE) -j$(NPROC) formal
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on every shipped build
@@ -52,6 +53,18 @@ test-long:
 # Deliberate test bugs from dv/mutants/mutants.tsv, rows in state ci
 mutants:
 	python3 dv/mutants/run.py
+
+# -----------------------------------------------------------------------------
+# Formal: SymbiYosys proofs at small sizes, one run per task
+# -----------------------------------------------------------------------------
+FORMAL_TASKS := fifo:depth4 fifo:depth6 credit:max4 rr_arb:n4 rr_arb:n5 \
+                xbar_voq:order xbar_alloc:safety xbar_alloc:progress
+
+formal: $(addprefix formal-,$(subst :,.,$(FORMAL_TASKS)))
+
+formal-%:
+	mkdir -p build/formal
+	sby -f --prefix build/formal/$(basename $*) dv/formal/$(basename $*).sby $(subst .,,$(suffix $*))
 
 # -----------------------------------------------------------------------------
 # Protocol models, outside CI
