@@ -105,7 +105,8 @@ proved and is not claimed for the full-size build.
        header and payload of the same flit, none lost or repeated.
        ``o_pending`` and ``o_multi`` match the flits not yet accepted, the
        two output lanes never carry one destination, and ``o_ready`` is low
-       only when all DEPTH entries hold flits not yet delivered.
+       when, and only when, all DEPTH entries hold flits that have not yet
+       left on the output lanes.
    * - ``xbar_alloc:safety``
      - A destination credit counter never exceeds OUT_CREDIT, and credits
        held in the accept stage, in the dequeue and output stages and in the
@@ -153,8 +154,9 @@ module. The table lists the constraints.
 The following are not proved by ``make formal``.
 
 * The L2 MSHR table (``pbl_l2_mshr``). Its size comes from the package (96
-  entries and 128 targets) and cannot be reduced for a proof. One induction
-  step with the replay queue invariants did not finish in 500 s.
+  entries and 128 targets) and cannot be reduced for a proof. At that size
+  one k-induction step of the line uniqueness proof, with the replay queue
+  invariants, did not finish within 400 s.
 * The L1 MSHRs and the fence engine.
 * The request network of the crossbar (``pbl_xbar_in``, ``pbl_xbar_out``)
   and the destination buffers and multiplexers of ``pbl_xbar``.
@@ -163,5 +165,5 @@ The following are not proved by ``make formal``.
 5. Run time
 ===========
 
-``make formal`` took 54 s when its tasks ran one after another on the
-development machine.
+``make formal`` took 71 s when its tasks ran one after another on the
+development machine. The parallel run of the ``ci`` target was not timed.
