@@ -240,18 +240,17 @@ test            content
                 writes inside the line with random strobes inside and outside
                 the beat lanes, sometimes a racing SM store, then a GPU-scope
                 SM load and a host read of the line
-``mixed``       600 SM loads and stores of every scope and 300 host writes and
-                full-line reads on 8 IDs, all at once on 8 shared lines, then
-                every line read back by both sides
+``mixed``       600 SM loads and stores of every scope and integer atomics,
+                and 300 host writes and full-line reads on 8 IDs, all at once
+                on 8 shared lines, then every line read back by both sides
 ``reset``       the ``mixed`` traffic cut by a reset, an SM load and a host
                 read waiting from the first cycle after it (the host read must
                 be taken in the cycle the port opens), then traffic on fresh
                 lines and every line read back
 =============== ==============================================================
 
-Every unit test passed on seeds 1 to 4, ``unaligned`` and ``partial`` on
-seeds 1 to 6, and ``smoke``, ``rand``, ``mixed`` and ``reset`` on seeds 1
-to 9 (``rand`` on 1 to 6). Before the write lanes were cut at an unaligned address, ``directed``,
+Every unit test passed on seeds 1 to 4, and every ``d1x1`` test on seeds 1
+to 9. Before the write lanes were cut at an unaligned address, ``directed``,
 ``junk_strobe`` and ``unaligned`` failed on seed 1. Four faults were put into copies of the RTL by hand to see that the unit
 tests catch them: WRAP performed as INCR, strobes taken outside the beat
 lanes, the error flag dropped on R, and B sent before the stores were

@@ -236,6 +236,22 @@ function automatic sm_req_t sm_load_req(int warp, longint line);
   return req;
 endfunction
 
+// An integer atomic on an aligned word of the line
+function automatic sm_req_t sm_atomic_req(int warp, longint line);
+  sm_req_t req;
+  int      pick;
+  req             = '0;
+  req.op          = SM_ATOMIC;
+  req.warp        = WARP_W'(warp);
+  req.scope       = SCOPE_GPU;
+  req.amo_64      = ($urandom % 2) == 1;
+  req.addr        = PA_W'(line + (req.amo_64 ? 8 * ($urandom % 16) : 4 * ($urandom % 32)));
+  req.amo_operand = {$urandom, $urandom};
+  pick            = $urandom % 3;
+  req.amo_op      = (pick == 0) ? AMO_ADD : (pick == 1) ? AMO_XOR : AMO_EXCH;
+  return req;
+endfunction
+
 // The whole line read back by the host
 task automatic model_host_read_line(int id, longint line);
   model_host_run(model_txn(0, id, line, 3, 5, AXI_BURST_INCR));
@@ -314,6 +330,8 @@ endtask
 // -----------------------------------------------------------------------------
 // SM and host traffic at once on a few shared lines
 // -----------------------------------------------------------------------------
+// The SM sends loads, stores and integer atomics, the host full-line reads and
+// writes of any burst inside one line.
 function automatic scope_e any_scope();
   int pick;
   pick = $urandom % 3;
@@ -326,14 +344,19 @@ task automatic mixed_traffic(longint lines[8], int sm_count, int host_count);
     for (int n = 0; n < sm_count; n++) begin
       sm_req_t req;
       longint  line;
+      int      pick;
       line = lines[$urandom%8];
-      if (($urandom % 2) == 0) begin
-        req = sm_store_req($urandom % 4, line, random_line_mask(), random_line_data());
-      end else begin
+      pick = $urandom % 8;
+      if (pick < 3) begin
+        req       = sm_store_req($urandom % 4, line, random_line_mask(), random_line_data());
+        req.scope = any_scope();
+      end else if (pick < 7) begin
         req             = sm_load_req($urandom % 4, line);
         req.sector_mask = NUM_SECTOR'($urandom % 15 + 1);
+        req.scope       = any_scope();
+      end else begin
+        req = sm_atomic_req($urandom % 4, line);
       end
-      req.scope = any_scope();
       while (pbl_tb_pkg::outstanding(0) >= 8) @(posedge clk);
       void'(pbl_tb_pkg::push_req(0, req));
       if (($urandom % 4) == 0) @(posedge clk);
