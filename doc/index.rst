@@ -22,3 +22,4 @@ Poblano-L2
    verification_l1
    verification_xbar
    verification_l2
+   formal
