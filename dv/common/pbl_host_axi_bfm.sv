@@ -151,7 +151,7 @@ module pbl_host_axi_bfm
       logic [    LINE_W-1:0] data;
       logic [AXI_STRB_W-1:0] strb;
       addr = axi_beat_addr(txn.addr, txn.len, txn.size, txn.burst, beat);
-      strb = txn.strb[beat] & axi_container_lanes(addr, txn.size);
+      strb = txn.strb[beat] & axi_beat_lanes(txn.addr, txn.len, txn.size, txn.burst, beat);
       if (strb == '0) continue;
       mask = '0;
       data = '0;

@@ -369,19 +369,6 @@ package pbl_tb_pkg;
     return lanes;
   endfunction
 
-  // Lanes of the size-aligned container of a beat address. The port takes
-  // write strobes from the whole container, so an unaligned first beat also
-  // writes strobed bytes below its start address.
-  function automatic logic [AXI_STRB_W-1:0] axi_container_lanes(longint addr, logic [2:0] size);
-    longint                bytes;
-    logic [AXI_STRB_W-1:0] lanes;
-    bytes = longint'(1) << size;
-    lanes = '0;
-    for (longint b = addr & ~(bytes - 1); b < (addr & ~(bytes - 1)) + bytes; b++)
-      lanes[b%AXI_STRB_W] = 1'b1;
-    return lanes;
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Address hash and the bucket table as last committed
   // ---------------------------------------------------------------------------
