@@ -437,9 +437,10 @@ task automatic test_host_err();
     host_err_ranges.push_back('{base: base + 2 * LINE_BYTES, limit: base + 4 * LINE_BYTES,
                               resp: AXI_RESP_DECERR});
 
-    // ReadOnce errors answer ERR_DATA and leave nothing installed
+    // ReadOnce errors answer ERR_DATA and leave nothing installed, so the
+    // second pass over the four failing lines fails again
     for (int k = 0; k < 8; k++) begin
-      run_op(0, load_req(0, base + k * LINE_BYTES, 4'hf, SCOPE_SYS), id);
+      run_op(0, load_req(0, base + k % 4 * LINE_BYTES, 4'hf, SCOPE_SYS), id);
       if (ops[id].rsp.err != ERR_DATA)
         tb_error($sformatf("hc load of a failing host line answered err %0d", ops[id].rsp.err));
       run_op(1 % NUM_SM, atomic_req(1, base + k % 4 * LINE_BYTES + 8, AMO_ADD, 1, 1, 0,
