@@ -250,7 +250,9 @@ test            content
 =============== ==============================================================
 
 Every unit test passed on seeds 1 to 4, and every ``d1x1`` test on seeds 1
-to 9. Before the write lanes were cut at an unaligned address, ``directed``,
+to 9. In the 4 x 4 top-level bench, ``host_rand``, ``host_partial``,
+``host_mp``, ``host_err`` and ``host_reset`` passed on seed 1, and
+``host_rand``, ``host_partial`` and ``host_reset`` on seeds 2 to 5. Before the write lanes were cut at an unaligned address, ``directed``,
 ``junk_strobe`` and ``unaligned`` failed on seed 1. Four faults were put into copies of the RTL by hand to see that the unit
 tests catch them: WRAP performed as INCR, strobes taken outside the beat
 lanes, the error flag dropped on R, and B sent before the stores were
