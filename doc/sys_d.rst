@@ -265,7 +265,9 @@ not caught, since it only changes fairness.
 R bursts are returned in AR order across all IDs, which is a legal AXI
 order but lets a slow read hold up later reads of other IDs. Each narrow read
 beat fetches its whole sector again, so narrow bursts use one crossbar flit
-per beat. There is no exclusive monitor. Timing at 533 MHz has not been run
-on this unit. The longest paths expected are the 40-bit beat address
-increment, and ``RREADY`` to the read enable of the slot RAM, which follows
-the crossbar destination buffer.
+per beat. There is no exclusive monitor. The unit has not been placed. The
+unbuffered netlist of ``syn/synth.tcl`` misses 1876 ps by 6.0 ns at the slow
+corner, all of it on paths from ``WVALID`` through one net of fanout 745 (the
+store decision, which also gates the read issue, to the flit, data and slot
+registers), with six cells of logic. Placement buffers that net, so the placed
+figure is the one that counts.
