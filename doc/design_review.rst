@@ -1,6 +1,6 @@
-=======================
+========================
 Poblano-L2 Design Review
-=======================
+========================
 
 The architecture plan was reviewed before design work by reviewers who had no
 part in it. They worked concrete cases through the plan and reported the faults
@@ -255,6 +255,100 @@ worked cases through it. The table lists the cases and their coverage.
      - wrong figure
      - The figure applies to one-sector loads (about 40 cycles), and the
        response RAM absorbs the replay burst.
-     - ``dv/l2`` test ``replay_burst_dr20``, listed as known failing: the
-       last answer leaves 43 cycles after the fill against a bound of 40
+     - ``dv/l2`` test ``replay_burst_dr20``. It failed at 43 cycles with
+       every replay two cycles apart, and the exception of section 4 brings
+       it to 28 cycles in ``make test``.
 
+4. Review of the load-replay exception
+======================================
+
+To meet the DR-20 bound, a target replay may now issue directly behind a load
+replay of its own MSHR. It reads the tag row before that load writes it and
+is not forwarded its write. A target that asks whether it is the last also
+counts a pop of its own MSHR in T4. One reviewer who had no part in the
+change worked the cases below through the L2 Slice Front End (sections 5, 8,
+11 and 12) and the Variant I System Port (section 5) without reading the
+RTL. No case showed a fault, but one (LR-4) turns on a point that the
+specification leaves open. No test was run for this review. The table lists
+the cases and the tests that exercise them.
+
+.. list-table:: Review of the load-replay exception
+   :header-rows: 1
+   :widths: 6 34 10 28 22
+
+   * - Id
+     - Case worked
+     - Severity
+     - Fix
+     - Covered by
+   * - LR-1
+     - A store, an atomic or a load of another sector follows the first load
+       replay. Its row lacks only the leader's valid bits and LRU touch,
+       which it writes again, and the leader changes no dirty bit. A load of
+       a sector that was not fetched stops the stream after the leader has
+       acted. Two atomics with a load between them stay three cycles apart.
+     - none, holds
+     - None needed.
+     - ``dv/l2`` tests ``replay_mix`` (loads, stores and integer adds) and
+       ``replay_burst_dr20``
+   * - LR-2
+     - The follower counts the leader's pop, finds itself last and frees the
+       MSHR in T4. The same-set rule keeps every other request of the line
+       out of T3 and T4 from the leader's T3 to the follower's T4, so none
+       can join or be in T3 at the free (SR-1).
+     - none, holds
+     - None needed.
+     - ``dv/l2`` tests ``replay_burst_dr20`` and ``replay_dr17``
+   * - LR-3
+     - The leader finds a tag error or still has a failed sector to answer,
+       so it stops the stream and squashes the follower. A correctable error
+       that appears between the two reads is seen by the follower alone, and
+       its correction write drops the leader's valid bits. Its next pass
+       sets them again from the sectors arrived, or at worst fetches them
+       again. No byte changes.
+     - none, at worst one repeated read
+     - None needed.
+     - Not run. ``tag_ecc_single`` and ``tag_ecc_double`` inject into a
+       quiet line.
+   * - LR-4
+     - An uncorrectable error invalidates the owned entry while its fill is
+       outstanding, and a load and then a store replay back to back. If the
+       first replay rewrites the entry (tag, ``lv``, ``hc``), the store
+       writes its dirty bit into the lost entry of its stale row and its
+       bytes are dropped. Section 11 of the L2 Slice Front End does not say
+       which operation rewrites the entry.
+     - data loss if the first replay alone rewrites it
+     - Open. The specification must state that the fill completion rewrites
+       the entry before the first replay, or that every replay writes the
+       whole owned entry.
+     - Not written. A ``dv/l2`` test for this case has been requested.
+   * - LR-5
+     - An eviction, a way freeze, a maintenance walk or, in variant I, a
+       ``TOKEN_SYS_ACQ`` walk meets the pair. The owned way has ``pend``
+       set, so no victim choice or maintenance clean takes it. No walk
+       operation of the set can issue between the two replays, and one
+       issued after them sees the follower's row. This also holds for the
+       system acquire walk, which clears an owned host-coherent way. A token
+       that pops while both are past T0 lets both install, and its walk
+       clears them later.
+     - none, holds
+     - None needed.
+     - Not run with the pair in flight. ``maint_race`` times the walk
+       against hits, not replays.
+   * - LR-6
+     - T0 stalls on ``o_bank_afull`` between the two, or reset falls in mid
+       burst. A stalled follower issues two or more cycles behind with full
+       forwarding. The exception adds no operation in flight beyond the four
+       that traffic to other sets already has, so the bank margin stands.
+       Reset clears the MSHRs, and the init walk clears every set.
+     - none, holds
+     - None needed.
+     - ``reset_mid`` (reset not timed to a burst)
+   * - LR-7
+     - The DR-20 budget was recomputed. Fifteen cycles of replays, 4 from
+       T0 to T4, 7 from the bank read to the response and 2 of staging give
+       28 cycles against 40. The 16 reads meet one bank at one per cycle,
+       and the slice sends one flit per cycle.
+     - none, holds
+     - None needed.
+     - ``dv/l2`` test ``replay_burst_dr20``
