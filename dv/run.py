@@ -38,10 +38,12 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 # Verilator packs the generated C++ into as many compile units as build jobs
 # by default; one such unit of a top-level bench takes gcc most of an hour, so
 # every file is compiled alone. -O1 compiles about a third faster than -Os.
+# gcc's time grows faster than the size of a function, and at 16 slices the
+# ordered logic comes out in functions of up to 10 MB, so they are split.
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal",
     "--x-assign", "unique", "--x-initial", "unique",
-    "--output-groups", "256", "-MAKEFLAGS", "OPT_FAST=-O1",
+    "--output-groups", "256", "--output-split-cfuncs", "3000", "-MAKEFLAGS", "OPT_FAST=-O1",
 ]
 BUILD_JOBS = 2
 

@@ -1,5 +1,6 @@
 // Variant I, 16 SM x 16 slice, 64 sets per slice
 // build-memory: 6
+// build-jobs: 3
 // run-memory: 1
 // timeout-scale: 4
 -f rtl/pbl_rtl.f
