@@ -37,6 +37,7 @@ LATER_UNITS = {
     "reconfig": ["rtl/top/pbl_reconfig*.sv"],
     "sys_d": ["rtl/sys/pbl_sys_d*.sv"],
     "sys_i": ["rtl/sys/pbl_sys_i*.sv"],
+    "l2_sys": ["rtl/l2/pbl_l2_sys*.sv"],
 }
 
 # Fixed operator list: (name, pattern, replacement)
