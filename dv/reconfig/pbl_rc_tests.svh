@@ -712,6 +712,174 @@ task automatic test_random();
 endtask
 
 // =============================================================================
+// Slice events: error logs, counters and interrupt
+// =============================================================================
+localparam logic [11:0] REG_ECC_ADDR_LO = 12'h104;
+localparam logic [11:0] REG_ECC_ADDR_HI = 12'h108;
+localparam logic [11:0] REG_ECC_INFO = 12'h10C;
+localparam logic [11:0] REG_MEM_ADDR_LO = 12'h110;
+localparam logic [11:0] REG_MEM_ADDR_HI = 12'h114;
+localparam logic [11:0] REG_MISS_COUNT = 12'h204;
+
+// Events of one cycle, then a few quiet cycles
+task automatic send_events(l2_evt_t [NUM_SLICE-1:0] events);
+  @(negedge clk);
+  slice_evt = events;
+  @(negedge clk);
+  slice_evt = '0;
+  rc::wait_cycles(6);
+endtask
+
+function automatic l2_evt_t ecc_event(bit is_tag, logic [PA_W-1:0] addr, logic [7:0] syndrome);
+  l2_evt_t evt;
+  evt              = '0;
+  evt.tag_uncorr   = is_tag;
+  evt.data_uncorr  = !is_tag;
+  evt.ecc_addr     = addr;
+  evt.ecc_syndrome = syndrome;
+  return evt;
+endfunction
+
+function automatic l2_evt_t mem_event(bit is_write, logic [PA_W-1:0] addr);
+  l2_evt_t evt;
+  evt              = '0;
+  evt.mem_wr_err   = is_write;
+  evt.mem_rd_err   = !is_write;
+  evt.mem_err_addr = addr;
+  return evt;
+endfunction
+
+function automatic logic [PA_W-1:0] random_addr();
+  return PA_W'({$urandom, $urandom});
+endfunction
+
+task automatic expect_ecc_log(bit is_tag, logic [PA_W-1:0] addr, logic [7:0] syndrome);
+  rc::expect_rd(REG_ECC_INFO, {22'd0, is_tag, 1'b1, syndrome});
+  rc::expect_rd(REG_ECC_ADDR_LO, addr[31:0]);
+  rc::expect_rd(REG_ECC_ADDR_HI, 32'(addr[PA_W-1:32]));
+endtask
+
+task automatic expect_mem_log(bit is_write, int slice, logic [PA_W-1:0] addr);
+  rc::expect_rd(REG_MEM_INFO, {26'd0, 4'(slice), is_write, 1'b1});
+  rc::expect_rd(REG_MEM_ADDR_LO, addr[31:0]);
+  rc::expect_rd(REG_MEM_ADDR_HI, 32'(addr[PA_W-1:32]));
+endtask
+
+task automatic test_slice_events();
+  l2_evt_t [NUM_SLICE-1:0] events;
+  logic    [     PA_W-1:0] addr_a;
+  logic    [     PA_W-1:0] addr_b;
+  logic    [     PA_W-1:0] addr_c;
+  logic    [         31:0] hits      [NUM_PART];
+  logic    [         31:0] misses    [NUM_PART];
+  int                      top_slice;
+  top_slice = NUM_SLICE - 1;
+  addr_a    = random_addr();
+  addr_b    = random_addr();
+  addr_c    = random_addr();
+  rc::expect_rd(REG_IRQ_STATUS, 32'h0);
+  rc::expect_rd(REG_ECC_INFO, 32'h0);
+  rc::expect_rd(REG_MEM_INFO, 32'h0);
+  rc::wr(REG_IRQ_ENABLE, 32'h2);
+
+  // Uncorrectable tag error
+  events = '0;
+  events[top_slice] = ecc_event(1, addr_a, 8'h5A);
+  send_events(events);
+  rc::expect_rd(REG_IRQ_STATUS, 32'h2);
+  if (irq !== 1'b1) tb_error("o_irq low after an uncorrectable tag error with its enable set");
+  expect_ecc_log(1, addr_a, 8'h5A);
+
+  // A later error sets its status bit and keeps the first log
+  events = '0;
+  events[0] = ecc_event(0, addr_b, 8'h21);
+  send_events(events);
+  rc::expect_rd(REG_IRQ_STATUS, 32'h3);
+  expect_ecc_log(1, addr_a, 8'h5A);
+
+  // Clear one status bit, then the log
+  rc::wr(REG_IRQ_STATUS, 32'h2);
+  rc::expect_rd(REG_IRQ_STATUS, 32'h1);
+  if (irq !== 1'b0) tb_error("o_irq high after the enabled status bit was cleared");
+  rc::wr(REG_ECC_INFO, 32'h0);
+  rc::expect_rd(REG_ECC_INFO, 32'h0, 32'h100);
+
+  // Errors of two slices in one cycle log the lower slice
+  events = '0;
+  events[top_slice] = ecc_event(0, addr_c, 8'h77);
+  if (NUM_SLICE > 2) events[1] = ecc_event(1, addr_b, 8'h0F);
+  else events[0] = ecc_event(1, addr_b, 8'h0F);
+  send_events(events);
+  rc::expect_rd(REG_IRQ_STATUS, 32'h3);
+  expect_ecc_log(1, addr_b, 8'h0F);
+  rc::wr(REG_IRQ_STATUS, 32'h7F);
+  rc::wr(REG_ECC_INFO, 32'hFFFF_FFFF);
+  rc::expect_rd(REG_ECC_INFO, 32'h0, 32'h100);
+
+  // Data error alone
+  events = '0;
+  events[0] = ecc_event(0, addr_c, 8'hC3);
+  send_events(events);
+  rc::expect_rd(REG_IRQ_STATUS, 32'h1);
+  if (irq !== 1'b0) tb_error("o_irq high for a status bit that is not enabled");
+  expect_ecc_log(0, addr_c, 8'hC3);
+  rc::wr(REG_IRQ_STATUS, 32'h1);
+  rc::wr(REG_ECC_INFO, 32'h0);
+
+  // Memory write error, then a read error that keeps the first log
+  events = '0;
+  events[top_slice] = mem_event(1, addr_a);
+  send_events(events);
+  rc::expect_rd(REG_IRQ_STATUS, 32'h8);
+  expect_mem_log(1, top_slice, addr_a);
+  events = '0;
+  events[0] = mem_event(0, addr_b);
+  send_events(events);
+  rc::expect_rd(REG_IRQ_STATUS, 32'hC);
+  expect_mem_log(1, top_slice, addr_a);
+  rc::wr(REG_MEM_INFO, 32'h0);
+  rc::expect_rd(REG_MEM_INFO, 32'h0, 32'h1);
+  events = '0;
+  events[top_slice] = mem_event(0, addr_c);
+  send_events(events);
+  expect_mem_log(0, top_slice, addr_c);
+  rc::wr(REG_IRQ_STATUS, 32'hC);
+  rc::wr(REG_MEM_INFO, 32'h0);
+  rc::expect_rd(REG_IRQ_STATUS, 32'h0);
+
+  // Corrected errors and hit and miss counts, twice over
+  rc::wr(REG_ECC_COUNT, 32'h1234);
+  rc::expect_rd(REG_ECC_COUNT, 32'h0);
+  for (int part = 0; part < NUM_PART; part++) begin
+    rc::rd(REG_HIT_COUNT + 12'(8 * part), hits[part]);
+    rc::rd(REG_MISS_COUNT + 12'(8 * part), misses[part]);
+  end
+  events = '0;
+  for (int slice = 0; slice < NUM_SLICE; slice++) begin
+    events[slice].data_corr = (slice % 2 == 0);
+    events[slice].tag_corr  = (slice % 2 == 1);
+    events[slice].hit       = (slice % 3 != 2);
+    events[slice].miss      = (slice % 3 == 2);
+    events[slice].part      = PART_W'(slice % NUM_PART);
+  end
+  send_events(events);
+  send_events(events);
+  rc::expect_rd(REG_ECC_COUNT, 32'(2 * NUM_SLICE));
+  for (int slice = 0; slice < NUM_SLICE; slice++) begin
+    if (slice % 3 != 2) hits[slice%NUM_PART] += 2;
+    else misses[slice%NUM_PART] += 2;
+  end
+  for (int part = 0; part < NUM_PART; part++) begin
+    rc::expect_rd(REG_HIT_COUNT + 12'(8 * part), hits[part]);
+    rc::expect_rd(REG_MISS_COUNT + 12'(8 * part), misses[part]);
+  end
+  rc::expect_rd(REG_IRQ_STATUS, 32'h0);
+  rc::wr(REG_ECC_COUNT, 32'h0);
+  rc::expect_rd(REG_ECC_COUNT, 32'h0);
+  rc::wr(REG_IRQ_ENABLE, 32'h0);
+endtask
+
+// =============================================================================
 // Main
 // =============================================================================
 initial begin
@@ -747,6 +915,7 @@ initial begin
     "maint":      test_maint();
     "reset_mid":  test_reset_mid();
     "random":     test_random();
+    "slice_events": test_slice_events();
     default:      tb_error($sformatf("unknown test %s", test_name));
   endcase
   rc::wait_cycles(20);

@@ -67,7 +67,7 @@ module tb;
   always #5 clk = ~clk;
   always @(negedge clk) cycle++;
 
-  assign slice_evt = '0;
+  initial slice_evt = '0;
 
   pbl_regs #(
       .VARIANT   (VAR),
