@@ -2098,6 +2098,74 @@ module tb;
     end
   endtask
 
+  // Loads of eight warps to one line, while its fill is held, join the one MSHR
+  // that the first of them opened; a single LOAD flit leaves the L1.
+  task automatic test_mshr_merge();
+    longint unsigned                  line_x;
+    int                               keys   [8];
+    int                               waited;
+    logic            [NUM_SECTOR-1:0] masks  [8];
+    logic            [    LINE_W-1:0] want;
+    fast_xbar();
+    start(0);
+    masks = '{4'hF, 4'h1, 4'h2, 4'h4, 4'h8, 4'h6, 4'h9, 4'hF};
+    for (int round = 0; round < 4; round++) begin
+      line_x = fresh_line();
+      xbar.hold_line[line_x] = 1;
+      keys[0] = issue(mk_load(8 * round, line_x, masks[0], SCOPE_CTA));
+      waited = 0;
+      while (xbar.reads_of(line_x) == 0) begin
+        step();
+        if (++waited > 200) test_fail("the first miss never reached the slice model");
+      end
+      for (int w = 1; w < 8; w++) keys[w] = issue(mk_load(8 * round + w, line_x, masks[w], SCOPE_CTA));
+      while (drv_q.size() != 0 || have) step();
+      step(40);
+      if (xbar.loads_to(line_x) != 1)
+        test_fail($sformatf(
+                  "%0d LOAD flits for eight loads of one line with its fill outstanding, expected 1",
+                  xbar.loads_to(
+                      line_x
+                  )));
+      want = mem.l2_line(line_x);
+      xbar.hold_line.delete(line_x);
+      for (int w = 0; w < 8; w++) begin
+        wait_key(keys[w]);
+        expect_data(keys[w], line_x, sector_bytes(masks[w]), want, "merged load");
+      end
+    end
+    drain();
+  endtask
+
+  // The idle request is low after every reset edge and follows the quiesce
+  // request, within two cycles, outside reset.
+  task automatic watch_idle_req();
+    fork
+      begin
+        bit rst_seen    [2];
+        bit quiesce_seen[2];
+        int edges;
+        edges = 0;
+        forever begin
+          @(posedge clk);
+          if (edges >= 1 && !rst_seen[0] && sm_idle_req)
+            test_fail("o_sm_idle_req high after a reset edge");
+          if (edges >= 2 && rst_seen[0] && rst_seen[1]) begin
+            if (!quiesce_seen[0] && !quiesce_seen[1] && sm_idle_req)
+              test_fail("o_sm_idle_req high with no quiesce request");
+            if (quiesce_seen[0] && quiesce_seen[1] && !sm_idle_req)
+              test_fail("o_sm_idle_req low during a quiesce request");
+          end
+          rst_seen[1]     = rst_seen[0];
+          rst_seen[0]     = rst_n;
+          quiesce_seen[1] = quiesce_seen[0];
+          quiesce_seen[0] = quiesce_req;
+          edges++;
+        end
+      end
+    join_none
+  endtask
+
   // ===========================================================================
   // Random tests
   // ===========================================================================
@@ -2270,6 +2338,11 @@ module tb;
       "hit_bw":                   test_hit_bw();
       "ack_err":                  test_ack_err();
       "carve_seq":                test_carve_seq();
+      "mshr_merge":               test_mshr_merge();
+      "idle_req_reset": begin
+        watch_idle_req();
+        test_random(6000, 3, 3);
+      end
       "rand_ackerr": begin
         xbar.ack_err_pct = 5;
         test_random(6000, 0, 0);
