@@ -11,8 +11,9 @@ kill. Rows in state 'ci' must be killed. Rows in state 'equivalent' name an eqy
 proof in their test column ('eqy:<module> <parameters>'); the proof is rerun on
 the copy and must pass. Rows marked 'waived: <reason>' are reported and not
 counted. With --find, every test of the row's testbench is run and the first
-killer is reported, to fill in the test column. Rows run in parallel under the
-core and memory budget of dv/run.py."""
+killer is reported, to fill in the test column; tests marked known to fail are
+left out, because they fail on the design as well. Rows run in parallel under
+the core and memory budget of dv/run.py, or under --cores on a shared machine."""
 
 import argparse
 import concurrent.futures
@@ -28,7 +29,7 @@ sys.path.insert(0, str(ROOT / "dv"))
 import run as runner  # noqa: E402
 
 DEFAULT_BENCH = {"l1": "l1", "xbar": "xbar@_4x4", "l2": "l2", "regs": "top/d1x1", "sys_i": "sysi",
-                 "maint": "l2"}
+                 "maint": "l2", "reconfig": "reconfig", "sys_d": "sysd", "l2_sys": "l2i"}
 # Unoptimised C++ builds faster, and the catching tests are short
 MUTANT_FLAGS = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
 
@@ -117,6 +118,8 @@ def prove(row, work, budget):
 # Build and run one row
 # =============================================================================
 def run_row(row, find, timeout, budget):
+    if row["state"].startswith("waived") and row["test"] == "-":
+        return row["id"], "waived", "no test or proof named"
     work = ROOT / "build" / "mutants" / row["id"]
     problem = apply(row, work)
     if problem:
@@ -126,10 +129,14 @@ def run_row(row, find, timeout, budget):
     area, suffix, test = bench_of(row["test"], row["unit"])
     tb_file = work / "dv" / area / f"tb{suffix}.f"
     tests = runner.parse_tests(tb_file.with_name(f"tests{suffix}.txt"), False)
-    if not find:
+    if find:
+        tests = [t for t in tests if t[2] is None]
+    else:
         tests = [t for t in tests if t[0] == test]
         if not tests:
             return row["id"], "error", f"test {test} not listed"
+        if tests[0][2] is not None:
+            return row["id"], "error", f"test {test} is known to fail on the design"
 
     taken = budget.take(runner.BUILD_JOBS, runner.list_option(tb_file, "build-memory", 1.0))
     try:
@@ -167,6 +174,7 @@ def main():
     parser.add_argument("--find", action="store_true")
     parser.add_argument("--all", action="store_true", help="run every row, not only state ci")
     parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("--cores", type=int, help="cores to use instead of the whole machine")
     opts = parser.parse_args()
 
     rows = load_rows()
@@ -179,7 +187,8 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    budget = runner.Budget(*runner.machine())
+    cores, mem_gib = runner.machine()
+    budget = runner.Budget(opts.cores or cores, mem_gib)
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(rows)) as pool:
         futures = {pool.submit(run_row, r, opts.find, opts.timeout, budget): r for r in rows}

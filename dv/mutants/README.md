@@ -10,8 +10,10 @@ leaves the table only if it does not build or its line is gone. `run.py`
 applies each row to a copy under `build/mutants/` and runs the test named in
 the row; `make mutants` runs the rows in state `ci` and reruns the proofs of
 the rows in state `equivalent`, in parallel within the cores and memory of the
-machine. A build error or a wall-clock time-out is no kill; the testbench's
-cycle watchdog is.
+machine, or within `--cores`. `run.py --find` runs every test of the row's
+testbench except those marked known to fail, and reports the first that fails.
+A build error or a wall-clock time-out is no kill; the testbench's cycle
+watchdog is, and so is a failed assertion of the design.
 
 | Column | Meaning |
 |---|---|
@@ -21,5 +23,12 @@ cycle watchdog is.
 | `test` | Catching test as `<dv area>[@<tb suffix>]:<test name>`, or the eqy proof as `eqy:<module> <parameters>` |
 | `state` | `drawn` (not yet run), `ci` (run by `make mutants`), `equivalent` (eqy proves the faulty module equivalent to the original, with its submodules as shared black boxes), `survived: <reason>` (needs a new test), `waived: <reason>` |
 
+The units drawn after the first draw are the L2 maintenance engine (`maint`),
+the variant I system port (`sys_i`), the reconfiguration sequencer
+(`reconfig`), the variant D host port (`sys_d`) and the slice's system-port
+path (`l2_sys`, `pbl_l2_sys`).
+
 Rows removed because their line is gone: M04 and M18 (the L1 request-ready and
-outbound-queue push lines were rewritten in the L1 rework).
+outbound-queue push lines were rewritten in the L1 rework) and M25 (the
+register block's memory-log clear now uses the write that passed the refusal
+checks).
