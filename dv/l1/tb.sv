@@ -2118,15 +2118,13 @@ module tb;
         step();
         if (++waited > 200) test_fail("the first miss never reached the slice model");
       end
-      for (int w = 1; w < 8; w++) keys[w] = issue(mk_load(8 * round + w, line_x, masks[w], SCOPE_CTA));
+      for (int w = 1; w < 8; w++)
+        keys[w] = issue(mk_load(8 * round + w, line_x, masks[w], SCOPE_CTA));
       while (drv_q.size() != 0 || have) step();
       step(40);
       if (xbar.loads_to(line_x) != 1)
-        test_fail($sformatf(
-                  "%0d LOAD flits for eight loads of one line with its fill outstanding, expected 1",
-                  xbar.loads_to(
-                      line_x
-                  )));
+        test_fail($sformatf("%0d LOAD flits for eight loads of one line during its fill, expected 1",
+                            xbar.loads_to(line_x)));
       want = mem.l2_line(line_x);
       xbar.hold_line.delete(line_x);
       for (int w = 0; w < 8; w++) begin
