@@ -138,9 +138,11 @@ def run_row(row, find, timeout, budget):
         if tests[0][2] is not None:
             return row["id"], "error", f"test {test} is known to fail on the design"
 
-    taken = budget.take(runner.BUILD_JOBS, runner.list_option(tb_file, "build-memory", 1.0))
+    jobs = runner.list_option(tb_file, "build-jobs", runner.BUILD_JOBS)
+    taken = budget.take(jobs, runner.list_option(tb_file, "build-memory", 1.0))
     try:
-        built = runner.verilate(tb_file, work / "obj", MUTANT_FLAGS, work, work / "build.log")
+        built = runner.verilate(tb_file, work / "obj", MUTANT_FLAGS, min(jobs, taken[0]), work,
+                                work / "build.log")
     finally:
         budget.give(taken)
     if not built:
