@@ -240,18 +240,19 @@ test            content
                 writes inside the line with random strobes inside and outside
                 the beat lanes, sometimes a racing SM store, then a GPU-scope
                 SM load and a host read of the line
-``mixed``       600 SM loads and stores of every scope and 300 host writes and
-                full-line reads on 8 IDs, all at once on 8 shared lines, then
-                every line read back by both sides
+``mixed``       600 SM loads and stores of every scope and integer atomics,
+                and 300 host writes and full-line reads on 8 IDs, all at once
+                on 8 shared lines, then every line read back by both sides
 ``reset``       the ``mixed`` traffic cut by a reset, an SM load and a host
                 read waiting from the first cycle after it (the host read must
                 be taken in the cycle the port opens), then traffic on fresh
                 lines and every line read back
 =============== ==============================================================
 
-Every unit test passed on seeds 1 to 4, ``unaligned`` and ``partial`` on
-seeds 1 to 6, and ``smoke``, ``rand``, ``mixed`` and ``reset`` on seeds 1
-to 9 (``rand`` on 1 to 6). Before the write lanes were cut at an unaligned address, ``directed``,
+Every unit test passed on seeds 1 to 4, and every ``d1x1`` test on seeds 1
+to 9. In the 4 x 4 top-level bench, ``host_rand``, ``host_partial``,
+``host_mp``, ``host_err`` and ``host_reset`` passed on seed 1, and
+``host_rand``, ``host_partial`` and ``host_reset`` on seeds 2 to 5. Before the write lanes were cut at an unaligned address, ``directed``,
 ``junk_strobe`` and ``unaligned`` failed on seed 1. Four faults were put into copies of the RTL by hand to see that the unit
 tests catch them: WRAP performed as INCR, strobes taken outside the beat
 lanes, the error flag dropped on R, and B sent before the stores were
@@ -264,7 +265,9 @@ not caught, since it only changes fairness.
 R bursts are returned in AR order across all IDs, which is a legal AXI
 order but lets a slow read hold up later reads of other IDs. Each narrow read
 beat fetches its whole sector again, so narrow bursts use one crossbar flit
-per beat. There is no exclusive monitor. Timing at 533 MHz has not been run
-on this unit. The longest paths expected are the 40-bit beat address
-increment, and ``RREADY`` to the read enable of the slot RAM, which follows
-the crossbar destination buffer.
+per beat. There is no exclusive monitor. The unit has not been placed. The
+unbuffered netlist of ``syn/synth.tcl`` misses 1876 ps by 6.0 ns at the slow
+corner, all of it on paths from ``WVALID`` through one net of fanout 745 (the
+store decision, which also gates the read issue, to the flit, data and slot
+registers), with six cells of logic. Placement buffers that net, so the placed
+figure is the one that counts.
