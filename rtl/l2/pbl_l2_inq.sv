@@ -5,26 +5,32 @@
 
 module pbl_l2_inq
   import pbl_pkg::*;
-(
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
+#(
+    parameter int SLICE_SETS = 256
+) (
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
     // Crossbar lanes
-    input  logic       [SLICE_LANES-1:0] i_push_valid,
-    input  xreq_flit_t [SLICE_LANES-1:0] i_push_flit,
-    output logic       [   NUM_PART-1:0] o_req_credit,
+    input  logic       [       SLICE_LANES-1:0] i_push_valid,
+    input  xreq_flit_t [       SLICE_LANES-1:0] i_push_flit,
+    output logic       [          NUM_PART-1:0] o_req_credit,
     // Oldest unissued entry of each queue
-    output logic       [   NUM_PART-1:0] o_head_valid,
-    output xreq_hdr_t  [   NUM_PART-1:0] o_head_hdr,
+    output logic       [          NUM_PART-1:0] o_head_valid,
+    output xreq_hdr_t  [          NUM_PART-1:0] o_head_hdr,
+    output logic       [          NUM_PART-1:0] o_head_clear,
     // Issue at T0, payload one cycle later
-    input  logic                         i_issue_valid,
-    input  logic       [     PART_W-1:0] i_issue_part,
-    output logic       [   SECTOR_W-1:0] o_issue_data,
+    input  logic                                i_issue_valid,
+    input  logic       [            PART_W-1:0] i_issue_part,
+    output logic       [          SECTOR_W-1:0] o_issue_data,
+    // Other operation issued at T0 that uses a set (replay or walk)
+    input  logic                                i_other_valid,
+    input  logic       [$clog2(SLICE_SETS)-1:0] i_other_set,
     // Pop and rewind from T4
-    input  logic                         i_pop_valid,
-    input  logic       [     PART_W-1:0] i_pop_part,
-    input  logic                         i_rewind_valid,
-    input  logic       [     PART_W-1:0] i_rewind_part,
-    output logic       [   NUM_PART-1:0] o_nonempty
+    input  logic                                i_pop_valid,
+    input  logic       [            PART_W-1:0] i_pop_part,
+    input  logic                                i_rewind_valid,
+    input  logic       [            PART_W-1:0] i_rewind_part,
+    output logic       [          NUM_PART-1:0] o_nonempty
 );
 
   // Six head entries cover the four issued operations in T1 to T4, the one
@@ -38,6 +44,7 @@ module pbl_l2_inq
   localparam int PAY_DEPTH = NUM_PART * PARTQ_DEPTH;
   localparam int PAY_ADDR_W = PART_W + SLOT_W;
   localparam int HDR_W = $bits(xreq_hdr_t);
+  localparam int SET_W = $clog2(SLICE_SETS);
 
   logic      [   NUM_PART-1:0][    SLOT_W-1:0] tail_all;
   logic      [   NUM_PART-1:0][    SLOT_W-1:0] issue_slot_all;
@@ -59,6 +66,9 @@ module pbl_l2_inq
   logic      [ PAY_ADDR_W-1:0]                 hdr_raddr;
   logic      [SLICE_LANES-1:0]                 hdr_ren;
   logic      [SLICE_LANES-1:0][     HDR_W-1:0] hdr_rdata;
+
+  logic                                        issue_uses_set;
+  logic      [      SET_W-1:0]                 issue_set;
 
   logic                                        land_valid_r;
   logic      [     PART_W-1:0]                 land_part_r;
@@ -109,6 +119,10 @@ module pbl_l2_inq
     logic      [     HEAD_W-1:0] direct_index1;
     logic                        refill;
     logic                        land;
+    logic      [     HEAD_W-1:0] next_index;
+    logic      [      SET_W-1:0] next_set;
+    logic                        next_token;
+    logic                        clear_r;
 
     assign push0      = i_push_valid[0] && (i_push_flit[0].hdr.part == PART_W'(p));
     assign push1      = i_push_valid[1] && (i_push_flit[1].hdr.part == PART_W'(p));
@@ -185,6 +199,39 @@ module pbl_l2_inq
 
     assign o_head_valid[p] = (issued_r < CNT_W'(HEAD_DEPTH)) && win_valid_r[issue_index_r];
     assign o_head_hdr[p] = win_hdr_r[issue_index_r];
+
+    // Same-set check of the next cycle's head against the operation issued
+    // now, registered so that T0 arbitrates on flops. The head of the next
+    // cycle follows the window updates above, landing entry last.
+    always_comb begin
+      if (rewind) next_index = win_first_r;
+      else if (issue) next_index = head_index(issue_index_r, HEAD_CNT_W'(1));
+      else next_index = issue_index_r;
+      next_set   = SET_W'(win_hdr_r[next_index].line);
+      next_token = (win_hdr_r[next_index].kind == XREQ_TOKEN);
+      if (direct0 && (direct_index0 == next_index)) begin
+        next_set   = SET_W'(i_push_flit[0].hdr.line);
+        next_token = (i_push_flit[0].hdr.kind == XREQ_TOKEN);
+      end
+      if (direct1 && (direct_index1 == next_index)) begin
+        next_set   = SET_W'(i_push_flit[1].hdr.line);
+        next_token = (i_push_flit[1].hdr.kind == XREQ_TOKEN);
+      end
+      if (land && (land_index_r == next_index)) begin
+        next_set   = SET_W'(land_hdr.line);
+        next_token = (land_hdr.kind == XREQ_TOKEN);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        clear_r <= 1'b1;
+      end else begin
+        clear_r <= !issue_uses_set || next_token || (next_set != issue_set);
+      end
+    end
+
+    assign o_head_clear[p] = clear_r;
     assign o_nonempty[p] = (count_r != '0);
     assign o_req_credit[p] = pop;
     assign issue_bank[p] = bank_r[issue_slot];
@@ -218,6 +265,14 @@ module pbl_l2_inq
     assert property (@(posedge i_clk) disable iff (!i_rst_n) refill |-> backlog);
 `endif
   end
+
+  // ---------------------------------------------------------------------------
+  // Set of the operation issued at T0
+  // ---------------------------------------------------------------------------
+  // Tokens from a queue touch no set
+  assign issue_uses_set = i_other_valid ||
+      (i_issue_valid && (o_head_hdr[i_issue_part].kind != XREQ_TOKEN));
+  assign issue_set = i_other_valid ? i_other_set : SET_W'(o_head_hdr[i_issue_part].line);
 
   // ---------------------------------------------------------------------------
   // Payload banks, one per lane
@@ -314,6 +369,8 @@ module pbl_l2_inq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_req_credit));
   a_refill_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(refill_grant));
+  a_one_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_issue_valid && i_other_valid));
 `endif
 
 endmodule

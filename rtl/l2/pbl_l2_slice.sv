@@ -74,7 +74,10 @@ module pbl_l2_slice
   // Input queues
   logic       [          NUM_PART-1:0]                  head_valid;
   xreq_hdr_t  [          NUM_PART-1:0]                  head_hdr;
+  logic       [          NUM_PART-1:0]                  head_clear;
   logic       [          SECTOR_W-1:0]                  issue_data;
+  logic                                                 other_valid;
+  logic       [$clog2(SLICE_SETS)-1:0]                  other_set;
   logic                                                 issue_valid;
   logic       [            PART_W-1:0]                  issue_part;
   logic                                                 pop_valid;
@@ -148,7 +151,9 @@ module pbl_l2_slice
   // ---------------------------------------------------------------------------
   // Units
   // ---------------------------------------------------------------------------
-  pbl_l2_inq u_inq (
+  pbl_l2_inq #(
+      .SLICE_SETS(SLICE_SETS)
+  ) u_inq (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_push_valid  (i_req_valid),
@@ -156,9 +161,12 @@ module pbl_l2_slice
       .o_req_credit  (o_req_credit),
       .o_head_valid  (head_valid),
       .o_head_hdr    (head_hdr),
+      .o_head_clear  (head_clear),
       .i_issue_valid (issue_valid),
       .i_issue_part  (issue_part),
       .o_issue_data  (issue_data),
+      .i_other_valid (other_valid),
+      .i_other_set   (other_set),
       .i_pop_valid   (pop_valid),
       .i_pop_part    (pop_part),
       .i_rewind_valid(rewind_valid),
@@ -175,9 +183,12 @@ module pbl_l2_slice
       .i_rst_n         (i_rst_n),
       .i_head_valid    (head_valid),
       .i_head_hdr      (head_hdr),
+      .i_head_clear    (head_clear),
       .i_issue_data    (issue_data),
       .o_issue_valid   (issue_valid),
       .o_issue_part    (issue_part),
+      .o_other_valid   (other_valid),
+      .o_other_set     (other_set),
       .o_pop_valid     (pop_valid),
       .o_pop_part      (pop_part),
       .o_rewind_valid  (rewind_valid),

@@ -16,9 +16,12 @@ module pbl_l2_tag
     // Input queues
     input  logic       [          NUM_PART-1:0]                  i_head_valid,
     input  xreq_hdr_t  [          NUM_PART-1:0]                  i_head_hdr,
+    input  logic       [          NUM_PART-1:0]                  i_head_clear,
     input  logic       [          SECTOR_W-1:0]                  i_issue_data,
     output logic                                                 o_issue_valid,
     output logic       [            PART_W-1:0]                  o_issue_part,
+    output logic                                                 o_other_valid,
+    output logic       [$clog2(SLICE_SETS)-1:0]                  o_other_set,
     output logic                                                 o_pop_valid,
     output logic       [            PART_W-1:0]                  o_pop_part,
     output logic                                                 o_rewind_valid,
@@ -279,11 +282,13 @@ module pbl_l2_tag
   assign can_issue = !init_busy_r && (i_bank_afull == '0) && !i_drsp_afull;
   assign stage_set_ok = set_clear(i_stage_op.hdr.line, 1'b0) || replay_follow;
 
+  // The queues check their heads against the operation issued last cycle
+  // themselves and hand over the result in a flop (i_head_clear), which
+  // keeps the set compare off the path from the heads to the issue outputs
   always_comb begin
     for (int p = 0; p < NUM_PART; p++) begin
-      eligible[p] = i_head_valid[p] && !paused[p] &&
-          !(squash && (squash_part == PART_W'(p))) &&
-          set_clear(i_head_hdr[p].line, i_head_hdr[p].kind == XREQ_TOKEN);
+      eligible[p] = i_head_valid[p] && i_head_clear[p] && !paused[p] &&
+          !(squash && (squash_part == PART_W'(p)));
     end
   end
 
@@ -307,6 +312,10 @@ module pbl_l2_tag
   assign o_stage_accept = issue_mshr;
   assign o_issue_valid  = issue_queue;
   assign o_issue_part   = part_idx;
+
+  // Replays and walk passes issued now, for the queues' same-set check
+  assign o_other_valid  = issue_mshr || (issue_walk && !walk_answer_want);
+  assign o_other_set    = issue_mshr ? set_of(i_stage_op.hdr.line) : walk_set;
 
   always_comb begin
     t0_op     = '0;
@@ -791,6 +800,14 @@ module pbl_l2_tag
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (t3_valid_r && t4_valid_r && t3_follows_t4) |->
       (t4_act_r.mcmd_valid && ((t4_act_r.mcmd.kind == MCMD_POP) || replay_squash)));
+  // The queues' registered same-set result equals the check made here
+  for (genvar p = 0; p < NUM_PART; p++) begin : g_head_clear
+    a_head_clear :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_head_valid[p] |-> (i_head_clear[p] == set_clear(
+        i_head_hdr[p].line, i_head_hdr[p].kind == XREQ_TOKEN
+    )));
+  end
   a_no_issue_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       init_busy_r |-> !(o_issue_valid || o_stage_accept));
