@@ -124,7 +124,11 @@ bit is set or while ``o_drsp_afull`` is set. An operation whose set equals
 the set of the operation issued in the previous cycle waits one cycle in T0,
 and another queue may issue in its place. Tokens do not access a set and are
 exempt from this rule. A target replay is also exempt when the operation
-ahead of it is a load replayed from the same MSHR (section 8).
+ahead of it is a load replayed from the same MSHR (section 8). For the
+partition queues the rule is checked one cycle early: each queue compares
+the set of the head it will present in the next cycle with the set of the
+operation issued now and registers the result, so that T0 arbitrates on
+flip-flops only.
 
 Tag state reaches T3 from the newest of the operation in T4, the write
 retired in the previous cycle, the write retired two cycles earlier and the
