@@ -332,8 +332,14 @@ A correctable tag entry error is written back corrected and the operation
 replays, so the hit path does not wait for correction. Every entry of the
 set with an uncorrectable error is invalidated (its dirty data is lost) and
 the operation replays. A way owned by an MSHR stays out of victim selection
-even when its entry is lost, and the MSHR rewrites the entry when its fill
-completes. The fields of ``o_evt`` driven by the front end are
+even when its entry is lost. Every target replay writes the whole owned
+entry: ``tag`` from the MSHR's line, ``lv`` set, ``pend`` set until the last
+target, ``valid`` from the row it read with the sectors arrived without
+error added (a host-coherent atomic clears its own sector), and ``hc`` and
+``dirty`` from the row it read with its own store or atomic added. A lost entry is therefore rebuilt by the first
+replay, and a replay that read the lost entry before the one ahead of it
+wrote rebuilds it again with its own dirty bit. The ``hc`` bit of a lost
+entry is not rebuilt. The fields of ``o_evt`` driven by the front end are
 listed below. The others come from the back end.
 
 ==================== ===========================================================
