@@ -124,7 +124,11 @@ bit is set or while ``o_drsp_afull`` is set. An operation whose set equals
 the set of the operation issued in the previous cycle waits one cycle in T0,
 and another queue may issue in its place. Tokens do not access a set and are
 exempt from this rule. A target replay is also exempt when the operation
-ahead of it is a load replayed from the same MSHR (section 8).
+ahead of it is a load replayed from the same MSHR (section 8). For the
+partition queues the rule is checked one cycle early: each queue compares
+the set of the head it will present in the next cycle with the set of the
+operation issued now and registers the result, so that T0 arbitrates on
+flip-flops only.
 
 Tag state reaches T3 from the newest of the operation in T4, the write
 retired in the previous cycle, the write retired two cycles earlier and the
@@ -328,8 +332,14 @@ A correctable tag entry error is written back corrected and the operation
 replays, so the hit path does not wait for correction. Every entry of the
 set with an uncorrectable error is invalidated (its dirty data is lost) and
 the operation replays. A way owned by an MSHR stays out of victim selection
-even when its entry is lost, and the MSHR rewrites the entry when its fill
-completes. The fields of ``o_evt`` driven by the front end are
+even when its entry is lost. Every target replay writes the whole owned
+entry: ``tag`` from the MSHR's line, ``lv`` set, ``pend`` set until the last
+target, ``valid`` from the row it read with the sectors arrived without
+error added (a host-coherent atomic clears its own sector), and ``hc`` and
+``dirty`` from the row it read with its own store or atomic added. A lost entry is therefore rebuilt by the first
+replay, and a replay that read the lost entry before the one ahead of it
+wrote rebuilds it again with its own dirty bit. The ``hc`` bit of a lost
+entry is not rebuilt. The fields of ``o_evt`` driven by the front end are
 listed below. The others come from the back end.
 
 ==================== ===========================================================
