@@ -96,8 +96,9 @@ model also returns, so a line read from the wrong place rarely looks right.
 
 The model knows only part of the coherence order at L2. A write W1 is known to
 precede W2 when W1 was acknowledged before W2 was accepted, or when both come
-from one SM and W1 was accepted first (one SM's stores to one address are
-performed in issue order). The initial value precedes every write. Writes
+from one agent and W1 was issued first (one SM's stores to one address are
+performed in issue order, and the host's writes in AW acceptance order). The
+initial value precedes every write. Writes
 whose order is not known may be seen in either order.
 
 2.2 Floor of a load
@@ -119,8 +120,11 @@ to every such load; a CTA-scope load of the writer's SM sees any store that
 has passed the L1 ordering point. A CTA-scope load of another SM may return
 older data from its L1, so the rule does not apply to it.
 
-The floor is kept as two figures per byte, the latest acceptance cycle of a
-floor write overall and per SM, which is all the known-order test needs.
+The floor is kept per byte as the latest acceptance cycle of a floor write
+overall and the latest floor write of each agent, which is all the
+known-order test needs. Each byte's writes are listed per agent and per warp
+in issue order, so the first candidate is found by binary search and a load
+costs about the same early and late in a run.
 
 2.3 Happens-before
 ------------------
@@ -129,12 +133,14 @@ Each warp carries a vector clock (per writing warp, the acceptance cycle
 before which all of that warp's writes are visible to it) and the set of
 writes it has read. When a release completes, the model snapshots the
 releasing warp's clock, sets the warp's own entry to the release's acceptance
-cycle and attaches the set of writes the warp has read, so the release is
-cumulative. Every later store of that warp carries the snapshot. When an
-acquire completes, every write the warp has read that carries a snapshot is
-examined, and the snapshot is merged into the acquiring warp when the scopes
-meet: a CTA-scope release or acquire meets only within one SM, GPU and SYS
-scope meet across SMs.
+cycle and records how far the warp's logs of read writes and learnt
+releases reach, so the release is cumulative without a copy of its read set.
+Every later store of that warp carries the snapshot. When an acquire
+completes, the writes the warp has read since its last acquire that carry a
+snapshot are examined, and each snapshot is merged into the acquiring warp
+when the scopes meet: a CTA-scope release or acquire meets only within one
+SM, GPU and SYS scope meet across SMs. A release that no later acquire of a
+warp can meet is not kept for that warp.
 
 Stores and loads after a fence are issued only after its response, so a
 fence's effect never depends on the order of responses within a warp.
