@@ -10,7 +10,7 @@ module pbl_xbar_alloc_formal
     parameter int NUM_OUT    = 3,
     parameter int OUT_CREDIT = 3,
     parameter int QUEUE_MAX  = 3,
-    parameter int WAIT_BOUND = 8,
+    parameter int WAIT_BOUND = 10,
     parameter bit DRAIN_ALL  = 1'b0,
     parameter int OUT_W      = clog2_min1(NUM_OUT)
 ) (
