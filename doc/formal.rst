@@ -144,6 +144,8 @@ module. The table lists the constraints.
        destinations.
    * - ``xbar_alloc``
      - Each slice queue holds at most 3 flits, and flits arrive at any rate.
+       The allocator sees only ``i_pending`` and ``i_multi``, so it cannot
+       tell such a queue from a longer one.
        An accepted flit reaches its destination buffer two cycles later, and
        the buffer returns a credit in the cycle it pops. The buffers pop at
        any rate in the safety task and every cycle in the progress task.
