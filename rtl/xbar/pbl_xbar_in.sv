@@ -199,19 +199,29 @@ module pbl_xbar_in
     drain_hdr.scope = SCOPE_GPU;
   end
 
+  // Decoded with compares rather than a shift. Yosys tries to share every pair
+  // of variable shifts in the flattened crossbar, and generic synthesis stalls.
+  function automatic logic [NUM_SLICE-1:0] slice_select(input logic [SLICE_W-1:0] slice);
+    logic [NUM_SLICE-1:0] select;
+    for (int index = 0; index < NUM_SLICE; index++) begin
+      select[index] = (slice == SLICE_W'(index));
+    end
+    return select;
+  endfunction
+
   always_comb begin
     load_hdr  = fifo_hdr;
     load_slot = in_head[SLOT_W-1:0];
     load_held = 1'b0;
-    load_dest = NUM_SLICE'(1) << i_bucket_slice[fifo_hdr.bucket];
+    load_dest = slice_select(i_bucket_slice[fifo_hdr.bucket]);
     if (load_hold) begin
       load_hdr  = held_hdr;
       load_slot = hold_head[SLOT_W-1:0];
-      load_dest = NUM_SLICE'(1) << i_bucket_slice[held_hdr.bucket];
+      load_dest = slice_select(i_bucket_slice[held_hdr.bucket]);
     end else if (load_drain) begin
       load_hdr  = drain_hdr;
       load_slot = '0;
-      load_dest = NUM_SLICE'(1) << drain_slice_r;
+      load_dest = slice_select(drain_slice_r);
     end else if (fifo_hdr.kind == XREQ_TOKEN) begin
       load_dest = '1;
     end else begin
@@ -256,7 +266,7 @@ module pbl_xbar_in
     o_req_hdr   = route_hdr_r;
     if (drain_bypass) begin
       o_req_valid = 1'b1;
-      o_req_slice = NUM_SLICE'(1) << drain_slice_r;
+      o_req_slice = slice_select(drain_slice_r);
       o_req_hdr   = drain_hdr;
     end
   end

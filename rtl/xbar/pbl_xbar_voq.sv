@@ -44,6 +44,8 @@ module pbl_xbar_voq
   logic      [  IDX_W-1:0]               free_rd_r;
   logic      [  IDX_W-1:0]               free_wr_r;
   logic      [  CNT_W-1:0]               free_count_r;
+  logic      [  CNT_W-1:0]               free_count_nxt;
+  logic                                  ready_r;
 
   logic                                  push;
   logic      [  IDX_W-1:0]               push_idx;
@@ -60,7 +62,9 @@ module pbl_xbar_voq
   xrsp_hdr_t [  LANES-1:0]               out_hdr_r;
   logic      [  LANES-1:0][SECTOR_W-1:0] out_data;
 
-  assign o_ready  = i_rst_n && (free_count_r != '0);
+  // Ready is registered so that neither the reset input nor the free count
+  // reaches the slice through logic. It is low in the first cycle after reset.
+  assign o_ready  = ready_r;
   assign push     = i_valid && o_ready;
   assign push_idx = free_r[free_rd_r];
 
@@ -88,6 +92,7 @@ module pbl_xbar_voq
       free_rd_r    <= '0;
       free_wr_r    <= '0;
       free_count_r <= CNT_W'(DEPTH);
+      ready_r      <= 1'b0;
     end else begin
       if (push) begin
         free_rd_r <= (free_rd_r == IDX_W'(DEPTH - 1)) ? '0 : free_rd_r + 1'b1;
@@ -99,9 +104,12 @@ module pbl_xbar_voq
       end else if (deq_valid_r != '0) begin
         free_wr_r <= free_wr_second;
       end
-      free_count_r <= free_count_r - CNT_W'(push) + deq_count;
+      free_count_r <= free_count_nxt;
+      ready_r      <= (free_count_nxt != '0);
     end
   end
+
+  assign free_count_nxt = free_count_r - CNT_W'(push) + deq_count;
 
   assign free_wr_second = (free_wr_r == IDX_W'(DEPTH - 1)) ? '0 : free_wr_r + 1'b1;
   assign deq_count = CNT_W'(deq_valid_r[0]) + CNT_W'(deq_valid_r[1]);
@@ -239,6 +247,8 @@ module pbl_xbar_voq
 
   a_dst_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (int'(i_dst) < NUM_DST));
+  a_ready_has_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready |-> (free_count_r != '0));
   a_free_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_count_r <= CNT_W'(DEPTH));
   a_deq_has_entry :
