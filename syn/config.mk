@@ -60,6 +60,42 @@ else ifeq ($(PBL_UNIT),xbar_dst)
 export DESIGN_NAME        = pbl_xbar_dst
 endif
 
+# System ports, reconfiguration and the L2 engines that sit inside a slice
+# sub-unit (maintenance in l2_tag, atomics in l2_data_bank) or behind it
+# (system engine in variant I)
+ifeq ($(PBL_UNIT),reconfig)
+export DESIGN_NAME        = pbl_reconfig
+export VERILOG_TOP_PARAMS = VARIANT VARIANT_$(PBL_VARIANT) NUM_SM 4 NUM_SLICE 4
+else ifeq ($(PBL_UNIT),sys_d)
+export DESIGN_NAME        = pbl_sys_d
+else ifeq ($(PBL_UNIT),sys_i)
+export DESIGN_NAME        = pbl_sys_i
+export VERILOG_TOP_PARAMS = NUM_SLICE 4
+else ifeq ($(PBL_UNIT),l2_sys)
+export DESIGN_NAME        = pbl_l2_sys
+else ifeq ($(PBL_UNIT),l2_maint)
+export DESIGN_NAME        = pbl_l2_maint
+export VERILOG_TOP_PARAMS = SLICE_SETS 64
+else ifeq ($(PBL_UNIT),l2_atomic)
+export DESIGN_NAME        = pbl_l2_atomic
+endif
+
+# L1 sub-units
+ifeq ($(PBL_UNIT),l1_pipe)
+export DESIGN_NAME        = pbl_l1_pipe
+else ifeq ($(PBL_UNIT),l1_data)
+export DESIGN_NAME        = pbl_l1_data
+else ifeq ($(PBL_UNIT),l1_mshr)
+export DESIGN_NAME        = pbl_l1_mshr
+else ifeq ($(PBL_UNIT),l1_out)
+export DESIGN_NAME        = pbl_l1_out
+else ifeq ($(PBL_UNIT),l1_fence)
+export DESIGN_NAME        = pbl_l1_fence
+export VERILOG_TOP_PARAMS = VARIANT VARIANT_$(PBL_VARIANT) NUM_SLICE 4
+else ifeq ($(PBL_UNIT),l1_rsp)
+export DESIGN_NAME        = pbl_l1_rsp
+endif
+
 export DESIGN_NICKNAME = pbl_$(PBL_UNIT)_$(PBL_VARIANT)
 
 # -----------------------------------------------------------------------------

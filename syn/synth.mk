@@ -5,7 +5,7 @@
 
 SYN_DIR    := build/syn
 SYN_PERIOD := 1876
-SYN_UNITS  := l1 l2_slice xbar regs
+SYN_UNITS  := l1 l2_slice xbar regs reconfig sys_d sys_i l2_sys
 SYN_NLDM   := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYN_CELLS  := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 \
               OA_RVT_SS_nldm_211120 SIMPLE_RVT_SS_nldm_211120
@@ -27,6 +27,24 @@ syn_params_xbar     := -G NUM_SM=16 -G NUM_SLICE=16 -G HOST_PORT=1
 syn_top_regs        := pbl_regs
 syn_file_regs       := rtl/top/pbl_regs.sv
 syn_params_regs     := -G NUM_SM=16 -G NUM_SLICE=16 -G SLICE_SETS=256
+
+syn_top_reconfig    := pbl_reconfig
+syn_file_reconfig   := rtl/top/pbl_reconfig.sv
+syn_params_reconfig := -G VARIANT=VARIANT_D -G NUM_SM=16 -G NUM_SLICE=16
+
+syn_top_sys_d       := pbl_sys_d
+syn_file_sys_d      := rtl/sys/pbl_sys_d.sv
+syn_params_sys_d    :=
+
+syn_top_sys_i       := pbl_sys_i
+syn_file_sys_i      := rtl/sys/pbl_sys_i.sv
+syn_params_sys_i    := -G NUM_SLICE=16
+
+# The variant I system engine of a slice, which the slice unit (variant D)
+# leaves out
+syn_top_l2_sys      := pbl_l2_sys
+syn_file_l2_sys     := rtl/l2/pbl_l2_sys.sv
+syn_params_l2_sys   :=
 
 .PHONY: synth $(addprefix synth-,$(SYN_UNITS)) flops $(addprefix flops-,$(SYN_UNITS))
 
