@@ -94,12 +94,13 @@ PNR_BUILDS ?= regs-D regs-I l1-D l1-I \
               xbar_in-D xbar_out-D xbar_voq-D xbar_alloc-D xbar_dst-D
 PNR_CORES  ?= 2
 PNR_TARGET ?= finish
+PNR_PLACE_ODB ?= 3_place.odb
 PNR_FLOW    = $(MAKE) --no-print-directory -C $(SYN_DIR)/pnr/$$build -f $(FLOW_HOME)/Makefile \
                 DESIGN_CONFIG=$(CURDIR)/syn/config.mk PBL_UNIT=$${build%-*} \
                 PBL_VARIANT=$${build\#\#*-} WORK_HOME=$(CURDIR)/$(SYN_DIR)/pnr/$$build \
                 NUM_CORES=$(PNR_CORES)
 
-.PHONY: pnr pnr-place-timing
+.PHONY: pnr pnr-place-resized pnr-place-timing
 
 # Builds run one after another, each in build/syn/pnr/<unit>-<variant>
 pnr:
@@ -108,9 +109,20 @@ pnr:
 	  $(PNR_FLOW) $(PNR_TARGET) || exit 1; \
 	done
 
+# Global placement and its repair only, for `make pnr-place-timing
+# PNR_PLACE_ODB=3_4_place_resized.odb`
+pnr-place-resized:
+	for build in $(PNR_BUILDS); do \
+	  mkdir -p $(SYN_DIR)/pnr/$$build; \
+	  $(PNR_FLOW) $(CURDIR)/$(SYN_DIR)/pnr/$$build/results/asap7/pbl_$${build%-*}_$${build##*-}/base/3_4_place_resized.odb \
+	    || exit 1; \
+	done
+
 # Slow-corner timing with placement parasitics, after `make pnr PNR_TARGET=place`
+# (PNR_PLACE_ODB=3_4_place_resized.odb times the netlist after global placement
+# and its repair, before detailed placement)
 pnr-place-timing:
 	for build in $(PNR_BUILDS); do \
-	  $(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/place_sta.tcl PBL_PLACE_ODB=3_place.odb \
+	  $(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/place_sta.tcl PBL_PLACE_ODB=$(PNR_PLACE_ODB) \
 	    RUN_LOG_NAME_STEM=place_sta || exit 1; \
 	done

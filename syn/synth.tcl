@@ -37,7 +37,9 @@ hierarchy -check -top $top
 # -----------------------------------------------------------------------------
 # Generic synthesis
 # -----------------------------------------------------------------------------
-synth -top $top -flatten -noabc
+# The hierarchy is kept until after mapping, so that SHARE and ABC see one
+# module at a time. ABC on the flattened crossbar needs more than 12 GB.
+synth -top $top -noabc
 chformal -remove
 delete t:\$print
 opt -purge
@@ -59,6 +61,7 @@ close $constr
 
 abc -script syn/abc.script {*}$lib_args \
   {*}$dont_use_args -constr $out_dir/abc.constr -D $period
+flatten
 splitnets
 opt_clean -purge
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
