@@ -30,7 +30,7 @@ foreach cell {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {
 foreach lib [concat $cell_libs [list $seq_lib] $macro_libs] {
   read_liberty -lib $lib
 }
-read_slang -D PBL_MACROS -f rtl/pbl_rtl.f $::env(SYN_FILE) --top $top \
+read_slang -D PBL_MACROS --keep-hierarchy -f rtl/pbl_rtl.f $::env(SYN_FILE) --top $top \
   {*}$::env(SYN_PARAMS)
 hierarchy -check -top $top
 
