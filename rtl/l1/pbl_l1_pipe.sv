@@ -371,10 +371,13 @@ module pbl_l1_pipe
   logic [L1_SET_W-1:0] p1_set;
   assign p1_set = p1_op_r.line[L1_SET_W-1:0];
 
+  // Each way array is just under the flop limit of the wrapper, and eight of
+  // them in flops would be most of the L1's area, so they are always macros.
   for (genvar way = 0; way < L1_WAYS; way++) begin : g_tag
     pbl_sram_2p #(
-        .DEPTH(L1_SETS),
-        .WIDTH(TAG_ENTRY_W)
+        .DEPTH        (L1_SETS),
+        .WIDTH        (TAG_ENTRY_W),
+        .FLOP_MAX_BITS(0)
     ) u_tag (
         .i_clk  (i_clk),
         .i_ren  (p1_valid_r),
