@@ -182,6 +182,7 @@ module pbl_regs
   logic                  wr_access;
   logic                  rd_access;
   logic [          31:0] rdata;
+  logic [          31:0] rdata_r;
   logic                  addr_hit;
   logic                  addr_writable;
   logic                  addr_shadow;
@@ -303,6 +304,16 @@ module pbl_regs
     if (!addr_hit) rdata = '0;
   end
 
+  // Read data is taken in the setup phase, where the address is already
+  // stable, so the register decode is not on the path from PADDR to PRDATA.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rdata_r <= '0;
+    end else if (i_apb_psel && !access) begin
+      rdata_r <= rdata;
+    end
+  end
+
   // Shadow writes are refused while a commit reads the shadow set
   logic wr_refused;
   logic wr_ok;
@@ -312,7 +323,7 @@ module pbl_regs
   assign wdata_merged  = i_apb_pwdata & wmask;
 
   assign o_apb_pready  = ready_r;
-  assign o_apb_prdata  = rd_access ? rdata : '0;
+  assign o_apb_prdata  = rd_access ? rdata_r : '0;
   assign o_apb_pslverr = access && (!addr_hit || (i_apb_pwrite && wr_refused));
 
   // ---------------------------------------------------------------------------
