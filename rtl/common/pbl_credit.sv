@@ -37,6 +37,8 @@ module pbl_credit #(
   a_no_excess_return :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_return && !i_take) |-> (count_r < CNT_W'(MAX_CREDIT)));
+  a_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) <= MAX_CREDIT);
 `endif
 
 endmodule

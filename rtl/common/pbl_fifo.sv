@@ -70,6 +70,31 @@ module pbl_fifo #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> !o_empty);
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) <= DEPTH);
+  a_pointers_match_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(wr_ptr_r) == ((int'(rd_ptr_r) + int'(count_r)) % DEPTH));
+
+  // Every entry leaves with the number it was pushed with
+  logic [31:0] push_seq_r;
+  logic [31:0] pop_seq_r;
+  logic [31:0] seq_mem_r [DEPTH];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      push_seq_r <= '0;
+      pop_seq_r  <= '0;
+    end else begin
+      if (i_push) begin
+        seq_mem_r[wr_ptr_r] <= push_seq_r;
+        push_seq_r          <= push_seq_r + 1;
+      end
+      if (i_pop) pop_seq_r <= pop_seq_r + 1;
+    end
+  end
+
+  a_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pop |-> (seq_mem_r[rd_ptr_r] == pop_seq_r));
 `endif
 
 endmodule

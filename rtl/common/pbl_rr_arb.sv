@@ -58,6 +58,30 @@ module pbl_rr_arb #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant & ~i_req) == '0);
   a_prio_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(prio_r));
+  a_work_conserving :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_req != '0) |-> (o_grant != '0));
+
+  // Grants lost by each held request since it last won
+  logic [N-1:0][$clog2(N + 1)-1:0] wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_r <= '0;
+    end else begin
+      for (int idx = 0; idx < N; idx++) begin
+        if (!i_req[idx] || (i_advance && o_grant[idx])) begin
+          wait_r[idx] <= '0;
+        end else if (i_advance && o_valid && (wait_r[idx] != '1)) begin
+          wait_r[idx] <= wait_r[idx] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar idx = 0; idx < N; idx++) begin : g_fair_check
+    a_fair :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(wait_r[idx]) < N);
+  end
 `endif
 
 endmodule

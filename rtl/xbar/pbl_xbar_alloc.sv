@@ -226,6 +226,24 @@ module pbl_xbar_alloc
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_accept_valid[in][1] |-> i_pending[in][o_accept_out[in][1]]);
   end
+  a_phase_alternate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (grant_phase_r != phase_r) || (grant_r == '0));
+
+  for (genvar in = 0; in < NUM_IN; in++) begin : g_accept_ptr_check
+    a_accept_pointer_onehot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        $onehot(accept_ptr_r[0][in]) && $onehot(accept_ptr_r[1][in]));
+  end
+
+  for (genvar out = 0; out < NUM_OUT; out++) begin : g_grant_r_check
+    a_grant_r_onehot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant_r[out]));
+    for (genvar in = 0; in < NUM_IN; in++) begin : g_in
+      a_grant_has_flit :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_r[out][in] |-> i_pending[in][out]);
+    end
+  end
 `endif
 
 endmodule

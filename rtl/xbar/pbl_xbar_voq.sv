@@ -266,6 +266,14 @@ module pbl_xbar_voq
   end
   a_entries_conserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) list_total == DEPTH);
+  a_free_ring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(free_wr_r) == ((int'(free_rd_r) + int'(free_count_r)) % DEPTH));
+
+  for (genvar dst = 0; dst < NUM_DST; dst++) begin : g_list_check
+    a_list_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) list_count_r[dst] <= CNT_W'(DEPTH));
+  end
 `endif
 
 endmodule
