@@ -4,18 +4,19 @@ Implementation
 
 Each unit is synthesized at full size on its own and timed at the slow corner
 by ``make synth``. Yosys reads the RTL through ``read_slang`` with
-``PBL_MACROS`` defined, flattens the unit and maps it to the ASAP7 RVT
-standard cells of the OpenROAD flow platform. Arrays of more than 4,096 bits
-become platform macros and smaller ones become flip-flops. OpenSTA then times
-the netlist at 533 MHz (1876 ps) with the slow (SS) cell libraries and the
-macro libraries.
+``PBL_MACROS`` defined and maps it to the ASAP7 RVT standard cells of the
+OpenROAD flow platform. Arrays of more than 4,096 bits become platform macros
+and smaller ones become flip-flops. OpenSTA then times the netlist at 533 MHz
+(1876 ps) with the slow (SS) cell libraries and the macro libraries.
 
-The reduced build (4 SMs, 4 slices of 128 KiB) is laid out by ``make pnr`` in
-the OpenROAD flow from one config (``syn/config.mk``) and one SDC
+The reduced build (4 SMs, 4 slices of 128 KiB) is laid out in the OpenROAD
+flow from one config (``syn/config.mk``) and one SDC
 (``syn/constraint.sdc``). A unit of more than 40,000 cells at the reduced
 size is laid out by its sub-units, from the same config and SDC. This applies
-to the crossbar and the L2 slice. ``make flops`` counts the flip-flops and
-macros of every sub-unit from elaboration alone.
+to the L1, the crossbar and the L2 slice. Timing is read after global
+placement and its repair, at the slow corner with placement parasitics.
+``make flops`` counts the flip-flops and macros of every sub-unit from
+elaboration alone.
 
 1. Units and build sizes
 ========================
@@ -26,25 +27,37 @@ The parameters not listed keep their defaults, which are the full build.
 .. list-table:: Synthesized units
    :header-rows: 1
 
-   * - Unit
+   * - ``make`` target
      - Top module
      - Parameters
-   * - L1
+   * - ``synth-l1``
      - ``pbl_l1``
      - ``VARIANT`` = ``VARIANT_D``, ``NUM_SLICE`` = 16
-   * - L2 slice
+   * - ``synth-l2_slice``
      - ``pbl_l2_slice``
-     - ``SLICE_SETS`` = 256
-   * - Crossbar
+     - ``SLICE_SETS`` = 256 (variant D)
+   * - ``synth-l2_sys``
+     - ``pbl_l2_sys``
+     - none (the variant I engine of a slice)
+   * - ``synth-xbar``
      - ``pbl_xbar``
      - ``NUM_SM`` = 16, ``NUM_SLICE`` = 16, ``HOST_PORT`` = 1
-   * - Registers
+   * - ``synth-regs``
      - ``pbl_regs``
      - ``NUM_SM`` = 16, ``NUM_SLICE`` = 16, ``SLICE_SETS`` = 256
+   * - ``synth-reconfig``
+     - ``pbl_reconfig``
+     - ``VARIANT`` = ``VARIANT_D``, ``NUM_SM`` = 16, ``NUM_SLICE`` = 16
+   * - ``synth-sys_d``
+     - ``pbl_sys_d``
+     - none
+   * - ``synth-sys_i``
+     - ``pbl_sys_i``
+     - ``NUM_SLICE`` = 16
 
-The next table gives the layout builds of ``make pnr``. Each build is named
+The next table gives the layout builds. Each build is named
 ``<unit>-<variant>`` in ``PNR_BUILDS`` and takes the parameters that its
-parent passes in the reduced build. A sub-unit without a variant parameter is
+parent passes in the reduced build. A unit without a variant parameter is
 laid out once, as variant D.
 
 .. list-table:: Layout builds
@@ -56,11 +69,21 @@ laid out once, as variant D.
    * - ``regs``
      - ``pbl_regs``
      - ``VARIANT``, ``NUM_SM`` = 4, ``NUM_SLICE`` = 4, ``SLICE_SETS`` = 64
-   * - ``l1``
-     - ``pbl_l1``
+   * - ``reconfig``
+     - ``pbl_reconfig``
+     - ``VARIANT``, ``NUM_SM`` = 4, ``NUM_SLICE`` = 4
+   * - ``sys_d``, ``sys_i``
+     - ``pbl_sys_d``, ``pbl_sys_i``
+     - none, ``NUM_SLICE`` = 4
+   * - ``l1_pipe``, ``l1_data``, ``l1_mshr``, ``l1_out``, ``l1_rsp``
+     - ``pbl_l1_pipe``, ``pbl_l1_data``, ``pbl_l1_mshr``, ``pbl_l1_out``,
+       ``pbl_l1_rsp``
+     - none
+   * - ``l1_fence``
+     - ``pbl_l1_fence``
      - ``VARIANT``, ``NUM_SLICE`` = 4
    * - ``l2_tag``
-     - ``pbl_l2_tag``
+     - ``pbl_l2_tag`` (with the maintenance engine)
      - ``VARIANT``, ``SLICE_SETS`` = 64
    * - ``l2_inq``
      - ``pbl_l2_inq``
@@ -69,11 +92,14 @@ laid out once, as variant D.
      - ``pbl_l2_mshr``
      - ``SLICE_SETS`` = 64
    * - ``l2_data_bank``
-     - ``pbl_l2_data_bank``
+     - ``pbl_l2_data_bank`` (with its atomic unit)
      - ``SLICE_SETS`` = 64
-   * - ``l2_wbb``, ``l2_mem_axi``
-     - ``pbl_l2_wbb``, ``pbl_l2_mem_axi``
+   * - ``l2_wbb``, ``l2_mem_axi``, ``l2_sys``
+     - ``pbl_l2_wbb``, ``pbl_l2_mem_axi``, ``pbl_l2_sys``
      - none
+   * - ``l2_maint``, ``l2_atomic``
+     - ``pbl_l2_maint``, ``pbl_l2_atomic``
+     - ``SLICE_SETS`` = 64, none
    * - ``xbar_in``
      - ``pbl_xbar_in``
      - ``NUM_SLICE`` = 4
@@ -90,20 +116,37 @@ laid out once, as variant D.
      - ``pbl_xbar_dst``
      - none
 
-The whole units ``l2_slice`` and ``xbar`` remain selectable in the config.
-Laying out by sub-units leaves the glue logic of ``pbl_l2_slice``,
-``pbl_l2_back``, ``pbl_l2_data`` and ``pbl_xbar`` (mainly the destination
-select of the response network) and the data response merge
-(``pbl_l2_data_rsp``) without a layout of their own.
+The whole units ``l1``, ``l2_slice`` and ``xbar`` remain selectable in the
+config. Laying out by sub-units leaves the glue logic of ``pbl_l1``,
+``pbl_l2_slice``, ``pbl_l2_back``, ``pbl_l2_data`` and ``pbl_xbar`` (mainly
+the destination select of the response network) and the data response merge
+(``pbl_l2_data_rsp``) without a layout of their own. The builds ``l2_maint``
+and ``l2_atomic`` repeat engines that are already inside ``l2_tag`` and
+``l2_data_bank``.
+
+The layout steps are run by two targets. ``make pnr-place-resized
+PNR_BUILDS=<build>`` runs the flow through global placement and its repair
+(``3_4_place_resized``), and ``make pnr-place-timing PNR_BUILDS=<build>
+PNR_PLACE_ODB=3_4_place_resized.odb`` reads its timing with
+``syn/place_sta.tcl``. ``make pnr PNR_TARGET=place`` also runs detailed
+placement, and ``make pnr-place-timing`` then reads ``3_place.odb``.
 
 2. Synthesis flow
 =================
 
-The script ``syn/synth.tcl`` runs ``synth -flatten -noabc`` for the generic
-netlist, maps flip-flops with ``dfflibmap`` to the SS sequential library and
-maps the logic with ABC against the SS combinational libraries, with a delay
-target of 1876 ps. The dont-use list of the platform (``*x1p*``, ``*xp*``,
-``SDF*``, ``ICG*``) applies.
+The script ``syn/synth.tcl`` reads the RTL with its hierarchy kept and runs
+``synth -noabc`` for the generic netlist, maps flip-flops with ``dfflibmap``
+to the SS sequential library and maps the logic of each module with ABC
+against the SS combinational libraries, with a delay target of 1876 ps. The
+netlist is flattened after mapping. The dont-use list of the platform
+(``*x1p*``, ``*xp*``, ``SDF*``, ``ICG*``) applies.
+
+The hierarchy is kept because two passes do not scale on a flattened
+crossbar. SHARE tried every pair of the 68 variable shifts of the input
+stages with a SAT query on the whole netlist, which took several seconds per
+pair, and ABC on the flattened crossbar was stopped by the system at 12 GB.
+The input stages now decode their slice selects with compares, and SHARE on
+the crossbar takes 6 s.
 
 ABC uses the script ``syn/abc.script`` (structural hashing, choice computation
 and delay-oriented mapping). The platform's ABC speed script could not be used
@@ -149,7 +192,7 @@ does. The platform's Verilog models of the macros do not do this, so a
 gate-level simulation needs its own macro models.
 
 The table lists the arrays of the full-size slice and crossbar and what they
-become. The L1 arrays are left out because the L1 is being reworked.
+become. The L1 arrays are given in the next paragraph.
 
 .. list-table:: Arrays at full size
    :header-rows: 1
@@ -224,6 +267,14 @@ The full-size slice has 159 macros (207 before the small arrays moved to
 flip-flops) and the full-size crossbar 196 (264 before). In the reduced
 build the slice has 99 macros and the crossbar 52. These counts come from
 ``make flops``.
+
+The L1 has 16 data banks of 256 x 256 (one ``fakeram7_256x256`` each), its
+other arrays in 84 ``fakeregfile_64x64`` and 2 ``fakeregfile_128x64``, and
+eight way tag arrays of 128 x 30. A tag array of 3,840 bits is under the
+flip-flop limit, and the eight of them made 30,960 of the 45,847 flip-flops of the
+L1 in ``make synth``. Their wrappers therefore set ``FLOP_MAX_BITS`` to 0, and
+each becomes one ``fakeregfile_128x64`` in the macro builds. Simulation keeps
+the behavioural model either way.
 
 4. Flip-flops
 =============
@@ -343,6 +394,36 @@ the same way.
      - Total
      - 3,044
 
+The next table gives the flip-flops of the L1 by sub-unit. They are counted
+by instance name in the netlist of ``make synth-l1``, with the way tag arrays
+still in flip-flops (section 3).
+
+.. list-table:: L1 flip-flops by sub-unit, tag arrays in flip-flops
+   :header-rows: 1
+
+   * - Sub-unit
+     - Flip-flops
+   * - Tag pipeline (``u_pipe``)
+     - 35,500
+   * - of which way tag arrays (``u_pipe.g_tag``)
+     - 30,960
+   * - of which line valid bits and epochs
+     - 4,096
+   * - Fence engine (``u_fence``)
+     - 3,613
+   * - Outbound flits and store tracking (``u_out``)
+     - 2,106
+   * - MSHRs and fill buffers (``u_mshr``)
+     - 2,101
+   * - Response buffer (``u_rsp``)
+     - 1,216
+   * - Data banks (``u_data``)
+     - 1,030
+   * - Top level
+     - 281
+   * - Total
+     - 45,847
+
 The reduced crossbar has 33,338 flip-flops, against 21,619 in the flow run of
 the earlier RTL (section 7), because its destination payloads are now
 flip-flops. No crossbar array is over 4,096 bits and in flip-flops. The largest are the
@@ -387,185 +468,268 @@ like any other.
 6. Synthesis results
 ====================
 
-The table gives the results of the last ``make synth`` run. That run used the
-RTL before the changes of sections 3 and 4 (every wrapper mapped to macros,
-16 queue headers per partition in flip-flops, the earlier L1), and
-``make synth`` has not been run since. Standard-cell area is the Liberty area
-of the mapped cells, and WNS is the worst setup slack at the slow corner on
-the unbuffered netlist.
+The table gives the results of ``make synth`` on the current RTL, one row per
+target. Cells include the macros. Standard-cell area is the Liberty area of
+the mapped cells without the macros. WNS and TNS are the setup figures at the
+slow corner on the unbuffered netlist.
 
-.. list-table:: Synthesis results, earlier RTL
+.. list-table:: Synthesis results at full size
    :header-rows: 1
 
-   * - Unit
+   * - ``make`` target
      - Cells
      - Flip-flops
-     - Standard-cell area (um2)
      - Macros
+     - Standard-cell area (um2)
      - WNS (ps)
-   * - L1
-     - 112,774
-     - 14,189
-     - 17,393
-     - 1,102
-     - -69,230
-   * - L2 slice
-     - 323,439
-     - 61,866
-     - 56,251
-     - 207
-     - -167,999
-   * - Crossbar
-     - not completed
-     - not completed
-     - not completed
-     - 264
-     - not completed
-   * - Registers
-     - 13,572
-     - 2,756
-     - 2,479
+     - TNS (ns)
+   * - ``synth-l1``
+     - 113,215
+     - 14,887
+     - 110
+     - 17,618
+     - -61,311
+     - -274,428
+   * - ``synth-l2_slice``
+     - 521,896
+     - 94,425
+     - 159
+     - 86,615
+     - -42,799
+     - -788,227
+   * - ``synth-l2_sys``
+     - 39,085
+     - 7,218
+     - 6
+     - 6,775
+     - -10,634
+     - -32,285
+   * - ``synth-xbar``
+     - 1,011,122
+     - 127,130
+     - 196
+     - 159,859
+     - -100,121
+     - -793,900
+   * - ``synth-regs``
+     - 13,449
+     - 3,187
      - 0
-     - -3,284
+     - 2,473
+     - -3,735
+     - -1,989
+   * - ``synth-reconfig``
+     - 7,789
+     - 1,196
+     - 0
+     - 1,279
+     - -4,609
+     - -1,460
+   * - ``synth-sys_d``
+     - 12,075
+     - 2,797
+     - 4
+     - 2,129
+     - -9,358
+     - -8,851
+   * - ``synth-sys_i``
+     - 11,203
+     - 978
+     - 0
+     - 1,559
+     - -8,057
+     - -6,112
 
-The cell counts include the macros. The crossbar run was stopped in generic
-synthesis after 21 minutes. The slice took 28 minutes, 15 of them in ABC with
-a memory peak near 6 GB.
+With its way tag arrays in flip-flops (section 3) the L1 had 251,927 cells
+and 45,847 flip-flops. The crossbar row was run with the commands of
+``synth-xbar`` and time stamps in the log. It took 27 minutes with a memory
+peak of 4.7 GB.
+
+Every worst path of this table is set by the fan-out of an unbuffered net,
+not by the depth of its logic. The crossbar's worst path, for example, has
+eight cells from ``deq_dst_r`` of a response VOQ to its list heads, and 93 ns
+of its 102 ns are one AOI21 driving 985 loads. These figures therefore
+serve only to compare runs, and the placed netlists of section 7 decide the
+timing.
 
 7. Layout results
 =================
 
-The crossbar is the only unit that has been through the flow. Its reduced
-build was laid out whole, with ``make place`` from the main branch as of
-15:50 UTC, before the changes of sections 3 and 4 and before the destination
-select was rewritten as a flat AND-OR. Every wrapper of that RTL was mapped to
-macros. The registers, the slice sub-units and the L1 have not been laid out,
-because the flow runs one job at a time on the shared machine and the
-crossbar run held it until after 18:00 UTC.
+Each build of the table was run with ``make pnr-place-resized
+PNR_BUILDS=<build>`` and timed with ``make pnr-place-timing
+PNR_BUILDS=<build> PNR_PLACE_ODB=3_4_place_resized.odb``, unless a note says
+``make pnr PNR_TARGET=place`` (detailed placement included, timed on
+``3_place.odb``). Cells, flip-flops and macros are those of the flow's
+synthesis (``synth_stat.txt``). Instances are counted after placement, with
+the buffers of the repair step. WNS and TNS are the setup figures at the slow
+corner with placement parasitics. A WNS of 0 means that no endpoint fails,
+and the worst slack is then given in parentheses.
 
-The table gives the reduced crossbar after synthesis in the flow.
-
-.. list-table:: Reduced crossbar, flow synthesis
+.. list-table:: Reduced layout builds, setup timing after global placement
    :header-rows: 1
 
-   * - Item
-     - Value
-   * - Cells (with macros)
-     - 171,573
-   * - Flip-flops
-     - 21,619
-   * - Macros
-     - 72 ``fakeregfile_64x64``
-   * - Standard-cell area
-     - 37,836 um2
-   * - Instances after global placement and its repair
-     - 180,400
-
-At 171,573 cells the crossbar is more than four times the 40,000-cell limit,
-so ``make pnr`` now lays it out by sub-units (section 1). The whole run took
-81 minutes in global placement alone (``3_3_place_gp``), with 24 routability
-passes at a weighted congestion of 1.17.
-
-The next table gives the run time of each step of the crossbar layout.
-
-.. list-table:: Reduced crossbar, step times
-   :header-rows: 1
-
-   * - Step
-     - Elapsed
-   * - ``1_2_yosys``
-     - 7 min 45 s
-   * - ``2_1_floorplan``
-     - 11 min 34 s
-   * - ``2_2_floorplan_macro``
-     - 15 min 56 s
-   * - ``3_1_place_gp_skip_io``
-     - 8 min 24 s
-   * - ``3_3_place_gp``
-     - 81 min (global placement)
-
-The table gives the setup timing at the slow corner with placement
-parasitics (``estimate_parasitics -placement``). The rows after global
-placement and after resizing are the flow's own reports
-(``3_global_place.rpt`` and ``3_resizer.rpt``). The diagnosis row was read by
-the commands of ``syn/place_sta.tcl`` on the netlist after global placement,
-with paths from ``i_rst_n`` left out of that analysis only. Resizing
-inserted 340 buffers in 169 nets. Detailed placement had not finished when
-this document was written.
-
-.. list-table:: Reduced crossbar, setup timing
-   :header-rows: 1
-
-   * - Netlist
+   * - Build
+     - Cells
+     - Flip-flops
+     - Macros
+     - Instances
      - WNS (ps)
      - TNS (ps)
-   * - After ``3_3_place_gp``
-     - -2,847.5
-     - -1,641,982.1
-   * - After ``3_3_place_gp``, paths from ``i_rst_n`` left out
-     - -2,654.2
-     - -1,377,159.1
-   * - After ``3_4_place_resized``
-     - -2,772.5
-     - -1,585,767.9
+     - Failing endpoints
+   * - ``xbar_voq-D`` [#place]_
+     - 18,480
+     - 2,518
+     - 8
+     - 20,008
+     - 0 (+438.7)
+     - 0
+     - 0
+   * - ``xbar_in-D``
+     - 10,591
+     - 1,846
+     - 4
+     - 12,032
+     - 0 (+498.6)
+     - 0
+     - 0
+   * - ``l2_tag-D`` [#place]_
+     - 45,667
+     - 5,296
+     - 12
+     - 50,363
+     - -27.9
+     - -45.6
+     - 2
+   * - ``regs-D``, before the fix of 8.2
+     - 10,356
+     - 1,693
+     - 0
+     - 12,101
+     - -27.3
+     - -50.4
+     - 4
 
-The worst path runs from ``i_rsp_valid[1]`` through the VOQ push enable
-(``valid && ready``) to the write mask of the VOQ payload macros. The enable
-drives every mask bit of both lanes' macros, 512 loads, and global placement
-buffered it as a chain of 37 buffers (about 3.8 ns). The reset input meets
-the same enable through ``o_ready``, and that path is the worst one after
-resizing (-2,772.5 ps).
+.. [#place] Run with ``make pnr PNR_TARGET=place`` and timed on ``3_place.odb``.
 
+The following builds were not run in this state of the RTL, because the flow
+runs one build at a time on a shared machine: ``l1_data``, ``l1_mshr``,
+``l1_out``, ``l1_fence``, ``l1_rsp``, ``l2_inq``, ``l2_mshr``,
+``l2_data_bank``, ``l2_wbb``, ``l2_mem_axi``, ``l2_sys``, ``l2_maint``,
+``l2_atomic``, ``xbar_out``, ``xbar_alloc``, ``xbar_dst``, ``reconfig``,
+``sys_d``, ``sys_i`` and every variant I build. The ``l1_pipe`` build
+(35,711 cells, 4,540 flip-flops and 26 macros in the flow's synthesis) had
+not finished global placement when this table was written.
+
+At 45,667 cells ``l2_tag-D`` is above the 40,000-cell limit. It was laid out
+whole so that stage T2 (section 8.1) is timed from its tag RAM to the T3
+registers without a port budget between them. Splitting it is still open.
+
+The L1 was started whole (``l1-D``) and stopped after the flow's synthesis,
+because it had 298,830 cells, 45,628 flip-flops and 102 macros, most of them
+in the way tag arrays. The crossbar was laid out whole on the earlier RTL at
+171,573 cells, and its placement took 81 minutes in global placement alone
+with a WNS of -2,772.5 ps after resizing. Both are now laid out by sub-units.
 
 8. Failing paths and open points
 ================================
 
-8.1 Crossbar
-------------
+8.1 DR-12
+---------
 
-The crossbar fails setup at 1876 ps after global placement and resizing
-(section 7), with a best WNS of -2,772.5 ps. This is the first attempt at its
-timing. The worst path and the changes made or
-proposed are given in the table.
+DR-12 expects stage T2 of the tag pipeline (SECDED check, 16-way compare and
+victim select) to take about 2.0 ns. The ``l2_tag-D`` layout refutes it at 64
+sets. The table gives the worst setup slack into each group of T3 registers,
+which hold the results of T2, read by ``report_checks`` on ``3_place.odb``
+with placement parasitics.
 
-.. list-table:: Crossbar failing paths
+.. list-table:: Stage T2 of the tag pipeline, l2_tag-D
    :header-rows: 1
 
-   * - Path
+   * - T3 register
+     - T2 function
+     - Endpoints
+     - Worst slack (ps)
+   * - ``t3_victim_r``
+     - Victim select (LRU and allowed ways)
+     - 4
+     - 250.6
+   * - ``t3_msel_r``
+     - Maintenance select
+     - 16
+     - 273.3
+   * - ``t3_bad_tag_r``
+     - Corrected tag of the failing way
+     - 27
+     - 467.3
+   * - ``t3_lru_r``
+     - LRU state with forwarding
+     - 15
+     - 537.0
+   * - ``t3_hit_r``
+     - 16-way compare
+     - 16
+     - 551.6
+   * - ``t3_synd_r``
+     - SECDED syndrome
+     - 7
+     - 555.9
+   * - ``t3_victim_valid_r``
+     - Any allowed way
+     - 1
+     - 668.8
+   * - ``t3_row_r``
+     - Corrected row
+     - 608
+     - 784.1
+
+The worst T2 path starts at bit 68 of ``t2_op_r``, which fans out through five
+buffers to about 230 loads, and ends at the victim after 15 logic cells.
+At 256 sets the tag RAM becomes ``fakeregfile_128x64`` tiles and the LRU
+select grows by two levels, which has not been laid out.
+
+8.2 Failing paths
+-----------------
+
+The table gives every build with failing endpoints, its worst path and what
+was done.
+
+.. list-table:: Failing paths after global placement
+   :header-rows: 1
+
+   * - Build
+     - Worst path
      - Slack (ps)
      - Status
-   * - ``i_rsp_valid`` to the write mask of the VOQ payload macros, through
-       the push enable (512 loads)
-     - -2,654.2
-     - The wrapper now ties the write mask of a single-granule
-       ``pbl_sram_2p`` high and gates the write with the macro write enable
-       alone, which removes the fan-out. Not yet rerun.
-   * - ``i_rst_n`` to the same pins, through ``o_ready``
+   * - ``l2_tag-D``
+     - ``i_head_hdr`` to ``o_issue_part`` and ``o_issue_valid``, through the
+       T0 same-set compare against T1 and the partition arbiter (12 logic
+       cells). Both ports carry the 30% budget, so the path has 750 ps.
+     - -27.9
+     - Open, with the slice owner. Every register-to-register path meets,
+       the worst at +40.9 ps.
+   * - ``xbar-D`` (whole, earlier RTL)
+     - ``i_rsp_valid`` through the VOQ push to the write mask of the VOQ
+       payload macros (512 loads), and ``i_rst_n`` to the same pins through
+       ``o_ready``
      - -2,772.5
-     - Open. A registered ready, low in the cycle after reset, would take
-       the reset input off this path.
-
-8.2 Other units and DR-12
--------------------------
-
-The registers, the L2 slice sub-units and the L1 have no placed netlist, so
-they have no WNS or TNS. DR-12 (stage T2 of the tag pipeline with the SECDED
-check, the 16-way compare and the victim select, about 2.0 ns) is therefore
-neither confirmed nor refuted. It needs the ``l2_tag`` layout build.
-
-The earlier ``make synth`` run (section 6) found failing paths in the L1 (the
-fence epoch to the data-bank enables through the pipeline advance, and P3 to
-the outbound slot allocation) and in the registers (the slice event sums).
-The L1 is being reworked without a pipeline-wide advance, and the register
-block now sums the events in a registered tree. Neither has been timed since.
+     - Fixed. A single-granule ``pbl_sram_2p`` ties its write mask high, and
+       the VOQ ready is registered (low in the first cycle after reset).
+       ``xbar_voq-D`` meets with +438.7 ps.
+   * - ``regs-D``
+     - ``i_apb_paddr`` to ``o_apb_prdata`` through the register read
+       multiplexer (8 logic cells after the address buffers)
+     - -27.3
+     - Fixed. Read data is now registered in the APB setup phase, where the
+       address is already stable, and the access phase drives it with no
+       wait state. The layout has not been rerun
+       since.
 
 8.3 Not run
 -----------
 
 The following were not run in this state of the RTL:
 
-* ``make synth`` for any unit, including the crossbar, whose earlier run
-  stopped in generic synthesis. The structure that slows it has not been
-  isolated.
-* ``make pnr`` for any build of ``PNR_BUILDS``, and ``make pnr-place-timing``.
-* Routing, the fast-corner hold check and the gate-level test from X.
+* The layout builds listed in section 7 as not run, and every variant I
+  build.
+* Detailed placement timing, routing, the fast-corner hold check and the
+  gate-level test from X.
