@@ -5,7 +5,7 @@
 
 SYN_DIR    := build/syn
 SYN_PERIOD := 1876
-SYN_UNITS  := l1 l2_slice xbar regs
+SYN_UNITS  := l1 l2_slice xbar regs reconfig sys_d sys_i l2_sys
 SYN_NLDM   := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYN_CELLS  := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 \
               OA_RVT_SS_nldm_211120 SIMPLE_RVT_SS_nldm_211120
@@ -27,6 +27,24 @@ syn_params_xbar     := -G NUM_SM=16 -G NUM_SLICE=16 -G HOST_PORT=1
 syn_top_regs        := pbl_regs
 syn_file_regs       := rtl/top/pbl_regs.sv
 syn_params_regs     := -G NUM_SM=16 -G NUM_SLICE=16 -G SLICE_SETS=256
+
+syn_top_reconfig    := pbl_reconfig
+syn_file_reconfig   := rtl/top/pbl_reconfig.sv
+syn_params_reconfig := -G VARIANT=VARIANT_D -G NUM_SM=16 -G NUM_SLICE=16
+
+syn_top_sys_d       := pbl_sys_d
+syn_file_sys_d      := rtl/sys/pbl_sys_d.sv
+syn_params_sys_d    :=
+
+syn_top_sys_i       := pbl_sys_i
+syn_file_sys_i      := rtl/sys/pbl_sys_i.sv
+syn_params_sys_i    := -G NUM_SLICE=16
+
+# The variant I system engine of a slice, which the slice unit (variant D)
+# leaves out
+syn_top_l2_sys      := pbl_l2_sys
+syn_file_l2_sys     := rtl/l2/pbl_l2_sys.sv
+syn_params_l2_sys   :=
 
 .PHONY: synth $(addprefix synth-,$(SYN_UNITS)) flops $(addprefix flops-,$(SYN_UNITS))
 
@@ -76,12 +94,13 @@ PNR_BUILDS ?= regs-D regs-I l1-D l1-I \
               xbar_in-D xbar_out-D xbar_voq-D xbar_alloc-D xbar_dst-D
 PNR_CORES  ?= 2
 PNR_TARGET ?= finish
+PNR_PLACE_ODB ?= 3_place.odb
 PNR_FLOW    = $(MAKE) --no-print-directory -C $(SYN_DIR)/pnr/$$build -f $(FLOW_HOME)/Makefile \
                 DESIGN_CONFIG=$(CURDIR)/syn/config.mk PBL_UNIT=$${build%-*} \
                 PBL_VARIANT=$${build\#\#*-} WORK_HOME=$(CURDIR)/$(SYN_DIR)/pnr/$$build \
                 NUM_CORES=$(PNR_CORES)
 
-.PHONY: pnr pnr-place-timing
+.PHONY: pnr pnr-place-resized pnr-place-timing
 
 # Builds run one after another, each in build/syn/pnr/<unit>-<variant>
 pnr:
@@ -90,9 +109,20 @@ pnr:
 	  $(PNR_FLOW) $(PNR_TARGET) || exit 1; \
 	done
 
+# Global placement and its repair only, for `make pnr-place-timing
+# PNR_PLACE_ODB=3_4_place_resized.odb`
+pnr-place-resized:
+	for build in $(PNR_BUILDS); do \
+	  mkdir -p $(SYN_DIR)/pnr/$$build; \
+	  $(PNR_FLOW) $(CURDIR)/$(SYN_DIR)/pnr/$$build/results/asap7/pbl_$${build%-*}_$${build##*-}/base/3_4_place_resized.odb \
+	    || exit 1; \
+	done
+
 # Slow-corner timing with placement parasitics, after `make pnr PNR_TARGET=place`
+# (PNR_PLACE_ODB=3_4_place_resized.odb times the netlist after global placement
+# and its repair, before detailed placement)
 pnr-place-timing:
 	for build in $(PNR_BUILDS); do \
-	  $(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/place_sta.tcl PBL_PLACE_ODB=3_place.odb \
+	  $(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/place_sta.tcl PBL_PLACE_ODB=$(PNR_PLACE_ODB) \
 	    RUN_LOG_NAME_STEM=place_sta || exit 1; \
 	done
