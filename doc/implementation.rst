@@ -643,6 +643,14 @@ and the worst slack is then given in parentheses.
      - -27.9
      - -45.6
      - 2
+   * - ``l1_pipe-D``
+     - 35,711
+     - 4,540
+     - 26
+     - 48,904
+     - -711.6
+     - -77,709.5
+     - 544
    * - ``regs-D``, before the fix of 8.2
      - 10,356
      - 1,693
@@ -659,9 +667,8 @@ runs one build at a time on a shared machine: ``l1_data``, ``l1_mshr``,
 ``l1_out``, ``l1_fence``, ``l1_rsp``, ``l2_inq``, ``l2_mshr``,
 ``l2_data_bank``, ``l2_wbb``, ``l2_mem_axi``, ``l2_sys``, ``l2_maint``,
 ``l2_atomic``, ``xbar_out``, ``xbar_alloc``, ``xbar_dst``, ``reconfig``,
-``sys_d``, ``sys_i`` and every variant I build. The ``l1_pipe`` build
-(35,711 cells, 4,540 flip-flops and 26 macros in the flow's synthesis) had
-not finished global placement when this table was written.
+``sys_d``, ``sys_i`` and every variant I build. At 48,904 placed instances
+``l1_pipe-D`` is above the 40,000-cell limit as well.
 
 At 45,667 cells ``l2_tag-D`` is above the 40,000-cell limit. It was laid out
 whole so that stage T2 (section 8.1) is timed from its tag RAM to the T3
@@ -748,8 +755,20 @@ was done.
        T0 same-set compare against T1 and the partition arbiter (12 logic
        cells). Both ports carry the 30% budget, so the path has 750 ps.
      - -27.9
-     - Open, with the slice owner. Every register-to-register path meets,
-       the worst at +40.9 ps.
+     - Fixed in the RTL and not laid out again. The partition queues now
+       compare the set of their next head with the operation issued at T0
+       one cycle early and register the result, so T0 arbitrates on
+       flip-flops. Every register-to-register path met, the worst at
+       +40.9 ps.
+   * - ``l1_pipe-D``
+     - ``i_sm_req`` through the P0 admission decision to ``o_slot_alloc``
+       and ``o_slot_wdata`` (the store slot write of the outbound queue),
+       18 cells with a 30% budget on both ports. The worst
+       register-to-register path was not read out.
+     - -711.6
+     - Open. The path runs from the SM request port to the outbound queue
+       in one cycle. Registering the slot allocation at P1 would remove it
+       from the port budgets.
    * - ``xbar-D`` (whole, earlier RTL)
      - ``i_rsp_valid`` through the VOQ push to the write mask of the VOQ
        payload macros (512 loads), and ``i_rst_n`` to the same pins through
