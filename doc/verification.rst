@@ -463,9 +463,10 @@ so that rounds are short. Every load is also judged by the reference model.
 The histogram of outcomes (1 where a load saw the new value) is printed per
 litmus, scope pair and placement.
 
-The CI lists run 50 rounds, so every scope pair runs 100 times (50 per
-placement). The ``_long`` tests run 500 rounds, 1,000 per scope pair, in
-``make test-long``. ``litmus_reset`` cuts MP rounds and the background
+Each CI list splits every litmus into seven parts of eight rounds with
+seeds of their own, so every scope pair runs 112 times (56 per placement).
+``make test-long`` runs 63 further parts of eight rounds, 1,008 runs per
+scope pair. ``litmus_reset`` cuts MP rounds and the background
 traffic with a reset, presents a load on every SM from the first cycle after
 it, and runs more rounds on fresh lines.
 
