@@ -600,6 +600,14 @@ and the worst slack is then given in parentheses.
      - -27.9
      - -45.6
      - 2
+   * - ``l1_pipe-D``
+     - 35,711
+     - 4,540
+     - 26
+     - 48,904
+     - -711.6
+     - -77,709.5
+     - 544
    * - ``regs-D``, before the fix of 8.2
      - 10,356
      - 1,693
@@ -616,9 +624,7 @@ runs one build at a time on a shared machine: ``l1_data``, ``l1_mshr``,
 ``l1_out``, ``l1_fence``, ``l1_rsp``, ``l2_inq``, ``l2_mshr``,
 ``l2_data_bank``, ``l2_wbb``, ``l2_mem_axi``, ``l2_sys``, ``l2_maint``,
 ``l2_atomic``, ``xbar_out``, ``xbar_alloc``, ``xbar_dst``, ``reconfig``,
-``sys_d``, ``sys_i`` and every variant I build. The ``l1_pipe`` build
-(35,711 cells, 4,540 flip-flops and 26 macros in the flow's synthesis) had
-not finished global placement when this table was written.
+``sys_d``, ``sys_i`` and every variant I build.
 
 At 45,667 cells ``l2_tag-D`` is above the 40,000-cell limit. It was laid out
 whole so that stage T2 (section 8.1) is timed from its tag RAM to the T3
@@ -707,6 +713,15 @@ was done.
      - -27.9
      - Open, with the slice owner. Every register-to-register path meets,
        the worst at +40.9 ps.
+   * - ``l1_pipe-D``
+     - ``i_sm_req`` to ``o_slot_alloc`` through the request decode and the
+       slot allocation (13 logic cells and 8 buffers), and ``i_sm_req`` to
+       ``o_slot_wdata`` (store data into the slot payload). The 30 worst
+       endpoints are all outputs to the outbound unit.
+     - -711.6
+     - Open after the first attempt. The store data and slot allocation
+       should leave the pipeline from registers, or the outbound unit should
+       take them one stage later.
    * - ``xbar-D`` (whole, earlier RTL)
      - ``i_rsp_valid`` through the VOQ push to the write mask of the VOQ
        payload macros (512 loads), and ``i_rst_n`` to the same pins through
