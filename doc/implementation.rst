@@ -608,6 +608,14 @@ and the worst slack is then given in parentheses.
      - -711.6
      - -77,709.5
      - 544
+   * - ``regs-D``
+     - 10,746
+     - 1,725
+     - 0
+     - 12,313
+     - 0 (+107.2)
+     - 0
+     - 0
    * - ``regs-D``, before the fix of 8.2
      - 10,356
      - 1,693
@@ -736,8 +744,7 @@ was done.
      - -27.3
      - Fixed. Read data is now registered in the APB setup phase, where the
        address is already stable, and the access phase drives it with no
-       wait state. The layout has not been rerun
-       since.
+       wait state. The second run meets with +107.2 ps.
 
 8.3 Not run
 -----------
