@@ -651,6 +651,14 @@ and the worst slack is then given in parentheses.
      - -711.6
      - -77,709.5
      - 544
+   * - ``regs-D``
+     - 10,746
+     - 1,725
+     - 0
+     - 12,313
+     - 0 (+107.2)
+     - 0
+     - 0
    * - ``regs-D``, before the fix of 8.2
      - 10,356
      - 1,693
@@ -761,14 +769,14 @@ was done.
        flip-flops. Every register-to-register path met, the worst at
        +40.9 ps.
    * - ``l1_pipe-D``
-     - ``i_sm_req`` through the P0 admission decision to ``o_slot_alloc``
-       and ``o_slot_wdata`` (the store slot write of the outbound queue),
-       18 cells with a 30% budget on both ports. The worst
-       register-to-register path was not read out.
+     - ``i_sm_req`` to ``o_slot_alloc`` through the request decode and the
+       slot allocation (13 logic cells and 8 buffers), and ``i_sm_req`` to
+       ``o_slot_wdata`` (store data into the slot payload). The 30 worst
+       endpoints are all outputs to the outbound unit.
      - -711.6
-     - Open. The path runs from the SM request port to the outbound queue
-       in one cycle. Registering the slot allocation at P1 would remove it
-       from the port budgets.
+     - Open after the first attempt. The store data and slot allocation
+       should leave the pipeline from registers, or the outbound unit should
+       take them one stage later.
    * - ``xbar-D`` (whole, earlier RTL)
      - ``i_rsp_valid`` through the VOQ push to the write mask of the VOQ
        payload macros (512 loads), and ``i_rst_n`` to the same pins through
@@ -783,8 +791,7 @@ was done.
      - -27.3
      - Fixed. Read data is now registered in the APB setup phase, where the
        address is already stable, and the access phase drives it with no
-       wait state. The layout has not been rerun
-       since.
+       wait state. The second run meets with +107.2 ps.
 
 8.3 Not run
 -----------
