@@ -113,7 +113,7 @@ The table lists the cases of the first review.
      - cannot close timing
      - Five stages (lookups in T1, syndrome, compare and victim in T2, decide
        in T3, act in T4) and a one-cycle hold for a same-set operation.
-     - Not yet confirmed or refuted: the placed timing run of the tag pipeline has not been done (see the implementation document).
+     - ``make pnr-place-timing PNR_BUILDS=l2_tag-D`` (implementation document, section 8.1): at 64 sets stage T2 meets after global placement, the victim select worst at +250.6 ps. The 256-set slice has not been laid out.
    * - DR-13
      - Queues, staged store data and matchers in flops came to about 270,000
        cells in the reduced build, and narrow L1 columns needed 256 macros per
@@ -121,7 +121,7 @@ The table lists the cases of the first review.
      - cannot be laid out
      - Payloads in RAM with headers in flops, L1 store data in RAM, sector-wide
        L1 columns, and layout unit by unit.
-     - ``make flops`` counts per sub-unit; 16 ``fakeram7_256x256`` data banks per L1. The reduced crossbar placed at 171,573 cells, over the layout limit, so the layout is not yet done unit by unit as planned.
+     - ``make flops`` counts per sub-unit; 16 ``fakeram7_256x256`` data banks per L1. The layout runs by sub-units (implementation document, section 7); ``l2_tag-D`` and ``l1_pipe-D`` are still above 40,000 cells.
 
 2. Second review
 ================

@@ -299,7 +299,8 @@ then releases held flits ahead of the drain token.
 
 Each slice has one response buffer of 64 entries shared by all destination
 ports. A flit is accepted when ``i_rsp_valid`` and ``o_rsp_ready`` are both
-high. ``o_rsp_ready`` is low only while the buffer is full, or in reset.
+high. ``o_rsp_ready`` is registered. It is low while the buffer is full, in
+reset and in the first cycle after reset.
 
 The buffer is organized as one linked list per destination port (per
 destination linked lists, not fixed segments). A free list hands out entries,
