@@ -418,8 +418,9 @@ each source holds 8 credits, each slice partition has 16 credits, every
 destination buffer is empty and all hold queues are empty. Queue contents are
 not reset. From the second cycle of reset on, ``o_src_credit``,
 ``o_slice_valid``, ``o_dst_valid`` and ``o_drain_sent`` are low and
-``o_hold_empty`` is high. ``o_rsp_ready`` is low while ``i_rst_n`` is low. A
-flit may be sent in the first cycle after reset.
+``o_hold_empty`` is high. ``o_rsp_ready`` is low while ``i_rst_n`` is low and
+in the first cycle after reset. A request flit may be sent in the first cycle
+after reset, and a response flit from the second.
 
 10. Assertions
 ==============
