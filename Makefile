@@ -20,7 +20,7 @@ ci:
 	$(MAKE) -j$(NPROC) lint elab
 	$(MAKE) test
 	$(MAKE) mutants
-	$(MAKE) -j$(NPROC) formal
+	$(MAKE) formal
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on every shipped build
@@ -64,7 +64,7 @@ formal: $(addprefix formal-,$(subst :,.,$(FORMAL_TASKS)))
 
 formal-%:
 	mkdir -p build/formal
-	sby -f --prefix build/formal/$(basename $*) dv/formal/$(basename $*).sby $(subst .,,$(suffix $*))
+	sby -f --prefix build/formal/$* dv/formal/$(basename $*).sby $(subst .,,$(suffix $*))
 
 # -----------------------------------------------------------------------------
 # Protocol models, outside CI

@@ -37,6 +37,7 @@ module pbl_xbar_voq_formal
   logic       [  CNT_W-1:0]                held_r;
   logic       [  CNT_W-1:0]                leave;
   logic                                    init_r = 1'b0;
+  logic                                    reset_last_r;
   logic                                    check;
 
   pbl_xbar_voq #(
@@ -92,6 +93,7 @@ module pbl_xbar_voq_formal
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) init_r <= 1'b1;
+    reset_last_r <= !i_rst_n;
   end
 
   assign check = init_r && i_rst_n;
@@ -136,7 +138,8 @@ module pbl_xbar_voq_formal
   always_comb begin
     if (check) begin
       a_lanes_distinct : assert (!(out_valid == '1) || (out_dst[0] != out_dst[1]));
-      a_no_leak : assert (ready == ((held_r - leave) != CNT_W'(DEPTH)));
+      // Ready is registered, so it is also low in the first cycle after reset
+      a_no_leak : assert (ready == (((held_r - leave) != CNT_W'(DEPTH)) && !reset_last_r));
     end
   end
 
