@@ -687,14 +687,14 @@ runs on the top level.
 9. Results
 ==========
 
-The table gives a ``make ci`` run at seed 1 of the reduced builds. The litmus
-tests of that run were single 50-round runs, and three of them exceeded the
-300 s time-out. The seven-part lists that replace them were not run as such.
-The same five litmus tests were run instead at 8 rounds with seeds 1001 to
-7007 on that build of both variants (70 runs, each taking a few seconds), and
-every run passed. Their histograms show the relaxed outcomes where the scopes
-allow them, for example ``00`` for SB at CTA scope across two SMs. The full builds (``d16x16``, ``i16x16``), the 16 x 16 builds of 64
-sets and the 1 x 1 builds were not run.
+The table gives a ``make ci`` run at seed 1, in which every test of
+``make test`` passed (404 tests), including 112 runs of every litmus per
+scope pair in each build. The ``dv/top/i16x16s`` list and the 1 x 1 lists
+were run alone in ``make test-long`` at seed 1 and passed (40, 26 and 27
+tests); ``i16x16s`` ran on the RTL before the last changes to the tag
+pipeline issue, the data banks, the crossbar response ready and the register
+read path. The full builds (``d16x16``, ``i16x16``) and the long litmus parts
+were not run.
 
 .. list-table:: Results at seed 1
    :header-rows: 1
@@ -702,47 +702,51 @@ sets and the 1 x 1 builds were not run.
    * - Figure
      - ``d4x4``
      - ``i4x4``
+     - ``d16x16s``
      - Target
-   * - Tests failed, litmus aside
-     - ``host_rand``, ``host_partial``
-     - ``host_err``
-     - none
-   * - L2 hit bandwidth, fraction of 4 x 32 B/clk
-     - 94.4%
-     - 94.4%
+   * - L2 hit bandwidth, fraction of NUM_SM x 32 B/clk
+     - 97.2%
+     - 97.4%
+     - 93.6%
      - 85%
    * - Miss path, fraction of 32 B/clk on one port, four SMs
      - 80.0%
      - 80.0%
+     - not run
      - 80%
    * - GPU acquire latency, worst
      - 2 cycles
      - 2 cycles
+     - not run
      - 4 cycles
    * - Acquire storm, worst
+     - 3 cycles
      - 3 cycles
      - 3 cycles
      - 4 cycles
    * - Release after the last store response, worst
      - 0 cycles
      - 0 cycles
+     - not run
      - 10 cycles
    * - Isolation, partition 1 bandwidth kept during the shrink
      - 100.0%
-     - 99.9%
+     - 100.0%
+     - not run
      - 90%
    * - Isolation, shrink time (4 slices of 64 sets)
-     - 2,043 cycles
-     - 2,052 cycles
+     - 2,022 cycles
+     - 2,013 cycles
+     - not run
      - 12,000 cycles
    * - SYS acquire in variant I, worst
      - n/a
      - 105 cycles
+     - n/a
      - none
 
-The failing host tests are listed as known failures with their first wrong
-byte. The hit bandwidth is measured at four SMs, and the isolation figures at
-a quarter of the full slice count and a quarter of its sets.
+The isolation figures are measured at a quarter of the full slice count and
+a quarter of its sets.
 
 10. Not yet covered
 ===================
@@ -752,8 +756,6 @@ The following are not tested at all:
 * a host write that meets an uncorrectable data error (``BRESP`` SLVERR in
   D), because no port can inject one;
 * host bursts that cross a 4 KiB boundary;
-* the ``AW`` order of host writes of different IDs, which the model does not
-  rely on (host writes are ordered only through their B responses);
 * fp16x2 results outside the softfloat vectors, which the reference model
   leaves open;
 * R beats of different IDs interleaved within a burst, in both memory models

@@ -96,83 +96,114 @@ It runs `lint` (Verilator `-Wall` and slang on the four builds, waivers in
 reduced build of each variant and must find no latch, combinational loop,
 undriven or multiply driven net), `test` (every testbench under `dv/` listed by
 its `tests*.txt`, on fixed seeds; `dv/run.py` sizes its parallelism from the
-core count and memory) and `mutants` (the rows of `dv/mutants/mutants.tsv` in
-state `ci`). Verilator 5, slang, Yosys with `read_slang` and Python 3 must be on
-the path. `make test-long` adds the long runs and the 16 SM x 16 slice lists:
-`dv/top/d16x16s` and `i16x16s` (16 slices of 64 sets) and the full-size
-`d16x16` and `i16x16`. `make model` runs the protocol models with rumur
-(Debian package `rumur`), `make flops` counts flip-flops and macros per
-sub-unit, and `make synth`, `make pnr` and `make pnr-place-timing` run the
-implementation flow. None of these is part of CI.
+core count and memory), `mutants` (the rows of `dv/mutants/mutants.tsv` in
+state `ci`) and `formal` (SymbiYosys proofs at small sizes of the common FIFO,
+credit counter and round-robin arbiter and of the crossbar response buffer and
+allocator: order, nothing lost or repeated, credit limits and an accept bound,
+all unbounded; see `doc/formal.rst`). Verilator 5, slang, Yosys with
+`read_slang`, SymbiYosys with bitwuzla, eqy and Python 3 must be on the path.
+
+`make test` runs the 4 SM x 4 slice builds of both variants (`dv/top/d4x4`,
+`dv/top/i4x4`) and one 16 SM x 16 slice build of variant D
+(`dv/top/d16x16s`) whose slices have 64 sets (128 KiB) in place of 256.
+`make test-long` adds the long runs, the 16 x 16 build of variant I with 64
+sets (`dv/top/i16x16s`), the full-size `d16x16` and `i16x16`, and the 1 SM x
+1 slice bring-up builds (`dv/top/d1x1`, `i1x1`). `make model` runs the
+protocol models with rumur (Debian package `rumur`), `make flops` counts
+flip-flops and macros per sub-unit, and `make synth`, `make pnr`,
+`make pnr-place-resized` and `make pnr-place-timing` run the implementation
+flow. `make pnr` lays out the reduced build; the L1, the crossbar and the L2
+slice are past 40,000 cells there, so they are laid out by their sub-units
+from the one configuration and SDC in `syn/` (listed in
+`doc/implementation.rst`). None of these is part of CI.
 
 ## Measured results
 
-The figures below were printed by the tests named, at seed 1, in a `make ci`
-run on an 8-core machine. The top-level figures come from the reduced 4 SM x
-4 slice builds (`dv/top/d4x4`, `dv/top/i4x4`). The 16 x 16 builds were not run.
+The figures below were printed by the tests named, at seed 1, in the
+`make test` step of the last `.ci/run` on an 8-core machine, unless the row
+says otherwise.
 
 | Target (requirement) | Measured | Test (make target) |
 |---|---|---|
-| L2 hit bandwidth, 85% of 16 x 32 B/clk with 16 SMs | 94.4% of 4 x 32 B/clk with 4 SMs (both variants); 16 SMs not measured | `hit_bw` (`make test`); `dv/top/d16x16s` `hit_bw` (`make test-long`, not run) |
+| L2 hit bandwidth, 85% of 16 x 32 B/clk with 16 SMs | 93.6% of 16 x 32 B/clk with 16 SMs (D, 64 sets per slice); 97.2% (D) and 97.4% (I) of 4 x 32 B/clk with 4 SMs | `hit_bw` in `dv/top/d16x16s` and in `dv/top/d4x4`, `i4x4` (`make test`) |
 | Crossbar response network alone, uniform traffic | 96.0% of 16 x 32 B/clk | `dv/xbar` `uniform` (`make test`) |
-| Miss path, 80% of one port at 300 cycles | 80.0% with 4 SMs into one slice (both variants) | `miss_bw` (`make test`) |
-| GPU acquire, 4 cycles or fewer | worst 2; 3 under an acquire storm | `acq_latency`, `acq_storm` (`make test`); every `dv/l1` test checks it |
+| Miss path, 80% of one port at 300 cycles | 80.0% (both variants) with 4 SMs into one slice | `miss_bw` (`make test`) |
+| GPU acquire, 4 cycles or fewer | worst 2; 3 under an acquire storm, also with 16 SMs; SYS acquire in variant I worst 105 cycles | `acq_latency`, `acq_storm` (`make test`); every `dv/l1` test checks it |
 | Release, 10 cycles or fewer after the last write ack | worst 0 at the top level; worst 4 in `dv/l1` `dr19` under a hit stream | `rel_latency`, `dv/l1` `dr19` (`make test`) |
-| Isolation: partition 1 keeps 90% while partition 0 shrinks from 8 to 4 ways, shrink within 12,000 cycles | 100.0% (D) and 99.9% (I), shrink in 2,043 and 2,052 cycles, at 4 slices of 64 sets (1,024 dirty lines in all); full size not measured | `isolation` (`make test`); `isolation_long` in `dv/top/d16x16` (`make test-long`, not run) |
-| 533 MHz on ASAP7 | not met: the reduced crossbar placed with WNS -2,772 ps; no other unit placed | `make pnr-place-timing` (see `doc/implementation.rst`) |
+| Isolation: partition 1 keeps 90% while partition 0 shrinks from 8 to 4 ways, shrink within 12,000 cycles | 100.0% kept in both variants, shrink in 2,022 (D) and 2,013 (I) cycles, at 4 slices of 64 sets (1,024 dirty lines in all); full size not measured | `isolation` (`make test`); `isolation_long` in `dv/top/d16x16` (`make test-long`, not run) |
+| Replay of 16 waiting loads after a fill, last answer within 40 cycles | 28 cycles | `dv/l2` `replay_burst_dr20` (`make test`) |
+| 533 MHz on ASAP7 | not met: of the reduced sub-unit layouts timed after global placement, `xbar_voq-D`, `xbar_in-D` and `regs-D` meet (+438.7, +498.6 and +107.2 ps); `l2_tag-D` missed by 27.9 ps (fixed in the RTL, not laid out again) and `l1_pipe-D` misses by 711.6 ps; the other units were not laid out | `make pnr-place-resized`, `make pnr-place-timing` (see `doc/implementation.rst`) |
+
+Lists of `make test-long` were run alone at seed 1. The 1 x 1 builds passed
+26 of 26 (`d1x1`) and 27 of 27 (`i1x1`) on the RTL of this run.
+`dv/top/i16x16s` passed 40 of 40 (hit bandwidth 93.7% of 16 x 32 B/clk) on
+the RTL before the last changes to the tag pipeline issue, the data banks,
+the crossbar response ready and the register read path. The long litmus
+parts and the full-size lists were not run.
 
 ## Known issues
 
 Each line gives the issue and its reason. The design is not ready for release.
 
-- Variant D: `host_rand` and `host_partial` fail at seed 1. An SM's GPU-scope
-  load, issued while host writes to the same line run, returns a byte outside
-  the set the reference model allows. The cause (host port, slice or model) is
-  not yet found, so data corruption between host and SM traffic is possible.
-- Variant I: `host_err` fails. An SM load of a host-coherent line whose
-  ReadOnce returns an error is answered without `ERR_DATA`.
-- The litmus tests run 112 times per scope pair in CI, split into seven parts
-  of eight rounds, because the reference model's check time grows faster than
-  the number of rounds in one simulation (8 rounds take 6 s, 16 take 80 s).
-  The 1,000-run parts of `make test-long` are therefore far too slow to finish
-  within their time-out. No litmus test runs during a migration or a paused
-  partition yet.
-- The 16 x 16 builds are not run: in a `make ci` run the 16-slice build had
-  compiled 31 of 345 C++ files after 13 minutes, so they run only in `make
-  test-long`. The 16-SM hit bandwidth and the full-size isolation figure are
-  not measured. Verilator's hierarchical verilation, tried to cut the build
-  time, rebuilt the blocks inside the top instead of reusing them. Most of a
-  top-level build is one generated C++ function of the testbench's test
-  dispatch.
-- `dv/l2` `replay_burst_dr20`: the last of 16 one-sector answers leaves the
-  slice 43 cycles after the fill, against the 40 of DR-20.
-- Timing and area: the reduced crossbar placed at 171,573 cells (over the
-  40,000-cell layout limit) with WNS -2,772 ps at the slow corner, on the RTL
-  before its destination select and write-mask fixes. No other unit has been
-  placed, `make synth` has not been run on the current RTL, and DR-12 is
-  neither confirmed nor refuted. A slice has 92,747 flip-flops at 64 sets,
-  most of them in the data banks' small payload buffers, which the 4,096-bit
-  rule keeps in flops.
-- Variant D host port: R bursts and B responses return in AR and AW order
-  across IDs, so a slow read holds up later reads of other IDs; exclusive
-  accesses get OKAY; each narrow read beat fetches its whole sector.
+- Timing: the reduced L1 pipeline (`l1_pipe-D`, 48,904 placed instances)
+  misses setup by 711.6 ps on its paths from the SM request port to the slot
+  allocation and store data of the outbound unit. The L1 sub-units other than
+  the pipeline, the crossbar output stages, allocator and destination buffers,
+  the reconfiguration sequencer, both system ports and the slice sub-units
+  other than the tag pipeline have not been laid out, and nothing has been
+  routed, so hold, the fast corner and the gate-level test were not run.
+  `l2_tag-D` (50,363 instances) and `l1_pipe-D` are above the 40,000-cell
+  layout limit and are not split yet. `make synth` finishes for every unit
+  (the crossbar in 27 minutes); its unbuffered slack figures are set by
+  fan-out. Stage T2 of the tag pipeline meets with +250.6 ps at 64 sets
+  (DR-12); 256 sets were not laid out. The variant D host port misses by
+  6.0 ns in unbuffered synthesis on one net of 745 loads from `i_wvalid`.
+- Area: a full-size slice has 71,397 flip-flops (`make flops-l2_slice`),
+  most of them in queue headers, result buffers and pipeline registers.
+- The full-size 16 x 16 builds (`d16x16`, `i16x16`) were never run, so the
+  full-size isolation figure is not measured. A 16 x 16 build generates about
+  540 MB of C++, four times the 4 x 4 build, because Verilator gives every
+  L1 and slice instance its own code, and its hierarchical mode rebuilt the
+  blocks inline instead of reusing them. `dv/top/d16x16s` took 2,036 s to
+  build on a shared 8-core machine and `dv/top/i16x16s` 1,593 s, so only
+  variant D runs at 16 x 16 in CI.
+- The litmus tests run 112 times per scope pair in CI, in seven parts of eight
+  rounds, in the 4 x 4 builds and in `dv/top/d16x16s`. `make test-long` runs
+  1,008 per scope pair as 63 further parts of eight rounds; these were not
+  run. No litmus test runs during a migration or a paused partition yet.
+- Mutants: 35 rows in the table (M04, M18 and M25 left it with their lines).
+  31 rows are killed by their tests and run in CI, M24 is proved equivalent with eqy, and M26 is waived (it differs only
+  while all 32 L1 MSHRs are valid, when P0 admission lets no load allocate).
+  M09 and M22 survive: each adds a loop pass that writes only elements outside
+  the array, and Yosys `equiv_simple` and `equiv_induct` prove each faulty
+  module equal to the original at 64 sets, but eqy did not finish on
+  `pbl_l2_tag` (11,308 partitions) and crashed on `pbl_l2_data_bank`.
+  `rtl/common` and the top-level wiring were not in the draw pool.
+- The coverage target is not built. The formal target does not prove the L2
+  MSHR table (its sizes are fixed in the package, and one induction step at
+  full size did not finish in 500 s), the L1 MSHRs, the fence engine or the
+  crossbar request network. The MSHR harness found an unstated contract: an
+  allocate or re-arm command with an empty fetch mask would leave the MSHR
+  waiting and never queued. No path that sends one was found, and no
+  assertion rules it out yet.
+- Variant I: an uncorrectable tag error that wipes the entry of a line with a
+  fill outstanding lets the replays rebuild the entry without its hc bit, so a
+  later system-scope acquire would skip the line. Not tested.
 - Variant I: every atomic to a host-coherent line goes to the host, whatever
   its scope, because an L2 atomic would leave a dirty host-coherent line. One
   slice that cannot take an R beat stalls the R channel for every slice. The
   AtomicCompare data layout is shared by the design and the fabric model, so a
   misreading of it would not be caught.
+- Variant D host port: R bursts and B responses return in AR and AW order
+  across IDs, so a slow read holds up later reads of other IDs; exclusive
+  accesses get OKAY; each narrow read beat fetches its whole sector.
 - Reconfiguration: the host cannot be idled, so software must keep the host
   port idle during a commit that changes `HOST_PART`. A maintenance command
   over sets with many fills pending took 1,200 to 3,800 cycles in `dv/l2`.
-- Mutants: 30 rows in the table. Killed and run in CI: M01, M02, M03, M05,
-  M06, M07, M08, M10, M11, M13, M14, M16, M17, M19, M20, M21, M27, M28, M29,
-  M30, M31, M32; M24 is proved equivalent with eqy. M12, M15 and M26 (L1)
-  survived and need new tests. M09 and M22 were caught only by
-  `replay_burst_dr20`, which fails without them, so they count as not run, as
-  do M23 and M25 (registers, top-level bench). M04 and M18 left the table with
-  their lines. No row is drawn yet for `pbl_reconfig` or `pbl_sys_d`.
-- The coverage and formal targets are not built.
-- CI time: the last `make ci` run on 8 cores, shared with other jobs, took 48
-  minutes up to the end of `make test`, against the ten-minute aim, because
-  each reduced top-level build takes about 20 minutes to compile. A 2-core
-  machine will take considerably longer.
+- The reference model lets an acquiring warp synchronise with releases it
+  learnt of only through another warp's release, which may be stricter than
+  the memory model requires.
+- CI time: the last `.ci/run` took 71 minutes on 8 cores shared with a
+  layout run and another simulation (`make test` 50 minutes, of which the
+  top-level builds were about 20), against the ten-minute aim. A 2-core machine will take
+  considerably longer.
