@@ -106,7 +106,7 @@ proved and is not claimed for the full-size build.
        ``o_pending`` and ``o_multi`` match the flits not yet accepted, the
        two output lanes never carry one destination, and ``o_ready`` is low
        when, and only when, all DEPTH entries hold flits that have not yet
-       left on the output lanes.
+       left on the output lanes, or in the first cycle after reset.
    * - ``xbar_alloc:safety``
      - A destination credit counter never exceeds OUT_CREDIT, and credits
        held in the accept stage, in the dequeue and output stages and in the
@@ -167,5 +167,5 @@ The following are not proved by ``make formal``.
 5. Run time
 ===========
 
-``make formal`` took 71 s when its tasks ran one after another on the
-development machine. The parallel run of the ``ci`` target was not timed.
+``make formal`` runs its tasks one after another, each in its own work
+folder, and took 38 s on a clean clone.
