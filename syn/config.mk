@@ -50,6 +50,8 @@ export VERILOG_TOP_PARAMS = NUM_SLICE 4
 else ifeq ($(PBL_UNIT),xbar_out)
 export DESIGN_NAME        = pbl_xbar_out
 export VERILOG_TOP_PARAMS = NUM_SRC 5
+# 2,528 port bits need a die perimeter of 243 um, against 199 um at 30%
+PBL_UTILIZATION          := 16
 else ifeq ($(PBL_UNIT),xbar_voq)
 export DESIGN_NAME        = pbl_xbar_voq
 export VERILOG_TOP_PARAMS = NUM_DST 5 DEPTH 64
@@ -71,6 +73,8 @@ export DESIGN_NAME        = pbl_sys_d
 else ifeq ($(PBL_UNIT),sys_i)
 export DESIGN_NAME        = pbl_sys_i
 export VERILOG_TOP_PARAMS = NUM_SLICE 4
+# 3,542 port bits need a die perimeter of 340 um, against 232 um at 30%
+PBL_UTILIZATION          := 11
 else ifeq ($(PBL_UNIT),l2_sys)
 export DESIGN_NAME        = pbl_l2_sys
 else ifeq ($(PBL_UNIT),l2_maint)
@@ -133,5 +137,7 @@ export CORNER           = WC
 export CORNERS          = WC BC
 export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export CORE_UTILIZATION = 30
+# A unit with more port bits than pin positions on the edge of a 30% die sets
+# its own lower utilization, which widens the die for its pins.
+export CORE_UTILIZATION = $(or $(PBL_UTILIZATION),30)
 export PLACE_DENSITY    = 0.60
