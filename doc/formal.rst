@@ -19,7 +19,9 @@ FAIL, UNKNOWN, ERROR or TIMEOUT (240 s per task) fails the target.
 
 Every harness holds reset in the first cycle and leaves ``i_rst_n`` free
 after it, so a reset can arrive in any later cycle. Assertions are checked in
-every cycle after the first reset in which reset is not asserted.
+every cycle after the first reset in which reset is not asserted. The reset
+assumption and the ``check`` enable are written once, in
+``dv/formal/pbl_formal_reset.svh``, which every harness includes.
 
 Order, loss and duplication are checked with sequence numbers. The harness
 gives each accepted entry the next number of its stream, carries it in the

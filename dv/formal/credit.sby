@@ -16,3 +16,4 @@ prep -top pbl_credit_formal
 rtl/common/pbl_fifo.sv
 rtl/common/pbl_credit.sv
 dv/formal/pbl_credit_formal.sv
+dv/formal/pbl_formal_reset.svh

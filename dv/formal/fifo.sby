@@ -18,3 +18,4 @@ prep -top pbl_fifo_formal
 [files]
 rtl/common/pbl_fifo.sv
 dv/formal/pbl_fifo_formal.sv
+dv/formal/pbl_formal_reset.svh

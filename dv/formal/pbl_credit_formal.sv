@@ -22,8 +22,6 @@ module pbl_credit_formal #(
   logic [CNT_W-1:0] rx_count;
   logic             pop;
   logic             return_r;
-  logic             init_r = 1'b0;
-  logic             check;
 
   // Sender counter, receiver queue, one-cycle return path
   assign take = i_send && avail;
@@ -66,15 +64,7 @@ module pbl_credit_formal #(
   // ---------------------------------------------------------------------------
   // Environment
   // ---------------------------------------------------------------------------
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) init_r <= 1'b1;
-  end
-
-  assign check = init_r && i_rst_n;
-
-  always_comb begin
-    if (!init_r) assume (!i_rst_n);
-  end
+  `include "pbl_formal_reset.svh"
 
   // ---------------------------------------------------------------------------
   // Properties

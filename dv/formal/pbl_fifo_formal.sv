@@ -21,10 +21,8 @@ module pbl_fifo_formal #(
   logic             full;
   logic [CNT_W-1:0] count;
 
-  logic             init_r = 1'b0;
   logic [SEQ_W-1:0] seq_in_r;
   logic [SEQ_W-1:0] seq_out_r;
-  logic             check;
 
   pbl_fifo #(
       .WIDTH(SEQ_W),
@@ -45,10 +43,6 @@ module pbl_fifo_formal #(
   // Reset and sequence numbers
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) init_r <= 1'b1;
-  end
-
-  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       seq_in_r  <= '0;
       seq_out_r <= '0;
@@ -58,13 +52,12 @@ module pbl_fifo_formal #(
     end
   end
 
-  assign check = init_r && i_rst_n;
-
   // ---------------------------------------------------------------------------
   // Environment
   // ---------------------------------------------------------------------------
+  `include "pbl_formal_reset.svh"
+
   always_comb begin
-    if (!init_r) assume (!i_rst_n);
     if (check) begin
       assume (i_data == seq_in_r);
       assume (!i_push || !full || i_pop);

@@ -19,8 +19,6 @@ module pbl_rr_arb_formal #(
   logic [ IDX_W-1:0]             grant_idx;
   logic                          valid;
   logic [     N-1:0][WAIT_W-1:0] wait_r;
-  logic                          init_r = 1'b0;
-  logic                          check;
 
   pbl_rr_arb #(
       .N(N)
@@ -55,15 +53,7 @@ module pbl_rr_arb_formal #(
   // ---------------------------------------------------------------------------
   // Environment
   // ---------------------------------------------------------------------------
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) init_r <= 1'b1;
-  end
-
-  assign check = init_r && i_rst_n;
-
-  always_comb begin
-    if (!init_r) assume (!i_rst_n);
-  end
+  `include "pbl_formal_reset.svh"
 
   // ---------------------------------------------------------------------------
   // Properties

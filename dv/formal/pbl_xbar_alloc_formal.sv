@@ -41,8 +41,6 @@ module pbl_xbar_alloc_formal
   logic [NUM_OUT-1:0]                          lane_r;
   logic [NUM_OUT-1:0][ OCC_W-1:0]              occupancy_r;
   logic [ NUM_IN-1:0][NUM_OUT-1:0][WAIT_W-1:0] wait_r;
-  logic                                        init_r = 1'b0;
-  logic                                        check;
 
   pbl_xbar_alloc #(
       .NUM_IN    (NUM_IN),
@@ -148,14 +146,9 @@ module pbl_xbar_alloc_formal
   // ---------------------------------------------------------------------------
   // Environment
   // ---------------------------------------------------------------------------
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) init_r <= 1'b1;
-  end
-
-  assign check = init_r && i_rst_n;
+  `include "pbl_formal_reset.svh"
 
   always_comb begin
-    if (!init_r) assume (!i_rst_n);
     if (check) begin
       for (int in = 0; in < NUM_IN; in++) begin
         assume (!i_push[in] || (int'(i_push_out[in]) < NUM_OUT));

@@ -36,9 +36,7 @@ module pbl_xbar_voq_formal
   logic       [NUM_DST-1:0][    CNT_W-1:0] waiting_r;
   logic       [  CNT_W-1:0]                held_r;
   logic       [  CNT_W-1:0]                leave;
-  logic                                    init_r = 1'b0;
   logic                                    reset_last_r;
-  logic                                    check;
 
   pbl_xbar_voq #(
       .NUM_DST(NUM_DST),
@@ -91,15 +89,13 @@ module pbl_xbar_voq_formal
   // ---------------------------------------------------------------------------
   // Environment: the allocator contract
   // ---------------------------------------------------------------------------
+  `include "pbl_formal_reset.svh"
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) init_r <= 1'b1;
     reset_last_r <= !i_rst_n;
   end
 
-  assign check = init_r && i_rst_n;
-
   always_comb begin
-    if (!init_r) assume (!i_rst_n);
     if (check) begin
       assume (!i_valid || (int'(i_dst) < NUM_DST));
       assume (i_flit.hdr.txn[SEQ_W-1:0] == seq_in_r[i_dst]);

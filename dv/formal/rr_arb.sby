@@ -17,3 +17,4 @@ prep -top pbl_rr_arb_formal
 [files]
 rtl/common/pbl_rr_arb.sv
 dv/formal/pbl_rr_arb_formal.sv
+dv/formal/pbl_formal_reset.svh

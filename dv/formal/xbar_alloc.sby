@@ -20,3 +20,4 @@ prep -top pbl_xbar_alloc_formal
 rtl/common/pbl_pkg.sv
 rtl/xbar/pbl_xbar_alloc.sv
 dv/formal/pbl_xbar_alloc_formal.sv
+dv/formal/pbl_formal_reset.svh

@@ -18,3 +18,4 @@ rtl/common/pbl_pkg.sv
 rtl/common/pbl_sram_2p.sv
 rtl/xbar/pbl_xbar_voq.sv
 dv/formal/pbl_xbar_voq_formal.sv
+dv/formal/pbl_formal_reset.svh
