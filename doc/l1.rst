@@ -26,8 +26,10 @@ wrapper around the units below, which are compiled in the order given.
      - Per-warp counts, fence table, write generations, epoch and scrub
    * - ``pbl_l1_rsp.sv``
      - Hit response buffer, response select and output register toward the SM
+   * - ``pbl_l1_lines.sv``
+     - Line-valid and epoch flops, scrub clears, registered set read
    * - ``pbl_l1_pipe.sv``
-     - Request select, tag pipeline P0 to P4, tag RAM and line-state flops
+     - Request select, tag pipeline P0 to P4, tag RAM, store data RAM
    * - ``pbl_l1.sv``
      - Wrapper, crossbar response routing and quiesce handshake
 
@@ -74,7 +76,7 @@ frees, and requests behind it wait too. Nothing waits after P0.
    * - Hit response buffer (reserved at P0 by every load and malformed
        request)
      - 8 responses
-     - Loads and malformed requests wait at the port
+     - Loads, stores, atomics and malformed requests wait at the port
    * - Crossbar credits
      - ``XBAR_IN_DEPTH`` (8) at reset
      - No flit is sent
@@ -99,10 +101,9 @@ at each group of ports.
    * - ``i_sm_req_valid``, ``i_sm_req``, ``o_sm_req_ready``
      - One request is accepted per cycle. ``o_sm_req_ready`` is low until
        ``o_init_done`` and while ``o_quiesced`` is high. It depends
-       combinationally on ``i_sm_req`` (``op``, ``warp``, ``scope``,
-       ``fence``, ``byte_mask``, ``sector_mask``, ``amo_*``) because
-       admission checks the resources of the presented request, and on
-       registered state only otherwise. It does not depend on
+       combinationally on ``i_sm_req`` (``op``, ``warp``, ``scope`` and
+       ``fence`` only) because admission checks the resources of the
+       presented request, and on registered state only otherwise. It does not depend on
        ``i_sm_rsp_ready``. The SM must hold a request stable while it is not
        accepted.
    * - ``o_sm_rsp_valid``, ``o_sm_rsp``, ``i_sm_rsp_ready``
@@ -141,17 +142,19 @@ P0.
      - Work
    * - P0
      - Select an install (first), a token, or the SM request; check and take
-       reservations, classify malformed requests, allocate a store slot and a
-       store or atomic table entry, write store data into the slot RAM
+       reservations, classify malformed requests, allocate a store slot,
+       write store or atomic data into the slot RAM of the pipeline
    * - P1
-     - Tag RAM read of the set (one RAM per way)
+     - Tag RAM read of the set (one RAM per way), line-state read and MSHR
+       compare, both registered for P2; store or atomic table entry taken
    * - P2
-     - Tag compare with line-valid and epoch check, MSHR lookup, victim choice,
-       store slot read, fill buffer read for an install
+     - Tag compare with line-valid and epoch check, MSHR lookup result,
+       victim choice, store slot read, fill buffer read for an install
    * - P3
      - Data bank read of the hit way pair, or whole-sector write of a store
        or install, or merge read of a partial store; MSHR allocate, merge or
-       close; tag write. P3 is the L1 ordering point.
+       close; tag write; copy of the store or atomic data into the outbound
+       slot RAM. P3 is the L1 ordering point.
    * - P4
      - Hit or malformed response into the output register or the hit
        response buffer; merge write of a partial store; outbound entry into
@@ -170,8 +173,9 @@ The table lists the reservations P0 takes. Each is a registered count, so
      - Load (the number of free MSHRs must exceed the loads in P1 to P3)
      - When the MSHR frees
    * - Store slot and store or atomic table entry
-     - Store, atomic
-     - When the flit is sent and the response is accepted
+     - Store, atomic (a table entry is counted at P0 and chosen in P1)
+     - The cycle after the last flit is sent, and the cycle after the
+       response is accepted
    * - Outbound queue entry
      - Load, store, atomic, token
      - A load that hits releases it in P3, others when their last flit is
@@ -186,9 +190,12 @@ The table lists the reservations P0 takes. Each is a registered count, so
 
 P2 takes the state of its set from the newest of three sources: the tag write
 and line-state change made by the operation in P3 in the same cycle, the tag
-write retired in the previous cycle, and the tag RAM. The MSHR lookup in P2
-also treats an allocation being made in P3 for the same line as already
-present. P3 checks again that an MSHR chosen for a merge is still open, not yet
+write retired in the previous cycle, and the tag RAM. The line-state read of P1
+registers the next state of the set, so it already holds the changes made in
+the P1 cycle. The MSHR compare of P1 likewise treats an allocation made in the
+same cycle as present, and P2 treats an allocation being made in P3 for the
+same line as present. The match vector is masked with the MSHR valid bits in
+P2. P3 checks again that an MSHR chosen for a merge is still open, not yet
 filled and not full, and otherwise allocates a new one.
 
 Installs take P0 ahead of tokens and SM requests and need no reservation. A
@@ -234,7 +241,7 @@ The table lists the state of the L1.
      - 8 tag arrays (one per way) of 128 x 30 bits behind the 1R1W wrapper
      - Cleared by the 128-cycle init walk
    * - Line-valid bit and 3-bit epoch per line
-     - Flops (1,024 lines)
+     - Flops (1,024 lines) in ``pbl_l1_lines``
      - Line-valid cleared
    * - Line data
      - 16 single-port SRAMs of 256 x 256 bits, one per way pair and sector
@@ -540,15 +547,53 @@ fakeram7_256x256, 2 fakeregfile_128x64 (target lists) and 84 fakeregfile_64x64
 installs, and the hit response buffer). The tag arrays (128 x 30 bits per way)
 are small enough for the SRAM wrapper to keep in flops.
 
-Store data waits in the slot RAM from P0 until the flit is sent, with a second
-copy read in P2 for the update-if-hit write, so each reader holds its output
-independently. The fill buffers are likewise kept twice, one copy for the
+Store and atomic data is written at P0 into the slot RAM of the pipeline,
+which is read in P2 for the update-if-hit write and copied in P3 into the
+outbound slot RAM, where it waits until the flit is sent. The outbound copy is
+written from the RAM output, so each reader holds its output independently. The fill buffers are likewise kept twice, one copy for the
 answer engine and one for installs. The hit response buffer keeps its data in a
 1R1W RAM that is read one cycle ahead of its head.
 
-Two paths are broken by registers: the outbound entry made in P3 enters the
-queue from a register in P4, and crossbar response flits are registered in the
-wrapper before the MSHRs, store and atomic tables and fence engine decode them.
+Every signal between the pipeline, the MSHRs, the outbound unit and the line
+state starts or ends at a register, with the SM request and the fence engine
+inputs as the only exception. The table lists the registers that were placed
+for this.
+
+.. list-table:: Registers on unit boundaries
+   :header-rows: 1
+
+   * - Register
+     - Unit
+     - Breaks
+   * - P1 operation (``p1_op_r``, ``p1_gen_r``)
+     - ``pbl_l1_pipe``
+     - SM request to the store and atomic tables, which allocate in P1
+   * - Store data RAM output
+     - ``pbl_l1_pipe``
+     - SM request to the outbound slot RAM (copied in P3)
+   * - Slot, store and atomic release (``slot_release_r``, ``store_release_r``,
+       ``atomic_release_r``)
+     - ``pbl_l1_out``
+     - Flit send and response grant to the admission counts of P0
+   * - Lookup result (``lu_match_r``, ``lu_open_valid_r``, ``lu_open_idx_r``,
+       ``lu_subset_r``)
+     - ``pbl_l1_mshr``
+     - P1 line to the merge choice of P2
+   * - Set read (``rd_valid_r``, ``rd_epoch_r``)
+     - ``pbl_l1_lines``
+     - P1 set to the tag compare of P2
+   * - Outbound entry (``enq_r``)
+     - ``pbl_l1_pipe``
+     - P3 decision to the outbound queue
+   * - Crossbar response (``xrsp_r``)
+     - ``pbl_l1``
+     - Response flit to the MSHRs, tables and fence engine
+
+P0 counts the store slots, store table entries and atomic table entries in
+use (``slot_cnt_r``, ``store_used_r``, ``atomic_used_r``) and admits a store or
+atomic only while one of each is free. The outbound unit chooses the table
+entry in P1 from its own valid bits, which the count guarantees has a free
+entry.
 
 Concurrent assertions at the end of each module check the handshakes, queue
 and counter bounds, that every response flit matches an outstanding request,

@@ -2135,6 +2135,67 @@ module tb;
     drain();
   endtask
 
+  // A load or a store 0 to 3 operations behind a load that allocates an MSHR
+  // for the same line. The lookup result for the later operation is made in P1
+  // and registered, so the allocation must be seen at every spacing: the load
+  // merges and the store closes the MSHR, whose fill is then never installed.
+  task automatic test_lu_spacing();
+    longint unsigned                  line_x;
+    longint unsigned                  line_hit;
+    int                               key_first;
+    int                               key_next;
+    int                               key_later;
+    logic            [    LINE_W-1:0] want;
+    logic            [    LINE_W-1:0] data;
+    logic            [LINE_BYTES-1:0] mask;
+    fast_xbar();
+    start(0);
+    line_hit = fresh_line();
+    wait_key(issue(mk_load(2, line_hit, 4'hF, SCOPE_CTA)));
+
+    // load behind load
+    for (int gap = 0; gap < 4; gap++) begin
+      line_x = fresh_line();
+      xbar.hold_line[line_x] = 1;
+      key_first = issue(mk_load(0, line_x, 4'hF, SCOPE_CTA));
+      for (int f = 0; f < gap; f++) void'(issue(mk_load(2, line_hit, 4'hF, SCOPE_CTA)));
+      key_next = issue(mk_load(1, line_x, 4'b0110, SCOPE_CTA));
+      while (drv_q.size() != 0 || have) step();
+      step(40);
+      if (xbar.loads_to(line_x) != 1)
+        test_fail($sformatf("load %0d behind a miss of its line sent %0d LOAD flits, expected 1",
+                            gap, xbar.loads_to(line_x)));
+      want = mem.l2_line(line_x);
+      xbar.hold_line.delete(line_x);
+      wait_key(key_first);
+      wait_key(key_next);
+      expect_data(key_first, line_x, '1, want, "allocating load");
+      expect_data(key_next, line_x, sector_bytes(4'b0110), want, "merged load");
+    end
+
+    // store behind load
+    for (int gap = 0; gap < 4; gap++) begin
+      line_x = fresh_line();
+      xbar.hold_line[line_x] = 1;
+      mask = sector_bytes(4'b0011);
+      data = random_line_data();
+      key_first = issue(mk_load(0, line_x, 4'hF, SCOPE_CTA));
+      for (int f = 0; f < gap; f++) void'(issue(mk_load(2, line_hit, 4'hF, SCOPE_CTA)));
+      key_next = issue(mk_store(1, line_x, mask, data));
+      while (drv_q.size() != 0 || have) step();
+      step(20);
+      xbar.hold_line.delete(line_x);
+      wait_key(key_first);
+      wait_key(key_next);
+      step(20);
+      key_later = issue(mk_load(3, line_x, 4'hF, SCOPE_CTA));
+      wait_key(key_later);
+      expect_data(key_later, line_x, mask, data, $sformatf("load after store %0d behind a miss",
+                                                           gap));
+    end
+    drain();
+  endtask
+
   // The idle request is low after every reset edge and follows the quiesce
   // request, within two cycles, outside reset.
   task automatic watch_idle_req();
@@ -2337,6 +2398,7 @@ module tb;
       "ack_err":                  test_ack_err();
       "carve_seq":                test_carve_seq();
       "mshr_merge":               test_mshr_merge();
+      "lu_spacing":               test_lu_spacing();
       "idle_req_reset": begin
         watch_idle_req();
         test_random(6000, 3, 3);

@@ -9,7 +9,7 @@ module pbl_l1_mshr
 (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
-    // Lookup from P2
+    // Lookup from P1, answered in P2
     input  logic       [ LINE_ADDR_W-1:0] i_lu_line,
     input  logic       [  NUM_SECTOR-1:0] i_lu_mask,
     output logic       [    L1_MSHRS-1:0] o_lu_match,
@@ -115,18 +115,65 @@ module pbl_l1_mshr
   // ---------------------------------------------------------------------------
   // Lookup
   // ---------------------------------------------------------------------------
+  // The compare runs in P1 and its result is registered for P2. The allocation
+  // made in this cycle is included, and the match vector is masked with the
+  // valid bits in P2, so an entry freed meanwhile does not match.
+  logic       [    L1_MSHRS-1:0]                  lu_present;
+  logic       [    L1_MSHRS-1:0]                  lu_match;
+  logic       [    L1_MSHRS-1:0]                  lu_open;
+  logic       [    L1_MSHRS-1:0]                  lu_subset;
+  logic                                           lu_alloc_hit;
+  logic       [    L1_MSHRS-1:0]                  lu_match_r;
+  logic                                           lu_open_valid_r;
+  logic       [  MSHR_IDX_W-1:0]                  lu_open_idx_r;
+  logic                                           lu_subset_r;
+  logic       [  MSHR_IDX_W-1:0]                  lu_open_idx;
+
+  assign lu_alloc_hit = i_alloc_valid && (i_alloc_line == i_lu_line);
+
   always_comb begin
-    o_lu_open_valid = 1'b0;
-    o_lu_open_idx   = '0;
     for (int idx = 0; idx < L1_MSHRS; idx++) begin
-      o_lu_match[idx] = valid_r[idx] && (line_r[idx] == i_lu_line);
-      if (o_lu_match[idx] && open_r[idx] && !complete_r[idx]) begin
-        o_lu_open_valid = 1'b1;
-        o_lu_open_idx   = MSHR_IDX_W'(idx);
-      end
+      lu_present[idx] = valid_r[idx] && (line_r[idx] == i_lu_line);
+      lu_match[idx]   = lu_present[idx];
+      lu_open[idx]    = lu_present[idx] && open_r[idx] && !complete_r[idx];
+      lu_subset[idx]  = ((i_lu_mask & ~req_r[idx]) == '0);
     end
-    o_lu_subset = ((i_lu_mask & ~req_r[o_lu_open_idx]) == '0);
+
+    // The allocation closes every older entry of its line, so it is the only
+    // open candidate.
+    if (lu_alloc_hit) begin
+      lu_match[i_alloc_idx]  = 1'b1;
+      lu_open                = '0;
+      lu_open[i_alloc_idx]   = 1'b1;
+      lu_subset[i_alloc_idx] = ((i_lu_mask & ~i_alloc_mask) == '0);
+    end
+
+    // at most one open candidate, so the index is an OR of the set bits
+    lu_open_idx = '0;
+    for (int idx = 0; idx < L1_MSHRS; idx++) begin
+      if (lu_open[idx]) lu_open_idx = lu_open_idx | MSHR_IDX_W'(idx);
+    end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lu_match_r      <= '0;
+      lu_open_valid_r <= 1'b0;
+    end else begin
+      lu_match_r      <= lu_match;
+      lu_open_valid_r <= (lu_open != '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    lu_open_idx_r <= lu_open_idx;
+    lu_subset_r   <= ((lu_open & lu_subset) != '0);
+  end
+
+  assign o_lu_match      = lu_match_r & valid_r;
+  assign o_lu_open_valid = lu_open_valid_r;
+  assign o_lu_open_idx   = lu_open_idx_r;
+  assign o_lu_subset     = lu_subset_r;
 
   always_comb begin
     o_free_valid = 1'b0;
@@ -378,7 +425,7 @@ module pbl_l1_mshr
       i_fill_valid |-> ((req_r[i_fill_idx] & ~arrived_r[i_fill_idx] & fill_onehot) != '0));
   a_one_open_per_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      o_lu_match & open_r & ~complete_r
+      lu_present & open_r & ~complete_r
   ));
   a_inst_done_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

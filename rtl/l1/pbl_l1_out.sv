@@ -9,21 +9,21 @@ module pbl_l1_out
 (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
-    // Store data slots, written at acceptance
-    output logic                          o_slot_avail,
-    output logic       [      SLOT_W-1:0] o_slot_idx,
-    input  logic                          i_slot_alloc,
+    // Store data slots, copied from P3 and freed at the last flit
+    input  logic                          i_slot_wr,
+    input  logic       [      SLOT_W-1:0] i_slot_wr_idx,
     input  logic       [ SLOT_DATA_W-1:0] i_slot_wdata,
-    // Store and atomic table allocation at acceptance
-    output logic                          o_store_free_valid,
+    output logic                          o_slot_release,
+    // Store and atomic table allocation from P1
     output logic       [ STORE_IDX_W-1:0] o_store_free_idx,
     input  logic                          i_store_alloc,
     input  logic       [  NUM_SECTOR-1:0] i_store_sectors,
     input  logic       [       GEN_W-1:0] i_store_gen,
-    output logic                          o_atomic_free_valid,
+    output logic                          o_store_release,
     output logic       [ATOMIC_IDX_W-1:0] o_atomic_free_idx,
     input  logic                          i_atomic_alloc,
     input  logic                          i_atomic_64,
+    output logic                          o_atomic_release,
     input  logic       [      WARP_W-1:0] i_alloc_warp,
     input  logic       [   REQ_TAG_W-1:0] i_alloc_tag,
     input  logic                          i_alloc_phase,
@@ -54,7 +54,6 @@ module pbl_l1_out
 
   localparam int QUEUE_PTR_W = $clog2(OUTQ_DEPTH);
   localparam int QUEUE_CNT_W = QUEUE_PTR_W + 1;
-  localparam int SLOT_CNT_W = SLOT_W + 1;
   localparam int CREDIT_W = $clog2(XBAR_IN_DEPTH + 1);
 
   // ---------------------------------------------------------------------------
@@ -66,8 +65,9 @@ module pbl_l1_out
   logic       [ QUEUE_CNT_W-1:0] queue_cnt_r;
   logic       [  NUM_SECTOR-1:0] sent_r;
   logic                          data_ok_r;
-  logic       [      SLOT_W-1:0] slot_wr_r;
-  logic       [  SLOT_CNT_W-1:0] slot_cnt_r;
+  logic                          slot_release_r;
+  logic                          store_release_r;
+  logic                          atomic_release_r;
   logic                          xreq_valid_r;
   xreq_flit_t                    xreq_r;
 
@@ -151,8 +151,8 @@ module pbl_l1_out
       .i_ren  (1'b1),
       .i_raddr(slot_raddr),
       .o_rdata(slot_rdata),
-      .i_wen  (i_slot_alloc),
-      .i_waddr(slot_wr_r),
+      .i_wen  (i_slot_wr),
+      .i_waddr(i_slot_wr_idx),
       .i_wdata(i_slot_wdata)
   );
 
@@ -182,14 +182,13 @@ module pbl_l1_out
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      queue_wr_r   <= '0;
-      queue_rd_r   <= '0;
-      queue_cnt_r  <= '0;
-      sent_r       <= '0;
-      data_ok_r    <= 1'b0;
-      slot_wr_r    <= '0;
-      slot_cnt_r   <= '0;
-      xreq_valid_r <= 1'b0;
+      queue_wr_r     <= '0;
+      queue_rd_r     <= '0;
+      queue_cnt_r    <= '0;
+      sent_r         <= '0;
+      data_ok_r      <= 1'b0;
+      slot_release_r <= 1'b0;
+      xreq_valid_r   <= 1'b0;
     end else begin
       if (queue_push) queue_wr_r <= queue_wr_r + 1'b1;
       if (pop) queue_rd_r <= queue_rd_inc;
@@ -202,8 +201,7 @@ module pbl_l1_out
       end
       data_ok_r <= head_from_push ? queue_push : (pop ? (queue_cnt_r >= QUEUE_CNT_W'(2)) : head_valid);
 
-      if (i_slot_alloc) slot_wr_r <= slot_wr_r + 1'b1;
-      slot_cnt_r   <= slot_cnt_r + SLOT_CNT_W'(i_slot_alloc) - SLOT_CNT_W'(pop && needs_data);
+      slot_release_r <= pop && needs_data;
 
       xreq_valid_r <= send;
     end
@@ -214,10 +212,9 @@ module pbl_l1_out
     if (send) xreq_r <= flit;
   end
 
-  assign o_xreq_valid = xreq_valid_r;
-  assign o_xreq       = xreq_r;
-  assign o_slot_avail = (slot_cnt_r != SLOT_CNT_W'(NUM_SLOT));
-  assign o_slot_idx   = slot_wr_r;
+  assign o_xreq_valid   = xreq_valid_r;
+  assign o_xreq         = xreq_r;
+  assign o_slot_release = slot_release_r;
 
   // ---------------------------------------------------------------------------
   // Store table
@@ -233,6 +230,7 @@ module pbl_l1_out
   logic [STORE_IDX_W-1:0]                 ack_idx;
   logic                                   ack_valid;
   logic [ SECTOR_IDX_W:0]                 store_count;
+  logic                                   store_free_present;
 
   assign ack_valid = i_xrsp_valid && (i_xrsp.hdr.kind == XRSP_ACK);
   assign ack_idx   = i_xrsp.hdr.txn[STORE_IDX_W-1:0];
@@ -242,13 +240,13 @@ module pbl_l1_out
     for (int sec = 0; sec < NUM_SECTOR; sec++) begin
       store_count = store_count + (SECTOR_IDX_W + 1)'(i_store_sectors[sec]);
     end
-    o_store_free_valid = 1'b0;
+    store_free_present = 1'b0;
     o_store_free_idx   = '0;
     o_store_rsp_valid  = 1'b0;
     store_rsp_idx      = '0;
     for (int idx = NUM_STORE - 1; idx >= 0; idx--) begin
       if (!store_valid_r[idx]) begin
-        o_store_free_valid = 1'b1;
+        store_free_present = 1'b1;
         o_store_free_idx   = STORE_IDX_W'(idx);
       end
       if (store_done_r[idx]) begin
@@ -260,9 +258,11 @@ module pbl_l1_out
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      store_valid_r <= '0;
-      store_done_r  <= '0;
+      store_valid_r   <= '0;
+      store_done_r    <= '0;
+      store_release_r <= 1'b0;
     end else begin
+      store_release_r <= o_store_rsp_valid && i_store_rsp_grant;
       if (ack_valid && (store_left_r[ack_idx] == (SECTOR_IDX_W + 1)'(1)))
         store_done_r[ack_idx] <= 1'b1;
       if (o_store_rsp_valid && i_store_rsp_grant) begin
@@ -287,6 +287,7 @@ module pbl_l1_out
     end
   end
 
+  assign o_store_release      = store_release_r;
   assign o_store_acked        = ack_valid && (store_left_r[ack_idx] == (SECTOR_IDX_W + 1)'(1));
   assign o_store_acked_gen    = store_gen_r[ack_idx];
 
@@ -313,18 +314,19 @@ module pbl_l1_out
   logic [ATOMIC_IDX_W-1:0]                amo_idx;
   logic                                   amo_valid;
   logic [      WORD_W-1:0]                old_value;
+  logic                                   atomic_free_present;
 
   assign amo_valid = i_xrsp_valid && (i_xrsp.hdr.kind == XRSP_ATOMIC);
   assign amo_idx   = i_xrsp.hdr.txn[ATOMIC_IDX_W-1:0];
 
   always_comb begin
-    o_atomic_free_valid = 1'b0;
+    atomic_free_present = 1'b0;
     o_atomic_free_idx   = '0;
     o_atomic_rsp_valid  = 1'b0;
     atomic_rsp_idx      = '0;
     for (int idx = NUM_ATOMIC - 1; idx >= 0; idx--) begin
       if (!atomic_valid_r[idx]) begin
-        o_atomic_free_valid = 1'b1;
+        atomic_free_present = 1'b1;
         o_atomic_free_idx   = ATOMIC_IDX_W'(idx);
       end
       if (atomic_done_r[idx]) begin
@@ -336,9 +338,11 @@ module pbl_l1_out
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      atomic_valid_r <= '0;
-      atomic_done_r  <= '0;
+      atomic_valid_r   <= '0;
+      atomic_done_r    <= '0;
+      atomic_release_r <= 1'b0;
     end else begin
+      atomic_release_r <= o_atomic_rsp_valid && i_atomic_rsp_grant;
       if (amo_valid) atomic_done_r[amo_idx] <= 1'b1;
       if (o_atomic_rsp_valid && i_atomic_rsp_grant) begin
         atomic_valid_r[atomic_rsp_idx] <= 1'b0;
@@ -361,6 +365,8 @@ module pbl_l1_out
     end
   end
 
+  assign o_atomic_release = atomic_release_r;
+
   assign old_value = atomic_64_r[atomic_rsp_idx] ? atomic_old_r[atomic_rsp_idx]
                                          : {32'b0, atomic_old_r[atomic_rsp_idx][31:0]};
 
@@ -379,7 +385,8 @@ module pbl_l1_out
   assign o_tok_answer_warp = i_xrsp.hdr.txn[WARP_W-1:0];
 
   assign o_idle = (queue_cnt_r == '0) && !xreq_valid_r && (store_valid_r == '0) &&
-      (atomic_valid_r == '0) && (slot_cnt_r == '0) && (credit_count == CREDIT_W'(XBAR_IN_DEPTH));
+      (atomic_valid_r == '0) && (credit_count == CREDIT_W'(XBAR_IN_DEPTH)) && !slot_release_r &&
+      !store_release_r && !atomic_release_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -388,15 +395,13 @@ module pbl_l1_out
   a_q_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       queue_push |-> (queue_cnt_r != QUEUE_CNT_W'(OUTQ_DEPTH)));
-  a_slot_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_alloc |-> o_slot_avail);
-  a_slot_no_underflow :
+  a_slot_copy_not_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (pop && needs_data) |-> (slot_cnt_r != '0));
+      (i_slot_wr && head_valid && needs_data) |-> (i_slot_wr_idx != head.slot));
   a_store_alloc_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_store_alloc |-> o_store_free_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_store_alloc |-> store_free_present);
   a_atomic_alloc_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_atomic_alloc |-> o_atomic_free_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_atomic_alloc |-> atomic_free_present);
   a_ack_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ack_valid |-> (store_valid_r[ack_idx] && !store_done_r[ack_idx] && (store_left_r[ack_idx] != '0)));

@@ -7,180 +7,206 @@ module pbl_l1_pipe
   import pbl_pkg::*;
   import pbl_l1_pkg::*;
 (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
     // SM requests
-    input  logic                           i_sm_req_valid,
-    input  sm_req_t                        i_sm_req,
-    output logic                           o_sm_req_ready,
-    output logic                           o_init_done,
+    input  logic                          i_sm_req_valid,
+    input  sm_req_t                       i_sm_req,
+    output logic                          o_sm_req_ready,
+    output logic                          o_init_done,
     // Carveout
-    input  logic       [      CARVE_W-1:0] i_carveout,
-    input  logic                           i_quiesced,
-    output logic       [       L1_WAY_W:0] o_carve_ways,
+    input  logic       [     CARVE_W-1:0] i_carveout,
+    input  logic                          i_quiesced,
+    output logic       [      L1_WAY_W:0] o_carve_ways,
     // Fence engine
-    input  logic       [     NUM_WARP-1:0] i_phase,
-    input  logic       [     NUM_WARP-1:0] i_fence_busy,
-    input  logic                           i_release_ok,
-    output logic                           o_acc_load,
-    output logic                           o_acc_store,
-    output logic                           o_acc_fence,
-    output logic                           o_store_p3,
-    output logic       [       WARP_W-1:0] o_store_p3_warp,
-    output logic                           o_store_p3_phase,
-    input  logic       [      EPOCH_W-1:0] i_epoch,
-    input  logic       [SCRUB_GROUP_W-1:0] i_scrub_group,
+    input  logic       [    NUM_WARP-1:0] i_phase,
+    input  logic       [    NUM_WARP-1:0] i_fence_busy,
+    input  logic                          i_release_ok,
+    output logic                          o_acc_load,
+    output logic                          o_acc_store,
+    output logic                          o_acc_fence,
+    output logic                          o_store_p3,
+    output logic       [      WARP_W-1:0] o_store_p3_warp,
+    output logic                          o_store_p3_phase,
+    input  logic       [     EPOCH_W-1:0] i_epoch,
     // Outbound side and tables
-    input  logic                           i_slot_avail,
-    input  logic       [       SLOT_W-1:0] i_slot_idx,
-    output logic                           o_slot_alloc,
-    output logic       [  SLOT_DATA_W-1:0] o_slot_wdata,
-    input  logic                           i_store_free_valid,
-    input  logic       [  STORE_IDX_W-1:0] i_store_free_idx,
-    output logic                           o_store_alloc,
-    output logic       [   NUM_SECTOR-1:0] o_store_sectors,
-    input  logic                           i_atomic_free_valid,
-    input  logic       [ ATOMIC_IDX_W-1:0] i_atomic_free_idx,
-    output logic                           o_atomic_alloc,
-    output logic                           o_alloc_phase,
-    output logic                           o_enq_valid,
-    output l1_outq_t                       o_enq,
-    input  logic                           i_outq_pop,
-    input  logic                           i_tok_valid,
-    input  logic       [       WARP_W-1:0] i_tok_warp,
-    output logic                           o_tok_ready,
+    input  logic       [       GEN_W-1:0] i_cur_gen,
+    output logic                          o_slot_wr,
+    output logic       [      SLOT_W-1:0] o_slot_wr_idx,
+    output logic       [ SLOT_DATA_W-1:0] o_slot_wdata,
+    input  logic                          i_slot_release,
+    input  logic       [ STORE_IDX_W-1:0] i_store_free_idx,
+    output logic                          o_store_alloc,
+    output logic       [  NUM_SECTOR-1:0] o_store_sectors,
+    output logic       [       GEN_W-1:0] o_store_gen,
+    input  logic                          i_store_release,
+    input  logic       [ATOMIC_IDX_W-1:0] i_atomic_free_idx,
+    output logic                          o_atomic_alloc,
+    output logic                          o_atomic_64,
+    input  logic                          i_atomic_release,
+    output logic       [      WARP_W-1:0] o_alloc_warp,
+    output logic       [   REQ_TAG_W-1:0] o_alloc_tag,
+    output logic                          o_alloc_phase,
+    output logic                          o_enq_valid,
+    output l1_outq_t                      o_enq,
+    input  logic                          i_outq_pop,
+    input  logic                          i_tok_valid,
+    input  logic       [      WARP_W-1:0] i_tok_warp,
+    output logic                          o_tok_ready,
     // MSHRs
-    output logic       [  LINE_ADDR_W-1:0] o_lu_line,
-    output logic       [   NUM_SECTOR-1:0] o_lu_mask,
-    input  logic       [     L1_MSHRS-1:0] i_lu_match,
-    input  logic                           i_lu_open_valid,
-    input  logic       [   MSHR_IDX_W-1:0] i_lu_open_idx,
-    input  logic                           i_lu_subset,
-    input  logic       [     L1_MSHRS-1:0] i_mshr_open,
-    input  logic       [     L1_MSHRS-1:0] i_mshr_complete,
-    input  logic       [     L1_MSHRS-1:0] i_mshr_full,
-    input  logic                           i_mshr_free_valid,
-    input  logic       [   MSHR_IDX_W-1:0] i_mshr_free_idx,
-    input  logic       [     MSHR_IDX_W:0] i_mshr_free_cnt,
-    output logic                           o_alloc_valid,
-    output logic       [   MSHR_IDX_W-1:0] o_alloc_idx,
-    output logic       [  LINE_ADDR_W-1:0] o_alloc_line,
-    output logic                           o_merge_valid,
-    output logic       [   MSHR_IDX_W-1:0] o_merge_idx,
-    output l1_target_t                     o_target,
-    output logic       [     L1_MSHRS-1:0] o_close_mask,
-    input  logic                           i_inst_valid,
-    input  logic       [   MSHR_IDX_W-1:0] i_inst_idx,
-    input  logic       [  LINE_ADDR_W-1:0] i_inst_line,
-    input  logic       [   NUM_SECTOR-1:0] i_inst_mask,
-    output logic                           o_inst_pop,
-    output logic                           o_inst_rd,
-    output logic       [   MSHR_IDX_W-1:0] o_inst_rd_idx,
-    input  logic       [       LINE_W-1:0] i_inst_rdata,
-    output logic                           o_inst_done,
-    output logic       [   MSHR_IDX_W-1:0] o_inst_done_idx,
+    output logic       [ LINE_ADDR_W-1:0] o_lu_line,
+    output logic       [  NUM_SECTOR-1:0] o_lu_mask,
+    input  logic       [    L1_MSHRS-1:0] i_lu_match,
+    input  logic                          i_lu_open_valid,
+    input  logic       [  MSHR_IDX_W-1:0] i_lu_open_idx,
+    input  logic                          i_lu_subset,
+    input  logic       [    L1_MSHRS-1:0] i_mshr_open,
+    input  logic       [    L1_MSHRS-1:0] i_mshr_complete,
+    input  logic       [    L1_MSHRS-1:0] i_mshr_full,
+    input  logic                          i_mshr_free_valid,
+    input  logic       [  MSHR_IDX_W-1:0] i_mshr_free_idx,
+    input  logic       [    MSHR_IDX_W:0] i_mshr_free_cnt,
+    output logic                          o_alloc_valid,
+    output logic       [  MSHR_IDX_W-1:0] o_alloc_idx,
+    output logic       [ LINE_ADDR_W-1:0] o_alloc_line,
+    output logic                          o_merge_valid,
+    output logic       [  MSHR_IDX_W-1:0] o_merge_idx,
+    output l1_target_t                    o_target,
+    output logic       [    L1_MSHRS-1:0] o_close_mask,
+    input  logic                          i_inst_valid,
+    input  logic       [  MSHR_IDX_W-1:0] i_inst_idx,
+    input  logic       [ LINE_ADDR_W-1:0] i_inst_line,
+    input  logic       [  NUM_SECTOR-1:0] i_inst_mask,
+    output logic                          o_inst_pop,
+    output logic                          o_inst_rd,
+    output logic       [  MSHR_IDX_W-1:0] o_inst_rd_idx,
+    input  logic       [      LINE_W-1:0] i_inst_rdata,
+    output logic                          o_inst_done,
+    output logic       [  MSHR_IDX_W-1:0] o_inst_done_idx,
+    // Line state
+    output logic       [     L1_WAYS-1:0] o_way_clear,
+    output logic                          o_open_valid,
+    output logic       [    L1_SET_W-1:0] o_open_set,
+    output logic       [    L1_WAY_W-1:0] o_open_way,
+    output logic       [    L1_SET_W-1:0] o_rd_set,
+    input  logic       [     L1_WAYS-1:0] i_rd_valid,
+    input  way_epoch_t                    i_rd_epoch,
     // Data array
-    output logic                           o_data_rd,
-    output logic       [   NUM_SECTOR-1:0] o_data_wr,
-    output logic       [     L1_WAY_W-1:0] o_data_way,
-    output logic       [     L1_SET_W-1:0] o_data_set,
-    output logic       [       LINE_W-1:0] o_data_wdata,
-    input  logic       [       LINE_W-1:0] i_data_rdata,
+    output logic                          o_data_rd,
+    output logic       [  NUM_SECTOR-1:0] o_data_wr,
+    output logic       [    L1_WAY_W-1:0] o_data_way,
+    output logic       [    L1_SET_W-1:0] o_data_set,
+    output logic       [      LINE_W-1:0] o_data_wdata,
+    input  logic       [      LINE_W-1:0] i_data_rdata,
     // Hit and error responses into the response buffer
-    output logic                           o_rsp_valid,
-    output l1_rsp_t                        o_rsp,
-    input  logic                           i_rsp_release,
-    output logic                           o_idle
+    output logic                          o_rsp_valid,
+    output l1_rsp_t                       o_rsp,
+    input  logic                          i_rsp_release,
+    output logic                          o_idle
 );
+
+  localparam int SLOT_CNT_W = SLOT_W + 1;
+  localparam int STORE_USE_W = STORE_IDX_W + 1;
+  localparam int ATOMIC_USE_W = ATOMIC_IDX_W + 1;
 
   typedef logic [TAG_ENTRY_W-1:0] tag_entry_t;
 
   // ---------------------------------------------------------------------------
   // Pipeline registers
   // ---------------------------------------------------------------------------
-  logic                                                    p1_valid_r;
-  l1_op_t                                                  p1_op_r;
-  logic                                                    p2_valid_r;
-  l1_op_t                                                  p2_op_r;
-  logic                                                    p3_valid_r;
-  l1_op_t                                                  p3_op_r;
-  logic                                                    p3_present_r;
-  logic                                                    p3_hit_r;
-  logic       [    L1_WAY_W-1:0]                           p3_way_r;
-  logic       [  NUM_SECTOR-1:0]                           p3_sectors_r;
-  logic                                                    p3_use_rr_r;
-  logic       [    L1_MSHRS-1:0]                           p3_match_r;
-  logic                                                    p3_cand_valid_r;
-  logic       [  MSHR_IDX_W-1:0]                           p3_cand_idx_r;
-  logic                                                    p4_valid_r;
-  l1_op_e                                                  p4_op_r;
-  sm_op_e                                                  p4_sm_op_r;
-  logic       [      WARP_W-1:0]                           p4_warp_r;
-  logic       [   REQ_TAG_W-1:0]                           p4_tag_r;
-  logic                                                    p4_phase_r;
-  logic       [  NUM_SECTOR-1:0]                           p4_mask_r;
-  logic                                                    p4_hit_r;
-  logic                                                    p4_merge_r;
-  logic       [  NUM_SECTOR-1:0]                           p4_wr_sectors_r;
-  logic       [    L1_WAY_W-1:0]                           p4_way_r;
-  logic       [    L1_SET_W-1:0]                           p4_set_r;
-  logic                                                    enq_valid_r;
-  l1_outq_t                                                enq_r;
+  logic                          p1_valid_r;
+  l1_op_t                        p1_op_r;
+  logic                          p2_valid_r;
+  l1_op_t                        p2_op_r;
+  logic                          p3_valid_r;
+  l1_op_t                        p3_op_r;
+  logic                          p3_present_r;
+  logic                          p3_hit_r;
+  logic       [    L1_WAY_W-1:0] p3_way_r;
+  logic       [  NUM_SECTOR-1:0] p3_sectors_r;
+  logic                          p3_use_rr_r;
+  logic       [    L1_MSHRS-1:0] p3_match_r;
+  logic                          p3_cand_valid_r;
+  logic       [  MSHR_IDX_W-1:0] p3_cand_idx_r;
+  logic                          p4_valid_r;
+  l1_op_e                        p4_op_r;
+  sm_op_e                        p4_sm_op_r;
+  logic       [      WARP_W-1:0] p4_warp_r;
+  logic       [   REQ_TAG_W-1:0] p4_tag_r;
+  logic                          p4_phase_r;
+  logic       [  NUM_SECTOR-1:0] p4_mask_r;
+  logic                          p4_hit_r;
+  logic                          p4_merge_r;
+  logic       [  NUM_SECTOR-1:0] p4_wr_sectors_r;
+  logic       [    L1_WAY_W-1:0] p4_way_r;
+  logic       [    L1_SET_W-1:0] p4_set_r;
+  logic                          enq_valid_r;
+  l1_outq_t                      enq_r;
 
-  logic                                                    p3_enq;
-  logic                                                    p4_needs_rsp;
+  logic                          p3_enq;
+  logic                          p4_needs_rsp;
 
   // Reservations taken at P0
-  logic                                                    bubble_r;
-  logic       [  OUTQ_CNT_W-1:0]                           outq_resv_r;
-  logic       [   RSP_CNT_W-1:0]                           rsp_resv_r;
+  logic                          bubble_r;
+  logic       [  OUTQ_CNT_W-1:0] outq_resv_r;
+  logic       [   RSP_CNT_W-1:0] rsp_resv_r;
+  logic       [      SLOT_W-1:0] slot_wr_r;
+  logic       [  SLOT_CNT_W-1:0] slot_cnt_r;
+  logic       [ STORE_USE_W-1:0] store_used_r;
+  logic       [ATOMIC_USE_W-1:0] atomic_used_r;
+  logic       [       GEN_W-1:0] p1_gen_r;
 
   // Line state
-  logic       [     L1_SETS-1:0][L1_WAYS-1:0]              line_valid_r;
-  logic       [     L1_SETS-1:0][L1_WAYS-1:0][EPOCH_W-1:0] line_epoch_r;
-  logic       [     CARVE_W-1:0]                           carve_r;
-  logic       [      L1_WAY_W:0]                           carve_ways;
-  logic       [    L1_WAY_W-1:0]                           rr_r;
-  logic       [    L1_SET_W-1:0]                           init_cnt_r;
-  logic                                                    init_done_r;
+  logic       [     CARVE_W-1:0] carve_r;
+  logic       [      L1_WAY_W:0] carve_ways;
+  logic       [    L1_WAY_W-1:0] rr_r;
+  logic       [    L1_SET_W-1:0] init_cnt_r;
+  logic                          init_done_r;
 
   // Tag RAM
-  tag_entry_t [     L1_WAYS-1:0]                           tag_rdata;
-  logic       [     L1_WAYS-1:0]                           tag_wen;
-  logic       [    L1_SET_W-1:0]                           tag_waddr;
-  tag_entry_t                                              tag_wdata;
-  logic                                                    last_wr_valid_r;
-  logic       [    L1_SET_W-1:0]                           last_wr_set_r;
-  logic       [    L1_WAY_W-1:0]                           last_wr_way_r;
-  tag_entry_t                                              last_wr_entry_r;
+  tag_entry_t [     L1_WAYS-1:0] tag_rdata;
+  logic       [     L1_WAYS-1:0] tag_wen;
+  logic       [    L1_SET_W-1:0] tag_waddr;
+  tag_entry_t                    tag_wdata;
+  logic                          last_wr_valid_r;
+  logic       [    L1_SET_W-1:0] last_wr_set_r;
+  logic       [    L1_WAY_W-1:0] last_wr_way_r;
+  tag_entry_t                    last_wr_entry_r;
 
   // ---------------------------------------------------------------------------
   // P0 request decode
   // ---------------------------------------------------------------------------
-  sm_req_t                                                 req;
-  logic       [ LINE_ADDR_W-1:0]                           req_line;
-  logic       [  NUM_SECTOR-1:0]                           req_store_sectors;
-  logic       [  NUM_SECTOR-1:0]                           req_store_full;
-  logic                                                    req_store_merge;
-  logic       [SECTOR_IDX_W-1:0]                           req_amo_sector;
-  logic       [SECTOR_BYTES-1:0]                           req_amo_bytes;
-  logic                                                    req_misaligned;
-  logic                                                    req_fp;
-  logic                                                    req_malformed;
-  logic                                                    req_resource_ok;
-  logic                                                    req_needs_outq;
-  logic                                                    req_needs_rsp;
-  logic       [             1:0]                           loads_inflight;
-  logic                                                    mshr_ok;
-  logic                                                    outq_ok;
-  logic                                                    rsp_ok;
-  logic                                                    accept;
-  logic                                                    slot_free;
-  logic                                                    sel_inst;
-  logic                                                    sel_tok;
-  l1_op_t                                                  req_op;
-  l1_op_t                                                  inst_op;
-  l1_op_t                                                  tok_op;
+  sm_req_t                       req;
+  logic       [ LINE_ADDR_W-1:0] req_line;
+  logic       [  NUM_SECTOR-1:0] req_store_sectors;
+  logic       [  NUM_SECTOR-1:0] req_store_full;
+  logic                          req_store_merge;
+  logic       [SECTOR_IDX_W-1:0] req_amo_sector;
+  logic       [SECTOR_BYTES-1:0] req_amo_bytes;
+  logic                          req_misaligned;
+  logic                          req_fp;
+  logic                          req_scope_bad;
+  logic                          req_malformed;
+  logic                          req_resource_ok;
+  logic                          req_needs_outq;
+  logic                          req_needs_rsp;
+  logic       [             1:0] loads_inflight;
+  logic                          mshr_ok;
+  logic                          outq_ok;
+  logic                          rsp_ok;
+  logic                          slot_ok;
+  logic                          store_ok;
+  logic                          atomic_ok;
+  logic                          fence_ok;
+  logic                          slot_take;
+  logic                          atomic_take;
+  logic                          accept;
+  logic                          slot_free;
+  logic                          sel_inst;
+  logic                          sel_tok;
+  l1_op_t                        req_op;
+  l1_op_t                        inst_op;
+  l1_op_t                        tok_op;
 
   assign req = i_sm_req;
   assign req_line = req.addr[PA_W-1:LINE_OFF_W];
@@ -200,8 +226,10 @@ module pbl_l1_pipe
   // A store that covers part of a sector may have to merge in P4.
   assign req_store_merge = (req.op == SM_STORE) && ((req_store_sectors & ~req_store_full) != '0);
 
+  assign req_scope_bad   = (req.scope == scope_e'(2'd3));
+
   always_comb begin
-    req_malformed = (req.scope == scope_e'(2'd3));
+    req_malformed = req_scope_bad;
     case (req.op)
       SM_LOAD:  req_malformed = req_malformed || (req.sector_mask == '0);
       SM_STORE: req_malformed = req_malformed || (req.byte_mask == '0);
@@ -221,24 +249,25 @@ module pbl_l1_pipe
   assign mshr_ok = (i_mshr_free_cnt > (MSHR_IDX_W + 1)'(loads_inflight));
   assign outq_ok = (outq_resv_r != OUTQ_CNT_W'(OUTQ_DEPTH));
   assign rsp_ok = (rsp_resv_r != RSP_CNT_W'(RSP_DEPTH));
+  assign slot_ok = (slot_cnt_r != SLOT_CNT_W'(NUM_SLOT));
+  assign store_ok = (store_used_r != STORE_USE_W'(NUM_STORE));
+  assign atomic_ok = (atomic_used_r != ATOMIC_USE_W'(NUM_ATOMIC));
+  assign fence_ok = !i_fence_busy[req.warp] &&
+      ((req.fence == FENCE_ACQ) || (req.scope == SCOPE_CTA) || i_release_ok);
 
   assign req_needs_rsp = req_malformed || (req.op == SM_LOAD);
   assign req_needs_outq = !req_malformed && (req.op != SM_FENCE);
 
+  // Ready does not wait for the malformed decode, whose byte-mask reduction is
+  // too deep for the SM port. A load, store or atomic also holds what a
+  // malformed one needs (a response entry), so only a fence checks the scope.
   always_comb begin
-    if (req_malformed) begin
-      req_resource_ok = rsp_ok;
-    end else begin
-      case (req.op)
-        SM_LOAD:   req_resource_ok = mshr_ok && outq_ok && rsp_ok;
-        SM_STORE:  req_resource_ok = outq_ok && i_slot_avail && i_store_free_valid;
-        SM_ATOMIC: req_resource_ok = outq_ok && i_slot_avail && i_atomic_free_valid;
-        default: begin
-          req_resource_ok = !i_fence_busy[req.warp] &&
-              ((req.fence == FENCE_ACQ) || (req.scope == SCOPE_CTA) || i_release_ok);
-        end
-      endcase
-    end
+    case (req.op)
+      SM_LOAD:   req_resource_ok = mshr_ok && outq_ok && rsp_ok;
+      SM_STORE:  req_resource_ok = outq_ok && slot_ok && store_ok && rsp_ok;
+      SM_ATOMIC: req_resource_ok = outq_ok && slot_ok && atomic_ok && rsp_ok;
+      default:   req_resource_ok = req_scope_bad ? rsp_ok : fence_ok;
+    endcase
   end
 
   // Installs, then tokens, then the SM. The slot after a merging store is left
@@ -264,9 +293,7 @@ module pbl_l1_pipe
     req_op.line = req_line;
     req_op.sector_mask = (req.op == SM_STORE) ? req_store_sectors :
         (req.op == SM_ATOMIC) ? (NUM_SECTOR'(1) << req_amo_sector) : req.sector_mask;
-    req_op.slot = i_slot_idx;
-    req_op.store_id = i_store_free_idx;
-    req_op.atomic_id = i_atomic_free_idx;
+    req_op.slot = slot_wr_r;
     req_op.amo_bytes = req_amo_bytes;
     req_op.amo_op = req.amo_op;
     req_op.amo_64 = req.amo_64;
@@ -287,15 +314,21 @@ module pbl_l1_pipe
   // Acceptance side effects
   // Fences wait for loads and atomics by op, so a malformed one still counts.
   assign o_acc_load = accept && ((req.op == SM_LOAD) || (req.op == SM_ATOMIC));
-  assign o_acc_store = accept && !req_malformed && (req.op == SM_STORE);
-  assign o_acc_fence = accept && !req_malformed && (req.op == SM_FENCE);
-  assign o_atomic_alloc = accept && !req_malformed && (req.op == SM_ATOMIC);
-  assign o_store_alloc = o_acc_store;
-  assign o_store_sectors = req_store_sectors;
-  assign o_slot_alloc = o_acc_store || o_atomic_alloc;
-  assign o_alloc_phase = i_phase[req.warp];
-  assign o_slot_wdata    = (req.op == SM_STORE) ? {req.byte_mask, req.data} :
-      {{(SLOT_DATA_W - 2 * WORD_W) {1'b0}}, req.amo_compare, req.amo_operand};
+  assign o_acc_store = accept && (req.op == SM_STORE) && !req_scope_bad && (req.byte_mask != '0);
+  assign o_acc_fence = accept && (req.op == SM_FENCE) && !req_scope_bad;
+  assign atomic_take = accept && !req_malformed && (req.op == SM_ATOMIC);
+  assign slot_take = o_acc_store || atomic_take;
+
+  // Store and atomic table entries are taken in P1, from registers, and the
+  // tables return the index for P2.
+  assign o_store_alloc = p1_valid_r && (p1_op_r.op == OP_STORE);
+  assign o_store_sectors = p1_op_r.sector_mask;
+  assign o_store_gen = p1_gen_r;
+  assign o_atomic_alloc = p1_valid_r && (p1_op_r.op == OP_ATOMIC);
+  assign o_atomic_64 = p1_op_r.amo_64;
+  assign o_alloc_warp = p1_op_r.warp;
+  assign o_alloc_tag = p1_op_r.tag;
+  assign o_alloc_phase = p1_op_r.phase;
 
   // ---------------------------------------------------------------------------
   // Stage movement and reservations
@@ -314,14 +347,18 @@ module pbl_l1_pipe
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      p1_valid_r  <= 1'b0;
-      p2_valid_r  <= 1'b0;
-      p3_valid_r  <= 1'b0;
-      p4_valid_r  <= 1'b0;
-      enq_valid_r <= 1'b0;
-      bubble_r    <= 1'b0;
-      outq_resv_r <= '0;
-      rsp_resv_r  <= '0;
+      p1_valid_r    <= 1'b0;
+      p2_valid_r    <= 1'b0;
+      p3_valid_r    <= 1'b0;
+      p4_valid_r    <= 1'b0;
+      enq_valid_r   <= 1'b0;
+      bubble_r      <= 1'b0;
+      outq_resv_r   <= '0;
+      rsp_resv_r    <= '0;
+      slot_wr_r     <= '0;
+      slot_cnt_r    <= '0;
+      store_used_r  <= '0;
+      atomic_used_r <= '0;
     end else begin
       p1_valid_r <= sel_inst || sel_tok || (accept && (req_malformed || (req.op != SM_FENCE)));
       p2_valid_r <= p1_valid_r;
@@ -333,12 +370,21 @@ module pbl_l1_pipe
           OUTQ_CNT_W'(i_outq_pop);
       rsp_resv_r <= rsp_resv_r + RSP_CNT_W'(rsp_take) - RSP_CNT_W'(rsp_give_p3) -
           RSP_CNT_W'(i_rsp_release);
+
+      // store data slots in allocation order, tables by count
+      if (slot_take) slot_wr_r <= slot_wr_r + 1'b1;
+      slot_cnt_r <= slot_cnt_r + SLOT_CNT_W'(slot_take) - SLOT_CNT_W'(i_slot_release);
+      store_used_r <= store_used_r + STORE_USE_W'(o_acc_store) - STORE_USE_W'(i_store_release);
+      atomic_used_r <= atomic_used_r + ATOMIC_USE_W'(atomic_take) - ATOMIC_USE_W'(i_atomic_release);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    p1_op_r <= sel_inst ? inst_op : sel_tok ? tok_op : req_op;
-    p2_op_r <= p1_op_r;
+    p1_op_r  <= sel_inst ? inst_op : sel_tok ? tok_op : req_op;
+    p1_gen_r <= i_cur_gen;
+    p2_op_r  <= p1_op_r;
+    if (o_store_alloc) p2_op_r.store_id <= i_store_free_idx;
+    if (o_atomic_alloc) p2_op_r.atomic_id <= i_atomic_free_idx;
     p3_op_r <= p2_op_r;
   end
 
@@ -370,6 +416,11 @@ module pbl_l1_pipe
   // ---------------------------------------------------------------------------
   logic [L1_SET_W-1:0] p1_set;
   assign p1_set = p1_op_r.line[L1_SET_W-1:0];
+
+  // Line state and MSHR lookups start here and are registered for P2.
+  assign o_rd_set = p1_set;
+  assign o_lu_line = p1_op_r.line;
+  assign o_lu_mask = p1_op_r.sector_mask;
 
   // Each way array is just under the flop limit of the wrapper, and eight of
   // them in flops would be most of the L1's area, so they are always macros.
@@ -432,8 +483,8 @@ module pbl_l1_pipe
       if (last_wr_valid_r && (last_wr_set_r == p2_set) && (last_wr_way_r == L1_WAY_W'(way))) begin
         p2_entry[way] = last_wr_entry_r;
       end
-      line_valid = line_valid_r[p2_set][way];
-      line_epoch = line_epoch_r[p2_set][way];
+      line_valid = i_rd_valid[way];
+      line_epoch = i_rd_epoch[way];
       if (p3_valid_r && (p3_set == p2_set) && (p3_way_r == L1_WAY_W'(way))) begin
         if (p3_tag_we) p2_entry[way] = p3_tag_entry;
         if (p3_inst_open) begin
@@ -460,9 +511,7 @@ module pbl_l1_pipe
         ((p2_sectors & p2_op_r.sector_mask) == p2_op_r.sector_mask);
   end
 
-  // MSHR lookup, with the allocation in P3 treated as already made
-  assign o_lu_line = p2_op_r.line;
-  assign o_lu_mask = p2_op_r.sector_mask;
+  // MSHR lookup result, with the allocation in P3 treated as already made
 
   always_comb begin
     p2_match_vec  = i_lu_match;
@@ -486,20 +535,26 @@ module pbl_l1_pipe
     p3_cand_idx_r   <= p2_cand_idx;
   end
 
-  // Fill and store data for P3
+  // Store and atomic data for P3. The data is written here at acceptance and
+  // copied to the outbound slot from this RAM in P3, so the SM request never
+  // reaches another unit without a register.
   logic [SLOT_DATA_W-1:0] slot_rdata;
+  logic [SLOT_DATA_W-1:0] slot_wdata;
+
+  assign slot_wdata = (req.op == SM_STORE) ? {req.byte_mask, req.data} :
+      {{(SLOT_DATA_W - 2 * WORD_W) {1'b0}}, req.amo_compare, req.amo_operand};
 
   pbl_sram_2p #(
       .DEPTH(NUM_SLOT),
       .WIDTH(SLOT_DATA_W)
   ) u_slot_data (
       .i_clk  (i_clk),
-      .i_ren  (p2_valid_r && (p2_op_r.op == OP_STORE)),
+      .i_ren  (p2_valid_r && ((p2_op_r.op == OP_STORE) || (p2_op_r.op == OP_ATOMIC))),
       .i_raddr(p2_op_r.slot),
       .o_rdata(slot_rdata),
-      .i_wen  (o_slot_alloc),
-      .i_waddr(i_slot_idx),
-      .i_wdata(o_slot_wdata)
+      .i_wen  (slot_take),
+      .i_waddr(slot_wr_r),
+      .i_wdata(slot_wdata)
   );
 
   assign o_inst_rd     = p2_valid_r && (p2_op_r.op == OP_INSTALL);
@@ -595,6 +650,11 @@ module pbl_l1_pipe
 
   // Fence progress
   assign o_store_p3       = p3_valid_r && (p3_op_r.op == OP_STORE);
+
+  // Outbound slot copy
+  assign o_slot_wr        = p3_valid_r && ((p3_op_r.op == OP_STORE) || (p3_op_r.op == OP_ATOMIC));
+  assign o_slot_wr_idx    = p3_op_r.slot;
+  assign o_slot_wdata     = slot_rdata;
   assign o_store_p3_warp  = p3_op_r.warp;
   assign o_store_p3_phase = p3_op_r.phase;
 
@@ -669,7 +729,7 @@ module pbl_l1_pipe
   end
 
   // ---------------------------------------------------------------------------
-  // Line-valid and epoch flops
+  // Line-state writes and victim pointer
   // ---------------------------------------------------------------------------
   logic [L1_WAY_W:0] carve_lo;
   logic [L1_WAY_W:0] carve_hi;
@@ -681,41 +741,23 @@ module pbl_l1_pipe
   assign carve_lo     = (carve_new < carve_ways) ? carve_new : carve_ways;
   assign carve_hi     = (carve_new < carve_ways) ? carve_ways : carve_new;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      line_valid_r <= '0;
-      rr_r         <= '0;
-    end else begin
-      // scrub of one set group
-      for (int sub = 0; sub < SCRUB_SETS; sub++) begin
-        for (int way = 0; way < L1_WAYS; way++) begin
-          if (line_epoch_r[{i_scrub_group, 4'(sub)}][way] != i_epoch) begin
-            line_valid_r[{i_scrub_group, 4'(sub)}][way] <= 1'b0;
-          end
-        end
-      end
-
-      // ways entering or leaving the carveout
-      if (carve_change) begin
-        for (int way = 0; way < L1_WAYS; way++) begin
-          if (((L1_WAY_W + 1)'(way) >= carve_lo) && ((L1_WAY_W + 1)'(way) < carve_hi)) begin
-            for (int set = 0; set < L1_SETS; set++) begin
-              line_valid_r[set][way] <= 1'b0;
-            end
-          end
-        end
-      end
-
-      if (p3_valid_r && p3_inst_open) begin
-        line_valid_r[p3_set][p3_way_r] <= 1'b1;
-        if (p3_use_rr_r)
-          rr_r <= (rr_way == L1_WAY_W'(L1_WAYS - 1)) ? carve_ways[L1_WAY_W-1:0] : rr_way + 1'b1;
-      end
+  always_comb begin
+    for (int way = 0; way < L1_WAYS; way++) begin
+      o_way_clear[way] = carve_change && ((L1_WAY_W + 1)'(way) >= carve_lo) &&
+          ((L1_WAY_W + 1)'(way) < carve_hi);
     end
   end
 
+  assign o_open_valid = p3_valid_r && p3_inst_open;
+  assign o_open_set   = p3_set;
+  assign o_open_way   = p3_way_r;
+
   always_ff @(posedge i_clk) begin
-    if (p3_valid_r && p3_inst_open) line_epoch_r[p3_set][p3_way_r] <= i_epoch;
+    if (!i_rst_n) begin
+      rr_r <= '0;
+    end else if (p3_valid_r && p3_inst_open && p3_use_rr_r) begin
+      rr_r <= (rr_way == L1_WAY_W'(L1_WAYS - 1)) ? carve_ways[L1_WAY_W-1:0] : rr_way + 1'b1;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -757,7 +799,8 @@ module pbl_l1_pipe
   assign o_rsp.phase = p4_phase_r;
 
   assign o_idle = !p1_valid_r && !p2_valid_r && !p3_valid_r && !p4_valid_r && !enq_valid_r &&
-      !bubble_r && (outq_resv_r == '0) && (rsp_resv_r == '0);
+      !bubble_r && (outq_resv_r == '0) && (rsp_resv_r == '0) && (slot_cnt_r == '0) &&
+      (store_used_r == '0) && (atomic_used_r == '0);
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -805,6 +848,16 @@ module pbl_l1_pipe
        (RSP_CNT_W + 1)'(rsp_resv_r)));
   a_carve_quiesced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) carve_change |-> o_idle);
+  a_slot_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (slot_cnt_r <= SLOT_CNT_W'(NUM_SLOT)) && !(i_slot_release && (slot_cnt_r == '0)));
+  a_store_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (store_used_r <= STORE_USE_W'(NUM_STORE)) && !(i_store_release && (store_used_r == '0)));
+  a_atomic_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (atomic_used_r <= ATOMIC_USE_W'(NUM_ATOMIC)) &&
+      !(i_atomic_release && (atomic_used_r == '0)));
   a_quiesced_closed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_quiesced |-> !o_sm_req_ready);
 `endif

@@ -104,6 +104,9 @@ package pbl_l1_pkg;
     logic                    amo_64;
   } l1_outq_t;
 
+  // Epochs of the eight ways of one set
+  typedef logic [L1_WAYS-1:0][EPOCH_W-1:0] way_epoch_t;
+
   // ---------------------------------------------------------------------------
   // Response candidate
   // ---------------------------------------------------------------------------
