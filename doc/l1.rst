@@ -103,8 +103,8 @@ at each group of ports.
        ``o_init_done`` and while ``o_quiesced`` is high. It depends
        combinationally on ``i_sm_req`` (``op``, ``warp``, ``scope`` and
        ``fence`` only) because admission checks the resources of the
-       presented request, and on registered state only otherwise. It does not depend on
-       ``i_sm_rsp_ready``. The SM must hold a request stable while it is not
+       presented request, and on registered state only otherwise. It does
+       not depend on ``i_sm_rsp_ready``. The SM must hold a request stable while it is not
        accepted.
    * - ``o_sm_rsp_valid``, ``o_sm_rsp``, ``i_sm_rsp_ready``
      - Driven from a register. A response is held stable until accepted.
@@ -550,14 +550,15 @@ are small enough for the SRAM wrapper to keep in flops.
 Store and atomic data is written at P0 into the slot RAM of the pipeline,
 which is read in P2 for the update-if-hit write and copied in P3 into the
 outbound slot RAM, where it waits until the flit is sent. The outbound copy is
-written from the RAM output, so each reader holds its output independently. The fill buffers are likewise kept twice, one copy for the
-answer engine and one for installs. The hit response buffer keeps its data in a
+written from the RAM output, so each reader holds its output independently.
+The fill buffers are likewise kept twice, one copy for the answer engine and
+one for installs. The hit response buffer keeps its data in a
 1R1W RAM that is read one cycle ahead of its head.
 
-Every signal between the pipeline, the MSHRs, the outbound unit and the line
-state starts or ends at a register, with the SM request and the fence engine
-inputs as the only exception. The table lists the registers that were placed
-for this.
+The units are laid out one by one, each with 30% of the cycle as its input and
+output budget, so a path that enters a unit at a port must end at a register
+of that unit, and the reverse. The table lists the registers that keep the long
+paths within this rule.
 
 .. list-table:: Registers on unit boundaries
    :header-rows: 1
@@ -592,8 +593,10 @@ for this.
 P0 counts the store slots, store table entries and atomic table entries in
 use (``slot_cnt_r``, ``store_used_r``, ``atomic_used_r``) and admits a store or
 atomic only while one of each is free. The outbound unit chooses the table
-entry in P1 from its own valid bits, which the count guarantees has a free
-entry.
+entry in P1 from its own valid bits, and the count guarantees that one is
+free. Two short port-to-port paths remain by design: the SM request to
+``o_sm_req_ready`` and to the acceptance inputs of the fence engine, and the
+MSHR state through the P3 merge decision to the MSHR commands.
 
 Concurrent assertions at the end of each module check the handshakes, queue
 and counter bounds, that every response flit matches an outstanding request,
