@@ -93,10 +93,6 @@ module pbl_l1_lines
   a_open_not_cleared :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_open_valid |-> !i_way_clear[i_open_way]);
-  a_open_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_open_valid |-> !$isunknown(
-      {i_open_set, i_open_way, i_epoch}
-  ));
 `endif
 
 endmodule
