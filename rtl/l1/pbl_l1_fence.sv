@@ -54,6 +54,12 @@ module pbl_l1_fence
   localparam int NUM_EPOCH = 1 << EPOCH_W;
   localparam int GEN_CNT_W = STORE_IDX_W + 1;
   localparam int AGE_W = 3;
+  localparam int NUM_AGE = 1 << AGE_W;
+  localparam bit HAS_TOKEN = (VARIANT == VARIANT_I);
+  localparam int NUM_ARB = 3;
+  localparam int ARB_ACQ = 0;
+  localparam int ARB_OTHER = 1;
+  localparam int ARB_TOKEN = 2;
 
   typedef enum logic [2:0] {
     F_IDLE    = 3'd0,
@@ -61,7 +67,9 @@ module pbl_l1_fence
     F_BUMP    = 3'd2,
     F_TOKEN   = 3'd3,
     F_TOKWAIT = 3'd4,
-    F_DONE    = 3'd5
+    F_DONE    = 3'd5,
+    F_SENT    = 3'd6,
+    F_TOKSENT = 3'd7
   } fstate_e;
 
   // ---------------------------------------------------------------------------
@@ -71,84 +79,116 @@ module pbl_l1_fence
   logic    [     NUM_WARP-1:0]                                    phase_r;
   logic    [     NUM_WARP-1:0]                                    wait_phase_r;
   logic    [     NUM_WARP-1:0][   REQ_TAG_W-1:0]                  ftag_r;
-  scope_e  [     NUM_WARP-1:0]                                    fscope_r;
-  fence_e  [     NUM_WARP-1:0]                                    ftype_r;
+  logic    [     NUM_WARP-1:0]                                    acq_r;
+  logic    [     NUM_WARP-1:0]                                    cta_r;
+  logic    [     NUM_WARP-1:0]                                    gpu_acq_r;
+  logic    [     NUM_WARP-1:0]                                    sys_token_r;
   logic    [     NUM_WARP-1:0][     NUM_GEN-1:0]                  gen_wait_r;
   logic    [     NUM_WARP-1:0][ SLICE_CNT_W-1:0]                  token_cnt_r;
   logic    [     NUM_WARP-1:0][             1:0][ LOAD_CNT_W-1:0] load_cnt_r;
   logic    [     NUM_WARP-1:0][             1:0][STORE_CNT_W-1:0] store_cnt_r;
+  logic    [     NUM_WARP-1:0][             1:0]                  load_zero_r;
+  logic    [     NUM_WARP-1:0][             1:0]                  store_zero_r;
   logic    [      NUM_GEN-1:0][   GEN_CNT_W-1:0]                  gen_cnt_r;
+  logic    [      NUM_GEN-1:0]                                    gen_busy_r;
   logic    [        GEN_W-1:0]                                    cur_gen_r;
   logic    [      EPOCH_W-1:0]                                    epoch_r;
   logic                                                           bump_last_r;
+  logic                                                           bump_allowed_r;
   logic    [    NUM_EPOCH-1:0][SCRUB_GROUPS-1:0]                  visited_r;
   logic    [SCRUB_GROUP_W-1:0]                                    scrub_group_r;
+  logic    [     NUM_WARP-1:0][       AGE_W-1:0]                  age_r;
+  logic    [      NUM_ARB-1:0][    NUM_WARP-1:0]                  mask_r;
+  logic                                                           rsp_valid_r;
+  logic    [     NUM_WARP-1:0]                                    rsp_warp_r;
+  logic                                                           tok_valid_r;
+  logic    [       WARP_W-1:0]                                    tok_warp_r;
 
   logic    [     NUM_WARP-1:0]                                    load_zero;
   logic    [     NUM_WARP-1:0]                                    store_zero;
-  logic    [     NUM_WARP-1:0]                                    is_gpu_acq;
-  logic    [     NUM_WARP-1:0]                                    is_sys_token;
+  logic    [     NUM_WARP-1:0]                                    fast;
   logic    [     NUM_WARP-1:0]                                    cond_met;
   logic    [     NUM_WARP-1:0]                                    bump_eligible;
   logic    [     NUM_WARP-1:0]                                    done_req;
-  logic    [     NUM_WARP-1:0]                                    acq_kind;
-  logic    [     NUM_WARP-1:0]                                    acq_req;
-  logic    [     NUM_WARP-1:0]                                    acq_oldest;
-  logic    [     NUM_WARP-1:0][       AGE_W-1:0]                  age_r;
-  logic    [        AGE_W-1:0]                                    acq_top_age;
-  logic    [        AGE_W-1:0]                                    other_top_age;
-  logic    [     NUM_WARP-1:0]                                    other_oldest;
-  logic    [     NUM_WARP-1:0]                                    acq_grant;
-  logic    [       WARP_W-1:0]                                    acq_idx;
-  logic                                                           acq_valid;
-  logic    [     NUM_WARP-1:0]                                    other_req;
-  logic    [     NUM_WARP-1:0]                                    other_grant;
-  logic    [       WARP_W-1:0]                                    other_idx;
-  logic                                                           other_valid;
-  logic    [     NUM_WARP-1:0]                                    done_grant;
-  logic    [       WARP_W-1:0]                                    done_idx;
-  logic                                                           done_valid;
   logic    [     NUM_WARP-1:0]                                    token_req;
-  logic    [     NUM_WARP-1:0]                                    token_grant;
-  logic                                                           token_any;
-  logic    [      NUM_GEN-1:0]                                    gen_busy;
-  logic                                                           bump_allowed;
+  logic    [      NUM_ARB-1:0][    NUM_WARP-1:0]                  arb_req;
+  logic    [      NUM_ARB-1:0][    NUM_WARP-1:0]                  arb_grant;
+  logic    [      NUM_ARB-1:0][    NUM_WARP-1:0]                  mask_nxt;
+  logic    [      NUM_ARB-1:0]                                    arb_any;
+  logic    [     NUM_WARP-1:0]                                    rsp_grant;
+  logic                                                           rsp_load;
+  logic                                                           tok_load;
+  logic    [    REQ_TAG_W-1:0]                                    rsp_tag;
+  logic    [     NUM_WARP-1:0][             1:0][ LOAD_CNT_W-1:0] load_cnt_nxt;
+  logic    [     NUM_WARP-1:0][             1:0][STORE_CNT_W-1:0] store_cnt_nxt;
+  logic    [      NUM_GEN-1:0][   GEN_CNT_W-1:0]                  gen_cnt_nxt;
+  logic    [    NUM_EPOCH-1:0][SCRUB_GROUPS-1:0]                  visited_nxt;
   logic                                                           bump;
   logic                                                           gen_advance;
   logic    [        GEN_W-1:0]                                    next_gen;
   logic    [      EPOCH_W-1:0]                                    next_epoch;
 
   // ---------------------------------------------------------------------------
+  // Arbitration helpers
+  // ---------------------------------------------------------------------------
+  // Bit i of the result is set when any bit at or below i is set. The doubling
+  // spans keep the depth logarithmic in the warp count.
+  function automatic logic [NUM_WARP-1:0] prefix_or(input logic [NUM_WARP-1:0] bits);
+    logic [NUM_WARP-1:0] acc;
+    acc = bits;
+    for (int span = 1; span < NUM_WARP; span = span * 2) acc = acc | (acc << span);
+    return acc;
+  endfunction
+
+  function automatic logic [WARP_W-1:0] onehot_idx(input logic [NUM_WARP-1:0] onehot);
+    logic [WARP_W-1:0] idx;
+    idx = '0;
+    for (int warp = 0; warp < NUM_WARP; warp++) begin
+      if (onehot[warp]) idx = idx | WARP_W'(warp);
+    end
+    return idx;
+  endfunction
+
+  // Among the requests, those whose age equals the largest requesting age
+  function automatic logic [NUM_WARP-1:0] oldest(input logic [NUM_WARP-1:0] req,
+                                                 input logic [NUM_WARP-1:0][AGE_W-1:0] age);
+    logic [NUM_WARP-1:0] at_least;
+    logic [NUM_WARP-1:0] keep;
+    keep = req;
+    for (int level = 1; level < NUM_AGE; level++) begin
+      for (int warp = 0; warp < NUM_WARP; warp++) begin
+        at_least[warp] = (age[warp] >= AGE_W'(level));
+      end
+      if ((req & at_least) != '0) keep = keep & at_least;
+    end
+    return keep;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Per-warp conditions
   // ---------------------------------------------------------------------------
+  // The zero flags and generation busy bits are registered copies of their
+  // counters, to keep the counter compares off the response arbitration.
   always_comb begin
-    for (int gen = 0; gen < NUM_GEN; gen++) begin
-      gen_busy[gen] = (gen_cnt_r[gen] != '0);
-    end
     for (int warp = 0; warp < NUM_WARP; warp++) begin
-      load_zero[warp] = (load_cnt_r[warp][wait_phase_r[warp]] == '0);
-      store_zero[warp] = (store_cnt_r[warp][wait_phase_r[warp]] == '0);
-      is_gpu_acq[warp] = (ftype_r[warp] == FENCE_ACQ) && (fscope_r[warp] != SCOPE_CTA) &&
-          !((VARIANT == VARIANT_I) && (fscope_r[warp] == SCOPE_SYS));
-      is_sys_token[warp] = (ftype_r[warp] == FENCE_ACQ) && (fscope_r[warp] == SCOPE_SYS) &&
-          (VARIANT == VARIANT_I);
-      if (ftype_r[warp] == FENCE_ACQ) begin
+      load_zero[warp]  = load_zero_r[warp][wait_phase_r[warp]];
+      store_zero[warp] = store_zero_r[warp][wait_phase_r[warp]];
+      fast[warp]       = gpu_acq_r[warp] || sys_token_r[warp];
+      if (acq_r[warp]) begin
         cond_met[warp] = load_zero[warp];
-      end else if (fscope_r[warp] == SCOPE_CTA) begin
+      end else if (cta_r[warp]) begin
         cond_met[warp] = load_zero[warp] && store_zero[warp];
       end else begin
-        cond_met[warp] = load_zero[warp] && ((gen_wait_r[warp] & gen_busy) == '0);
+        cond_met[warp] = load_zero[warp] && ((gen_wait_r[warp] & gen_busy_r) == '0);
       end
       bump_eligible[warp] = (fstate_r[warp] == F_BUMP) ||
-          ((fstate_r[warp] == F_TOKWAIT) && (token_cnt_r[warp] == '0)) ||
-          ((fstate_r[warp] == F_WAIT) && is_gpu_acq[warp] && cond_met[warp]);
-      // A fence can answer in the cycle its condition is met or its bump is made,
-      // because the epoch register changes on the same edge as the response.
-      acq_kind[warp] = (ftype_r[warp] == FENCE_ACQ) && (fscope_r[warp] != SCOPE_CTA);
-      done_req[warp] = (fstate_r[warp] == F_DONE) || (bump_eligible[warp] && bump) ||
-          ((fstate_r[warp] == F_WAIT) && cond_met[warp] && !is_gpu_acq[warp] &&
-           !is_sys_token[warp]);
-      token_req[warp] = (fstate_r[warp] == F_TOKEN);
+          (HAS_TOKEN && (fstate_r[warp] == F_TOKWAIT) && (token_cnt_r[warp] == '0)) ||
+          ((fstate_r[warp] == F_WAIT) && gpu_acq_r[warp] && cond_met[warp]);
+      // An eligible acquire requests in the cycle of its bump, because the
+      // epoch register changes on the edge that captures the response.
+      done_req[warp] = (fstate_r[warp] == F_DONE) || (bump_eligible[warp] && bump_allowed_r) ||
+          ((fstate_r[warp] == F_WAIT) && cond_met[warp] && !fast[warp]);
+      token_req[warp] = HAS_TOKEN && (fstate_r[warp] == F_TOKEN);
       o_fence_busy[warp] = (fstate_r[warp] != F_IDLE);
     end
   end
@@ -156,35 +196,42 @@ module pbl_l1_fence
   // ---------------------------------------------------------------------------
   // Epoch bump
   // ---------------------------------------------------------------------------
-  assign next_epoch   = epoch_r + 1'b1;
-  assign bump_allowed = !bump_last_r && (visited_r[next_epoch] == '1);
-  assign bump         = (bump_eligible != '0) && bump_allowed;
+  // The next epoch value must have been scrubbed in every group, and bumps are
+  // at least two cycles apart. The permission is registered because it gates
+  // the request of every warp.
+  assign next_epoch = epoch_r + 1'b1;
+  assign bump       = (bump_eligible != '0) && bump_allowed_r;
 
   // ---------------------------------------------------------------------------
   // Arbiters
   // ---------------------------------------------------------------------------
   // Acquires with a latency target answer ahead of releases and CTA fences,
-  // which can become ready in large groups on one acknowledgement.
-  assign acq_req      = done_req & acq_kind;
-  assign other_req    = done_req & ~acq_kind;
+  // which can become ready in large groups on one acknowledgement. Within each
+  // class the fence whose condition was met first goes ahead, and round robin
+  // breaks ties. The mask of an arbiter covers the warps at or above its
+  // pointer, and the prefix of the chosen request vector is the next mask.
+  assign arb_req[ARB_ACQ]   = oldest(done_req & fast, age_r);
+  assign arb_req[ARB_OTHER] = oldest(done_req & ~fast, age_r);
+  assign arb_req[ARB_TOKEN] = token_req;
 
-  // Fences that become ready together answer oldest first. Each counts the
-  // cycles since its condition was met, so the one whose loads or
-  // acknowledgements finished first goes ahead.
   always_comb begin
-    acq_top_age   = '0;
-    other_top_age = '0;
-    for (int age = 0; age < (1 << AGE_W); age++) begin
-      for (int warp = 0; warp < NUM_WARP; warp++) begin
-        if (acq_req[warp] && (age_r[warp] == AGE_W'(age))) acq_top_age = AGE_W'(age);
-        if (other_req[warp] && (age_r[warp] == AGE_W'(age))) other_top_age = AGE_W'(age);
+    for (int arb = 0; arb < NUM_ARB; arb++) begin
+      logic [NUM_WARP-1:0] masked_seen;
+      logic [NUM_WARP-1:0] plain_seen;
+      masked_seen  = prefix_or(arb_req[arb] & mask_r[arb]);
+      plain_seen   = prefix_or(arb_req[arb]);
+      arb_any[arb] = plain_seen[NUM_WARP-1];
+      if (masked_seen[NUM_WARP-1]) begin
+        arb_grant[arb] = arb_req[arb] & mask_r[arb] & ~(masked_seen << 1);
+        mask_nxt[arb]  = masked_seen << 1;
+      end else begin
+        arb_grant[arb] = arb_req[arb] & ~(plain_seen << 1);
+        mask_nxt[arb]  = plain_seen << 1;
       end
     end
-    for (int warp = 0; warp < NUM_WARP; warp++) begin
-      acq_oldest[warp]   = acq_req[warp] && (age_r[warp] == acq_top_age);
-      other_oldest[warp] = other_req[warp] && (age_r[warp] == other_top_age);
-    end
   end
+
+  assign rsp_grant = arb_any[ARB_ACQ] ? arb_grant[ARB_ACQ] : arb_grant[ARB_OTHER];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -200,51 +247,49 @@ module pbl_l1_fence
     end
   end
 
-  pbl_rr_arb #(
-      .N(NUM_WARP)
-  ) u_acq_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (acq_oldest),
-      .i_advance  (i_rsp_grant),
-      .o_grant    (acq_grant),
-      .o_grant_idx(acq_idx),
-      .o_valid    (acq_valid)
-  );
+  // ---------------------------------------------------------------------------
+  // Response and token registers
+  // ---------------------------------------------------------------------------
+  // A winner waits here, in F_SENT or F_TOKSENT, until its port takes it, so
+  // the arbitration never reaches a port in the same cycle. The response warp
+  // is held one-hot and encoded after the register.
+  assign rsp_load = !rsp_valid_r || i_rsp_grant;
+  assign tok_load = !tok_valid_r || i_tok_ready;
 
-  pbl_rr_arb #(
-      .N(NUM_WARP)
-  ) u_other_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (other_oldest),
-      .i_advance  (i_rsp_grant && !acq_valid),
-      .o_grant    (other_grant),
-      .o_grant_idx(other_idx),
-      .o_valid    (other_valid)
-  );
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_valid_r <= 1'b0;
+      tok_valid_r <= 1'b0;
+      mask_r      <= '1;
+    end else begin
+      if (rsp_load) begin
+        rsp_valid_r <= arb_any[ARB_ACQ] || arb_any[ARB_OTHER];
+        if (arb_any[ARB_ACQ]) begin
+          mask_r[ARB_ACQ] <= mask_nxt[ARB_ACQ];
+        end else if (arb_any[ARB_OTHER]) begin
+          mask_r[ARB_OTHER] <= mask_nxt[ARB_OTHER];
+        end
+      end
+      if (tok_load) begin
+        tok_valid_r <= arb_any[ARB_TOKEN];
+        if (arb_any[ARB_TOKEN]) mask_r[ARB_TOKEN] <= mask_nxt[ARB_TOKEN];
+      end
+    end
+  end
 
-  assign done_valid = acq_valid || other_valid;
-  assign done_grant = acq_valid ? acq_grant : other_grant;
-  assign done_idx   = acq_valid ? acq_idx : other_idx;
+  always_ff @(posedge i_clk) begin
+    if (rsp_load) rsp_warp_r <= rsp_grant;
+    if (tok_load) tok_warp_r <= onehot_idx(arb_grant[ARB_TOKEN]);
+  end
 
-  pbl_rr_arb #(
-      .N(NUM_WARP)
-  ) u_token_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (token_req),
-      .i_advance  (i_tok_ready),
-      .o_grant    (token_grant),
-      .o_grant_idx(o_tok_warp),
-      .o_valid    (token_any)
-  );
-
-  assign o_tok_valid = token_any;
+  assign o_tok_valid = tok_valid_r;
+  assign o_tok_warp  = tok_warp_r;
 
   // ---------------------------------------------------------------------------
   // Fence table
   // ---------------------------------------------------------------------------
+  // F_SENT and F_TOKSENT each hold at most the one warp in their register, so
+  // a port grant needs no warp compare.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int warp = 0; warp < NUM_WARP; warp++) begin
@@ -253,15 +298,17 @@ module pbl_l1_fence
       phase_r <= '0;
     end else begin
       for (int warp = 0; warp < NUM_WARP; warp++) begin
-        if (done_grant[warp] && i_rsp_grant) begin
-          fstate_r[warp] <= F_IDLE;
+        if (rsp_load && rsp_grant[warp]) begin
+          fstate_r[warp] <= F_SENT;
+        end else if (tok_load && arb_grant[ARB_TOKEN][warp]) begin
+          fstate_r[warp] <= F_TOKSENT;
         end else begin
           case (fstate_r[warp])
             F_WAIT: begin
               if (cond_met[warp]) begin
-                if (is_gpu_acq[warp]) begin
-                  fstate_r[warp] <= bump ? F_DONE : F_BUMP;
-                end else if (is_sys_token[warp]) begin
+                if (gpu_acq_r[warp]) begin
+                  fstate_r[warp] <= bump_allowed_r ? F_DONE : F_BUMP;
+                end else if (sys_token_r[warp]) begin
                   fstate_r[warp] <= F_TOKEN;
                 end else begin
                   fstate_r[warp] <= F_DONE;
@@ -269,13 +316,16 @@ module pbl_l1_fence
               end
             end
             F_BUMP: begin
-              if (bump) fstate_r[warp] <= F_DONE;
+              if (bump_allowed_r) fstate_r[warp] <= F_DONE;
             end
-            F_TOKEN: begin
-              if (token_grant[warp] && i_tok_ready) fstate_r[warp] <= F_TOKWAIT;
+            F_TOKSENT: begin
+              if (i_tok_ready) fstate_r[warp] <= F_TOKWAIT;
             end
             F_TOKWAIT: begin
-              if (token_cnt_r[warp] == '0) fstate_r[warp] <= bump ? F_DONE : F_BUMP;
+              if (token_cnt_r[warp] == '0) fstate_r[warp] <= bump_allowed_r ? F_DONE : F_BUMP;
+            end
+            F_SENT: begin
+              if (i_rsp_grant) fstate_r[warp] <= F_IDLE;
             end
             F_IDLE: begin
               if (i_acc_fence && (i_acc_warp == WARP_W'(warp))) fstate_r[warp] <= F_WAIT;
@@ -291,8 +341,8 @@ module pbl_l1_fence
 
   always_ff @(posedge i_clk) begin
     for (int warp = 0; warp < NUM_WARP; warp++) begin
-      gen_wait_r[warp] <= gen_wait_r[warp] & gen_busy;
-      if (token_grant[warp] && i_tok_ready) begin
+      gen_wait_r[warp] <= gen_wait_r[warp] & gen_busy_r;
+      if ((fstate_r[warp] == F_TOKSENT) && i_tok_ready) begin
         token_cnt_r[warp] <= SLICE_CNT_W'(NUM_SLICE);
       end else if (i_tok_answer && (i_tok_answer_warp == WARP_W'(warp))) begin
         token_cnt_r[warp] <= token_cnt_r[warp] - 1'b1;
@@ -301,32 +351,49 @@ module pbl_l1_fence
     if (i_acc_fence) begin
       wait_phase_r[i_acc_warp] <= phase_r[i_acc_warp];
       ftag_r[i_acc_warp]       <= i_acc_tag;
-      fscope_r[i_acc_warp]     <= i_acc_scope;
-      ftype_r[i_acc_warp]      <= i_acc_type;
-      gen_wait_r[i_acc_warp]   <= gen_busy;
+      acq_r[i_acc_warp]        <= (i_acc_type == FENCE_ACQ);
+      cta_r[i_acc_warp]        <= (i_acc_scope == SCOPE_CTA);
+      gpu_acq_r[i_acc_warp]    <= (i_acc_type == FENCE_ACQ) && (i_acc_scope != SCOPE_CTA) &&
+          !(HAS_TOKEN && (i_acc_scope == SCOPE_SYS));
+      sys_token_r[i_acc_warp]  <= HAS_TOKEN && (i_acc_type == FENCE_ACQ) &&
+          (i_acc_scope == SCOPE_SYS);
+      gen_wait_r[i_acc_warp]   <= gen_busy_r;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Outstanding counts per warp and phase
   // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int warp = 0; warp < NUM_WARP; warp++) begin
+      for (int ph = 0; ph < 2; ph++) begin
+        load_cnt_nxt[warp][ph] = load_cnt_r[warp][ph]
+            + LOAD_CNT_W'(i_acc_load && (i_acc_warp == WARP_W'(warp)) &&
+                          (phase_r[warp] == 1'(ph)))
+            - LOAD_CNT_W'(i_rsp_fire && i_rsp_counted && (i_rsp_warp == WARP_W'(warp)) &&
+                          (i_rsp_phase == 1'(ph)));
+        store_cnt_nxt[warp][ph] = store_cnt_r[warp][ph]
+            + STORE_CNT_W'(i_acc_store && (i_acc_warp == WARP_W'(warp)) &&
+                           (phase_r[warp] == 1'(ph)))
+            - STORE_CNT_W'(i_store_p3 && (i_store_p3_warp == WARP_W'(warp)) &&
+                           (i_store_p3_phase == 1'(ph)));
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      load_cnt_r  <= '0;
-      store_cnt_r <= '0;
+      load_cnt_r   <= '0;
+      store_cnt_r  <= '0;
+      load_zero_r  <= '1;
+      store_zero_r <= '1;
     end else begin
+      load_cnt_r  <= load_cnt_nxt;
+      store_cnt_r <= store_cnt_nxt;
       for (int warp = 0; warp < NUM_WARP; warp++) begin
         for (int ph = 0; ph < 2; ph++) begin
-          load_cnt_r[warp][ph] <= load_cnt_r[warp][ph]
-              + LOAD_CNT_W'(i_acc_load && (i_acc_warp == WARP_W'(warp)) &&
-                            (phase_r[warp] == 1'(ph)))
-              - LOAD_CNT_W'(i_rsp_fire && i_rsp_counted && (i_rsp_warp == WARP_W'(warp)) &&
-                            (i_rsp_phase == 1'(ph)));
-          store_cnt_r[warp][ph] <= store_cnt_r[warp][ph]
-              + STORE_CNT_W'(i_acc_store && (i_acc_warp == WARP_W'(warp)) &&
-                             (phase_r[warp] == 1'(ph)))
-              - STORE_CNT_W'(i_store_p3 && (i_store_p3_warp == WARP_W'(warp)) &&
-                             (i_store_p3_phase == 1'(ph)));
+          load_zero_r[warp][ph]  <= (load_cnt_nxt[warp][ph] == '0);
+          store_zero_r[warp][ph] <= (store_cnt_nxt[warp][ph] == '0);
         end
       end
     end
@@ -338,20 +405,28 @@ module pbl_l1_fence
   // A GPU or SYS release closes the current generation if it holds stores, so
   // stores accepted after the release are never waited for.
   assign next_gen = cur_gen_r + 1'b1;
-  assign o_release_ok = !gen_busy[cur_gen_r] || !gen_busy[next_gen];
+  assign o_release_ok = !gen_busy_r[cur_gen_r] || !gen_busy_r[next_gen];
   assign gen_advance  = i_acc_fence && (i_acc_type == FENCE_REL) && (i_acc_scope != SCOPE_CTA) &&
-      gen_busy[cur_gen_r];
+      gen_busy_r[cur_gen_r];
   assign o_cur_gen = cur_gen_r;
+
+  always_comb begin
+    for (int gen = 0; gen < NUM_GEN; gen++) begin
+      gen_cnt_nxt[gen] = gen_cnt_r[gen]
+          + GEN_CNT_W'(i_acc_store && (cur_gen_r == GEN_W'(gen)))
+          - GEN_CNT_W'(i_store_acked && (i_store_acked_gen == GEN_W'(gen)));
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      gen_cnt_r <= '0;
-      cur_gen_r <= '0;
+      gen_cnt_r  <= '0;
+      gen_busy_r <= '0;
+      cur_gen_r  <= '0;
     end else begin
+      gen_cnt_r <= gen_cnt_nxt;
       for (int gen = 0; gen < NUM_GEN; gen++) begin
-        gen_cnt_r[gen] <= gen_cnt_r[gen]
-            + GEN_CNT_W'(i_acc_store && (cur_gen_r == GEN_W'(gen)))
-            - GEN_CNT_W'(i_store_acked && (i_store_acked_gen == GEN_W'(gen)));
+        gen_busy_r[gen] <= (gen_cnt_nxt[gen] != '0);
       end
       if (gen_advance) cur_gen_r <= next_gen;
     end
@@ -362,23 +437,30 @@ module pbl_l1_fence
   // ---------------------------------------------------------------------------
   // A value is free again once every set group has been scrubbed while it was
   // not current, so no line can still carry it as valid.
+  always_comb begin
+    for (int value = 0; value < NUM_EPOCH; value++) begin
+      visited_nxt[value] = visited_r[value];
+      if (epoch_r == EPOCH_W'(value)) begin
+        visited_nxt[value] = '0;
+      end else begin
+        visited_nxt[value][scrub_group_r] = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      epoch_r       <= '0;
-      bump_last_r   <= 1'b0;
-      visited_r     <= '1;
-      scrub_group_r <= '0;
+      epoch_r        <= '0;
+      bump_last_r    <= 1'b0;
+      bump_allowed_r <= 1'b1;
+      visited_r      <= '1;
+      scrub_group_r  <= '0;
     end else begin
-      bump_last_r   <= bump;
-      scrub_group_r <= scrub_group_r + 1'b1;
+      bump_last_r    <= bump;
+      bump_allowed_r <= !bump && (visited_nxt[next_epoch] == '1);
+      visited_r      <= visited_nxt;
+      scrub_group_r  <= scrub_group_r + 1'b1;
       if (bump) epoch_r <= next_epoch;
-      for (int value = 0; value < NUM_EPOCH; value++) begin
-        if (epoch_r == EPOCH_W'(value)) begin
-          visited_r[value] <= '0;
-        end else begin
-          visited_r[value][scrub_group_r] <= 1'b1;
-        end
-      end
     end
   end
 
@@ -390,10 +472,17 @@ module pbl_l1_fence
   // ---------------------------------------------------------------------------
   // Responses
   // ---------------------------------------------------------------------------
-  assign o_rsp_valid    = done_valid;
+  always_comb begin
+    rsp_tag = '0;
+    for (int warp = 0; warp < NUM_WARP; warp++) begin
+      if (rsp_warp_r[warp]) rsp_tag = rsp_tag | ftag_r[warp];
+    end
+  end
+
+  assign o_rsp_valid    = rsp_valid_r;
   assign o_rsp.rsp.op   = SM_FENCE;
-  assign o_rsp.rsp.warp = done_idx;
-  assign o_rsp.rsp.tag  = ftag_r[done_idx];
+  assign o_rsp.rsp.warp = onehot_idx(rsp_warp_r);
+  assign o_rsp.rsp.tag  = rsp_tag;
   assign o_rsp.rsp.err  = ERR_NONE;
   assign o_rsp.rsp.data = '0;
   assign o_rsp.counted  = 1'b0;
@@ -405,6 +494,26 @@ module pbl_l1_fence
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic [NUM_WARP-1:0] sent;
+  logic [NUM_WARP-1:0] tok_sent;
+  logic                zero_flags_ok;
+
+  always_comb begin
+    zero_flags_ok = 1'b1;
+    for (int warp = 0; warp < NUM_WARP; warp++) begin
+      sent[warp]     = (fstate_r[warp] == F_SENT);
+      tok_sent[warp] = (fstate_r[warp] == F_TOKSENT);
+      for (int ph = 0; ph < 2; ph++) begin
+        if ((load_zero_r[warp][ph] != (load_cnt_r[warp][ph] == '0)) ||
+            (store_zero_r[warp][ph] != (store_cnt_r[warp][ph] == '0)))
+          zero_flags_ok = 1'b0;
+      end
+    end
+    for (int gen = 0; gen < NUM_GEN; gen++) begin
+      if (gen_busy_r[gen] != (gen_cnt_r[gen] != '0)) zero_flags_ok = 1'b0;
+    end
+  end
+
   a_fence_one_per_warp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_acc_fence |-> (fstate_r[i_acc_warp] == F_IDLE));
@@ -416,9 +525,9 @@ module pbl_l1_fence
       i_store_p3 |-> (store_cnt_r[i_store_p3_warp][i_store_p3_phase] != '0));
   a_gen_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_store_acked |-> gen_busy[i_store_acked_gen]);
+      i_store_acked |-> gen_busy_r[i_store_acked_gen]);
   a_release_gen :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) gen_advance |-> !gen_busy[next_gen]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gen_advance |-> !gen_busy_r[next_gen]);
   a_token_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_tok_answer |-> ((fstate_r[i_tok_answer_warp] == F_TOKWAIT) &&
@@ -427,6 +536,29 @@ module pbl_l1_fence
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bump |=> !bump);
   a_epoch_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bump |-> (visited_r[next_epoch] == '1));
+  a_bump_allowed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      bump_allowed_r == (!bump_last_r && (visited_r[next_epoch] == '1)));
+  a_zero_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) zero_flags_ok);
+  a_grant_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $onehot0(arb_grant[ARB_ACQ]) && $onehot0(arb_grant[ARB_OTHER]) &&
+      $onehot0(arb_grant[ARB_TOKEN]) && ((arb_grant & ~arb_req) == '0) &&
+      (arb_any == {(arb_grant[2] != '0), (arb_grant[1] != '0), (arb_grant[0] != '0)}));
+  a_rsp_register :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (sent == (rsp_valid_r ? rsp_warp_r : '0)) && (!rsp_valid_r || $onehot(rsp_warp_r)));
+  a_tok_register :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $onehot0(tok_sent) && ((tok_sent != '0) == tok_valid_r) &&
+      (!tok_valid_r || tok_sent[tok_warp_r]));
+  a_rsp_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_rsp_valid && !i_rsp_grant) |=> (o_rsp_valid && $stable(o_rsp)));
+  a_tok_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_tok_valid && !i_tok_ready) |=> (o_tok_valid && $stable(o_tok_warp)));
 `endif
 
 endmodule
