@@ -87,27 +87,30 @@ module pbl_l1_rsp
   // Fixed priority into the output register
   // ---------------------------------------------------------------------------
   // Fences go first and never wait behind buffered hits, to hold the acquire
-  // latency under a full hit stream.
+  // latency under a full hit stream. The fence engine holds its response in a
+  // register, which drives the port directly whenever the output register is
+  // empty. While a fence waits nothing else enters the output register, so the
+  // fence is shown at the latest in the cycle after the current response fires.
   l1_rsp_t sel;
   logic    sel_valid;
   logic    out_valid_r;
   l1_rsp_t out_r;
+  logic    fence_shown;
+  l1_rsp_t port;
 
-  assign load = !out_valid_r || i_sm_rsp_ready;
-  assign sel_valid = i_fence_valid || i_atomic_valid || i_store_valid || i_ans_valid ||
-      head_valid || (i_hit_valid && (cnt_r == '0));
+  assign fence_shown   = i_fence_valid && !out_valid_r;
+  assign o_fence_grant = fence_shown && i_sm_rsp_ready;
+  assign load          = (!out_valid_r || i_sm_rsp_ready) && !i_fence_valid;
+  assign sel_valid     = i_atomic_valid || i_store_valid || i_ans_valid || head_valid ||
+      (i_hit_valid && (cnt_r == '0));
 
   always_comb begin
-    o_fence_grant  = 1'b0;
     o_atomic_grant = 1'b0;
     o_store_grant  = 1'b0;
     o_ans_grant    = 1'b0;
     pop            = 1'b0;
     bypass         = 1'b0;
-    if (i_fence_valid) begin
-      sel           = i_fence;
-      o_fence_grant = load;
-    end else if (i_atomic_valid) begin
+    if (i_atomic_valid) begin
       sel            = i_atomic;
       o_atomic_grant = load;
     end else if (i_store_valid) begin
@@ -160,7 +163,11 @@ module pbl_l1_rsp
       cnt_r    <= cnt_nxt;
       // A head written in this cycle is read again next cycle.
       head_ok_r <= (cnt_nxt != '0) && !(push && (wr_ptr_r == next_rd));
-      if (load) out_valid_r <= sel_valid;
+      if (load) begin
+        out_valid_r <= sel_valid;
+      end else if (i_sm_rsp_ready) begin
+        out_valid_r <= 1'b0;
+      end
     end
   end
 
@@ -169,12 +176,13 @@ module pbl_l1_rsp
     if (load && sel_valid) out_r <= sel;
   end
 
-  assign o_sm_rsp_valid = out_valid_r;
-  assign o_sm_rsp       = out_r.rsp;
-  assign o_fire         = out_valid_r && i_sm_rsp_ready;
-  assign o_fire_warp    = out_r.rsp.warp;
-  assign o_fire_phase   = out_r.phase;
-  assign o_fire_counted = out_r.counted;
+  assign port           = out_valid_r ? out_r : i_fence;
+  assign o_sm_rsp_valid = out_valid_r || i_fence_valid;
+  assign o_sm_rsp       = port.rsp;
+  assign o_fire         = o_sm_rsp_valid && i_sm_rsp_ready;
+  assign o_fire_warp    = port.rsp.warp;
+  assign o_fire_phase   = port.phase;
+  assign o_fire_counted = port.counted;
   assign o_idle         = (cnt_r == '0) && !out_valid_r;
 
   // ---------------------------------------------------------------------------
@@ -187,8 +195,10 @@ module pbl_l1_rsp
   ));
   a_grant_is_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (load && sel_valid) == (o_fence_grant || o_atomic_grant || o_store_grant || o_ans_grant ||
-                              pop || bypass));
+      (load && sel_valid) == (o_atomic_grant || o_store_grant || o_ans_grant || pop || bypass));
+  a_fence_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_fence_valid && out_valid_r && i_sm_rsp_ready) |=> !out_valid_r);
   a_buffer_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       push |-> (cnt_r != RSP_CNT_W'(RSP_DEPTH)));
