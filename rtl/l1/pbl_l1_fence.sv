@@ -199,8 +199,8 @@ module pbl_l1_fence
   // The next epoch value must have been scrubbed in every group, and bumps are
   // at least two cycles apart. The permission is registered because it gates
   // the request of every warp.
-  assign next_epoch = epoch_r + 1'b1;
-  assign bump       = (bump_eligible != '0) && bump_allowed_r;
+  assign next_epoch         = epoch_r + 1'b1;
+  assign bump               = (bump_eligible != '0) && bump_allowed_r;
 
   // ---------------------------------------------------------------------------
   // Arbiters
@@ -350,14 +350,14 @@ module pbl_l1_fence
     end
     if (i_acc_fence) begin
       wait_phase_r[i_acc_warp] <= phase_r[i_acc_warp];
-      ftag_r[i_acc_warp]       <= i_acc_tag;
-      acq_r[i_acc_warp]        <= (i_acc_type == FENCE_ACQ);
-      cta_r[i_acc_warp]        <= (i_acc_scope == SCOPE_CTA);
+      ftag_r[i_acc_warp] <= i_acc_tag;
+      acq_r[i_acc_warp] <= (i_acc_type == FENCE_ACQ);
+      cta_r[i_acc_warp] <= (i_acc_scope == SCOPE_CTA);
       gpu_acq_r[i_acc_warp]    <= (i_acc_type == FENCE_ACQ) && (i_acc_scope != SCOPE_CTA) &&
           !(HAS_TOKEN && (i_acc_scope == SCOPE_SYS));
       sys_token_r[i_acc_warp]  <= HAS_TOKEN && (i_acc_type == FENCE_ACQ) &&
           (i_acc_scope == SCOPE_SYS);
-      gen_wait_r[i_acc_warp]   <= gen_busy_r;
+      gen_wait_r[i_acc_warp] <= gen_busy_r;
     end
   end
 
@@ -464,10 +464,10 @@ module pbl_l1_fence
     end
   end
 
-  assign o_epoch        = epoch_r;
-  assign o_bump         = bump;
-  assign o_scrub_group  = scrub_group_r;
-  assign o_phase        = phase_r;
+  assign o_epoch       = epoch_r;
+  assign o_bump        = bump;
+  assign o_scrub_group = scrub_group_r;
+  assign o_phase       = phase_r;
 
   // ---------------------------------------------------------------------------
   // Responses
@@ -542,23 +542,33 @@ module pbl_l1_fence
   a_zero_flags :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) zero_flags_ok);
   a_grant_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $onehot0(arb_grant[ARB_ACQ]) && $onehot0(arb_grant[ARB_OTHER]) &&
-      $onehot0(arb_grant[ARB_TOKEN]) && ((arb_grant & ~arb_req) == '0) &&
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      arb_grant[ARB_ACQ]
+  ) && $onehot0(
+      arb_grant[ARB_OTHER]
+  ) && $onehot0(
+      arb_grant[ARB_TOKEN]
+  ) && ((arb_grant & ~arb_req) == '0) &&
       (arb_any == {(arb_grant[2] != '0), (arb_grant[1] != '0), (arb_grant[0] != '0)}));
   a_rsp_register :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (sent == (rsp_valid_r ? rsp_warp_r : '0)) && (!rsp_valid_r || $onehot(rsp_warp_r)));
+      (sent == (rsp_valid_r ? rsp_warp_r : '0)) && (!rsp_valid_r || $onehot(
+      rsp_warp_r
+  )));
   a_tok_register :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $onehot0(tok_sent) && ((tok_sent != '0) == tok_valid_r) &&
-      (!tok_valid_r || tok_sent[tok_warp_r]));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      tok_sent
+  ) && ((tok_sent != '0) == tok_valid_r) && (!tok_valid_r || tok_sent[tok_warp_r]));
   a_rsp_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_rsp_valid && !i_rsp_grant) |=> (o_rsp_valid && $stable(o_rsp)));
+      (o_rsp_valid && !i_rsp_grant) |=> (o_rsp_valid && $stable(
+      o_rsp
+  )));
   a_tok_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_tok_valid && !i_tok_ready) |=> (o_tok_valid && $stable(o_tok_warp)));
+      (o_tok_valid && !i_tok_ready) |=> (o_tok_valid && $stable(
+      o_tok_warp
+  )));
 `endif
 
 endmodule

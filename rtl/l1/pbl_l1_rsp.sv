@@ -98,9 +98,9 @@ module pbl_l1_rsp
   logic    fence_shown;
   l1_rsp_t port;
 
-  assign fence_shown   = i_fence_valid && !out_valid_r;
+  assign fence_shown = i_fence_valid && !out_valid_r;
   assign o_fence_grant = fence_shown && i_sm_rsp_ready;
-  assign load          = (!out_valid_r || i_sm_rsp_ready) && !i_fence_valid;
+  assign load = (!out_valid_r || i_sm_rsp_ready) && !i_fence_valid;
   assign sel_valid     = i_atomic_valid || i_store_valid || i_ans_valid || head_valid ||
       (i_hit_valid && (cnt_r == '0));
 
