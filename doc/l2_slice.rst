@@ -27,7 +27,10 @@ module                   contents
 ``pbl_l2_maint_sel``     ways of a set chosen by a maintenance command
 ``pbl_l2_maint``         set walker for maintenance and system acquire, token
                          queue
-``pbl_l2_tag``           stage registers, T0 select, tag RAM, T4 actions
+``pbl_l2_tag_front``     T0 select, tag RAM, T1 and T2 stages, LRU flops,
+                         T3 registers
+``pbl_l2_tag_back``      T3 decision, T4 registers, row coding, T4 actions
+``pbl_l2_tag``           connections of the two halves only
 ``pbl_l2_mshr``          MSHRs, target pool, replay source, memory reads
 ``pbl_l2_slice``         wrapper with the back end and the bucket counters
 ======================== =====================================================
@@ -157,7 +160,7 @@ field       bits   meaning
 ``dirty``   4      per sector: the bank holds a byte-dirty mask for it
 =========== ====== ===========================================================
 
-The tag RAM (``u_tag.u_tag_ram`` inside the slice, a ``pbl_sram_2p`` with
+The tag RAM (``u_tag.u_front.u_tag_ram`` inside the slice, a ``pbl_sram_2p`` with
 one row per set) holds way ``w`` of a row in bits ``[45*w+44 : 45*w]``, as
 the 38-bit entry (fields in the order of the table, ``tag`` highest) in the
 low bits and its 7 check bits above it. A testbench can inject tag errors by

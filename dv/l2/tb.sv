@@ -2533,7 +2533,7 @@ module tb
   // Way of the set that holds the line, read from the tag RAM itself
   function automatic int find_way(longint line);
     logic [pbl_l2_ecc_tb_pkg::TAG_ROW_W-1:0] row;
-    row = u_slice.u_tag.u_tag_ram.g_model.mem_r[set_of(line)];
+    row = u_slice.u_tag.u_front.u_tag_ram.g_model.mem_r[set_of(line)];
     for (int way = 0; way < L2_WAYS; way++) begin
       logic [37:0] entry;
       entry = row[way*pbl_l2_ecc_tb_pkg::TAG_CODE_W+:38];

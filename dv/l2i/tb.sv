@@ -806,7 +806,7 @@ module tb
     logic [pbl_l2_tag_pkg::ROW_W-1:0] row;
     pbl_l2_tag_pkg::tag_entry_t       entry;
     found = 1'b0;
-    row   = u_slice.u_tag.u_tag_ram.g_model.mem_r[SET_W'(line)];
+    row   = u_slice.u_tag.u_front.u_tag_ram.g_model.mem_r[SET_W'(line)];
     for (int way = 0; way < L2_WAYS; way++) begin
       entry = row[way*pbl_l2_tag_pkg::CODE_W+:pbl_l2_tag_pkg::ENTRY_W];
       if (entry.lv && (longint'(entry.tag) == (line >> SET_W))) begin

@@ -23,6 +23,8 @@ package pbl_l2_tag_pkg;
   localparam int SYND_W = ECC_W;
   localparam int TOK_DEPTH = 16;
   localparam int TOK_CNT_W = $clog2(TOK_DEPTH + 1);
+  // Bank command without its write data, which is the low field
+  localparam int BANK_CTL_W = $bits(bank_cmd_t) - SECTOR_W;
 
   // Walks sharing the set walker
   localparam int WALK_N = 2;
