@@ -221,7 +221,10 @@ MSHR is live, and the sectors of the line are not touched until the list
 has been replayed.
 
 The MSHR sends one memory read with the sectors to fetch (requested and not
-valid) and, in ``dirty_mask``, those of them that hold dirty bytes. The back
+valid) and, in ``dirty_mask``, those of them that hold dirty bytes. Every
+allocate and re-arm command from T4 names at least one sector to fetch,
+because an MSHR that waits for no sector would never be queued for replay
+(assertion ``a_fetch_not_empty``). The back
 end pulses ``o_fill`` once per sector. When every fetched sector has
 arrived, the waiting requests replay through T0 in list order and act on the
 owned way. The first replay also sets the valid bits of the sectors that
@@ -256,6 +259,10 @@ and the way is released for replacement in the same cycle.
 
 A partition holds at most ``i_quota[p]`` MSHRs, counted from allocation to
 release, whichever partitions the waiting requests belong to.
+
+``pbl_l2_mshr`` takes the table sizes as parameters ``NUM_MSHR`` (96) and
+``NUM_TGT`` (128, the target pool). The slice uses the defaults; smaller
+values serve the formal proof, and the ports keep their full-size widths.
 
 9. Parking and replay
 =====================

@@ -435,6 +435,29 @@ test                   what it checks
                        after the flush.
 =====================  ========================================================
 
+4.9 MSHR table assertions
+-------------------------
+
+``pbl_l2_mshr`` holds the concurrent assertions below, and every test of
+``dv/l2`` and ``dv/l2i`` runs them. The same properties are proved at 4
+MSHRs and 4 targets by the formal task ``l2_mshr:prove``.
+
+======================== =====================================================
+assertion                what it checks
+======================== =====================================================
+``a_fetch_not_empty``    every allocate and re-arm command names a sector to
+                         fetch
+``a_lines_distinct``     no two live MSHRs hold the same line
+``a_mshr_count``         free count plus live MSHRs equals the table size
+``a_part_count``         the partition counts add up to the live MSHRs
+``a_tgt_free_count``     the free target count equals the free slots
+``a_tgt_held``           free targets plus the list lengths of live MSHRs
+                         equal the pool size
+``a_wait_queued``        the MSHRs waiting to replay equal the entries of the
+                         two index queues
+``a_busy_has_target``    an MSHR is live exactly when its list is not empty
+======================== =====================================================
+
 5. Atomic vectors
 =================
 

@@ -7,7 +7,9 @@ module pbl_l2_mshr
   import pbl_pkg::*;
   import pbl_l2_tag_pkg::*;
 #(
-    parameter int SLICE_SETS = 256
+    parameter int SLICE_SETS = 256,
+    parameter int NUM_MSHR   = L2_MSHRS,
+    parameter int NUM_TGT    = TGT_DEPTH
 ) (
     input  logic                                             i_clk,
     input  logic                                             i_rst_n,
@@ -50,6 +52,10 @@ module pbl_l2_mshr
 
   localparam int SET_W = $clog2(SLICE_SETS);
   localparam int FLIT_W = $bits(xreq_flit_t);
+  localparam int MSHR_W = $clog2(NUM_MSHR);
+  localparam int TGT_IDX_W = $clog2(NUM_TGT);
+  localparam int TCNT_W = TGT_IDX_W + 1;
+  localparam int QCNT_W = $clog2(NUM_MSHR + 1);
 
   typedef enum logic [1:0] {
     MS_IDLE   = 2'd0,
@@ -61,44 +67,44 @@ module pbl_l2_mshr
   // ---------------------------------------------------------------------------
   // Entry state
   // ---------------------------------------------------------------------------
-  mshr_state_e [ L2_MSHRS-1:0]                  state_r;
-  logic        [ L2_MSHRS-1:0][LINE_ADDR_W-1:0] line_r;
-  logic        [ L2_MSHRS-1:0][   L2_WAY_W-1:0] way_r;
-  logic        [ L2_MSHRS-1:0][     PART_W-1:0] part_r;
-  logic        [ L2_MSHRS-1:0][ NUM_SECTOR-1:0] fetch_r;
-  logic        [ L2_MSHRS-1:0][ NUM_SECTOR-1:0] dirty_r;
-  logic        [ L2_MSHRS-1:0][ NUM_SECTOR-1:0] arrived_r;
-  logic        [ L2_MSHRS-1:0][ NUM_SECTOR-1:0] err_r;
-  logic        [ L2_MSHRS-1:0][ NUM_SECTOR-1:0] done_r;
-  logic        [ L2_MSHRS-1:0][      TGT_W-1:0] head_r;
-  logic        [ L2_MSHRS-1:0][      TGT_W-1:0] tail_r;
-  logic        [ L2_MSHRS-1:0][  TGT_CNT_W-1:0] tcount_r;
-  logic        [ L2_MSHRS-1:0]                  busy;
+  mshr_state_e [ NUM_MSHR-1:0]                  state_r;
+  logic        [ NUM_MSHR-1:0][LINE_ADDR_W-1:0] line_r;
+  logic        [ NUM_MSHR-1:0][   L2_WAY_W-1:0] way_r;
+  logic        [ NUM_MSHR-1:0][     PART_W-1:0] part_r;
+  logic        [ NUM_MSHR-1:0][ NUM_SECTOR-1:0] fetch_r;
+  logic        [ NUM_MSHR-1:0][ NUM_SECTOR-1:0] dirty_r;
+  logic        [ NUM_MSHR-1:0][ NUM_SECTOR-1:0] arrived_r;
+  logic        [ NUM_MSHR-1:0][ NUM_SECTOR-1:0] err_r;
+  logic        [ NUM_MSHR-1:0][ NUM_SECTOR-1:0] done_r;
+  logic        [ NUM_MSHR-1:0][      TGT_IDX_W-1:0] head_r;
+  logic        [ NUM_MSHR-1:0][      TGT_IDX_W-1:0] tail_r;
+  logic        [ NUM_MSHR-1:0][  TCNT_W-1:0] tcount_r;
+  logic        [ NUM_MSHR-1:0]                  busy;
 
   // Host-coherent state: the fetch is a write-through or host atomic, the
   // line is host-coherent, and the read was outstanding at a SYS_ACQ token
-  logic        [ L2_MSHRS-1:0]                  direct_r;
-  logic        [ L2_MSHRS-1:0]                  hc_r;
-  logic        [ L2_MSHRS-1:0]                  poison_r;
-  logic        [ L2_MSHRS-1:0]                  poison_now;
+  logic        [ NUM_MSHR-1:0]                  direct_r;
+  logic        [ NUM_MSHR-1:0]                  hc_r;
+  logic        [ NUM_MSHR-1:0]                  poison_r;
+  logic        [ NUM_MSHR-1:0]                  poison_now;
 
   // Target pool
-  logic        [TGT_DEPTH-1:0]                  tgt_free_r;
-  logic        [TGT_DEPTH-1:0][      TGT_W-1:0] next_r;
-  logic        [    TGT_W-1:0]                  tgt_free_idx;
-  logic        [    TGT_W-1:0]                  tgt_pick;
+  logic        [NUM_TGT-1:0]                  tgt_free_r;
+  logic        [NUM_TGT-1:0][      TGT_IDX_W-1:0] next_r;
+  logic        [    TGT_IDX_W-1:0]                  tgt_free_idx;
+  logic        [    TGT_IDX_W-1:0]                  tgt_pick;
   logic                                         tgt_take;
-  logic        [L2_MSHR_W-1:0]                  free_idx_r;
-  logic        [L2_MSHR_W-1:0]                  mshr_pick;
-  logic        [TGT_CNT_W-1:0]                  tgt_free_cnt_r;
-  logic        [    TGT_W-1:0]                  tgt_raddr;
+  logic        [MSHR_W-1:0]                  free_idx_r;
+  logic        [MSHR_W-1:0]                  mshr_pick;
+  logic        [TCNT_W-1:0]                  tgt_free_cnt_r;
+  logic        [    TGT_IDX_W-1:0]                  tgt_raddr;
   logic                                         tgt_ren;
   logic        [   FLIT_W-1:0]                  tgt_rdata;
   logic                                         tgt_wen;
 
   // Counts
-  logic        [  L2_MSHR_W:0]                  free_cnt_r;
-  logic        [ NUM_PART-1:0][    L2_MSHR_W:0] part_cnt_r;
+  logic        [  MSHR_W:0]                  free_cnt_r;
+  logic        [ NUM_PART-1:0][    MSHR_W:0] part_cnt_r;
 
   // Command decode
   logic                                         cmd_alloc;
@@ -107,53 +113,65 @@ module pbl_l2_mshr
   logic                                         cmd_rearm;
   logic                                         cmd_again;
   logic                                         cmd_stop;
-  logic        [L2_MSHR_W-1:0]                  cmd_idx;
+  logic        [MSHR_W-1:0]                  cmd_idx;
   logic                                         pop_last;
   logic                                         free_now;
   logic        [   PART_W-1:0]                  free_part;
 
   // Staging
   logic                                         stage_valid_r;
-  logic        [L2_MSHR_W-1:0]                  stage_idx_r;
+  logic        [MSHR_W-1:0]                  stage_idx_r;
   logic                                         stage_first_r;
   logic                                         stage_load;
   logic                                         stage_free;
   logic                                         stage_drop;
   logic                                         take_ready;
   logic                                         prefer_ready_r;
-  logic        [L2_MSHR_W-1:0]                  start_idx;
+  logic        [MSHR_W-1:0]                  start_idx;
   logic                                         start_stream;
   logic                                         start_fill;
   logic                                         next_stream;
 
   // Stream of the MSHR whose targets replay back to back
   logic                                         cur_valid_r;
-  logic        [L2_MSHR_W-1:0]                  cur_idx_r;
-  logic        [    TGT_W-1:0]                  cur_ptr_r;
+  logic        [MSHR_W-1:0]                  cur_idx_r;
+  logic        [    TGT_IDX_W-1:0]                  cur_ptr_r;
   logic                                         cur_ptr_valid_r;
-  logic        [    TGT_W-1:0]                  load_ptr;
-  logic        [L2_MSHR_W-1:0]                  load_idx;
+  logic        [    TGT_IDX_W-1:0]                  load_ptr;
+  logic        [MSHR_W-1:0]                  load_idx;
   logic                                         cur_end;
   logic                                         ready_push;
   logic                                         ready_pop;
-  logic        [L2_MSHR_W-1:0]                  ready_head;
+  logic        [MSHR_W-1:0]                  ready_head;
   logic                                         ready_empty;
   logic                                         ready_full;
   logic                                         again_push;
   logic                                         again_pop;
-  logic        [L2_MSHR_W-1:0]                  again_head;
+  logic        [MSHR_W-1:0]                  again_head;
   logic                                         again_empty;
   logic                                         again_full;
+  logic        [   QCNT_W-1:0]                  ready_count;
+  logic        [   QCNT_W-1:0]                  again_count;
 
   // Memory read queue
   logic                                         mrdq_push;
-  logic        [L2_MSHR_W-1:0]                  mrdq_push_idx;
-  logic        [L2_MSHR_W-1:0]                  mrdq_head;
+  logic        [MSHR_W-1:0]                  mrdq_push_idx;
+  logic        [MSHR_W-1:0]                  mrdq_head;
   logic                                         mrdq_empty;
   logic                                         mrdq_full;
   logic                                         mrdq_pop;
 
-  for (genvar m = 0; m < L2_MSHRS; m++) begin : g_busy
+  // Table indices; the port fields keep the full-size widths
+  logic        [   MSHR_W-1:0]                  cmd_mshr;
+  logic        [   MSHR_W-1:0]                  fill_idx;
+  logic        [   MSHR_W-1:0]                  query_idx;
+  logic        [ NUM_MSHR-1:0]                  look_match;
+
+  assign cmd_mshr  = MSHR_W'(i_cmd.mshr);
+  assign fill_idx  = MSHR_W'(i_fill.mshr);
+  assign query_idx = MSHR_W'(i_query_mshr);
+
+  for (genvar m = 0; m < NUM_MSHR; m++) begin : g_busy
     assign busy[m] = (state_r[m] != MS_IDLE);
   end
 
@@ -161,16 +179,18 @@ module pbl_l2_mshr
   // Lookups and free slots
   // ---------------------------------------------------------------------------
   always_comb begin
-    for (int m = 0; m < L2_MSHRS; m++) begin
-      o_look_match[m] = busy[m] && (line_r[m] == i_look_line);
+    for (int m = 0; m < NUM_MSHR; m++) begin
+      look_match[m] = busy[m] && (line_r[m] == i_look_line);
     end
   end
+
+  assign o_look_match = L2_MSHRS'(look_match);
 
   // Ways of a set owned by MSHRs, so that a way whose tag entry was lost to an
   // uncorrectable error is still never chosen as a victim
   always_comb begin
     o_look_ways = '0;
-    for (int m = 0; m < L2_MSHRS; m++) begin
+    for (int m = 0; m < NUM_MSHR; m++) begin
       if (busy[m] && (line_r[m][SET_W-1:0] == i_look_set)) o_look_ways[way_r[m]] = 1'b1;
     end
   end
@@ -179,14 +199,14 @@ module pbl_l2_mshr
   // that T4 uses a registered index
   always_comb begin
     mshr_pick = '0;
-    for (int m = L2_MSHRS - 1; m >= 0; m--) begin
+    for (int m = NUM_MSHR - 1; m >= 0; m--) begin
       if (!busy[m] && !(cmd_alloc && (int'(free_idx_r) == m))) begin
-        mshr_pick = L2_MSHR_W'(m);
+        mshr_pick = MSHR_W'(m);
       end
     end
     tgt_pick = '0;
-    for (int t = TGT_DEPTH - 1; t >= 0; t--) begin
-      if (tgt_free_r[t] && !(tgt_take && (int'(tgt_free_idx) == t))) tgt_pick = TGT_W'(t);
+    for (int t = NUM_TGT - 1; t >= 0; t--) begin
+      if (tgt_free_r[t] && !(tgt_take && (int'(tgt_free_idx) == t))) tgt_pick = TGT_IDX_W'(t);
     end
   end
 
@@ -195,15 +215,18 @@ module pbl_l2_mshr
     tgt_free_idx <= tgt_pick;
   end
 
-  assign o_free_idx     = free_idx_r;
+  assign o_free_idx     = L2_MSHR_W'(free_idx_r);
 
   // A replay in T3 can sit directly behind a target of its own MSHR that
   // pops in T4 now
-  assign o_query_last   = (tcount_r[i_query_mshr] == TGT_CNT_W'(1)) ||
-      ((tcount_r[i_query_mshr] == TGT_CNT_W'(2)) && cmd_pop && (cmd_idx == i_query_mshr));
-  assign o_free_cnt     = free_cnt_r;
-  assign o_tgt_free_cnt = tgt_free_cnt_r;
-  assign o_part_cnt     = part_cnt_r;
+  assign o_query_last   = (tcount_r[query_idx] == TCNT_W'(1)) ||
+      ((tcount_r[query_idx] == TCNT_W'(2)) && cmd_pop && (cmd_idx == query_idx));
+  assign o_free_cnt     = (L2_MSHR_W + 1)'(free_cnt_r);
+  assign o_tgt_free_cnt = TGT_CNT_W'(tgt_free_cnt_r);
+
+  for (genvar p = 0; p < NUM_PART; p++) begin : g_part_cnt
+    assign o_part_cnt[p] = (L2_MSHR_W + 1)'(part_cnt_r[p]);
+  end
 
   // ---------------------------------------------------------------------------
   // Command decode
@@ -214,8 +237,8 @@ module pbl_l2_mshr
   assign cmd_rearm      = i_cmd_valid && (i_cmd.kind == MCMD_REARM);
   assign cmd_again      = i_cmd_valid && (i_cmd.kind == MCMD_AGAIN);
   assign cmd_stop       = cmd_again || cmd_rearm;
-  assign cmd_idx        = cmd_alloc ? free_idx_r : i_cmd.mshr;
-  assign pop_last       = (tcount_r[cmd_idx] == TGT_CNT_W'(1));
+  assign cmd_idx        = cmd_alloc ? free_idx_r : cmd_mshr;
+  assign pop_last       = (tcount_r[cmd_idx] == TCNT_W'(1));
   assign free_now       = cmd_pop && pop_last;
   assign free_part      = part_r[cmd_idx];
   assign o_freed        = free_now;
@@ -225,10 +248,10 @@ module pbl_l2_mshr
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int m = 0; m < L2_MSHRS; m++) state_r[m] <= MS_IDLE;
+      for (int m = 0; m < NUM_MSHR; m++) state_r[m] <= MS_IDLE;
     end else begin
       // Fills
-      for (int m = 0; m < L2_MSHRS; m++) begin
+      for (int m = 0; m < NUM_MSHR; m++) begin
         if (state_r[m] == MS_FETCH) begin
           if ((fill_arrived(m) & fetch_r[m]) == fetch_r[m]) state_r[m] <= MS_WAIT;
         end
@@ -248,13 +271,13 @@ module pbl_l2_mshr
   function automatic logic [NUM_SECTOR-1:0] fill_arrived(input int m);
     logic [NUM_SECTOR-1:0] mask;
     mask = arrived_r[m];
-    if (i_fill_valid && (int'(i_fill.mshr) == m)) mask[i_fill.sector] = 1'b1;
+    if (i_fill_valid && (int'(fill_idx) == m)) mask[i_fill.sector] = 1'b1;
     return mask;
   endfunction
 
   always_ff @(posedge i_clk) begin
-    for (int m = 0; m < L2_MSHRS; m++) arrived_r[m] <= fill_arrived(m);
-    if (i_fill_valid && i_fill.err) err_r[i_fill.mshr][i_fill.sector] <= 1'b1;
+    for (int m = 0; m < NUM_MSHR; m++) arrived_r[m] <= fill_arrived(m);
+    if (i_fill_valid && i_fill.err) err_r[fill_idx][i_fill.sector] <= 1'b1;
 
     if (cmd_alloc) begin
       line_r[cmd_idx]    <= i_cmd.line;
@@ -295,7 +318,7 @@ module pbl_l2_mshr
   // replay of the fetch sets the valid bits, so the mask holds until the
   // MSHR fetches again.
   always_comb begin
-    for (int m = 0; m < L2_MSHRS; m++) begin
+    for (int m = 0; m < NUM_MSHR; m++) begin
       poison_now[m] = poison_r[m] || (i_tok_arrive && hc_r[m] && !direct_r[m] &&
           (state_r[m] != MS_IDLE));
     end
@@ -320,7 +343,7 @@ module pbl_l2_mshr
   // A SYS_ACQ answer waits until every poisoned read has returned its data
   always_comb begin
     o_hc_wait = 1'b0;
-    for (int m = 0; m < L2_MSHRS; m++) begin
+    for (int m = 0; m < NUM_MSHR; m++) begin
       if (poison_r[m] && (state_r[m] == MS_FETCH)) o_hc_wait = 1'b1;
     end
   end
@@ -331,15 +354,15 @@ module pbl_l2_mshr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tgt_free_r     <= '1;
-      tgt_free_cnt_r <= TGT_CNT_W'(TGT_DEPTH);
-      free_cnt_r     <= (L2_MSHR_W + 1)'(L2_MSHRS);
+      tgt_free_cnt_r <= TCNT_W'(NUM_TGT);
+      free_cnt_r     <= (MSHR_W + 1)'(NUM_MSHR);
       part_cnt_r     <= '0;
-      for (int m = 0; m < L2_MSHRS; m++) tcount_r[m] <= '0;
+      for (int m = 0; m < NUM_MSHR; m++) tcount_r[m] <= '0;
     end else begin
       if (cmd_alloc) begin
         head_r[cmd_idx]          <= tgt_free_idx;
         tail_r[cmd_idx]          <= tgt_free_idx;
-        tcount_r[cmd_idx]        <= TGT_CNT_W'(1);
+        tcount_r[cmd_idx]        <= TCNT_W'(1);
         tgt_free_r[tgt_free_idx] <= 1'b0;
         tgt_free_cnt_r           <= tgt_free_cnt_r - 1'b1;
         free_cnt_r               <= free_cnt_r - 1'b1;
@@ -369,7 +392,7 @@ module pbl_l2_mshr
   assign tgt_take = tgt_wen;
 
   pbl_sram_2p #(
-      .DEPTH(TGT_DEPTH),
+      .DEPTH(NUM_TGT),
       .WIDTH(FLIT_W)
   ) u_tgt_ram (
       .i_clk  (i_clk),
@@ -390,29 +413,28 @@ module pbl_l2_mshr
   // line follow each other at the same-set rate. A target that cannot act
   // stops the stream; T4 squashes the later targets in flight and the MSHR
   // queues again or fetches, starting from that target.
-  assign ready_push = i_fill_valid && (state_r[i_fill.mshr] == MS_FETCH) && ((fill_arrived(
-      int'(i_fill.mshr)
-  ) & fetch_r[i_fill.mshr]) == fetch_r[i_fill.mshr]);
+  assign ready_push = i_fill_valid && (state_r[fill_idx] == MS_FETCH) &&
+      ((fill_arrived(int'(fill_idx)) & fetch_r[fill_idx]) == fetch_r[fill_idx]);
   assign again_push = cmd_again;
 
   pbl_fifo #(
-      .WIDTH(L2_MSHR_W),
-      .DEPTH(L2_MSHRS)
+      .WIDTH(MSHR_W),
+      .DEPTH(NUM_MSHR)
   ) u_readyq (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (ready_push && !start_fill),
-      .i_data (i_fill.mshr),
+      .i_data (fill_idx),
       .i_pop  (ready_pop),
       .o_data (ready_head),
       .o_empty(ready_empty),
       .o_full (ready_full),
-      .o_count()
+      .o_count(ready_count)
   );
 
   pbl_fifo #(
-      .WIDTH(L2_MSHR_W),
-      .DEPTH(L2_MSHRS)
+      .WIDTH(MSHR_W),
+      .DEPTH(NUM_MSHR)
   ) u_againq (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -422,7 +444,7 @@ module pbl_l2_mshr
       .o_data (again_head),
       .o_empty(again_empty),
       .o_full (again_full),
-      .o_count()
+      .o_count(again_count)
   );
 
   // The stream ends when its MSHR frees, or stops on a target that must wait
@@ -438,7 +460,7 @@ module pbl_l2_mshr
   assign take_ready   = !ready_empty && (again_empty || prefer_ready_r);
   assign start_fill   = ready_push && ready_empty && again_empty && stage_free &&
       (!cur_valid_r || cur_end);
-  assign start_idx    = start_fill ? i_fill.mshr : take_ready ? ready_head : again_head;
+  assign start_idx    = start_fill ? fill_idx : take_ready ? ready_head : again_head;
   assign start_stream = stage_free && (!cur_valid_r || cur_end) &&
       (!(ready_empty && again_empty) || ready_push);
   assign next_stream  = stage_free && cur_valid_r && !cur_end && cur_ptr_valid_r;
@@ -512,7 +534,7 @@ module pbl_l2_mshr
     o_stage_op          = '0;
     o_stage_op.src      = OPSRC_REPLAY;
     o_stage_op.hdr      = flit.hdr;
-    o_stage_op.mshr     = stage_idx_r;
+    o_stage_op.mshr     = L2_MSHR_W'(stage_idx_r);
     o_stage_op.mway     = way_r[stage_idx_r];
     o_stage_op.marrived = arrived_r[stage_idx_r];
     o_stage_op.merr     = err_r[stage_idx_r];
@@ -535,8 +557,8 @@ module pbl_l2_mshr
   assign mrdq_pop      = !mrdq_empty && i_mrd_ready;
 
   pbl_fifo #(
-      .WIDTH(L2_MSHR_W),
-      .DEPTH(L2_MSHRS)
+      .WIDTH(MSHR_W),
+      .DEPTH(NUM_MSHR)
   ) u_mrdq (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -551,7 +573,7 @@ module pbl_l2_mshr
 
   always_comb begin
     o_mrd_valid                = !mrdq_empty;
-    o_mrd.mshr                 = mrdq_head;
+    o_mrd.mshr                 = L2_MSHR_W'(mrdq_head);
     o_mrd.line                 = line_r[mrdq_head];
     o_mrd.sector_mask          = fetch_r[mrdq_head];
     o_mrd.dirty_mask           = dirty_r[mrdq_head];
@@ -592,12 +614,12 @@ module pbl_l2_mshr
       cmd_join |-> ((tgt_free_cnt_r != '0) && busy[cmd_idx]));
   a_fill_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_fill_valid |-> ((state_r[i_fill.mshr] == MS_FETCH) && fetch_r[i_fill.mshr][i_fill.sector]));
+      i_fill_valid |-> ((state_r[fill_idx] == MS_FETCH) && fetch_r[fill_idx][i_fill.sector]));
   a_pop_streaming :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (cmd_pop || cmd_again || cmd_rearm) |-> (cur_valid_r && (cmd_idx == cur_idx_r)));
   a_line_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_look_match));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(look_match));
   a_stage_accept_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stage_accept |-> stage_valid_r);
   a_direct_not_read :
@@ -605,6 +627,61 @@ module pbl_l2_mshr
       o_mrd_valid |-> !direct_r[mrdq_head]);
   a_pop_last_frees :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (cmd_pop && pop_last) |-> free_now);
+
+  // A fetch of no sector would leave the MSHR waiting outside both queues
+  a_fetch_not_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (cmd_alloc || cmd_rearm) |-> (i_cmd.fetch != '0));
+
+  // One MSHR per line
+  for (genvar m = 0; m < NUM_MSHR; m++) begin : g_line_pair
+    for (genvar n = m + 1; n < NUM_MSHR; n++) begin : g_other
+      a_lines_distinct :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (busy[m] && busy[n]) |-> (line_r[m] != line_r[n]));
+    end
+  end
+
+  // Nothing lost or duplicated: slot and target counts match the table, and
+  // every waiting MSHR sits in exactly one of the two index queues
+  localparam int HELD_W = TCNT_W + MSHR_W;
+
+  logic [QCNT_W-1:0] wait_count;
+  logic [QCNT_W-1:0] busy_count;
+  logic [HELD_W-1:0] held_count;
+  logic [QCNT_W-1:0] part_sum;
+
+  always_comb begin
+    wait_count = '0;
+    busy_count = '0;
+    held_count = '0;
+    part_sum   = '0;
+    for (int m = 0; m < NUM_MSHR; m++) begin
+      wait_count = wait_count + QCNT_W'(state_r[m] == MS_WAIT);
+      busy_count = busy_count + QCNT_W'(busy[m]);
+      if (busy[m]) held_count = held_count + HELD_W'(tcount_r[m]);
+    end
+    for (int p = 0; p < NUM_PART; p++) part_sum = part_sum + QCNT_W'(part_cnt_r[p]);
+  end
+
+  a_mshr_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (int'(free_cnt_r) + int'(busy_count)) == NUM_MSHR);
+  a_part_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) part_sum == busy_count);
+  a_tgt_free_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(tgt_free_cnt_r) == $countones(tgt_free_r));
+  a_tgt_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (int'(tgt_free_cnt_r) + int'(held_count)) == NUM_TGT);
+  a_wait_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(wait_count) == (int'(ready_count) + int'(again_count)));
+  for (genvar m = 0; m < NUM_MSHR; m++) begin : g_tcount
+    a_busy_has_target :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) busy[m] == (tcount_r[m] != '0));
+  end
 `endif
 
 endmodule

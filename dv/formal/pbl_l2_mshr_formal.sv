@@ -1,0 +1,416 @@
+// =============================================================================
+// pbl_l2_mshr_formal.sv
+// Formal harness for the slice MSHR table
+// =============================================================================
+
+module pbl_l2_mshr_formal
+  import pbl_pkg::*;
+  import pbl_l2_tag_pkg::*;
+#(
+    parameter int NUM_MSHR = 4,
+    parameter int NUM_TGT  = 4
+) (
+    input logic                         i_clk,
+    input logic                         i_rst_n,
+    input logic       [LINE_ADDR_W-1:0] i_look_line,
+    input logic       [            5:0] i_look_set,
+    input logic       [  L2_MSHR_W-1:0] i_query_mshr,
+    input logic                         i_cmd_valid,
+    input mshr_cmd_t                    i_cmd,
+    input logic                         i_cmd_hc,
+    input logic                         i_cmd_direct,
+    input logic                         i_tok_arrive,
+    input logic                         i_stage_accept,
+    input logic                         i_mrd_ready,
+    input logic                         i_fill_valid,
+    input fill_done_t                   i_fill
+);
+
+  localparam int MSHR_W = $clog2(NUM_MSHR);
+  localparam int TGT_IDX_W = $clog2(NUM_TGT);
+  localparam int POS_W = TGT_IDX_W + 1;
+
+  // Entry states of the table
+  localparam logic [1:0] MS_FETCH = 2'd1;
+  localparam logic [1:0] MS_WAIT = 2'd2;
+  localparam logic [1:0] MS_STREAM = 2'd3;
+
+  logic                                    stage_valid;
+  xreq_flit_t                              cmd_flit;
+  logic                                    mrd_valid;
+  mem_rd_t                                 mrd;
+  logic       [ L2_MSHRS-1:0]              look_match;
+  logic       [L2_MSHR_W-1:0]              free_idx;
+  logic       [  L2_MSHR_W:0]              free_cnt;
+  logic       [TGT_CNT_W-1:0]              tgt_free_cnt;
+  logic       [ NUM_PART-1:0][L2_MSHR_W:0] part_cnt;
+
+  pbl_l2_mshr #(
+      .SLICE_SETS(64),
+      .NUM_MSHR  (NUM_MSHR),
+      .NUM_TGT   (NUM_TGT)
+  ) u_dut (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_look_line   (i_look_line),
+      .o_look_match  (look_match),
+      .i_look_set    (i_look_set),
+      .o_look_ways   (),
+      .i_query_mshr  (i_query_mshr),
+      .o_query_last  (),
+      .o_free_idx    (free_idx),
+      .o_free_cnt    (free_cnt),
+      .o_tgt_free_cnt(tgt_free_cnt),
+      .o_part_cnt    (part_cnt),
+      .o_freed       (),
+      .i_cmd_valid   (i_cmd_valid),
+      .i_cmd         (i_cmd),
+      .i_cmd_flit    (cmd_flit),
+      .i_cmd_direct  (i_cmd_direct),
+      .i_tok_arrive  (i_tok_arrive),
+      .o_stage_valid (stage_valid),
+      .o_stage_op    (),
+      .o_stage_data  (),
+      .i_stage_accept(i_stage_accept),
+      .o_mrd_valid   (mrd_valid),
+      .o_mrd         (mrd),
+      .o_mrd_hc      (),
+      .o_hc_wait     (),
+      .i_mrd_ready   (i_mrd_ready),
+      .i_fill_valid  (i_fill_valid),
+      .i_fill        (i_fill)
+  );
+
+  // Target payloads do not take part in the properties, so only the
+  // host-coherent bit of a target is left free
+  always_comb begin
+    cmd_flit        = '0;
+    cmd_flit.hdr.hc = i_cmd_hc;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reset and command decode
+  // ---------------------------------------------------------------------------
+  logic                init_r = 1'b0;
+  logic                check;
+  logic                alloc;
+  logic                join_cmd;
+  logic                stream_cmd;
+  logic                take;
+  logic                alloc_ok_r;
+  logic                take_ok_r;
+  logic                line_held;
+  logic [  MSHR_W-1:0] cmd_idx;
+  logic [  MSHR_W-1:0] fill_idx;
+  logic [   POS_W-1:0] flight_r;
+  logic [NUM_MSHR-1:0] issued_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) init_r <= 1'b1;
+  end
+
+  assign check = init_r && i_rst_n;
+  assign alloc = i_cmd_valid && (i_cmd.kind == MCMD_ALLOC);
+  assign join_cmd = i_cmd_valid && (i_cmd.kind == MCMD_JOIN);
+  assign stream_cmd = i_cmd_valid &&
+      ((i_cmd.kind == MCMD_POP) || (i_cmd.kind == MCMD_AGAIN) || (i_cmd.kind == MCMD_REARM));
+  assign take = alloc || join_cmd;
+  assign cmd_idx = MSHR_W'(i_cmd.mshr);
+  assign fill_idx = MSHR_W'(i_fill.mshr);
+
+  // T3 decides on the counts of the cycle before T4 acts, less what T4 takes
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_ok_r <= 1'b0;
+      take_ok_r  <= 1'b0;
+    end else begin
+      alloc_ok_r <= (int'(free_cnt) > int'(alloc)) && (int'(tgt_free_cnt) > int'(take));
+      take_ok_r  <= int'(tgt_free_cnt) > int'(take);
+    end
+  end
+
+  // Targets of the stream between T0 and T4. A retry or re-arm squashes the
+  // ones behind it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flight_r <= '0;
+    end else if (stream_cmd && (i_cmd.kind != MCMD_POP)) begin
+      flight_r <= '0;
+    end else begin
+      flight_r <= flight_r + POS_W'(i_stage_accept) - POS_W'(stream_cmd);
+    end
+  end
+
+  // Fetches sent to memory or to the system port
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issued_r <= '0;
+    end else begin
+      if (mrd_valid && i_mrd_ready) issued_r[MSHR_W'(mrd.mshr)] <= 1'b1;
+      if (alloc || (i_cmd_valid && (i_cmd.kind == MCMD_REARM))) begin
+        issued_r[u_dut.cmd_idx] <= i_cmd_direct;
+      end
+    end
+  end
+
+  always_comb begin
+    line_held = 1'b0;
+    for (int m = 0; m < NUM_MSHR; m++) begin
+      if (u_dut.busy[m] && (u_dut.line_r[m] == i_cmd.line)) line_held = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Environment: the tag pipeline and memory side of the contract
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    if (!init_r) assume (!i_rst_n);
+    if (check) begin
+      assume (int'(i_cmd.mshr) < NUM_MSHR);
+      assume (int'(i_fill.mshr) < NUM_MSHR);
+      assume (int'(i_query_mshr) < NUM_MSHR);
+      assume (!i_cmd_valid || (i_cmd.kind inside {MCMD_ALLOC, MCMD_JOIN, MCMD_POP, MCMD_REARM,
+                                                   MCMD_AGAIN}));
+      // An allocation finds room and a line that no MSHR holds
+      assume (!alloc || (alloc_ok_r && !line_held));
+      assume (!join_cmd || (take_ok_r && u_dut.busy[cmd_idx]));
+      // Pops, retries and re-arms come from the stream in T4
+      assume (!stream_cmd || (u_dut.cur_valid_r && (cmd_idx == u_dut.cur_idx_r) &&
+                              (flight_r != '0)));
+      // The contract that keeps a fetch from waiting unqueued
+      assume (!(alloc || (i_cmd_valid && (i_cmd.kind == MCMD_REARM))) || (i_cmd.fetch != '0));
+      // Each fetched sector returns once
+      assume (!i_fill_valid || ((u_dut.state_r[fill_idx] == MS_FETCH) && issued_r[fill_idx] &&
+                                u_dut.fetch_r[fill_idx][i_fill.sector] &&
+                                !u_dut.arrived_r[fill_idx][i_fill.sector]));
+      // T0 takes no target of an MSHR whose stream T4 stops now
+      assume (!i_stage_accept || (stage_valid && !(stream_cmd && (i_cmd.kind != MCMD_POP))));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+  logic [NUM_MSHR-1:0] line_clash;
+  logic [NUM_MSHR-1:0] count_clash;
+  int                  busy_count;
+  int                  wait_count;
+  int                  held_count;
+  int                  part_sum;
+
+  always_comb begin
+    line_clash = '0;
+    count_clash = '0;
+    busy_count = 0;
+    wait_count = 0;
+    held_count = 0;
+    part_sum = 0;
+    for (int m = 0; m < NUM_MSHR; m++) begin
+      for (int n = m + 1; n < NUM_MSHR; n++) begin
+        if (u_dut.busy[m] && u_dut.busy[n] && (u_dut.line_r[m] == u_dut.line_r[n])) begin
+          line_clash[m] = 1'b1;
+        end
+      end
+      count_clash[m] = u_dut.busy[m] != (u_dut.tcount_r[m] != '0);
+      busy_count = busy_count + int'(u_dut.busy[m]);
+      wait_count = wait_count + int'(u_dut.state_r[m] == MS_WAIT);
+      if (u_dut.busy[m]) held_count = held_count + int'(u_dut.tcount_r[m]);
+    end
+    for (int p = 0; p < NUM_PART; p++) part_sum = part_sum + int'(part_cnt[p]);
+  end
+
+  always_comb begin
+    if (check) begin
+      // One MSHR per line
+      a_lines_distinct : assert (line_clash == '0);
+      a_match_onehot : assert ((look_match & (look_match - 1'b1)) == '0);
+      // Nothing lost or duplicated
+      a_mshr_count : assert ((int'(free_cnt) + busy_count) == NUM_MSHR);
+      a_part_count : assert (part_sum == busy_count);
+      a_tgt_free_count : assert (int'(tgt_free_cnt) == $countones(u_dut.tgt_free_r));
+      a_tgt_held : assert ((int'(tgt_free_cnt) + held_count) == NUM_TGT);
+      a_wait_queued : assert (wait_count == (int'(u_dut.ready_count) + int'(u_dut.again_count)));
+      a_busy_has_target : assert (count_clash == '0);
+      a_free_idx_free : assert (!alloc || !u_dut.busy[free_idx]);
+      a_tgt_idx_free : assert (!take || u_dut.tgt_free_r[u_dut.tgt_free_idx]);
+      // Queues never overflow, and a staged target belongs to a streaming MSHR
+      a_readyq_room : assert (!u_dut.ready_push || !u_dut.ready_full);
+      a_againq_room : assert (!u_dut.again_push || !u_dut.again_full);
+      a_mrdq_room : assert (!u_dut.mrdq_push || !u_dut.mrdq_full);
+      a_staged_streams : assert (!stage_valid || (u_dut.state_r[u_dut.stage_idx_r] == MS_STREAM));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Strengthening invariants for the induction
+  // ---------------------------------------------------------------------------
+  // Each target slot remembers its MSHR and its place in the list, so that
+  // every list is one chain from head to tail, as long as its count
+
+  logic [NUM_TGT-1:0][MSHR_W-1:0] owner_r;
+  logic [NUM_TGT-1:0][ POS_W-1:0] pos_r;
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      owner_r[u_dut.tgt_free_idx] <= u_dut.cmd_idx;
+      pos_r[u_dut.tgt_free_idx]   <= alloc ? '0 : pos_r[u_dut.tail_r[u_dut.cmd_idx]] + 1'b1;
+    end
+  end
+
+  logic [ NUM_TGT-1:0] slot_bad;
+  logic [NUM_MSHR-1:0] list_bad;
+  logic [NUM_MSHR-1:0] queue_bad;
+  logic [NUM_MSHR-1:0] entry_bad;
+  logic [NUM_PART-1:0] part_bad;
+  logic                stream_bad;
+  logic                fifo_bad;
+
+  function automatic int occurrences(input logic [MSHR_W-1:0] mem[NUM_MSHR],
+                                     input logic [MSHR_W-1:0] rd_ptr, input int count, input int m);
+    int found;
+    found = 0;
+    for (int slot = 0; slot < NUM_MSHR; slot++) begin
+      if ((slot < count) && (int'(mem[(int'(rd_ptr)+slot)%NUM_MSHR]) == m)) found++;
+    end
+    return found;
+  endfunction
+
+  function automatic logic fifo_ok(input logic [MSHR_W-1:0] wr_ptr, input logic [MSHR_W-1:0] rd_ptr,
+                                   input int count);
+    return (count <= NUM_MSHR) && (int'(wr_ptr) == ((int'(rd_ptr) + count) % NUM_MSHR));
+  endfunction
+
+  always_comb begin
+    int owned;
+    int remain;
+    slot_bad   = '0;
+    list_bad   = '0;
+    queue_bad  = '0;
+    entry_bad  = '0;
+    part_bad   = '0;
+    stream_bad = 1'b0;
+
+    // Slots: an owned slot that is not its list's tail links to the next place
+    for (int t = 0; t < NUM_TGT; t++) begin
+      if (!u_dut.tgt_free_r[t]) begin
+        if (!u_dut.busy[owner_r[t]]) slot_bad[t] = 1'b1;
+        if (TGT_IDX_W'(t) != u_dut.tail_r[owner_r[t]]) begin
+          if (u_dut.tgt_free_r[u_dut.next_r[t]] ||
+              (owner_r[u_dut.next_r[t]] != owner_r[t]) ||
+              (pos_r[u_dut.next_r[t]] != POS_W'(pos_r[t] + 1'b1))) begin
+            slot_bad[t] = 1'b1;
+          end
+        end
+      end
+    end
+
+    for (int m = 0; m < NUM_MSHR; m++) begin
+      // Lists: head and tail owned, span and count agree
+      owned = 0;
+      for (int t = 0; t < NUM_TGT; t++) begin
+        if (!u_dut.tgt_free_r[t] && (int'(owner_r[t]) == m)) owned++;
+      end
+      if (owned != int'(u_dut.tcount_r[m])) list_bad[m] = 1'b1;
+      if (u_dut.busy[m]) begin
+        if (u_dut.tgt_free_r[u_dut.head_r[m]] || (int'(owner_r[u_dut.head_r[m]]) != m) ||
+            u_dut.tgt_free_r[u_dut.tail_r[m]] || (int'(owner_r[u_dut.tail_r[m]]) != m) ||
+            (POS_W'(pos_r[u_dut.tail_r[m]] - pos_r[u_dut.head_r[m]]) !=
+             POS_W'(u_dut.tcount_r[m] - 1'b1))) begin
+          list_bad[m] = 1'b1;
+        end
+      end
+
+      // Queues: a waiting MSHR in one index queue, a fetch not yet sent in
+      // the read queue
+      if ((occurrences(
+              u_dut.u_readyq.mem_r, u_dut.u_readyq.rd_ptr_r, int'(u_dut.u_readyq.count_r), m
+          ) + occurrences(
+              u_dut.u_againq.mem_r, u_dut.u_againq.rd_ptr_r, int'(u_dut.u_againq.count_r), m
+          )) != int'(u_dut.state_r[m] == MS_WAIT)) begin
+        queue_bad[m] = 1'b1;
+      end
+      if (occurrences(
+              u_dut.u_mrdq.mem_r, u_dut.u_mrdq.rd_ptr_r, int'(u_dut.u_mrdq.count_r), m
+          ) != int'((u_dut.state_r[m] == MS_FETCH) && !issued_r[m])) begin
+        queue_bad[m] = 1'b1;
+      end
+
+      // Entries: a fetch has sectors still to come, and the stream state
+      // belongs to the stream pointer alone
+      if ((u_dut.state_r[m] == MS_FETCH) && ((u_dut.fetch_r[m] == '0) ||
+                                             ((u_dut.arrived_r[m] & u_dut.fetch_r[m]) ==
+                                              u_dut.fetch_r[m]))) begin
+        entry_bad[m] = 1'b1;
+      end
+      if ((u_dut.state_r[m] == MS_STREAM) !=
+          (u_dut.cur_valid_r && (int'(u_dut.cur_idx_r) == m))) begin
+        entry_bad[m] = 1'b1;
+      end
+    end
+
+    // Partition counts
+    for (int p = 0; p < NUM_PART; p++) begin
+      owned = 0;
+      for (int m = 0; m < NUM_MSHR; m++) begin
+        if (u_dut.busy[m] && (int'(u_dut.part_r[m]) == p)) owned++;
+      end
+      if (owned != int'(u_dut.part_cnt_r[p])) part_bad[p] = 1'b1;
+    end
+
+    // Stream: targets in flight, staged and still to stage make up the list
+    remain = 0;
+    if (u_dut.cur_ptr_valid_r) begin
+      remain = int'(POS_W'(pos_r[u_dut.tail_r[u_dut.cur_idx_r]] - pos_r[u_dut.cur_ptr_r])) + 1;
+    end
+    if (u_dut.cur_valid_r) begin
+      if (int'(u_dut.tcount_r[u_dut.cur_idx_r]) !=
+          (int'(flight_r) + int'(u_dut.stage_valid_r) + remain)) begin
+        stream_bad = 1'b1;
+      end
+      if (u_dut.cur_ptr_valid_r && (u_dut.tgt_free_r[u_dut.cur_ptr_r] ||
+                                    (owner_r[u_dut.cur_ptr_r] != u_dut.cur_idx_r))) begin
+        stream_bad = 1'b1;
+      end
+      if (u_dut.stage_valid_r && (u_dut.stage_idx_r != u_dut.cur_idx_r)) stream_bad = 1'b1;
+    end else if ((flight_r != '0) || u_dut.stage_valid_r) begin
+      stream_bad = 1'b1;
+    end
+  end
+
+  assign fifo_bad = !fifo_ok(
+      u_dut.u_readyq.wr_ptr_r, u_dut.u_readyq.rd_ptr_r, int'(u_dut.u_readyq.count_r)
+  ) || !fifo_ok(
+      u_dut.u_againq.wr_ptr_r, u_dut.u_againq.rd_ptr_r, int'(u_dut.u_againq.count_r)
+  ) || !fifo_ok(
+      u_dut.u_mrdq.wr_ptr_r, u_dut.u_mrdq.rd_ptr_r, int'(u_dut.u_mrdq.count_r)
+  );
+
+  always_comb begin
+    if (check) begin
+      a_slots : assert (slot_bad == '0);
+      a_lists : assert (list_bad == '0);
+      a_queues : assert (queue_bad == '0);
+      a_entries : assert (entry_bad == '0);
+      a_parts : assert (part_bad == '0);
+      a_stream : assert (!stream_bad);
+      a_fifos : assert (!fifo_bad);
+      a_alloc_room :
+      assert (!alloc_ok_r || (!u_dut.busy[u_dut.free_idx_r] &&
+                                             u_dut.tgt_free_r[u_dut.tgt_free_idx]));
+      a_take_room : assert (!take_ok_r || u_dut.tgt_free_r[u_dut.tgt_free_idx]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reachability
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    if (check) begin
+      c_table_full : cover (u_dut.busy == '1);
+      c_join : cover (join_cmd && (u_dut.state_r[cmd_idx] == MS_STREAM));
+      c_retry : cover (stream_cmd && (i_cmd.kind == MCMD_AGAIN));
+      c_free : cover (u_dut.free_now);
+    end
+  end
+
+endmodule
