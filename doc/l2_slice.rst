@@ -345,11 +345,13 @@ the operation replays. A way owned by an MSHR stays out of victim selection
 even when its entry is lost. Every target replay writes the whole owned
 entry: ``tag`` from the MSHR's line, ``lv`` set, ``pend`` set until the last
 target, ``valid`` from the row it read with the sectors arrived without
-error added (a host-coherent atomic clears its own sector), and ``hc`` and
-``dirty`` from the row it read with its own store or atomic added. A lost entry is therefore rebuilt by the first
-replay, and a replay that read the lost entry before the one ahead of it
-wrote rebuilds it again with its own dirty bit. The ``hc`` bit of a lost
-entry is not rebuilt. The fields of ``o_evt`` driven by the front end are
+error added (a host-coherent atomic clears its own sector), ``dirty`` from
+the row it read with its own store or atomic added, and ``hc`` from the row
+it read, or from its own request when the row has lost the entry. A lost
+entry is therefore rebuilt by the first replay, and a replay that read the
+lost entry before the one ahead of it wrote rebuilds it again with its own
+dirty bit. A rebuilt host-coherent line keeps ``hc``, so a later system
+acquire still drops it. The fields of ``o_evt`` driven by the front end are
 listed below. The others come from the back end.
 
 ==================== ===========================================================

@@ -458,6 +458,23 @@ assertion                what it checks
 ``a_busy_has_target``    an MSHR is live exactly when its list is not empty
 ======================== =====================================================
 
+4.10 Host-coherent tag errors
+-----------------------------
+
+The variant I bench (``dv/l2i``) binds ``pbl_l2_tag_inject`` as the slice
+bench does.
+
+=================== ===========================================================
+test                what it checks
+=================== ===========================================================
+``tag_err_hc``      Three host-coherent lines, each with one sector load
+                    waiting 300 cycles for its ReadOnce, get two flipped tag
+                    bits in their pending entry. ``o_evt.tag_uncorr`` must
+                    pulse once, and the rebuilt entry must keep ``hc``. The
+                    host then writes the sector, a system acquire is answered,
+                    and a second load must return the host's data.
+=================== ===========================================================
+
 5. Atomic vectors
 =================
 

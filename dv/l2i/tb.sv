@@ -140,6 +140,13 @@ module tb
       .i_rready (mem_rready)
   );
 
+  bind pbl_sram_2p pbl_l2_tag_inject #(
+      .WIDTH (WIDTH),
+      .ADDR_W(ADDR_W)
+  ) u_tag_inject (
+      .i_clk(i_clk)
+  );
+
   pbl_l2i_ace_slave u_host (
       .i_clk    (clk),
       .i_rst_n  (rst_n),
@@ -178,6 +185,7 @@ module tb
   int              wr_err_events = 0;
   longint          wr_err_addr = -1;
   int              sys_r_beats = 0;
+  int              tag_uncorr_events = 0;
   int              checks = 0;
 
   function automatic void fail(string reason);
@@ -358,6 +366,7 @@ module tb
         wr_err_addr = longint'(evt.mem_err_addr);
       end
       if (sys_rvalid && sys_rready) sys_r_beats++;
+      if (evt.tag_uncorr) tag_uncorr_events++;
       if (sys_arvalid && sys_arready && (longint'(sys_ar.addr) >> LINE_OFF_W) == trace_line)
         $display("%0d AR id %0d addr %h len %0d", cycle, sys_ar.id, sys_ar.addr, sys_ar.len);
       if (sys_awvalid && sys_awready && (longint'(sys_aw.addr) >> LINE_OFF_W) == trace_line)
@@ -989,6 +998,81 @@ module tb
     end
   endtask
 
+  // An uncorrectable tag error on the entry of a line with its ReadOnce in
+  // flight wipes the entry; the replays rebuild it, and it must stay
+  // host-coherent so that a system acquire still drops it
+  task automatic test_tag_err_hc();
+    logic [LINE_W-1:0]                   data;
+    logic [SECTOR_W-1:0]                 fresh;
+    logic [pbl_l2_tag_pkg::ROW_W-1:0]    row;
+    pbl_l2_tag_pkg::tag_entry_t          entry;
+    err_e                                err;
+    xreq_flit_t                          lflit;
+    xreq_flit_t                          tflit;
+    xrsp_flit_t                          rsp;
+    longint                              at;
+    longint                              line;
+    int                                  reads;
+    int                                  way;
+    int                                  uncorr;
+    bit                                  found;
+    for (int round = 0; round < 3; round++) begin
+      line = hc_line(60 + round, 23 + round);
+      u_host.lat_min = 300;
+      u_host.lat_max = 300;
+      reads = u_host.n_read_once;
+      lflit = load_flit(round % NSRC, line, 4'(1 << round), 1'b1);
+      send(lflit);
+      while (u_host.n_read_once == reads) @(posedge clk);
+      settle(10);
+
+      // Two tag bits of the pending entry flip while the fill is out
+      row = u_slice.u_tag.u_front.u_tag_ram.g_model.mem_r[SET_W'(line)];
+      way = -1;
+      for (int w = 0; w < L2_WAYS; w++) begin
+        entry = row[w*pbl_l2_tag_pkg::CODE_W+:pbl_l2_tag_pkg::ENTRY_W];
+        if (entry.lv && (longint'(entry.tag) == (line >> SET_W))) way = w;
+      end
+      if (way < 0) fail($sformatf("round %0d: no tag entry for line %h", round, line));
+      entry = row[way*pbl_l2_tag_pkg::CODE_W+:pbl_l2_tag_pkg::ENTRY_W];
+      if (!entry.pend || !entry.hc)
+        fail($sformatf("round %0d: entry of line %h not pending and host-coherent", round, line));
+      pbl_l2_ecc_tb_pkg::tag_set = int'(SET_W'(line));
+      pbl_l2_ecc_tb_pkg::tag_flip_bit.delete();
+      pbl_l2_ecc_tb_pkg::tag_flip_bit.push_back(way * pbl_l2_tag_pkg::CODE_W + 14 + round);
+      pbl_l2_ecc_tb_pkg::tag_flip_bit.push_back(way * pbl_l2_tag_pkg::CODE_W + 30 - round);
+      pbl_l2_ecc_tb_pkg::tag_injected = 0;
+      pbl_l2_ecc_tb_pkg::tag_armed = 1'b1;
+      uncorr = tag_uncorr_events;
+      settle(4);
+      if (pbl_l2_ecc_tb_pkg::tag_injected != 1) fail("tag row not rewritten for injection");
+
+      // The fill replays see the error, scrub the row and rebuild the entry
+      wait_rsp(key_of(lflit), 1, rsp, at);
+      quiesce();
+      expect_eq(tag_uncorr_events - uncorr, 1, "uncorrectable tag events");
+      entry = tag_entry(line, found);
+      checks++;
+      if (found && !entry.hc)
+        fail($sformatf("round %0d: line %h rebuilt without its hc bit", round, line));
+
+      // The host writes the line; a system acquire must drop the L2 copy
+      fresh = SECTOR_W'({rnd64(), rnd64(), rnd64(), rnd64()});
+      for (int idx = 0; idx < SECTOR_BYTES; idx++)
+        u_host.host_mem[line*LINE_BYTES+SECTOR_BYTES*round+idx] = fresh[8*idx+:8];
+      u_host.lat_min = 10;
+      u_host.lat_max = 60;
+      tflit = token_flit(NSRC - 1 - round % NSRC);
+      send(tflit);
+      wait_rsp(key_of(tflit), 1, rsp, at);
+      if (rsp.hdr.kind != XRSP_TOKEN) fail("token answered with another kind");
+      do_load(round % NSRC, line, 4'(1 << round), 1'b1, data, err);
+      if (err != ERR_NONE) fail("load after the acquire reports an error");
+      expect_eq(data[SECTOR_W*round+:64], fresh[63:0], "load after the acquire returns the host write");
+      check_line(data, line, 4'(1 << round), "load after the acquire");
+    end
+  endtask
+
   // ===========================================================================
   // Random test: four sources own words, the host agent owns others
   // ===========================================================================
@@ -1220,6 +1304,7 @@ module tb
       "errors": test_errors();
       "fill_err": test_fill_err();
       "sys_acq_race": test_sys_acq_race();
+      "tag_err_hc": test_tag_err_hc();
       "rand_hc", "rand_hc_b": begin
         u_host.ready_pct = 40 + rnd(60);
         u_host.valid_pct = 40 + rnd(60);

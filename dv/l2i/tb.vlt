@@ -13,3 +13,7 @@ lint_off -rule WIDTHEXPAND -file "*dv/l2/pbl_l2_axi_mem.sv"
 lint_off -rule WIDTHTRUNC -file "*dv/l2/pbl_l2_axi_mem.sv"
 lint_off -rule BLKSEQ -file "*dv/l2/pbl_l2_axi_mem.sv"
 lint_off -rule UNUSEDSIGNAL -file "*dv/l2/pbl_l2_axi_mem.sv"
+// The tag-RAM fault injector of the slice testbench is shared as it is
+lint_off -rule WIDTHEXPAND -file "*dv/l2/pbl_l2_tag_inject.sv"
+lint_off -rule WIDTHTRUNC -file "*dv/l2/pbl_l2_tag_inject.sv"
+lint_off -rule BLKSEQ -file "*dv/l2/pbl_l2_tag_inject.sv"

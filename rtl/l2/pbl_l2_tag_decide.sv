@@ -208,6 +208,10 @@ module pbl_l2_tag_decide
       // Target replay on the pinned way; the fetched sectors become valid at
       // the first replay after the fill
       entry            = i_row[i_op.mway];
+      // A way wiped by an uncorrectable tag error is rebuilt here, and the
+      // host-coherent bit comes back from the target so that a system
+      // acquire still drops the line
+      if (!entry.lv) entry.hc = i_op.hdr.hc;
       entry.tag        = i_tag;
       entry.lv         = 1'b1;
       entry.pend       = 1'b1;
