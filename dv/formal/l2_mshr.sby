@@ -23,3 +23,4 @@ rtl/common/pbl_fifo.sv
 rtl/common/pbl_sram_2p.sv
 rtl/l2/pbl_l2_mshr.sv
 dv/formal/pbl_l2_mshr_formal.sv
+dv/formal/pbl_formal_reset.svh

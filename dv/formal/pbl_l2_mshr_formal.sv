@@ -91,8 +91,8 @@ module pbl_l2_mshr_formal
   // ---------------------------------------------------------------------------
   // Reset and command decode
   // ---------------------------------------------------------------------------
-  logic                init_r = 1'b0;
-  logic                check;
+  `include "pbl_formal_reset.svh"
+
   logic                alloc;
   logic                join_cmd;
   logic                stream_cmd;
@@ -105,11 +105,6 @@ module pbl_l2_mshr_formal
   logic [   POS_W-1:0] flight_r;
   logic [NUM_MSHR-1:0] issued_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) init_r <= 1'b1;
-  end
-
-  assign check = init_r && i_rst_n;
   assign alloc = i_cmd_valid && (i_cmd.kind == MCMD_ALLOC);
   assign join_cmd = i_cmd_valid && (i_cmd.kind == MCMD_JOIN);
   assign stream_cmd = i_cmd_valid &&
@@ -164,7 +159,6 @@ module pbl_l2_mshr_formal
   // Environment: the tag pipeline and memory side of the contract
   // ---------------------------------------------------------------------------
   always_comb begin
-    if (!init_r) assume (!i_rst_n);
     if (check) begin
       assume (int'(i_cmd.mshr) < NUM_MSHR);
       assume (int'(i_fill.mshr) < NUM_MSHR);
