@@ -439,8 +439,9 @@ test                   what it checks
 -------------------------
 
 ``pbl_l2_mshr`` holds the concurrent assertions below, and every test of
-``dv/l2`` and ``dv/l2i`` runs them. The same properties are proved at 4
-MSHRs and 4 targets by the formal task ``l2_mshr:prove``.
+``dv/l2`` and ``dv/l2i`` runs them. The formal task ``l2_mshr:prove`` proves
+the others at 4 MSHRs and 4 targets, taking ``a_fetch_not_empty`` as an
+assumption about the commands from T4.
 
 ======================== =====================================================
 assertion                what it checks
