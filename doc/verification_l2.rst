@@ -441,7 +441,10 @@ test                   what it checks
 ``pbl_l2_mshr`` holds the concurrent assertions below, and every test of
 ``dv/l2`` and ``dv/l2i`` runs them. The formal task ``l2_mshr:prove`` proves
 the others at 4 MSHRs and 4 targets, taking ``a_fetch_not_empty`` as an
-assumption about the commands from T4.
+assumption about the commands from T4. The tasks ``l2_mshr:fetch_d`` and
+``l2_mshr:fetch_i`` prove that assumption on the T3 decision
+(``pbl_l2_tag_decide``) of each variant, for every request that names at
+least one sector.
 
 ======================== =====================================================
 assertion                what it checks

@@ -1,20 +1,27 @@
 [tasks]
 prove
 cover
+fetch_d fetch
+fetch_i fetch
 
 [options]
 prove: mode prove
 prove: depth 4
 cover: mode cover
 cover: depth 12
+fetch: mode prove
+fetch: depth 1
 timeout 240
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS --top pbl_l2_mshr_formal pbl_pkg.sv pbl_l2_tag_pkg.sv pbl_fifo.sv pbl_sram_2p.sv pbl_l2_mshr.sv pbl_l2_mshr_formal.sv
-prep -top pbl_l2_mshr_formal
+~fetch: read_slang -D SYNTHESIS --top pbl_l2_mshr_formal pbl_pkg.sv pbl_l2_tag_pkg.sv pbl_fifo.sv pbl_sram_2p.sv pbl_l2_mshr.sv pbl_l2_mshr_formal.sv
+~fetch: prep -top pbl_l2_mshr_formal
+fetch_d: read_slang -D SYNTHESIS -G VARIANT=VARIANT_D --top pbl_l2_mshr_fetch_formal pbl_pkg.sv pbl_l2_tag_pkg.sv pbl_l2_tag_decide.sv pbl_l2_mshr_fetch_formal.sv
+fetch_i: read_slang -D SYNTHESIS -G VARIANT=VARIANT_I --top pbl_l2_mshr_fetch_formal pbl_pkg.sv pbl_l2_tag_pkg.sv pbl_l2_tag_decide.sv pbl_l2_mshr_fetch_formal.sv
+fetch: prep -top pbl_l2_mshr_fetch_formal
 
 [files]
 rtl/common/pbl_pkg.sv
@@ -24,3 +31,5 @@ rtl/common/pbl_sram_2p.sv
 rtl/l2/pbl_l2_mshr.sv
 dv/formal/pbl_l2_mshr_formal.sv
 dv/formal/pbl_formal_reset.svh
+rtl/l2/pbl_l2_tag_decide.sv
+dv/formal/pbl_l2_mshr_fetch_formal.sv
