@@ -494,17 +494,26 @@ overflow, exact cancellation and 80 random pairs of each format.
 6. Results
 ==========
 
-The suite was run by hand with Verilator 5.052 on the RTL in the repository,
-with the flags of ``dv/run.py`` and the generated C++ compiled at ``-O0``,
-four simulations at a time, each with ``+verilator+rand+reset+2``. The table
-gives the outcome of the last run.
+The last run was ``python3 dv/run.py l2 l2i --cores 2`` (seed 1) on the RTL
+with the split tag pipeline, the MSHR assertions and the rebuilt ``hc`` bit:
+59 of 59 pass (47 of ``tests.txt``, 1 of ``tests_s256.txt`` and 11 of
+``dv/l2i/tests.txt``). ``replay_burst_dr20`` measured 28 cycles from the fill
+completion to the last answer. ``tag_err_hc`` fails on the RTL before the
+``hc`` fix ("rebuilt without its hc bit"). Seeds other than 1 were not run on
+this RTL.
+
+An earlier run by hand, with Verilator 5.052, the flags of ``dv/run.py``, the
+generated C++ compiled at ``-O0``, four simulations at a time and
+``+verilator+rand+reset+2``, gave the outcome in the table.
 
 =========================== ========= ============ ===============================
 run                         seeds     tests        outcome
 =========================== ========= ============ ===============================
 ``tests.txt``, 64 sets      1 to 3    44 per seed  43 of 44 pass per seed;
-                                                   ``replay_burst_dr20`` fails
-                                                   (section 7); ``maint_reset``,
+                                                   ``replay_burst_dr20`` failed
+                                                   (43 cycles against 40;
+                                                   28 in the last run);
+                                                   ``maint_reset``,
                                                    added last, ran on seeds 1
                                                    to 3 and the full list again
                                                    on seed 1 (44 of 45)
@@ -554,11 +563,6 @@ the flits of its source that follow it               ``rand_mix_amo``,
 7. Known issues
 ===============
 
-``replay_burst_dr20`` fails: the last of 16 one-sector answers leaves 43
-cycles after the fill completion, against 40. The targets are spaced by the
-same-set rule (15 gaps of 2 cycles), and T0 to T4 (4 cycles), the bank read
-to the response (7 cycles) and the staging of the first target (2 cycles)
-add 13. The test stays in ``tests.txt`` marked as known.
-
-Not covered: the ``part`` field of hit and miss events and the variant I
-behaviour of host-coherent lines.
+Not covered: the ``part`` field of hit and miss events. The variant I
+behaviour of host-coherent lines is tested by ``dv/l2i`` and described in
+Variant I System Port, except ``tag_err_hc`` (section 4.10).
