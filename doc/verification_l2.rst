@@ -435,6 +435,50 @@ test                   what it checks
                        after the flush.
 =====================  ========================================================
 
+4.9 MSHR table assertions
+-------------------------
+
+``pbl_l2_mshr`` holds the concurrent assertions below, and every test of
+``dv/l2`` and ``dv/l2i`` runs them. The formal task ``l2_mshr:prove`` proves
+the others at 4 MSHRs and 4 targets, taking ``a_fetch_not_empty`` as an
+assumption about the commands from T4. The tasks ``l2_mshr:fetch_d`` and
+``l2_mshr:fetch_i`` prove that assumption on the T3 decision
+(``pbl_l2_tag_decide``) of each variant, for every request that names at
+least one sector.
+
+======================== =====================================================
+assertion                what it checks
+======================== =====================================================
+``a_fetch_not_empty``    every allocate and re-arm command names a sector to
+                         fetch
+``a_lines_distinct``     no two live MSHRs hold the same line
+``a_mshr_count``         free count plus live MSHRs equals the table size
+``a_part_count``         the partition counts add up to the live MSHRs
+``a_tgt_free_count``     the free target count equals the free slots
+``a_tgt_held``           free targets plus the list lengths of live MSHRs
+                         equal the pool size
+``a_wait_queued``        the MSHRs waiting to replay equal the entries of the
+                         two index queues
+``a_busy_has_target``    an MSHR is live exactly when its list is not empty
+======================== =====================================================
+
+4.10 Host-coherent tag errors
+-----------------------------
+
+The variant I bench (``dv/l2i``) binds ``pbl_l2_tag_inject`` as the slice
+bench does.
+
+=================== ===========================================================
+test                what it checks
+=================== ===========================================================
+``tag_err_hc``      Three host-coherent lines, each with one sector load
+                    waiting 300 cycles for its ReadOnce, get two flipped tag
+                    bits in their pending entry. ``o_evt.tag_uncorr`` must
+                    pulse once, and the rebuilt entry must keep ``hc``. The
+                    host then writes the sector, a system acquire is answered,
+                    and a second load must return the host's data.
+=================== ===========================================================
+
 5. Atomic vectors
 =================
 
@@ -450,17 +494,26 @@ overflow, exact cancellation and 80 random pairs of each format.
 6. Results
 ==========
 
-The suite was run by hand with Verilator 5.052 on the RTL in the repository,
-with the flags of ``dv/run.py`` and the generated C++ compiled at ``-O0``,
-four simulations at a time, each with ``+verilator+rand+reset+2``. The table
-gives the outcome of the last run.
+The last run was ``python3 dv/run.py l2 l2i --cores 2`` (seed 1) on the RTL
+with the split tag pipeline, the MSHR assertions and the rebuilt ``hc`` bit:
+59 of 59 pass (47 of ``tests.txt``, 1 of ``tests_s256.txt`` and 11 of
+``dv/l2i/tests.txt``). ``replay_burst_dr20`` measured 28 cycles from the fill
+completion to the last answer. ``tag_err_hc`` fails on the RTL before the
+``hc`` fix ("rebuilt without its hc bit"). Seeds other than 1 were not run on
+this RTL.
+
+An earlier run by hand, with Verilator 5.052, the flags of ``dv/run.py``, the
+generated C++ compiled at ``-O0``, four simulations at a time and
+``+verilator+rand+reset+2``, gave the outcome in the table.
 
 =========================== ========= ============ ===============================
 run                         seeds     tests        outcome
 =========================== ========= ============ ===============================
 ``tests.txt``, 64 sets      1 to 3    44 per seed  43 of 44 pass per seed;
-                                                   ``replay_burst_dr20`` fails
-                                                   (section 7); ``maint_reset``,
+                                                   ``replay_burst_dr20`` failed
+                                                   (43 cycles against 40;
+                                                   28 in the last run);
+                                                   ``maint_reset``,
                                                    added last, ran on seeds 1
                                                    to 3 and the full list again
                                                    on seed 1 (44 of 45)
@@ -510,11 +563,6 @@ the flits of its source that follow it               ``rand_mix_amo``,
 7. Known issues
 ===============
 
-``replay_burst_dr20`` fails: the last of 16 one-sector answers leaves 43
-cycles after the fill completion, against 40. The targets are spaced by the
-same-set rule (15 gaps of 2 cycles), and T0 to T4 (4 cycles), the bank read
-to the response (7 cycles) and the staging of the first target (2 cycles)
-add 13. The test stays in ``tests.txt`` marked as known.
-
-Not covered: the ``part`` field of hit and miss events and the variant I
-behaviour of host-coherent lines.
+Not covered: the ``part`` field of hit and miss events. The variant I
+behaviour of host-coherent lines is tested by ``dv/l2i`` and described in
+Variant I System Port, except ``tag_err_hc`` (section 4.10).
