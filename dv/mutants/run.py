@@ -33,22 +33,41 @@ DEFAULT_BENCH = {"l1": "l1", "xbar": "xbar@_4x4", "l2": "l2", "regs": "top/d1x1"
 # Unoptimised C++ builds faster, and the catching tests are short
 MUTANT_FLAGS = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
 
+# Each register (house style names them *_r; memories are split into words
+# first) is a partition of its own, proved by SAT induction. Everything else,
+# the logic between registers, ports and black-box pins, is one combinational
+# partition named comb, which ABC proves after structural hashing. eqy's
+# default bit-level partitioning gives 2,830 partitions in pbl_l2_tag, which
+# does not finish in CI time, and crashes on the memories of pbl_l2_data_bank.
 EQY_TEMPLATE = """[gold]
 read_slang {gold_files} --keep-hierarchy --top {module} {params}
 hierarchy -top {module}
 proc
 blackbox A:top %n
+memory_map
 
 [gate]
 read_slang {gate_files} --keep-hierarchy --top {module} {params}
 hierarchy -top {module}
 proc
 blackbox A:top %n
+memory_map
 
-[strategy sby]
-use sby
+[collect *]
+group /(?!.*_r(\\[[0-9]+\\])?$).+/
+group /(.*_r(\\[[0-9]+\\])?)/ \\1
+
+[partition *]
+name comb /o_.*/
+
+[strategy sat]
+use sat
 depth 2
-engine smtbmc bitwuzla
+noapply {module}.comb
+
+[strategy abc]
+use sby
+engine abc pdr
 """
 
 
@@ -104,7 +123,7 @@ def prove(row, work, budget):
                                           gate_files=rtl_files(work, module)))
     taken = budget.take(1, 4.0)
     try:
-        result = subprocess.run(["eqy", "-f", config.name], cwd=work, capture_output=True,
+        result = subprocess.run(["eqy", "-f", "-j", "1", config.name], cwd=work, capture_output=True,
                                 text=True, env=runner.build_env())
     finally:
         budget.give(taken)
