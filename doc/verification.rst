@@ -760,3 +760,53 @@ The following are not tested at all:
   leaves open;
 * R beats of different IDs interleaved within a burst, in both memory models
   (whole bursts of different IDs may pass each other).
+
+11. Mutants
+===========
+
+``dv/mutants/mutants.tsv`` holds 35 one-line RTL faults, drawn with ``shuf``
+from every unit's RTL, each with its old and new text and the test that must
+catch it. ``make mutants`` applies each row to a copy of ``rtl/`` under
+``build/mutants/`` and runs its test there. A build error or a wall-clock
+time-out is no kill. The table gives the state of the rows.
+
+.. list-table:: Mutant rows
+   :header-rows: 1
+
+   * - State
+     - Rows
+     - Meaning
+   * - ``ci``
+     - 31
+     - Caught by the named test in ``make mutants``
+   * - ``equivalent``
+     - 3 (M09, M22, M24)
+     - Proved equivalent to the original module by eqy in ``make mutants``
+   * - ``waived``
+     - 1 (M26)
+     - Differs only in a state that admission rules out, with the reason in
+       the table
+
+M09, M22 and M24 widen a loop that only assigns elements of an array, so the
+extra pass assigns an element past the end, which has no effect. The eqy
+proof compares the faulty module with the original at the reduced sizes
+(64 sets per slice, 4 SMs and 4 slices), with every submodule as a shared
+black box and memories split into words. Each register (named ``*_r``) is a
+partition of its own, proved by SAT induction of depth 2, and the rest of the
+module is one combinational partition proved by ABC. A non-equivalent fault
+(M28 in ``pbl_l2_tag``) fails the same proof. The proofs took 109 s (M09),
+233 s (M22) and 14 s (M24) on one core.
+
+12. Formal proofs
+=================
+
+``make formal`` runs the SymbiYosys proofs of section 2 of the formal
+verification document, 8 tasks, all unbounded. Every harness includes
+``dv/formal/pbl_formal_reset.svh`` for its reset assumption and check enable.
+All 8 passed in 54 s. Three proofs were also run on a copy of the RTL with a
+one-line fault in the module proved: ``fifo:depth4`` with the count register
+adding a pop, ``credit:max4`` with a take returned as a credit, and
+``xbar_voq:order`` with the head pointer moved on an idle lane. None passed.
+The credit proof ended in FAIL, and the two k-induction proofs in UNKNOWN,
+which fails the target; a bounded run of depth 12 of each of those two found
+a counterexample (``a_count`` and ``a_one_owner``).
