@@ -67,6 +67,14 @@ formal-%:
 	sby -f --prefix build/formal/$* dv/formal/$(basename $*).sby $(subst .,,$(suffix $*))
 
 # -----------------------------------------------------------------------------
+# Coverage: lines, branches and cover points of the unit testbenches, outside CI
+# -----------------------------------------------------------------------------
+.PHONY: coverage
+
+coverage:
+	python3 dv/coverage/run.py
+
+# -----------------------------------------------------------------------------
 # Protocol models, outside CI
 # -----------------------------------------------------------------------------
 model:
