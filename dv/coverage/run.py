@@ -8,10 +8,11 @@ build at a time, runs its tests (long ones left out), merges the data of the
 tests that passed with verilator_coverage and reports lines and branches hit
 in every RTL file. A line is a source line of a block that Verilator
 instruments, and a branch is one arm of an if, case or ?: operator. Coverage
-points listed in exclusions.txt, by file and line, are left out of the
-figures; an exclusion that names no point, or whose point was hit, fails the
-run. The run also fails on a build error, a failed test, a total below the
-target, or a build with no cover point."""
+points listed in exclusions.txt, by file, line and optionally the arm, are
+left out of the figures; an exclusion that names no point, or whose point was
+hit, fails the run. The run also fails on a build error, a failed test, a
+total below the target, an RTL file that no testbench read, or a build with
+no cover point."""
 
 import argparse
 import collections
@@ -109,8 +110,9 @@ def read_exclusions():
     for raw in (HERE / "exclusions.txt").read_text().splitlines():
         if not raw.strip() or raw.startswith("#"):
             continue
-        source, line, reason = raw.split(None, 2)
-        exclusions[(source, int(line))] = reason
+        source, place, reason = raw.split(None, 2)
+        line, _, arm = place.partition(":")
+        exclusions[(source, int(line), arm)] = reason
     return exclusions
 
 
@@ -139,10 +141,11 @@ def report(points, exclusions, read):
         if kind == "user":
             user.append((source, line, count))
             continue
-        if (source, line) in exclusions:
-            used.add((source, line))
+        excluded = {(source, line, ""), (source, line, label)} & set(exclusions)
+        if excluded:
+            used |= excluded
             if count:
-                problems.append(f"excluded line {source}:{line} was hit {count} times")
+                problems.append(f"excluded point {source}:{line} {label} was hit {count} times")
             continue
         held = []
         for span in spans.split(","):
@@ -158,7 +161,7 @@ def report(points, exclusions, read):
             branches[source][0] += count > 0
             branches[source][1] += 1
     for key in sorted(set(exclusions) - used):
-        problems.append(f"exclusion {key[0]}:{key[1]} names no coverage point")
+        problems.append(f"exclusion {key[0]}:{key[1]} {key[2]} names no coverage point")
 
     print(f"{'File':44} {'Lines':>13} {'%':>6} {'Branches':>13} {'%':>6}")
     totals = [0, 0, 0, 0]
@@ -172,7 +175,7 @@ def report(points, exclusions, read):
     line_pct, branch_pct = percent(*totals[0:2]), percent(*totals[2:4])
     print(f"{'Total':44} {totals[0]:>6}/{totals[1]:<6} {line_pct:6.1f} "
           f"{totals[2]:>6}/{totals[3]:<6} {branch_pct:6.1f}")
-    print(f"excluded lines: {len(used)}")
+    print(f"excluded points: {len(used)}")
     # A file never read is not measured; one read holds no procedural code or is left
     # out by a generate branch of the builds run
     for source in sorted(str(path.relative_to(ROOT)) for path in (ROOT / "rtl").rglob("*.sv")):
