@@ -11,8 +11,9 @@ instruments, and a branch is one arm of an if, case or ?: operator. Coverage
 points listed in exclusions.txt, by file, line and optionally the arm, are
 left out of the figures; an exclusion that names no point, or whose point was
 hit, fails the run. The run also fails on a build error, a failed test, a
-total below the target, an RTL file that no testbench read, or a build with
-no cover point."""
+total below the target, an RTL file that no testbench read, a cover property
+never hit, or a cover point of the test plan (cover_points.txt) that has no
+cover properties or no data."""
 
 import argparse
 import collections
@@ -30,6 +31,8 @@ sys.path.insert(0, str(ROOT / "dv"))
 import run as runner  # noqa: E402
 
 UNIT_BENCHES = ["l1", "l2", "l2i", "xbar", "reconfig", "sysd", "sysi"]
+# Cover properties bound into the RTL, by testbench
+COVER_FILES = {"reconfig": ["dv/coverage/pbl_reconfig_cover.sv"]}
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 TARGET = 90.0
 
@@ -46,7 +49,12 @@ def run_bench(bench, timeout, budget):
     for stale in work.glob("*.dat"):
         stale.unlink()
     started = time.monotonic()
-    if not runner.verilate(tb_file, work / "obj", COVERAGE_FLAGS, runner.BUILD_JOBS, ROOT,
+    # The cover files follow the list, which holds the packages they import
+    build_list = tb_file
+    if bench in COVER_FILES:
+        build_list = work / "cover.f"
+        build_list.write_text("\n".join([f"-f {tb_file.relative_to(ROOT)}", *COVER_FILES[bench], ""]))
+    if not runner.verilate(build_list, work / "obj", COVERAGE_FLAGS, runner.BUILD_JOBS, ROOT,
                            work / "build.log"):
         return [], [f"{bench}: build failed, see {work.relative_to(ROOT)}/build.log"]
     print(f"built {bench} in {time.monotonic() - started:.0f} s", flush=True)
@@ -97,7 +105,7 @@ def read_points(path):
         source = pathlib.Path(fields.get("f", ""))
         if source.is_absolute():
             source = source.relative_to(ROOT) if source.is_relative_to(ROOT) else source
-        if not str(source).startswith("rtl/"):
+        if not str(source).startswith("rtl/") and fields["t"] != "user":
             continue
         key = (str(source), int(fields["l"]), fields.get("n", ""), fields["t"], fields.get("o", ""),
                fields.get("S", fields["l"]))
@@ -114,6 +122,16 @@ def read_exclusions():
         line, _, arm = place.partition(":")
         exclusions[(source, int(line), arm)] = reason
     return exclusions
+
+
+def read_plan():
+    """Test plan cover points, each with the file of its cover properties or '-'."""
+    plan = []
+    for raw in (HERE / "cover_points.txt").read_text().splitlines():
+        if raw.strip() and not raw.startswith("#"):
+            source, point = raw.split(None, 1)
+            plan.append((source, point))
+    return plan
 
 
 def percent(hit, total):
@@ -139,7 +157,7 @@ def report(points, exclusions, read):
     user = []
     for (source, line, _column, kind, label, spans), count in sorted(points.items()):
         if kind == "user":
-            user.append((source, line, count))
+            user.append((source, line, label, count))
             continue
         excluded = {(source, line, ""), (source, line, label)} & set(exclusions)
         if excluded:
@@ -186,12 +204,15 @@ def report(points, exclusions, read):
         else:
             print(f"{source:44} not in any testbench run")
             problems.append(f"{source} is not measured")
-    for source, line, count in user:
-        print(f"cover point {source}:{line} hit {count} times")
+    for source, line, label, count in user:
+        print(f"cover {label:24} {source}:{line} hit {count} times")
         if not count:
-            problems.append(f"cover point {source}:{line} never hit")
-    if not user:
-        problems.append("no cover point in the RTL, so the test plan's cover points are not counted")
+            problems.append(f"cover {label} at {source}:{line} never hit")
+    for source, point in read_plan():
+        if source == "-":
+            problems.append(f"test plan cover point not written as cover properties: {point}")
+        elif source not in {entry[0] for entry in user}:
+            problems.append(f"test plan cover point with no data from {source}: {point}")
     for name, value in (("line", line_pct), ("branch", branch_pct)):
         if value < TARGET:
             problems.append(f"{name} coverage {value:.1f}% is below the {TARGET:.0f}% target")
