@@ -810,3 +810,101 @@ adding a pop, ``credit:max4`` with a take returned as a credit, and
 The credit proof ended in FAIL, and the two k-induction proofs in UNKNOWN,
 which fails the target; a bounded run of depth 12 of each of those two found
 a counterexample (``a_count`` and ``a_one_owner``).
+
+13. Coverage
+============
+
+``make coverage`` builds the unit testbenches (the ``tb.f`` list of
+``dv/l1``, ``dv/l2``, ``dv/l2i``, ``dv/xbar``, ``dv/reconfig``, ``dv/sysd``
+and ``dv/sysi``) with Verilator's ``--coverage-line`` and
+``--coverage-user``, one build at a time, runs every test of each list except
+the long ones at seed 1, and merges the data of the tests that passed with
+``verilator_coverage``. A line is a source line of a procedural block, and it
+counts as hit when the innermost block or branch arm that holds it ran.
+Continuous assignments carry no line point, but each arm of a ``?:`` in them
+is a branch. A branch is one arm of an ``if``, ``case`` or ``?:``. The target
+is 90% of the lines and 90% of the branches of the RTL. The target is not
+part of ``make ci``.
+
+The run fails when a total is below the target, when an RTL file is read by
+no testbench, when a cover property is never hit, and when a cover point of
+the test plan (section 8) has no cover properties. ``dv/coverage/cover_points.txt``
+pairs each of them with the file of its cover properties. Coverage points can
+be excluded in ``dv/coverage/exclusions.txt``, each with a reason; an
+excluded point that is hit fails the run. The table lists the exclusions.
+
+.. list-table:: Coverage exclusions
+   :header-rows: 1
+
+   * - Point
+     - Reason
+   * - ``pbl_secded_enc.sv`` lines 17 and 19
+     - ``check_mask`` is a constant function, run only at elaboration
+   * - ``pbl_l2_tag.sv`` line 845, ``if`` arm
+     - The function serves only the assertion ``a_tags_unique``, and the arm
+       marks its failure
+
+The table gives the files below 100% in either figure and the totals of one
+run at seed 1. The other 37 RTL files that hold coverage points are at 100%
+in both.
+
+.. list-table:: Coverage of the unit testbenches
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branches
+   * - ``pbl_l1_fence.sv``
+     - 112 of 121 (92.6%)
+     - 50 of 62 (80.6%)
+   * - ``pbl_l1_pipe.sv``
+     - 251 of 251 (100.0%)
+     - 111 of 112 (99.1%)
+   * - ``pbl_l2_data_bank.sv``
+     - 261 of 264 (98.9%)
+     - 112 of 114 (98.2%)
+   * - ``pbl_l2_sys.sv``
+     - 221 of 231 (95.7%)
+     - 115 of 125 (92.0%)
+   * - ``pbl_l2_tag_decide.sv``
+     - 301 of 320 (94.1%)
+     - 87 of 93 (93.5%)
+   * - ``pbl_l2_tag_park.sv``
+     - 21 of 27 (77.8%)
+     - 8 of 14 (57.1%)
+   * - ``pbl_reconfig.sv``
+     - 214 of 215 (99.5%)
+     - 118 of 122 (96.7%)
+   * - ``pbl_reconfig_check.sv``
+     - 64 of 64 (100.0%)
+     - 10 of 11 (90.9%)
+   * - ``pbl_regs.sv``
+     - 284 of 286 (99.3%)
+     - 89 of 94 (94.7%)
+   * - Total, 46 files
+     - 3,548 of 3,598 (98.6%)
+     - 1,565 of 1,612 (97.1%)
+
+Verilator 5.052 counts no hit on a ``case`` arm that returns from a function,
+although the arm runs (checked on a small example). The six arms of
+``wake_for`` in ``pbl_l2_tag_park.sv`` and the ten arms of the AXI5 opcode
+function in ``pbl_l2_sys.sv`` are of this kind. They are left in the figures
+as misses, not excluded.
+
+The following are not yet measured, so ``make coverage`` fails:
+
+* ``pbl_core.sv``, ``pbl_top_d.sv`` and ``pbl_top_i.sv``, which only the
+  top-level testbenches read; no top-level build with coverage was run;
+* 18 of the 19 cover points of section 8, which have no cover properties.
+  The commit steps and error codes have 16 cover properties, bound into
+  ``pbl_reconfig`` in the ``dv/reconfig`` build, and all 16 were hit.
+
+The figures come from three invocations of ``dv/coverage/run.py`` on the
+same RTL (``dv/sysi``, then the other six, then ``dv/reconfig`` again once its
+cover properties were added), merged by ``dv/coverage/run.py --report``.
+The times of the seven benches add up to 3,192 s, almost all of it in the
+builds (``dv/l2`` 1,320 s, ``dv/l2i`` 509 s, ``dv/xbar`` 407 s, ``dv/l1``
+363 s, ``dv/sysd`` 249 s, ``dv/reconfig`` 154 s, ``dv/sysi`` 83 s). The
+benches were built one after another at two compile jobs, at low priority on
+a machine with a load average near 20, and the tests ran on up to four
+cores.
