@@ -27,7 +27,10 @@ module                   contents
 ``pbl_l2_maint_sel``     ways of a set chosen by a maintenance command
 ``pbl_l2_maint``         set walker for maintenance and system acquire, token
                          queue
-``pbl_l2_tag``           stage registers, T0 select, tag RAM, T4 actions
+``pbl_l2_tag_front``     T0 select, tag RAM, T1 and T2 stages, LRU flops,
+                         T3 registers
+``pbl_l2_tag_back``      T3 decision, T4 registers, row coding, T4 actions
+``pbl_l2_tag``           connections of the two halves only
 ``pbl_l2_mshr``          MSHRs, target pool, replay source, memory reads
 ``pbl_l2_slice``         wrapper with the back end and the bucket counters
 ======================== =====================================================
@@ -157,7 +160,7 @@ field       bits   meaning
 ``dirty``   4      per sector: the bank holds a byte-dirty mask for it
 =========== ====== ===========================================================
 
-The tag RAM (``u_tag.u_tag_ram`` inside the slice, a ``pbl_sram_2p`` with
+The tag RAM (``u_tag.u_front.u_tag_ram`` inside the slice, a ``pbl_sram_2p`` with
 one row per set) holds way ``w`` of a row in bits ``[45*w+44 : 45*w]``, as
 the 38-bit entry (fields in the order of the table, ``tag`` highest) in the
 low bits and its 7 check bits above it. A testbench can inject tag errors by
@@ -218,7 +221,10 @@ MSHR is live, and the sectors of the line are not touched until the list
 has been replayed.
 
 The MSHR sends one memory read with the sectors to fetch (requested and not
-valid) and, in ``dirty_mask``, those of them that hold dirty bytes. The back
+valid) and, in ``dirty_mask``, those of them that hold dirty bytes. Every
+allocate and re-arm command from T4 names at least one sector to fetch,
+because an MSHR that waits for no sector would never be queued for replay
+(assertion ``a_fetch_not_empty``). The back
 end pulses ``o_fill`` once per sector. When every fetched sector has
 arrived, the waiting requests replay through T0 in list order and act on the
 owned way. The first replay also sets the valid bits of the sectors that
@@ -253,6 +259,10 @@ and the way is released for replacement in the same cycle.
 
 A partition holds at most ``i_quota[p]`` MSHRs, counted from allocation to
 release, whichever partitions the waiting requests belong to.
+
+``pbl_l2_mshr`` takes the table sizes as parameters ``NUM_MSHR`` (96) and
+``NUM_TGT`` (128, the target pool). The slice uses the defaults; smaller
+values serve the formal proof, and the ports keep their full-size widths.
 
 9. Parking and replay
 =====================
@@ -335,11 +345,13 @@ the operation replays. A way owned by an MSHR stays out of victim selection
 even when its entry is lost. Every target replay writes the whole owned
 entry: ``tag`` from the MSHR's line, ``lv`` set, ``pend`` set until the last
 target, ``valid`` from the row it read with the sectors arrived without
-error added (a host-coherent atomic clears its own sector), and ``hc`` and
-``dirty`` from the row it read with its own store or atomic added. A lost entry is therefore rebuilt by the first
-replay, and a replay that read the lost entry before the one ahead of it
-wrote rebuilds it again with its own dirty bit. The ``hc`` bit of a lost
-entry is not rebuilt. The fields of ``o_evt`` driven by the front end are
+error added (a host-coherent atomic clears its own sector), ``dirty`` from
+the row it read with its own store or atomic added, and ``hc`` from the row
+it read, or from its own request when the row has lost the entry. A lost
+entry is therefore rebuilt by the first replay, and a replay that read the
+lost entry before the one ahead of it wrote rebuilds it again with its own
+dirty bit. A rebuilt host-coherent line keeps ``hc``, so a later system
+acquire still drops it. The fields of ``o_evt`` driven by the front end are
 listed below. The others come from the back end.
 
 ==================== ===========================================================

@@ -435,6 +435,47 @@ test                   what it checks
                        after the flush.
 =====================  ========================================================
 
+4.9 MSHR table assertions
+-------------------------
+
+``pbl_l2_mshr`` holds the concurrent assertions below, and every test of
+``dv/l2`` and ``dv/l2i`` runs them. The formal task ``l2_mshr:prove`` proves
+the others at 4 MSHRs and 4 targets, taking ``a_fetch_not_empty`` as an
+assumption about the commands from T4.
+
+======================== =====================================================
+assertion                what it checks
+======================== =====================================================
+``a_fetch_not_empty``    every allocate and re-arm command names a sector to
+                         fetch
+``a_lines_distinct``     no two live MSHRs hold the same line
+``a_mshr_count``         free count plus live MSHRs equals the table size
+``a_part_count``         the partition counts add up to the live MSHRs
+``a_tgt_free_count``     the free target count equals the free slots
+``a_tgt_held``           free targets plus the list lengths of live MSHRs
+                         equal the pool size
+``a_wait_queued``        the MSHRs waiting to replay equal the entries of the
+                         two index queues
+``a_busy_has_target``    an MSHR is live exactly when its list is not empty
+======================== =====================================================
+
+4.10 Host-coherent tag errors
+-----------------------------
+
+The variant I bench (``dv/l2i``) binds ``pbl_l2_tag_inject`` as the slice
+bench does.
+
+=================== ===========================================================
+test                what it checks
+=================== ===========================================================
+``tag_err_hc``      Three host-coherent lines, each with one sector load
+                    waiting 300 cycles for its ReadOnce, get two flipped tag
+                    bits in their pending entry. ``o_evt.tag_uncorr`` must
+                    pulse once, and the rebuilt entry must keep ``hc``. The
+                    host then writes the sector, a system acquire is answered,
+                    and a second load must return the host's data.
+=================== ===========================================================
+
 5. Atomic vectors
 =================
 
