@@ -794,8 +794,8 @@ proof compares the faulty module with the original at the reduced sizes
 black box and memories split into words. Each register (named ``*_r``) is a
 partition of its own, proved by SAT induction of depth 2, and the rest of the
 module is one combinational partition proved by ABC. A non-equivalent fault
-(M28 in ``pbl_l2_tag``) fails the same proof. The proofs took 109 s (M09),
-233 s (M22) and 14 s (M24) on one core.
+(M28, then in ``pbl_l2_tag``) fails the same proof. The proofs took 23 s
+(M09, in ``pbl_l2_tag_back``), 233 s (M22) and 14 s (M24) on one core.
 
 12. Formal proofs
 =================
@@ -840,12 +840,14 @@ excluded point that is hit fails the run. The table lists the exclusions.
      - Reason
    * - ``pbl_secded_enc.sv`` lines 17 and 19
      - ``check_mask`` is a constant function, run only at elaboration
-   * - ``pbl_l2_tag.sv`` line 845, ``if`` arm
+   * - ``pbl_l2_tag_back.sv`` line 422, ``if`` arm
      - The function serves only the assertion ``a_tags_unique``, and the arm
        marks its failure
 
 The table gives the files below 100% in either figure and the totals of one
-run at seed 1. The other 37 RTL files that hold coverage points are at 100%
+run at seed 1. It was measured before the tag pipeline was split into
+``pbl_l2_tag_front`` and ``pbl_l2_tag_back``, when ``pbl_l2_tag.sv`` held
+their logic (203 of 203 lines, 57 of 57 branches). The other 37 RTL files that hold coverage points are at 100%
 in both.
 
 .. list-table:: Coverage of the unit testbenches

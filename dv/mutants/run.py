@@ -37,8 +37,8 @@ MUTANT_FLAGS = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
 # first) is a partition of its own, proved by SAT induction. Everything else,
 # the logic between registers, ports and black-box pins, is one combinational
 # partition named comb, which ABC proves after structural hashing. eqy's
-# default bit-level partitioning gives 2,830 partitions in pbl_l2_tag, which
-# does not finish in CI time, and crashes on the memories of pbl_l2_data_bank.
+# default bit-level partitioning gave 2,830 partitions in the unsplit tag
+# pipeline, too many for CI time, and crashes on pbl_l2_data_bank's memories.
 EQY_TEMPLATE = """[gold]
 read_slang {gold_files} --keep-hierarchy --top {module} {params}
 hierarchy -top {module}
