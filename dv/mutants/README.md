@@ -28,12 +28,11 @@ black boxes, its memories split into words, every register (named `*_r`) as a
 partition of its own proved by SAT induction of depth 2, and the rest of the
 module as one combinational partition proved by ABC. eqy's default bit-level
 partitions (2,830 in `pbl_l2_tag`) do not finish in CI time, and its default
-partition step crashes on the memories of `pbl_l2_data_bank`. The sizes in the
-test column are those of the reduced builds (64 sets per slice, 4 SMs and 4
-slices). M09 and M22 widen a loop that only assigns elements of an array, so
-the extra pass assigns an element past its end, which has no effect; neither
-loop bound nor body depends on the number of sets, so 64 sets prove the same
-lines as 256.
+partition step crashes on the memories of `pbl_l2_data_bank`. The sizes in
+the test column are those of the reduced builds (64 sets per slice, 4 SMs and
+4 slices). M09, M22 and M24 widen a loop that only assigns elements of an
+array, so the extra pass assigns an element past its end, which has no effect
+at any size. The reduced sizes keep the proofs short.
 
 The units drawn after the first draw are the L2 maintenance engine (`maint`),
 the variant I system port (`sys_i`), the reconfiguration sequencer
