@@ -895,16 +895,20 @@ The following are not yet measured, so ``make coverage`` fails:
 
 * ``pbl_core.sv``, ``pbl_top_d.sv`` and ``pbl_top_i.sv``, which only the
   top-level testbenches read; no top-level build with coverage was run;
-* 18 of the 19 cover points of section 8, which have no cover properties.
-  The commit steps and error codes have 16 cover properties, bound into
-  ``pbl_reconfig`` in the ``dv/reconfig`` build, and all 16 were hit.
+* 17 of the 19 cover points of section 8, and the several IDs of the host
+  bursts, which have no cover properties.
 
-The figures come from three invocations of ``dv/coverage/run.py`` on the
-same RTL (``dv/sysi``, then the other six, then ``dv/reconfig`` again once its
-cover properties were added), merged by ``dv/coverage/run.py --report``.
-The times of the seven benches add up to 3,192 s, almost all of it in the
-builds (``dv/l2`` 1,320 s, ``dv/l2i`` 509 s, ``dv/xbar`` 407 s, ``dv/l1``
-363 s, ``dv/sysd`` 249 s, ``dv/reconfig`` 154 s, ``dv/sysi`` 83 s). The
-benches were built one after another at two compile jobs, at low priority on
-a machine with a load average near 20, and the tests ran on up to four
-cores.
+Two cover points have cover properties, bound into the RTL in the unit
+builds, and all of them were hit: the commit steps and error codes (16,
+``pbl_reconfig`` in ``dv/reconfig``) and the host burst kinds, beat sizes,
+write strobes and R and B backpressure (17, ``pbl_sys_d`` in ``dv/sysd``).
+
+The figures come from several invocations of ``dv/coverage/run.py`` on the
+same RTL (``dv/sysi``, then the other six, then ``dv/reconfig`` and
+``dv/sysd`` again once their cover properties were added), merged by
+``dv/coverage/run.py --report``. The times of the seven benches add up to
+3,229 s, almost all of it in the builds (``dv/l2`` 1,320 s, ``dv/l2i`` 509 s,
+``dv/xbar`` 407 s, ``dv/l1`` 363 s, ``dv/sysd`` 287 s, ``dv/reconfig``
+154 s, ``dv/sysi`` 83 s). The benches were built one after another at two
+compile jobs, at low priority on a machine with a load average near 20, and
+the tests ran on up to four cores.

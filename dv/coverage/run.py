@@ -32,7 +32,8 @@ import run as runner  # noqa: E402
 
 UNIT_BENCHES = ["l1", "l2", "l2i", "xbar", "reconfig", "sysd", "sysi"]
 # Cover properties bound into the RTL, by testbench
-COVER_FILES = {"reconfig": ["dv/coverage/pbl_reconfig_cover.sv"]}
+COVER_FILES = {"reconfig": ["dv/coverage/pbl_reconfig_cover.sv"],
+               "sysd": ["dv/coverage/pbl_sys_d_cover.sv"]}
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 TARGET = 90.0
 
