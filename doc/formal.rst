@@ -36,7 +36,10 @@ harness states the invariant that closes the induction as further assertions
 (pointer rings, the partition of entries between free list and queues, the
 numbers held in each entry). These are proved together with the properties.
 Every proof below is unbounded. The depth given for k-induction is the
-induction length, not a bound on the result.
+induction length, not a bound on the result. The MSHR harness also keeps, for
+each target slot, the MSHR that owns it and its place in that MSHR's list,
+and asserts that every list is one chain from head to tail as long as its
+count.
 
 2. Proofs
 =========
@@ -81,6 +84,11 @@ The table lists each task, the module it proves and the size used.
      - NUM_IN 2, NUM_OUT 3, OUT_CREDIT 8, LANES 2
      - smtbmc bitwuzla, k-induction
      - 18, unbounded
+   * - ``l2_mshr:prove``, ``l2_mshr:cover``
+     - ``pbl_l2_mshr``
+     - NUM_MSHR 4, NUM_TGT 4, SLICE_SETS 64
+     - smtbmc bitwuzla, k-induction; cover to depth 12
+     - 4, unbounded
 
 The table gives the properties of each task. A bound holds at the size
 proved and is not claimed for the full-size build.
@@ -120,6 +128,17 @@ proved and is not claimed for the full-size build.
      - With every destination draining each cycle, a slice queue that holds
        a flit for a destination waits at most 9 cycles without an accept.
        The bound is tight: 8 fails.
+   * - ``l2_mshr``
+     - No two live MSHRs hold the same line, and a lookup matches at most
+       one. Nothing is lost or duplicated: the free MSHR count plus the live
+       MSHRs equals NUM_MSHR, the partition counts add up to the live MSHRs,
+       the free target count equals the free slots, and the free targets plus
+       the list lengths of the live MSHRs equal NUM_TGT. Every MSHR that waits
+       to replay sits in exactly one of the two index queues, and every fetch
+       not yet sent sits once in the read queue. An allocation takes a free
+       MSHR and a free target slot, no index queue overflows, and a staged
+       target belongs to the streaming MSHR. The cover task reaches a full
+       table, a join to a streaming MSHR, a retry and a release.
 
 3. Environment
 ==============
@@ -151,16 +170,34 @@ module. The table lists the constraints.
        An accepted flit reaches its destination buffer two cycles later, and
        the buffer returns a credit in the cycle it pops. The buffers pop at
        any rate in the safety task and every cycle in the progress task.
+   * - ``l2_mshr``
+     - Command, fill and query indices below NUM_MSHR and only the five
+       command kinds. An allocation comes only when the counts of the cycle
+       before, less what T4 took in it, leave a free MSHR and a free target,
+       and only for a line that no live MSHR holds; a join only to a live
+       MSHR with a free target. Pops, retries and re-arms name the streaming
+       MSHR and come only for a target taken by T0 and not yet resolved
+       (a retry or re-arm squashes the targets behind it), and T0 takes no
+       target of an MSHR that T4 stops in the same cycle. Every allocate and
+       re-arm names at least one sector to fetch. A fill returns each fetched
+       sector once, and only after its read has left the read queue (or, for
+       a write-through or host atomic, after the command). Target payloads are
+       constant except the host-coherent bit.
+
+With the constraint that every allocate and re-arm names a sector removed,
+the base case of ``l2_mshr:prove`` fails at step 3: an MSHR in the fetch
+state with no sector to wait for is never queued. The RTL assertion
+``a_fetch_not_empty`` in ``pbl_l2_mshr`` rules this out in simulation.
 
 4. Limits
 =========
 
 The following are not proved by ``make formal``.
 
-* The L2 MSHR table (``pbl_l2_mshr``). Its size comes from the package (96
-  entries and 128 targets) and cannot be reduced for a proof. At that size
-  one k-induction step of the line uniqueness proof, with the replay queue
-  invariants, did not finish within 400 s.
+* The L2 MSHR table at its full size (96 MSHRs, 128 targets). The proof runs
+  at 4 and 4 through the module's size parameters. The payload of the
+  targets, the host-coherent poison state and the memory read contents are
+  not part of it.
 * The L1 MSHRs and the fence engine.
 * The request network of the crossbar (``pbl_xbar_in``, ``pbl_xbar_out``)
   and the destination buffers and multiplexers of ``pbl_xbar``.
@@ -170,4 +207,6 @@ The following are not proved by ``make formal``.
 ===========
 
 ``make formal`` runs its tasks one after another, each in its own work
-folder, and took 38 s on a clean clone.
+folder. The eight tasks other than ``l2_mshr`` took 54 s together on a loaded
+machine, and ``l2_mshr:prove`` and ``l2_mshr:cover`` took 24 s and 10 s when
+run alone.
