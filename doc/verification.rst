@@ -760,3 +760,157 @@ The following are not tested at all:
   leaves open;
 * R beats of different IDs interleaved within a burst, in both memory models
   (whole bursts of different IDs may pass each other).
+
+11. Mutants
+===========
+
+``dv/mutants/mutants.tsv`` holds 35 one-line RTL faults, drawn with ``shuf``
+from every unit's RTL, each with its old and new text and the test that must
+catch it. ``make mutants`` applies each row to a copy of ``rtl/`` under
+``build/mutants/`` and runs its test there. A build error or a wall-clock
+time-out is no kill. The table gives the state of the rows.
+
+.. list-table:: Mutant rows
+   :header-rows: 1
+
+   * - State
+     - Rows
+     - Meaning
+   * - ``ci``
+     - 31
+     - Caught by the named test in ``make mutants``
+   * - ``equivalent``
+     - 3 (M09, M22, M24)
+     - Proved equivalent to the original module by eqy in ``make mutants``
+   * - ``waived``
+     - 1 (M26)
+     - Differs only in a state that admission rules out, with the reason in
+       the table
+
+M09, M22 and M24 widen a loop that only assigns elements of an array, so the
+extra pass assigns an element past the end, which has no effect. The eqy
+proof compares the faulty module with the original at the reduced sizes
+(64 sets per slice, 4 SMs and 4 slices), with every submodule as a shared
+black box and memories split into words. Each register (named ``*_r``) is a
+partition of its own, proved by SAT induction of depth 2, and the rest of the
+module is one combinational partition proved by ABC. A non-equivalent fault
+(M28, then in ``pbl_l2_tag``) fails the same proof. The proofs took 23 s
+(M09, in ``pbl_l2_tag_back``), 233 s (M22) and 14 s (M24) on one core.
+
+12. Formal proofs
+=================
+
+``make formal`` runs the SymbiYosys proofs of section 2 of the formal
+verification document, 8 tasks, all unbounded. Every harness includes
+``dv/formal/pbl_formal_reset.svh`` for its reset assumption and check enable.
+All 8 passed in 54 s. Three proofs were also run on a copy of the RTL with a
+one-line fault in the module proved: ``fifo:depth4`` with the count register
+adding a pop, ``credit:max4`` with a take returned as a credit, and
+``xbar_voq:order`` with the head pointer moved on an idle lane. None passed.
+The credit proof ended in FAIL, and the two k-induction proofs in UNKNOWN,
+which fails the target; a bounded run of depth 12 of each of those two found
+a counterexample (``a_count`` and ``a_one_owner``).
+
+13. Coverage
+============
+
+``make coverage`` builds the unit testbenches (the ``tb.f`` list of
+``dv/l1``, ``dv/l2``, ``dv/l2i``, ``dv/xbar``, ``dv/reconfig``, ``dv/sysd``
+and ``dv/sysi``) with Verilator's ``--coverage-line`` and
+``--coverage-user``, one build at a time, runs every test of each list except
+the long ones at seed 1, and merges the data of the tests that passed with
+``verilator_coverage``. A line is a source line of a procedural block, and it
+counts as hit when the innermost block or branch arm that holds it ran.
+Continuous assignments carry no line point, but each arm of a ``?:`` in them
+is a branch. A branch is one arm of an ``if``, ``case`` or ``?:``. The target
+is 90% of the lines and 90% of the branches of the RTL. The target is not
+part of ``make ci``.
+
+The run fails when a total is below the target, when an RTL file is read by
+no testbench, when a cover property is never hit, and when a cover point of
+the test plan (section 8) has no cover properties. ``dv/coverage/cover_points.txt``
+pairs each of them with the file of its cover properties. Coverage points can
+be excluded in ``dv/coverage/exclusions.txt``, each with a reason; an
+excluded point that is hit fails the run. The table lists the exclusions.
+
+.. list-table:: Coverage exclusions
+   :header-rows: 1
+
+   * - Point
+     - Reason
+   * - ``pbl_secded_enc.sv`` lines 17 and 19
+     - ``check_mask`` is a constant function, run only at elaboration
+   * - ``pbl_l2_tag_back.sv`` line 422, ``if`` arm
+     - The function serves only the assertion ``a_tags_unique``, and the arm
+       marks its failure
+
+The table gives the files below 100% in either figure and the totals of one
+run at seed 1. It was measured before the tag pipeline was split into
+``pbl_l2_tag_front`` and ``pbl_l2_tag_back``, when ``pbl_l2_tag.sv`` held
+their logic (203 of 203 lines, 57 of 57 branches). The other 37 RTL files that hold coverage points are at 100%
+in both.
+
+.. list-table:: Coverage of the unit testbenches
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branches
+   * - ``pbl_l1_fence.sv``
+     - 112 of 121 (92.6%)
+     - 50 of 62 (80.6%)
+   * - ``pbl_l1_pipe.sv``
+     - 251 of 251 (100.0%)
+     - 111 of 112 (99.1%)
+   * - ``pbl_l2_data_bank.sv``
+     - 261 of 264 (98.9%)
+     - 112 of 114 (98.2%)
+   * - ``pbl_l2_sys.sv``
+     - 221 of 231 (95.7%)
+     - 115 of 125 (92.0%)
+   * - ``pbl_l2_tag_decide.sv``
+     - 301 of 320 (94.1%)
+     - 87 of 93 (93.5%)
+   * - ``pbl_l2_tag_park.sv``
+     - 21 of 27 (77.8%)
+     - 8 of 14 (57.1%)
+   * - ``pbl_reconfig.sv``
+     - 214 of 215 (99.5%)
+     - 118 of 122 (96.7%)
+   * - ``pbl_reconfig_check.sv``
+     - 64 of 64 (100.0%)
+     - 10 of 11 (90.9%)
+   * - ``pbl_regs.sv``
+     - 284 of 286 (99.3%)
+     - 89 of 94 (94.7%)
+   * - Total, 46 files
+     - 3,548 of 3,598 (98.6%)
+     - 1,565 of 1,612 (97.1%)
+
+Verilator 5.052 counts no hit on a ``case`` arm that returns from a function,
+although the arm runs (checked on a small example). The six arms of
+``wake_for`` in ``pbl_l2_tag_park.sv`` and the ten arms of the AXI5 opcode
+function in ``pbl_l2_sys.sv`` are of this kind. They are left in the figures
+as misses, not excluded.
+
+The following are not yet measured, so ``make coverage`` fails:
+
+* ``pbl_core.sv``, ``pbl_top_d.sv`` and ``pbl_top_i.sv``, which only the
+  top-level testbenches read; no top-level build with coverage was run;
+* 17 of the 19 cover points of section 8, and the several IDs of the host
+  bursts, which have no cover properties.
+
+Two cover points have cover properties, bound into the RTL in the unit
+builds, and all of them were hit: the commit steps and error codes (16,
+``pbl_reconfig`` in ``dv/reconfig``) and the host burst kinds, beat sizes,
+write strobes and R and B backpressure (17, ``pbl_sys_d`` in ``dv/sysd``).
+
+The figures come from several invocations of ``dv/coverage/run.py`` on the
+same RTL (``dv/sysi``, then the other six, then ``dv/reconfig`` and
+``dv/sysd`` again once their cover properties were added), merged by
+``dv/coverage/run.py --report``. The times of the seven benches add up to
+3,229 s, almost all of it in the builds (``dv/l2`` 1,320 s, ``dv/l2i`` 509 s,
+``dv/xbar`` 407 s, ``dv/l1`` 363 s, ``dv/sysd`` 287 s, ``dv/reconfig``
+154 s, ``dv/sysi`` 83 s). The benches were built one after another at two
+compile jobs, at low priority on a machine with a load average near 20, and
+the tests ran on up to four cores.
