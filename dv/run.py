@@ -13,13 +13,18 @@ and reported, and do not fail the suite.
 
 Builds and runs share one budget of cores (nproc) and memory (MemTotal). A
 build takes the cores given by the line '// build-jobs: <n>' of its tb*.f (two
-by default) and the memory given by '// build-memory: <GiB>' (1 GiB by
-default); a run takes one core and '// run-memory: <GiB>' (0.5 GiB by default),
-and its time-out is scaled by '// timeout-scale: <n>'. Tests of a testbench
-start as soon as it is built. When PBL_TOP_LOCK names a file, top-level builds
-hold an flock on it while compiling, so that several checkouts on one machine
-build their top levels one at a time. Each build log ends with the verilation
-and C++ compile times and the size of the generated C++."""
+by default) for its C++ compile and one core for its verilation, and the
+memory given by '// build-memory: <GiB>' (1 GiB by default); a run takes one
+core and '// run-memory: <GiB>' (0.5 GiB by default), and its time-out is
+scaled by '// timeout-scale: <n>'. '// cxx-opt: <flag>' sets the optimisation
+of the generated C++ (-O1 by default). Cores go out in a fixed order, never
+to a later job while an earlier one waits: every build first, largest
+'// build-cost: <s>' (the CPU seconds of one build, roughly) first, then the
+tests, those of the costliest builds first. Tests of a testbench start as soon
+as it is built. When PBL_TOP_LOCK names a file, top-level builds hold an flock
+on it while building, so that several checkouts on one machine build their
+top levels one at a time. Each build log ends with the verilation and C++
+compile times and the size of the generated C++."""
 
 import argparse
 import concurrent.futures
@@ -40,12 +45,15 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 # every file is compiled alone. -O1 compiles about a third faster than -Os.
 # gcc's time grows faster than the size of a function, and at 16 slices the
 # ordered logic comes out in functions of up to 10 MB, so they are split.
+# Verilation and the C++ compile run as two steps, so that the single-threaded
+# verilation holds one core of the budget and the compile its build jobs.
 VERILATOR_FLAGS = [
-    "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal",
+    "--main", "--exe", "--timing", "--assert", "-Wall", "-Wno-fatal",
     "--x-assign", "unique", "--x-initial", "unique",
-    "--output-groups", "256", "--output-split-cfuncs", "3000", "-MAKEFLAGS", "OPT_FAST=-O1",
+    "--output-groups", "256", "--output-split-cfuncs", "3000",
 ]
 BUILD_JOBS = 2
+CXX_OPT = "-O1"
 
 
 # =============================================================================
@@ -63,19 +71,31 @@ def machine():
 
 
 class Budget:
+    """Grants cores and memory in the order of (rank, arrival). A waiting job
+    blocks every job behind it, so that single-core test runs cannot starve a
+    build that needs several cores."""
+
     def __init__(self, cores, mem_gib):
         self.total = (cores, mem_gib)
         self.free = [cores, mem_gib]
         self.cond = threading.Condition()
+        self.waiting = []
+        self.arrivals = 0
 
-    def take(self, cores, mem_gib):
+    def take(self, cores, mem_gib, rank=(0, 0)):
         # A request larger than the machine still runs, alone
         cores = min(cores, self.total[0])
         mem_gib = min(mem_gib, self.total[1])
         with self.cond:
-            self.cond.wait_for(lambda: self.free[0] >= cores and self.free[1] >= mem_gib)
+            self.arrivals += 1
+            ticket = (rank, self.arrivals)
+            self.waiting.append(ticket)
+            self.cond.wait_for(lambda: min(self.waiting) == ticket and self.free[0] >= cores
+                               and self.free[1] >= mem_gib)
+            self.waiting.remove(ticket)
             self.free[0] -= cores
             self.free[1] -= mem_gib
+            self.cond.notify_all()
         return cores, mem_gib
 
     def give(self, taken):
@@ -141,36 +161,60 @@ def build_env():
     return env
 
 
-def verilate(tb_file, obj_dir, extra, jobs, cwd, log):
-    """Runs Verilator on one list; top-level lists hold PBL_TOP_LOCK."""
-    cmd = ["verilator", *VERILATOR_FLAGS, *extra, "-j", str(jobs), "-Mdir", str(obj_dir),
+def split_make_flags(flags):
+    """Separates the -MAKEFLAGS values, which go to the C++ compile step after
+    the default optimisation, so that they override it."""
+    verilator_flags, make_flags = [], [f"OPT_FAST={CXX_OPT}"]
+    words = iter(flags)
+    for word in words:
+        if word == "-MAKEFLAGS":
+            make_flags += shlex.split(next(words))
+        else:
+            verilator_flags.append(word)
+    return verilator_flags, make_flags
+
+
+def verilate(tb_file, obj_dir, extra, jobs, cwd, log, compile_jobs=None):
+    """Runs Verilator on one list, then make on the generated C++. When given,
+    compile_jobs() is called between the two steps and returns the compile's
+    job count. Top-level lists hold PBL_TOP_LOCK for both steps."""
+    flags, make_flags = split_make_flags([*VERILATOR_FLAGS, *extra])
+    cmd = ["verilator", *flags, "--verilate-jobs", "1", "-Mdir", str(obj_dir),
            "-o", "sim", "-f", str(tb_file.relative_to(cwd))]
     lock_path = os.environ.get("PBL_TOP_LOCK")
     top_level = tb_file.parent.parent.name == "top"
+    cpu = 0.0
     with open(log, "w") as handle:
-        handle.write(" ".join(cmd) + "\n")
-        handle.flush()
+        def step(command):
+            nonlocal cpu
+            handle.write(" ".join(command) + "\n")
+            handle.flush()
+            proc = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                    env=build_env())
+            # CPU time of the step and of every compiler it ran
+            _, status, usage = os.wait4(proc.pid, 0)
+            cpu += usage.ru_utime + usage.ru_stime
+            handle.flush()
+            return os.waitstatus_to_exitcode(status) == 0
+
         lock = open(lock_path, "a") if lock_path and top_level else None
         try:
             if lock:
                 fcntl.flock(lock, fcntl.LOCK_EX)
             start = time.monotonic()
-            compile_start = None
-            proc = subprocess.Popen(cmd, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                    env=build_env(), text=True, errors="replace")
-            for line in proc.stdout:
-                # Verilator hands over to make once the C++ is written
-                if compile_start is None and re.match(r"make(\[\d+\])?: Entering|make -C ", line):
-                    compile_start = time.monotonic()
-                handle.write(line)
-            # CPU time of Verilator, make and every compiler it ran
-            _, status, usage = os.wait4(proc.pid, 0)
-            proc.returncode = os.waitstatus_to_exitcode(status)
-            end = time.monotonic()
-            if compile_start is not None:
-                handle.write(f"verilation time {compile_start - start:.0f} s\n")
-                handle.write(f"C++ compile time {end - compile_start:.0f} s\n")
-            handle.write(f"build CPU time {usage.ru_utime + usage.ru_stime:.0f} s\n")
+            ok = step(cmd)
+            compile_start = end = time.monotonic()
+            if ok:
+                if compile_jobs:
+                    jobs = compile_jobs()
+                compile_start = time.monotonic()
+                makefile = next(path.name for path in obj_dir.glob("V*.mk")
+                                if not path.name.endswith("_classes.mk"))
+                ok = step(["make", "-C", str(obj_dir), "-f", makefile, "-j", str(jobs), *make_flags])
+                end = time.monotonic()
+            handle.write(f"verilation time {compile_start - start:.0f} s\n")
+            handle.write(f"C++ compile time {end - compile_start:.0f} s\n")
+            handle.write(f"build CPU time {cpu:.0f} s\n")
             sources = sorted(obj_dir.glob("*.cpp"), key=lambda path: path.stat().st_size)
             if sources:
                 total = sum(path.stat().st_size for path in sources) / 1e6
@@ -180,14 +224,16 @@ def verilate(tb_file, obj_dir, extra, jobs, cwd, log):
         finally:
             if lock:
                 lock.close()
-    return proc.returncode == 0
+    return ok
 
 
-def build(bench, tb_file, extra, jobs):
+def build(bench, tb_file, extra, jobs, compile_jobs=None):
     out = ROOT / "build" / "test" / bench
     out.mkdir(parents=True, exist_ok=True)
     log = out / "build.log"
-    ok = verilate(tb_file, out / "obj", extra, jobs, ROOT, log)
+    opt = list_option(tb_file, "cxx-opt", CXX_OPT)
+    flags = [*extra, "-MAKEFLAGS", f"OPT_FAST={opt}"]
+    ok = verilate(tb_file, out / "obj", flags, jobs, ROOT, log, compile_jobs)
     return ok, out / "obj" / "sim", log
 
 
@@ -243,7 +289,8 @@ def main():
     lock = threading.Lock()
 
     def run_one(bench, binary, name, args, known, timeout):
-        taken = budget.take(1, list_option(list_of[bench], "run-memory", 0.5))
+        cost = list_option(list_of[bench], "build-cost", 0)
+        taken = budget.take(1, list_option(list_of[bench], "run-memory", 0.5), (1, -cost))
         try:
             log = binary.parent.parent / f"{name}.s{opts.seed}.log"
             ok, reason, _ = run_test(binary, name, args, opts.seed, timeout, ROOT, log)
@@ -257,11 +304,22 @@ def main():
         jobs = list_option(list_of[bench], "build-jobs", BUILD_JOBS)
         if opts.max_build_jobs > 0:
             jobs = min(jobs, opts.max_build_jobs)
-        taken = budget.take(jobs, list_option(list_of[bench], "build-memory", 1.0))
+        cost = list_option(list_of[bench], "build-cost", 0)
+        taken = [budget.take(1, list_option(list_of[bench], "build-memory", 1.0), (0, -cost))]
+
+        # The verilation core goes back before the compile's cores are asked
+        # for, and compiles come first, so that no waiting build holds a core
+        def compile_jobs():
+            budget.give((taken[0][0], 0))
+            taken[0] = (0, taken[0][1])
+            taken.append(budget.take(jobs, 0, (-1, -cost)))
+            return taken[-1][0]
+
         try:
-            ok, binary, log = build(bench, tb_file, extra, min(jobs, taken[0]))
+            ok, binary, log = build(bench, tb_file, extra, jobs, compile_jobs)
         finally:
-            budget.give(taken)
+            for part in taken:
+                budget.give(part)
         print(f"built {bench} at {time.monotonic() - start:.0f} s{'' if ok else ' (failed)'}", flush=True)
         if not ok:
             with lock:
@@ -282,11 +340,11 @@ def main():
         tests = parse_tests(tests_file, opts.long)
         if tests:
             list_of[bench] = tb_file
-            jobs.append((list_option(tb_file, "build-memory", 1.0), bench, tb_file, tests))
+            jobs.append((list_option(tb_file, "build-cost", 0), bench, tb_file, tests))
 
-    # Largest builds first, since they are the longest
+    # Costliest builds first, since they are the longest
     jobs.sort(key=lambda job: -job[0])
-    with concurrent.futures.ThreadPoolExecutor(max_workers=256) as runs, \
+    with concurrent.futures.ThreadPoolExecutor(max_workers=1024) as runs, \
             concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(jobs))) as builds:
         pending = [builds.submit(build_and_run, bench, tb_file, tests)
                    for _, bench, tb_file, tests in jobs]

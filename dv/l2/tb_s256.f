@@ -1,4 +1,5 @@
 // L2 slice testbench, full slice of 256 sets
+// build-cost: 750
 -f rtl/pbl_rtl.f
 --timescale 1ns/1ps
 -GSLICE_SETS=256

@@ -1,4 +1,5 @@
 // Sequencer testbench, variant D, 16 SMs, 16 slices
+// build-cost: 420
 -f rtl/pbl_rtl.f
 dv/reconfig/waivers.vlt
 dv/common/pbl_tb_pkg.sv

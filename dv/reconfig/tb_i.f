@@ -1,4 +1,5 @@
 // Sequencer testbench, variant I, 4 SMs, 4 slices
+// build-cost: 90
 -f rtl/pbl_rtl.f
 dv/reconfig/waivers.vlt
 dv/common/pbl_tb_pkg.sv

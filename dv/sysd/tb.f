@@ -1,4 +1,5 @@
 // Host port unit bench
+// build-cost: 150
 -f rtl/pbl_rtl.f
 dv/sysd/waivers.vlt
 dv/common/pbl_tb_pkg.sv

@@ -1,4 +1,5 @@
 // System-port block master unit testbench, four slices
+// build-cost: 50
 -f rtl/pbl_rtl.f
 --timescale 1ns/1ps
 dv/sysi/tb.vlt

@@ -1,4 +1,5 @@
 // Verilator arguments for the crossbar testbench, 16 SMs, 16 slices, host port
+// build-cost: 330
 rtl/common/pbl_pkg.sv
 dv/xbar/waivers.vlt
 -y rtl/common

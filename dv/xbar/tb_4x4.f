@@ -1,4 +1,5 @@
 // Verilator arguments for the crossbar testbench, 4 SMs, 4 slices, no host port
+// build-cost: 80
 rtl/common/pbl_pkg.sv
 dv/xbar/waivers.vlt
 -y rtl/common

@@ -1,4 +1,5 @@
 // Variant D, 16 SM x 16 slice, 256 sets per slice
+// build-cost: 3000
 // build-memory: 6
 // run-memory: 1
 // timeout-scale: 4

@@ -1,4 +1,5 @@
 // Variant D, 16 SM x 16 slice, 64 sets per slice
+// build-cost: 2900
 // build-memory: 6
 // build-jobs: 3
 // run-memory: 1

@@ -1,4 +1,5 @@
 // Variant D, 1 SM x 1 slice, 64 sets per slice
+// build-cost: 250
 // build-memory: 2
 -f rtl/pbl_rtl.f
 dv/top/waivers.vlt

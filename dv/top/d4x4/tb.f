@@ -1,4 +1,5 @@
 // Variant D, 4 SM x 4 slice, 64 sets per slice
+// build-cost: 1100
 // build-memory: 3
 -f rtl/pbl_rtl.f
 dv/top/waivers.vlt

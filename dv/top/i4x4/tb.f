@@ -1,4 +1,5 @@
 // Variant I, 4 SM x 4 slice, 64 sets per slice
+// build-cost: 1150
 // build-memory: 3
 -f rtl/pbl_rtl.f
 dv/top/waivers.vlt

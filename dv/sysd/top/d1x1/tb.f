@@ -1,4 +1,5 @@
 // Host port through pbl_top_d, 1 SM x 1 slice, 64 sets per slice
+// build-cost: 250
 // build-memory: 2
 -f rtl/pbl_rtl.f
 rtl/top/pbl_top_d.sv
