@@ -1,5 +1,6 @@
 // Verilator arguments for the L1 testbench, variant I with 16 slices
-// build-cost: 350
+// build-cost: 120
+// cxx-opt: -O0
 rtl/common/pbl_pkg.sv
 rtl/l1/pbl_l1_pkg.sv
 dv/l1/waivers.vlt

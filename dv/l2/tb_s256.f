@@ -1,5 +1,6 @@
 // L2 slice testbench, full slice of 256 sets
-// build-cost: 750
+// build-cost: 180
+// cxx-opt: -O0
 -f rtl/pbl_rtl.f
 --timescale 1ns/1ps
 -GSLICE_SETS=256

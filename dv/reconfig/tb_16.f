@@ -1,5 +1,6 @@
 // Sequencer testbench, variant D, 16 SMs, 16 slices
-// build-cost: 420
+// build-cost: 150
+// cxx-opt: -O0
 -f rtl/pbl_rtl.f
 dv/reconfig/waivers.vlt
 dv/common/pbl_tb_pkg.sv

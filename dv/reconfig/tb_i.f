@@ -1,5 +1,6 @@
 // Sequencer testbench, variant I, 4 SMs, 4 slices
-// build-cost: 90
+// build-cost: 60
+// cxx-opt: -O0
 -f rtl/pbl_rtl.f
 dv/reconfig/waivers.vlt
 dv/common/pbl_tb_pkg.sv

@@ -1,5 +1,6 @@
 // Host port unit bench
-// build-cost: 150
+// build-cost: 70
+// cxx-opt: -O0
 -f rtl/pbl_rtl.f
 dv/sysd/waivers.vlt
 dv/common/pbl_tb_pkg.sv

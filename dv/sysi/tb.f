@@ -1,5 +1,6 @@
 // System-port block master unit testbench, four slices
-// build-cost: 50
+// build-cost: 35
+// cxx-opt: -O0
 -f rtl/pbl_rtl.f
 --timescale 1ns/1ps
 dv/sysi/tb.vlt

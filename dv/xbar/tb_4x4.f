@@ -1,5 +1,6 @@
 // Verilator arguments for the crossbar testbench, 4 SMs, 4 slices, no host port
-// build-cost: 80
+// build-cost: 50
+// cxx-opt: -O0
 rtl/common/pbl_pkg.sv
 dv/xbar/waivers.vlt
 -y rtl/common
