@@ -16,11 +16,14 @@ top_of = pbl_top_$(firstword $(subst _, ,$(1)))
 
 .PHONY: ci lint elab test test-long mutants formal model clean
 
+# One make stage with its wall time
+timed = start=$$(date +%s); $(MAKE) $(2) && echo "$(1) took $$(( $$(date +%s) - start )) s"
+
 ci:
-	$(MAKE) -j$(NPROC) lint elab
-	$(MAKE) test
-	$(MAKE) mutants
-	$(MAKE) formal
+	$(call timed,lint and elab,-j$(NPROC) lint elab)
+	$(call timed,test,test)
+	$(call timed,mutants,mutants)
+	$(call timed,formal,formal)
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on every shipped build
