@@ -1,7 +1,7 @@
 // Variant I, 16 SM x 16 slice, 256 sets per slice
 // build-cost: 3000
 // build-memory: 6
-// run-memory: 1
+// run-memory: 7
 // timeout-scale: 4
 -f rtl/pbl_rtl.f
 dv/top/waivers.vlt
