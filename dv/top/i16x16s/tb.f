@@ -1,7 +1,7 @@
 // Variant I, 16 SM x 16 slice, 64 sets per slice
 // build-cost: 2900
 // build-memory: 6
-// build-jobs: 3
+// build-jobs: 4
 // run-memory: 1
 // timeout-scale: 4
 -f rtl/pbl_rtl.f
