@@ -18,10 +18,10 @@ memory given by '// build-memory: <GiB>' (1 GiB by default); a run takes one
 core and '// run-memory: <GiB>' (0.5 GiB by default), and its time-out is
 scaled by '// timeout-scale: <n>'. '// cxx-opt: <flag>' sets the optimisation
 of the generated C++ (-O1 by default). Cores go out in a fixed order, never
-to a later job while an earlier one waits: every build first, largest
-'// build-cost: <s>' (the CPU seconds of one build, roughly) first, then the
-tests, those of the costliest builds first. Tests of a testbench start as soon
-as it is built. When PBL_TOP_LOCK names a file, top-level builds hold an flock
+to a later job while an earlier one waits: compiles of verilated builds, then
+builds, largest '// build-cost: <s>' (the CPU seconds of one build, roughly)
+first, then tests, those of the costliest builds first. Tests of a testbench
+start as soon as it is built. When PBL_TOP_LOCK names a file, top-level builds hold an flock
 on it while building, so that several checkouts on one machine build their
 top levels one at a time. Each build log ends with the verilation and C++
 compile times and the size of the generated C++."""
