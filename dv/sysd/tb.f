@@ -1,4 +1,6 @@
 // Host port unit bench
+// build-cost: 70
+// cxx-opt: -O0
 -f rtl/pbl_rtl.f
 dv/sysd/waivers.vlt
 dv/common/pbl_tb_pkg.sv
