@@ -302,14 +302,21 @@ function automatic void lines_in_bucket(longint base, int bucket, int count, ref
 endfunction
 
 // Pushes one request per line from the given SMs, at most depth
-// outstanding per SM, and waits for all
-task automatic sweep(longint lines[$], int first_sm, int num_sms, bit write);
+// outstanding per SM, and waits for all. A sparse write stores one random
+// byte of each sector, which dirties every sector as a whole-line write does.
+task automatic sweep(longint lines[$], int first_sm, int num_sms, bit write, bit sparse = 0);
   int ids[$];
   foreach (lines[k]) begin
-    int sm;
-    sm = first_sm + k % num_sms;
+    int                    sm;
+    logic [LINE_BYTES-1:0] mask;
+    sm   = first_sm + k % num_sms;
+    mask = '1;
+    if (sparse) begin
+      mask = '0;
+      for (int s = 0; s < NUM_SECTOR; s++) mask[s*SECTOR_BYTES+$urandom_range(SECTOR_BYTES-1)] = 1'b1;
+    end
     while (outstanding(sm) >= 32) @(posedge clk);
-    if (write) ids.push_back(push_req(sm, store_req(k % 32, lines[k], '1, random_line(), SCOPE_GPU)));
+    if (write) ids.push_back(push_req(sm, store_req(k % 32, lines[k], mask, random_line(), SCOPE_GPU)));
     else ids.push_back(push_req(sm, load_req(k % 32, lines[k], 4'hf, SCOPE_GPU)));
   end
   foreach (ids[k]) wait_done(ids[k]);
@@ -363,10 +370,13 @@ task automatic test_isolation();
   wait_ports_open();
   cfg_two_partitions();
 
-  // Partition 0: every set of its 8 ways dirty; partition 1: 4 lines per set
+  // Partition 0: every set of its 8 ways dirty; partition 1: 4 lines per set.
+  // The dirty lines are written sparsely because the reference model keeps
+  // about 4 KB per written byte, and whole lines at full size (32,768 of
+  // them) took it past 18 GB.
   lines_per_set(alloc_lines(NUM_SLICE * SLICE_SETS * 12), 8, p0_lines);
   lines_per_set(alloc_lines(NUM_SLICE * SLICE_SETS * 8), 4, p1_lines);
-  sweep(p0_lines, 0, half, 1);
+  sweep(p0_lines, 0, half, 1, 1);
   sweep(p1_lines, half, NUM_SM - half, 0);
   quiesce();
 

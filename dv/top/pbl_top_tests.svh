@@ -1285,10 +1285,16 @@ task automatic wait_ports_open();
 endtask
 
 task automatic test_regs();
-  logic [APB_DATA_W-1:0] data;
+  logic   [APB_DATA_W-1:0] data;
+  longint                  opened;
   wait_ports_open();
+  opened = cycle;
   expect_reg(REG_ID, ID_VALUE);
   expect_reg(REG_BUILD, {VARIANT[0], 3'd0, 12'(SLICE_SETS), 8'(NUM_SLICE), 8'(NUM_SM)});
+
+  // The SM ports open when the L1 walks end, 128 cycles after reset, and a
+  // slice walk takes SLICE_SETS cycles, so INIT_DONE can rise later
+  do u_apb.read(REG_STATUS, data); while (!data[0] && cycle - opened < SLICE_SETS + 64);
   expect_reg(REG_STATUS, 32'd1, 32'd1);
   expect_reg(REG_WAY_MASK, 32'hffff, 32'hffff);
   expect_reg(REG_QUOTA, 32'd96, 32'h7f);
