@@ -602,85 +602,170 @@ Each build of the table was run with ``make pnr-place-resized
 PNR_BUILDS=<build>`` and timed with ``make pnr-place-timing
 PNR_BUILDS=<build> PNR_PLACE_ODB=3_4_place_resized.odb``, unless a note says
 ``make pnr PNR_TARGET=place`` (detailed placement included, timed on
-``3_place.odb``). Cells, flip-flops and macros are those of the flow's
-synthesis (``synth_stat.txt``). Instances are counted after placement, with
-the buffers of the repair step. WNS and TNS are the setup figures at the slow
-corner with placement parasitics. A WNS of 0 means that no endpoint fails,
-and the worst slack is then given in parentheses.
+``3_place.odb``). Instances are counted after placement, with the buffers of
+the repair step. WNS and TNS are the setup figures at the slow corner with
+placement parasitics and ideal clocks. A WNS of 0 means that no endpoint
+fails, and the worst slack is then given in parentheses. The worst path is
+named by its start and end point, and the commit is the one whose RTL was
+laid out.
+
+The die of each build is sized by ``CORE_UTILIZATION``, which is 30% unless
+the unit sets ``PBL_UTILIZATION`` in the config. The edge of the die has
+about ten pin positions per micrometre on layers M4 and M5, so a unit with
+many port bits on little logic needs a larger die than 30% gives. The table
+gives the units that set a lower utilization, with their port bits at the
+reduced size.
+
+.. list-table:: Units with a lower utilization
+   :header-rows: 1
+
+   * - Build
+     - Port bits
+     - Die perimeter needed at 30% (um)
+     - Utilization (%)
+   * - ``xbar_out``
+     - 2,528
+     - 243 (199 available)
+     - 16
+   * - ``sys_i``
+     - 3,542
+     - 340 (232 available)
+     - 11
+   * - ``l1_rsp``
+     - 6,286
+     - 603 (534 available)
+     - 20
+   * - ``l1_pipe``
+     - 7,250 (before its split)
+     - about 710 (estimated for the split pipeline)
+     - 20
+
+The table gives every layout build that was run, one row per build.
 
 .. list-table:: Reduced layout builds, setup timing after global placement
    :header-rows: 1
 
    * - Build
-     - Cells
-     - Flip-flops
-     - Macros
      - Instances
      - WNS (ps)
      - TNS (ps)
      - Failing endpoints
-   * - ``xbar_voq-D`` [#place]_
-     - 18,480
-     - 2,518
-     - 8
-     - 20,008
-     - 0 (+438.7)
-     - 0
-     - 0
+     - Worst path
+     - Commit
    * - ``xbar_in-D``
-     - 10,591
-     - 1,846
-     - 4
      - 12,032
      - 0 (+498.6)
      - 0
      - 0
-   * - ``l2_tag-D`` [#place]_
-     - 45,667
-     - 5,296
-     - 12
-     - 50,363
-     - -27.9
-     - -45.6
-     - 2
+     - ``i_part[1]`` to ``o_req_hdr[93]``
+     - ``a676f35``
+   * - ``xbar_voq-D`` [#place]_
+     - 20,008
+     - 0 (+438.7)
+     - 0
+     - 0
+     - ``i_dst[1]`` to ``next_r[14]``
+     - ``50542bd``
+   * - ``xbar_alloc-D``
+     - 1,557
+     - 0 (+420.4)
+     - 0
+     - 0
+     - ``grant_phase_r`` to ``o_accept_valid[1]``
+     - ``c9f5db1``
+   * - ``xbar_dst-D``
+     - 12,920
+     - 0 (+526.1)
+     - 0
+     - 0
+     - ``i_ready`` to ``o_credit``
+     - ``c9f5db1``
+   * - ``xbar_out-D``
+     - 9,058
+     - 0 (+52.7)
+     - 0
+     - 0
+     - ``i_req_hdr[297]`` to ``o_grant[3]``
+     - ``82ceeea``
    * - ``l1_pipe-D``
-     - 35,711
-     - 4,540
-     - 26
      - 48,904
      - -711.6
      - -77,709.5
      - 544
-   * - ``regs-D``
-     - 10,746
-     - 1,725
+     - ``i_sm_req[1205]`` to ``o_slot_alloc``
+     - ``6a4a5bb``
+   * - ``l1_mshr-D``
+     - 25,329
+     - -451.0
+     - -1,668.2
+     - 7
+     - ``i_lu_line[4]`` to ``o_lu_subset``
+     - ``c9f5db1``
+   * - ``l1_out-D``
+     - 17,619
+     - 0 (+145.1)
      - 0
+     - 0
+     - ``i_xrsp[262]`` to ``o_store_acked``
+     - ``c9f5db1``
+   * - ``l1_fence-D``
+     - 38,158
+     - -867.7
+     - -14,667.3
+     - 71
+     - ``gen_cnt_r[14]`` to ``o_rsp[1031]``
+     - ``c9f5db1``
+   * - ``l2_tag-D`` [#place]_
+     - 50,363
+     - -27.9
+     - -45.6
+     - 2
+     - ``i_head_hdr[455]`` to ``o_issue_part[0]``
+     - ``50542bd``
+   * - ``l2_maint-D``
+     - 3,451
+     - 0 (+510.6)
+     - 0
+     - 0
+     - ``i_again`` to ``o_set_want``
+     - ``0721cf3``
+   * - ``regs-D``
      - 12,313
      - 0 (+107.2)
      - 0
      - 0
-   * - ``regs-D``, before the fix of 8.2
-     - 10,356
-     - 1,693
-     - 0
+     - ``i_apb_paddr[3]`` to ``o_maint_req``
+     - ``a2ebf91``
+   * - ``regs-D, before the read data fix``
      - 12,101
      - -27.3
      - -50.4
      - 4
+     - ``i_apb_paddr[3]`` to ``o_apb_prdata[12]``
+     - ``834b772``
+   * - ``reconfig-D``
+     - 7,249
+     - 0 (+491.3)
+     - 0
+     - 0
+     - ``i_maint_busy[1]`` to ``o_maint_done``
+     - ``c9f5db1``
 
 .. [#place] Run with ``make pnr PNR_TARGET=place`` and timed on ``3_place.odb``.
 
-The following builds were not run in this state of the RTL, because the flow
-runs one build at a time on a shared machine: ``l1_data``, ``l1_mshr``,
-``l1_out``, ``l1_fence``, ``l1_rsp``, ``l2_inq``, ``l2_mshr``,
-``l2_data_bank``, ``l2_wbb``, ``l2_mem_axi``, ``l2_sys``, ``l2_maint``,
-``l2_atomic``, ``xbar_out``, ``xbar_alloc``, ``xbar_dst``, ``reconfig``,
-``sys_d``, ``sys_i`` and every variant I build. At 48,904 placed instances
-``l1_pipe-D`` is above the 40,000-cell limit as well.
+The following builds have not been placed and timed on the current RTL:
+``l1_data-D``, ``l1_rsp-D``, ``l2_inq-D``, ``l2_mshr-D``, ``l2_data_bank-D``,
+``l2_wbb-D``, ``l2_mem_axi-D``, ``l2_sys-D``, ``l2_atomic-D``, ``sys_d-D``,
+``sys_i-D`` and the variant I builds ``l1_fence-I``, ``l2_tag-I``,
+``regs-I`` and ``reconfig-I``. The other units have no variant parameter and
+are laid out once. ``l2_mshr-D`` was stopped in macro placement, because its
+80,252 cells after synthesis are twice the 40,000-cell limit and it must be
+split first.
 
-At 45,667 cells ``l2_tag-D`` is above the 40,000-cell limit. It was laid out
-whole so that stage T2 (section 8.1) is timed from its tag RAM to the T3
-registers without a port budget between them. Splitting it is still open.
+At 50,363 placed instances ``l2_tag-D`` is above the 40,000-cell limit, and
+so is ``l1_pipe-D`` at 48,904. Both were laid out whole, ``l2_tag-D`` so that
+stage T2 (section 8.1) is timed from its tag RAM to the T3 registers without
+a port budget between them. Splitting them is still open.
 
 The L1 was started whole (``l1-D``) and stopped after the flow's synthesis,
 because it had 298,830 cells, 45,628 flip-flops and 102 macros, most of them
@@ -777,6 +862,18 @@ was done.
      - Open after the first attempt. The store data and slot allocation
        should leave the pipeline from registers, or the outbound unit should
        take them one stage later.
+   * - ``l1_mshr-D``
+     - ``i_lu_line`` to ``o_lu_subset``, the line lookup of the pipeline
+       compared against every MSHR and returned in the same cycle
+     - -451.0
+     - Open. The lookup should be compared in one stage and its result
+       registered for the next.
+   * - ``l1_fence-D``
+     - ``gen_cnt_r`` to ``o_rsp``, from the outstanding-write counters
+       through the fence decision to the response port (34 logic cells and
+       buffers)
+     - -867.7
+     - Open.
    * - ``xbar-D`` (whole, earlier RTL)
      - ``i_rsp_valid`` through the VOQ push to the write mask of the VOQ
        payload macros (512 loads), and ``i_rst_n`` to the same pins through
@@ -798,7 +895,11 @@ was done.
 
 The following were not run in this state of the RTL:
 
-* The layout builds listed in section 7 as not run, and every variant I
-  build.
-* Detailed placement timing, routing, the fast-corner hold check and the
-  gate-level test from X.
+* The layout builds listed in section 7 as not run.
+* Detailed placement, except where section 7 says so, clock tree synthesis
+  and routing. No build has routed timing, a router DRC count or a hold
+  check. The hold figures that ``syn/place_sta.tcl`` prints are read with
+  ideal clocks before clock tree synthesis and are not a hold check.
+* The fast-corner setup and hold check.
+* The gate-level test of the synthesized netlist from X in Icarus.
+* Layouts at full size. Only ``make synth`` (section 6) covers them.
