@@ -32,6 +32,12 @@ endif
 ifeq ($(PBL_UNIT),l2_tag)
 export DESIGN_NAME        = pbl_l2_tag
 export VERILOG_TOP_PARAMS = VARIANT VARIANT_$(PBL_VARIANT) SLICE_SETS 64
+else ifeq ($(PBL_UNIT),l2_tag_front)
+export DESIGN_NAME        = pbl_l2_tag_front
+export VERILOG_TOP_PARAMS = SLICE_SETS 64
+else ifeq ($(PBL_UNIT),l2_tag_back)
+export DESIGN_NAME        = pbl_l2_tag_back
+export VERILOG_TOP_PARAMS = VARIANT VARIANT_$(PBL_VARIANT) SLICE_SETS 64
 else ifeq ($(PBL_UNIT),l2_inq)
 export DESIGN_NAME        = pbl_l2_inq
 else ifeq ($(PBL_UNIT),l2_mshr)
