@@ -762,7 +762,7 @@ The table gives every layout build that was run, one row per build.
 
 The following builds have not been placed and timed on the current RTL:
 ``l1_data-D``, ``l1_rsp-D``, ``l2_inq-D``, ``l2_mshr-D``, ``l2_data_bank-D``,
-``l2_wbb-D``, ``l2_mem_axi-D``, ``l2_sys-D``, ``l2_atomic-D``, ``sys_d-D``
+``l2_wbb-D``, ``l2_mem_axi-D``, ``l2_sys-D``, ``sys_d-D``
 and the variant I builds ``l1_fence-I``, ``l2_tag-I``,
 ``regs-I`` and ``reconfig-I``. The other units have no variant parameter and
 are laid out once. ``l2_mshr-D`` was stopped in macro placement, because its
