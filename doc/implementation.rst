@@ -750,6 +750,13 @@ The table gives every layout build that was run, one row per build.
      - 0
      - ``i_maint_busy[1]`` to ``o_maint_done``
      - ``c9f5db1``
+   * - ``sys_d-D``
+     - 15,929
+     - 0 (+408.8)
+     - 0
+     - 0
+     - ``i_wstrb[6]`` to ``u_rd.id_r[164]``
+     - ``3d72e3e``
    * - ``sys_i-D``
      - 9,659
      - 0 (+246.4)
@@ -762,8 +769,7 @@ The table gives every layout build that was run, one row per build.
 
 The following builds have not been placed and timed on the current RTL:
 ``l1_data-D``, ``l1_rsp-D``, ``l2_inq-D``, ``l2_mshr-D``, ``l2_data_bank-D``,
-``l2_wbb-D``, ``l2_mem_axi-D``, ``l2_sys-D``, ``sys_d-D``
-and the variant I builds ``l1_fence-I``, ``l2_tag-I``,
+``l2_wbb-D``, ``l2_mem_axi-D``, ``l2_sys-D`` and the variant I builds ``l1_fence-I``, ``l2_tag-I``,
 ``regs-I`` and ``reconfig-I``. The other units have no variant parameter and
 are laid out once. ``l2_mshr-D`` was stopped in macro placement, because its
 80,252 cells after synthesis are twice the 40,000-cell limit and it must be
