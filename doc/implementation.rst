@@ -722,6 +722,13 @@ The table gives every layout build that was run, one row per build.
      - 2
      - ``i_head_hdr[455]`` to ``o_issue_part[0]``
      - ``50542bd``
+   * - ``l2_mem_axi-D``
+     - 12,690
+     - 0 (+3.1)
+     - 0
+     - 0
+     - ``i_mem_r[259]`` to ``o_mem_rready``
+     - ``75cd247``
    * - ``l2_maint-D``
      - 3,451
      - 0 (+510.6)
@@ -729,6 +736,13 @@ The table gives every layout build that was run, one row per build.
      - 0
      - ``i_again`` to ``o_set_want``
      - ``0721cf3``
+   * - ``l2_atomic-D``
+     - 7,109
+     - 0 (+60.2)
+     - 0
+     - 0
+     - ``i_amo_64`` to ``u_fadd16_hi.s1_small_r[0]``
+     - ``86d396e``
    * - ``regs-D``
      - 12,313
      - 0 (+107.2)
@@ -769,11 +783,17 @@ The table gives every layout build that was run, one row per build.
 
 The following builds have not been placed and timed on the current RTL:
 ``l1_data-D``, ``l1_rsp-D``, ``l2_inq-D``, ``l2_mshr-D``, ``l2_data_bank-D``,
-``l2_wbb-D``, ``l2_mem_axi-D``, ``l2_sys-D`` and the variant I builds ``l1_fence-I``, ``l2_tag-I``,
+``l2_wbb-D``, ``l2_sys-D`` and the variant I builds ``l1_fence-I``, ``l2_tag-I``,
 ``regs-I`` and ``reconfig-I``. The other units have no variant parameter and
 are laid out once. ``l2_mshr-D`` was stopped in macro placement, because its
 80,252 cells after synthesis are twice the 40,000-cell limit and it must be
 split first.
+
+Two builds meet by less than 60 ps. In ``l2_mem_axi-D`` (+3.1 ps) the
+memory read ready is decoded from the ID of the beat on the R channel,
+through the fill-space check of its sector, and leaves the unit in the same
+cycle. In ``xbar_out-D`` (+52.7 ps) the grant to an input stage follows from
+the header of its request in the same cycle.
 
 At 50,363 placed instances ``l2_tag-D`` is above the 40,000-cell limit, and
 so is ``l1_pipe-D`` at 48,904. Both were laid out whole, ``l2_tag-D`` so that
