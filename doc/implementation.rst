@@ -750,7 +750,7 @@ The table gives every layout build that was run, one row per build.
      - 0
      - ``i_apb_paddr[3]`` to ``o_maint_req``
      - ``a2ebf91``
-   * - ``regs-D, before the read data fix``
+   * - ``regs-D``, before the read data fix
      - 12,101
      - -27.3
      - -50.4
