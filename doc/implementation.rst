@@ -757,6 +757,13 @@ The table gives every layout build that was run, one row per build.
      - 4
      - ``i_apb_paddr[3]`` to ``o_apb_prdata[12]``
      - ``834b772``
+   * - ``regs-I``
+     - 12,366
+     - 0 (+80.8)
+     - 0
+     - 0
+     - ``i_apb_paddr[8]`` to ``o_commit_req``
+     - ``da1d9f9``
    * - ``reconfig-D``
      - 7,249
      - 0 (+491.3)
@@ -783,8 +790,8 @@ The table gives every layout build that was run, one row per build.
 
 The following builds have not been placed and timed on the current RTL:
 ``l1_data-D``, ``l1_rsp-D``, ``l2_inq-D``, ``l2_mshr-D``, ``l2_data_bank-D``,
-``l2_wbb-D``, ``l2_sys-D`` and the variant I builds ``l1_fence-I``, ``l2_tag-I``,
-``regs-I`` and ``reconfig-I``. The other units have no variant parameter and
+``l2_wbb-D``, ``l2_sys-D`` and the variant I builds ``l1_fence-I``, ``l2_tag-I`` and
+``reconfig-I``. The other units have no variant parameter and
 are laid out once. ``l2_mshr-D`` was stopped in macro placement, because its
 80,252 cells after synthesis are twice the 40,000-cell limit and it must be
 split first.
