@@ -771,6 +771,13 @@ The table gives every layout build that was run, one row per build.
      - 0
      - ``i_maint_busy[1]`` to ``o_maint_done``
      - ``c9f5db1``
+   * - ``reconfig-I``
+     - 7,239
+     - 0 (+493.4)
+     - 0
+     - 0
+     - ``i_maint_busy[1]`` to ``o_maint_done``
+     - ``ebf7b8a``
    * - ``sys_d-D``
      - 15,929
      - 0 (+408.8)
@@ -790,11 +797,10 @@ The table gives every layout build that was run, one row per build.
 
 The following builds have not been placed and timed on the current RTL:
 ``l1_data-D``, ``l1_rsp-D``, ``l2_inq-D``, ``l2_mshr-D``, ``l2_data_bank-D``,
-``l2_wbb-D``, ``l2_sys-D`` and the variant I builds ``l1_fence-I``, ``l2_tag-I`` and
-``reconfig-I``. The other units have no variant parameter and
-are laid out once. ``l2_mshr-D`` was stopped in macro placement, because its
-80,252 cells after synthesis are twice the 40,000-cell limit and it must be
-split first.
+``l2_wbb-D``, ``l2_sys-D``, ``l1_fence-I`` and ``l2_tag-I``. The other units
+have no variant parameter and are laid out once. ``l2_mshr-D`` was stopped in
+macro placement, because its 80,252 cells after synthesis are twice the
+40,000-cell limit and it must be split first.
 
 Two builds meet by less than 60 ps. In ``l2_mem_axi-D`` (+3.1 ps) the
 memory read ready is decoded from the ID of the beat on the R channel,
