@@ -82,8 +82,12 @@ laid out once, as variant D.
    * - ``l1_fence``
      - ``pbl_l1_fence``
      - ``VARIANT``, ``NUM_SLICE`` = 4
-   * - ``l2_tag``
-     - ``pbl_l2_tag`` (with the maintenance engine)
+   * - ``l2_tag_front``
+     - ``pbl_l2_tag_front`` (stages T0 to T2, tag RAM, LRU, maintenance
+       engine, T3 registers)
+     - ``SLICE_SETS`` = 64
+   * - ``l2_tag_back``
+     - ``pbl_l2_tag_back`` (T3 decision, T4, tag encoders)
      - ``VARIANT``, ``SLICE_SETS`` = 64
    * - ``l2_inq``
      - ``pbl_l2_inq``
@@ -121,7 +125,7 @@ config. Laying out by sub-units leaves the glue logic of ``pbl_l1``,
 ``pbl_l2_slice``, ``pbl_l2_back``, ``pbl_l2_data`` and ``pbl_xbar`` (mainly
 the destination select of the response network) and the data response merge
 (``pbl_l2_data_rsp``) without a layout of their own. The builds ``l2_maint``
-and ``l2_atomic`` repeat engines that are already inside ``l2_tag`` and
+and ``l2_atomic`` repeat engines that are already inside ``l2_tag_front`` and
 ``l2_data_bank``.
 
 The layout steps are run by two targets. ``make pnr-place-resized
@@ -715,13 +719,34 @@ The table gives every layout build that was run, one row per build.
      - 71
      - ``gen_cnt_r[14]`` to ``o_rsp[1031]``
      - ``c9f5db1``
-   * - ``l2_tag-D`` [#place]_
+   * - ``l2_tag-D`` [#place]_, whole, before the split
      - 50,363
      - -27.9
      - -45.6
      - 2
      - ``i_head_hdr[455]`` to ``o_issue_part[0]``
      - ``50542bd``
+   * - ``l2_tag_front-D``
+     - 38,091
+     - 0 (+39.9)
+     - 0
+     - 0
+     - ``i_squash_part[1]`` to ``o_look_line[25]``
+     - ``1af9841``
+   * - ``l2_tag_back-D``
+     - 15,687
+     - 0 (+107.4)
+     - 0
+     - 0
+     - ``i_t3_op[1]`` to ``o_t4_code[558]``
+     - ``1af9841``
+   * - ``l2_tag_back-I``
+     - 15,844
+     - 0 (+155.8)
+     - 0
+     - 0
+     - ``i_t3_op[1]`` to ``o_t4_code[327]``
+     - ``1af9841``
    * - ``l2_mem_axi-D``
      - 12,690
      - 0 (+3.1)
@@ -797,7 +822,7 @@ The table gives every layout build that was run, one row per build.
 
 The following builds have not been placed and timed on the current RTL:
 ``l1_data-D``, ``l1_rsp-D``, ``l2_inq-D``, ``l2_mshr-D``, ``l2_data_bank-D``,
-``l2_wbb-D``, ``l2_sys-D``, ``l1_fence-I`` and ``l2_tag-I``. The other units
+``l2_wbb-D``, ``l2_sys-D``, and ``l1_fence-I``. The other units
 have no variant parameter and are laid out once. ``l2_mshr-D`` was stopped in
 macro placement, because its 80,252 cells after synthesis are twice the
 40,000-cell limit and it must be split first.
@@ -808,10 +833,12 @@ through the fill-space check of its sector, and leaves the unit in the same
 cycle. In ``xbar_out-D`` (+52.7 ps) the grant to an input stage follows from
 the header of its request in the same cycle.
 
-At 50,363 placed instances ``l2_tag-D`` is above the 40,000-cell limit, and
-so is ``l1_pipe-D`` at 48,904. Both were laid out whole, ``l2_tag-D`` so that
-stage T2 (section 8.1) is timed from its tag RAM to the T3 registers without
-a port budget between them. Splitting them is still open.
+The tag pipeline was laid out whole (``l2_tag-D``, 50,363 placed instances)
+until it was split into ``l2_tag_front`` and ``l2_tag_back``. The cut lies on
+the T3 registers, so stage T2 (section 8.1) stays whole inside the front, from
+the tag RAM to the T3 registers, and the T3 decision of the back is timed from
+its ports with the input budget. At 48,904 placed instances ``l1_pipe-D``
+is above the 40,000-cell limit.
 
 The L1 was started whole (``l1-D``) and stopped after the flow's synthesis,
 because it had 298,830 cells, 45,628 flip-flops and 102 macros, most of them
@@ -894,11 +921,10 @@ was done.
        T0 same-set compare against T1 and the partition arbiter (12 logic
        cells). Both ports carry the 30% budget, so the path has 750 ps.
      - -27.9
-     - Fixed in the RTL and not laid out again. The partition queues now
-       compare the set of their next head with the operation issued at T0
-       one cycle early and register the result, so T0 arbitrates on
-       flip-flops. Every register-to-register path met, the worst at
-       +40.9 ps.
+     - Fixed. The partition queues now compare the set of their next head
+       with the operation issued at T0 one cycle early and register the
+       result, so T0 arbitrates on flip-flops. The split tag pipeline
+       (``l2_tag_front-D``, ``l2_tag_back-D`` and ``l2_tag_back-I``) meets.
    * - ``l1_pipe-D``
      - ``i_sm_req`` to ``o_slot_alloc`` through the request decode and the
        slot allocation (13 logic cells and 8 buffers), and ``i_sm_req`` to

@@ -29,10 +29,7 @@ endif
 
 # Sub-units of the units that are past 40,000 cells at the reduced size. Each
 # takes the parameters that its parent passes in the reduced build.
-ifeq ($(PBL_UNIT),l2_tag)
-export DESIGN_NAME        = pbl_l2_tag
-export VERILOG_TOP_PARAMS = VARIANT VARIANT_$(PBL_VARIANT) SLICE_SETS 64
-else ifeq ($(PBL_UNIT),l2_tag_front)
+ifeq ($(PBL_UNIT),l2_tag_front)
 export DESIGN_NAME        = pbl_l2_tag_front
 export VERILOG_TOP_PARAMS = SLICE_SETS 64
 else ifeq ($(PBL_UNIT),l2_tag_back)
