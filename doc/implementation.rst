@@ -75,9 +75,10 @@ laid out once, as variant D.
    * - ``sys_d``, ``sys_i``
      - ``pbl_sys_d``, ``pbl_sys_i``
      - none, ``NUM_SLICE`` = 4
-   * - ``l1_pipe``, ``l1_data``, ``l1_mshr``, ``l1_out``, ``l1_rsp``
-     - ``pbl_l1_pipe``, ``pbl_l1_data``, ``pbl_l1_mshr``, ``pbl_l1_out``,
-       ``pbl_l1_rsp``
+   * - ``l1_pipe``, ``l1_lines``, ``l1_data``, ``l1_mshr``, ``l1_out``,
+       ``l1_rsp``
+     - ``pbl_l1_pipe``, ``pbl_l1_lines``, ``pbl_l1_data``, ``pbl_l1_mshr``,
+       ``pbl_l1_out``, ``pbl_l1_rsp``
      - none
    * - ``l1_fence``
      - ``pbl_l1_fence``
@@ -642,7 +643,7 @@ reduced size.
    * - ``l1_pipe``
      - 7,250 (before its split)
      - about 710 (estimated for the split pipeline)
-     - 20
+     - 12 (did not converge at 20)
 
 The table gives every layout build that was run, one row per build.
 
@@ -691,14 +692,14 @@ The table gives every layout build that was run, one row per build.
      - 0
      - ``i_req_hdr[297]`` to ``o_grant[3]``
      - ``82ceeea``
-   * - ``l1_pipe-D``
+   * - ``l1_pipe-D``, before the boundary registers
      - 48,904
      - -711.6
      - -77,709.5
      - 544
      - ``i_sm_req[1205]`` to ``o_slot_alloc``
      - ``6a4a5bb``
-   * - ``l1_mshr-D``
+   * - ``l1_mshr-D``, before the boundary registers
      - 25,329
      - -451.0
      - -1,668.2
@@ -712,13 +713,20 @@ The table gives every layout build that was run, one row per build.
      - 0
      - ``i_xrsp[262]`` to ``o_store_acked``
      - ``c9f5db1``
-   * - ``l1_fence-D``
+   * - ``l1_fence-D``, before the registered outputs
      - 38,158
      - -867.7
      - -14,667.3
      - 71
      - ``gen_cnt_r[14]`` to ``o_rsp[1031]``
      - ``c9f5db1``
+   * - ``l1_fence-D``
+     - 32,743
+     - 0 (+209.2)
+     - 0
+     - 0
+     - ``gen_busy_r[2]`` to ``fstate_r[76]``
+     - ``f3df763``
    * - ``l2_tag-D`` [#place]_, whole, before the split
      - 50,363
      - -27.9
@@ -821,11 +829,17 @@ The table gives every layout build that was run, one row per build.
 .. [#place] Run with ``make pnr PNR_TARGET=place`` and timed on ``3_place.odb``.
 
 The following builds have not been placed and timed on the current RTL:
-``l1_data-D``, ``l1_rsp-D``, ``l2_inq-D``, ``l2_mshr-D``, ``l2_data_bank-D``,
-``l2_wbb-D``, ``l2_sys-D``, and ``l1_fence-I``. The other units
-have no variant parameter and are laid out once. ``l2_mshr-D`` was stopped in
-macro placement, because its 80,252 cells after synthesis are twice the
-40,000-cell limit and it must be split first.
+``l1_pipe-D``, ``l1_lines-D``, ``l1_mshr-D`` and ``l1_out-D`` since the L1
+unit-boundary registers, ``l1_data-D``, ``l1_rsp-D``, ``l2_inq-D``,
+``l2_mshr-D``, ``l2_data_bank-D``, ``l2_wbb-D``, ``l2_sys-D`` and
+``l1_fence-I``. The other units have no variant parameter and are laid out
+once. ``l2_mshr-D`` was stopped in macro placement, because its 80,252 cells
+after synthesis are twice the 40,000-cell limit and it must be split first.
+``l1_data-D`` stopped in the power grid step (PDN-0179), which left a channel
+on M2 between its 16 data bank macros without a VSS strap. The split
+``l1_pipe-D`` (9,521 cells after synthesis) did not converge in global
+placement at 20% utilization and was stopped after 45 minutes, so its
+utilization is now 12%, which has not been run.
 
 Two builds meet by less than 60 ps. In ``l2_mem_axi-D`` (+3.1 ps) the
 memory read ready is decoded from the ID of the beat on the R channel,
@@ -837,8 +851,9 @@ The tag pipeline was laid out whole (``l2_tag-D``, 50,363 placed instances)
 until it was split into ``l2_tag_front`` and ``l2_tag_back``. The cut lies on
 the T3 registers, so stage T2 (section 8.1) stays whole inside the front, from
 the tag RAM to the T3 registers, and the T3 decision of the back is timed from
-its ports with the input budget. At 48,904 placed instances ``l1_pipe-D``
-is above the 40,000-cell limit.
+its ports with the input budget. Before its boundary registers
+``l1_pipe-D`` was above the 40,000-cell limit at 48,904 placed instances.
+The split pipeline has 9,521 cells after synthesis.
 
 The L1 was started whole (``l1-D``) and stopped after the flow's synthesis,
 because it had 298,830 cells, 45,628 flip-flops and 102 macros, most of them
@@ -931,21 +946,26 @@ was done.
        ``o_slot_wdata`` (store data into the slot payload). The 30 worst
        endpoints are all outputs to the outbound unit.
      - -711.6
-     - Open after the first attempt. The store data and slot allocation
-       should leave the pipeline from registers, or the outbound unit should
-       take them one stage later.
+     - Fixed in the RTL and not placed again. The tables allocate in P1 from
+       pipeline registers, the outbound unit copies the store data in P3
+       from the pipeline's slot RAM, and the line state has moved to
+       ``pbl_l1_lines``.
    * - ``l1_mshr-D``
      - ``i_lu_line`` to ``o_lu_subset``, the line lookup of the pipeline
        compared against every MSHR and returned in the same cycle
      - -451.0
-     - Open. The lookup should be compared in one stage and its result
-       registered for the next.
+     - Fixed in the RTL and not placed again. The lookup is compared in P1
+       and its result is registered for P2.
    * - ``l1_fence-D``
      - ``gen_cnt_r`` to ``o_rsp``, from the outstanding-write counters
        through the fence decision to the response port (34 logic cells and
        buffers)
      - -867.7
-     - Open.
+     - Fixed. The response and token outputs, the counter zero flags, the
+       generation busy bits and the bump permission are registered, and the
+       arbitration is flattened. The run at ``f3df763`` meets with
+       +209.2 ps. The later change that shows a waiting fence response
+       straight from its register (``c732113``) has not been placed.
    * - ``xbar-D`` (whole, earlier RTL)
      - ``i_rsp_valid`` through the VOQ push to the write mask of the VOQ
        payload macros (512 loads), and ``i_rst_n`` to the same pins through

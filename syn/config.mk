@@ -90,8 +90,9 @@ endif
 # L1 sub-units
 ifeq ($(PBL_UNIT),l1_pipe)
 export DESIGN_NAME        = pbl_l1_pipe
-# about 7,300 port bits need a die perimeter of about 710 um
-PBL_UTILIZATION          := 20
+# about 7,300 port bits need a die perimeter of about 710 um, and global
+# placement did not converge at 20%
+PBL_UTILIZATION          := 12
 else ifeq ($(PBL_UNIT),l1_lines)
 export DESIGN_NAME        = pbl_l1_lines
 else ifeq ($(PBL_UNIT),l1_data)
