@@ -727,6 +727,13 @@ The table gives every layout build that was run, one row per build.
      - 0
      - ``gen_busy_r[2]`` to ``fstate_r[76]``
      - ``f3df763``
+   * - ``l1_rsp-D``
+     - 20,917
+     - 0 (+249.4)
+     - 0
+     - 0
+     - ``i_fence_valid`` to ``o_ans_grant``
+     - ``c732113``
    * - ``l2_tag-D`` [#place]_, whole, before the split
      - 50,363
      - -27.9
@@ -830,16 +837,16 @@ The table gives every layout build that was run, one row per build.
 
 The following builds have not been placed and timed on the current RTL:
 ``l1_pipe-D``, ``l1_lines-D``, ``l1_mshr-D`` and ``l1_out-D`` since the L1
-unit-boundary registers, ``l1_data-D``, ``l1_rsp-D``, ``l2_inq-D``,
-``l2_mshr-D``, ``l2_data_bank-D``, ``l2_wbb-D``, ``l2_sys-D`` and
-``l1_fence-I``. The other units have no variant parameter and are laid out
-once. ``l2_mshr-D`` was stopped in macro placement, because its 80,252 cells
-after synthesis are twice the 40,000-cell limit and it must be split first.
-``l1_data-D`` stopped in the power grid step (PDN-0179), which left a channel
-on M2 between its 16 data bank macros without a VSS strap. The split
-``l1_pipe-D`` (9,521 cells after synthesis) did not converge in global
-placement at 20% utilization and was stopped after 45 minutes, so its
-utilization is now 12%, which has not been run.
+unit-boundary registers, ``l1_data-D``, ``l2_inq-D``, ``l2_mshr-D``,
+``l2_data_bank-D``, ``l2_wbb-D``, ``l2_sys-D`` and ``l1_fence-I``. The other
+units have no variant parameter and are laid out once. ``l2_mshr-D`` was
+stopped in macro placement, because its 80,252 cells after synthesis are twice
+the 40,000-cell limit and it must be split first. ``l1_data-D`` stopped in the
+power grid step (PDN-0179), which left a channel on M2 between its 16 data
+bank macros without a VSS strap. The split ``l1_pipe-D`` (9,521 cells after
+synthesis) did not converge in global placement at 20% utilization and was
+stopped after 45 minutes, so its utilization is now 12%, which has not been
+run.
 
 Two builds meet by less than 60 ps. In ``l2_mem_axi-D`` (+3.1 ps) the
 memory read ready is decoded from the ID of the beat on the R channel,
