@@ -645,7 +645,8 @@ reduced size.
      - about 710 (estimated for the split pipeline)
      - 12 (did not converge at 20)
 
-The table gives every layout build that was run, one row per build.
+The table gives every layout build that was placed and timed, one row per
+build.
 
 .. list-table:: Reduced layout builds, setup timing after global placement
    :header-rows: 1
