@@ -763,6 +763,13 @@ build.
      - 0
      - ``i_t3_op[1]`` to ``o_t4_code[327]``
      - ``1af9841``
+   * - ``l2_wbb-D``
+     - 34,821
+     - -113.2
+     - -155.6
+     - 2
+     - ``i_pw_line[8]`` to ``o_pw_hit[0]``
+     - ``9dc44c6``
    * - ``l2_mem_axi-D``
      - 12,690
      - 0 (+3.1)
@@ -839,15 +846,14 @@ build.
 The following builds have not been placed and timed on the current RTL:
 ``l1_pipe-D``, ``l1_lines-D``, ``l1_mshr-D`` and ``l1_out-D`` since the L1
 unit-boundary registers, ``l1_data-D``, ``l2_inq-D``, ``l2_mshr-D``,
-``l2_data_bank-D``, ``l2_wbb-D``, ``l2_sys-D`` and ``l1_fence-I``. The other
-units have no variant parameter and are laid out once. ``l2_mshr-D`` was
-stopped in macro placement, because its 80,252 cells after synthesis are twice
-the 40,000-cell limit and it must be split first. ``l1_data-D`` stopped in the
-power grid step (PDN-0179), which left a channel on M2 between its 16 data
-bank macros without a VSS strap. The split ``l1_pipe-D`` (9,521 cells after
-synthesis) did not converge in global placement at 20% utilization and was
-stopped after 45 minutes, so its utilization is now 12%, which has not been
-run.
+``l2_data_bank-D``, ``l2_sys-D`` and ``l1_fence-I``. The other units have no
+variant parameter and are laid out once. ``l2_mshr-D`` was stopped in macro
+placement, because its 80,252 cells after synthesis are twice the 40,000-cell
+limit and it must be split first. ``l1_data-D`` stopped in the power grid step
+(PDN-0179), which left a channel on M2 between its 16 data bank macros without
+a VSS strap. The split ``l1_pipe-D`` (9,521 cells after synthesis) did not
+converge in global placement at 20% utilization and was stopped after 45
+minutes, so its utilization is now 12%, which has not been run.
 
 Two builds meet by less than 60 ps. In ``l2_mem_axi-D`` (+3.1 ps) the
 memory read ready is decoded from the ID of the beat on the R channel,
@@ -974,6 +980,14 @@ was done.
        arbitration is flattened. The run at ``f3df763`` meets with
        +209.2 ps. The later change that shows a waiting fence response
        straight from its register (``c732113``) has not been placed.
+   * - ``l2_wbb-D``
+     - ``i_pw_line`` to ``o_pw_hit``, the posted-write lookup of the tag
+       pipeline compared against every write-back buffer entry and returned
+       in the same cycle (three buffers and 9 logic cells). Both ports carry
+       the 30% budget, so the path has 750 ps.
+     - -113.2
+     - Open. The hit should be returned from a register, with the line
+       presented one stage earlier.
    * - ``xbar-D`` (whole, earlier RTL)
      - ``i_rsp_valid`` through the VOQ push to the write mask of the VOQ
        payload macros (512 loads), and ``i_rst_n`` to the same pins through
