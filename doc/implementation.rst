@@ -75,15 +75,20 @@ laid out once, as variant D.
    * - ``sys_d``, ``sys_i``
      - ``pbl_sys_d``, ``pbl_sys_i``
      - none, ``NUM_SLICE`` = 4
-   * - ``l1_pipe``, ``l1_data``, ``l1_mshr``, ``l1_out``, ``l1_rsp``
-     - ``pbl_l1_pipe``, ``pbl_l1_data``, ``pbl_l1_mshr``, ``pbl_l1_out``,
-       ``pbl_l1_rsp``
+   * - ``l1_pipe``, ``l1_lines``, ``l1_data``, ``l1_mshr``, ``l1_out``,
+       ``l1_rsp``
+     - ``pbl_l1_pipe``, ``pbl_l1_lines``, ``pbl_l1_data``, ``pbl_l1_mshr``,
+       ``pbl_l1_out``, ``pbl_l1_rsp``
      - none
    * - ``l1_fence``
      - ``pbl_l1_fence``
      - ``VARIANT``, ``NUM_SLICE`` = 4
-   * - ``l2_tag``
-     - ``pbl_l2_tag`` (with the maintenance engine)
+   * - ``l2_tag_front``
+     - ``pbl_l2_tag_front`` (stages T0 to T2, tag RAM, LRU, maintenance
+       engine, T3 registers)
+     - ``SLICE_SETS`` = 64
+   * - ``l2_tag_back``
+     - ``pbl_l2_tag_back`` (T3 decision, T4, tag encoders)
      - ``VARIANT``, ``SLICE_SETS`` = 64
    * - ``l2_inq``
      - ``pbl_l2_inq``
@@ -121,7 +126,7 @@ config. Laying out by sub-units leaves the glue logic of ``pbl_l1``,
 ``pbl_l2_slice``, ``pbl_l2_back``, ``pbl_l2_data`` and ``pbl_xbar`` (mainly
 the destination select of the response network) and the data response merge
 (``pbl_l2_data_rsp``) without a layout of their own. The builds ``l2_maint``
-and ``l2_atomic`` repeat engines that are already inside ``l2_tag`` and
+and ``l2_atomic`` repeat engines that are already inside ``l2_tag_front`` and
 ``l2_data_bank``.
 
 The layout steps are run by two targets. ``make pnr-place-resized
@@ -602,85 +607,267 @@ Each build of the table was run with ``make pnr-place-resized
 PNR_BUILDS=<build>`` and timed with ``make pnr-place-timing
 PNR_BUILDS=<build> PNR_PLACE_ODB=3_4_place_resized.odb``, unless a note says
 ``make pnr PNR_TARGET=place`` (detailed placement included, timed on
-``3_place.odb``). Cells, flip-flops and macros are those of the flow's
-synthesis (``synth_stat.txt``). Instances are counted after placement, with
-the buffers of the repair step. WNS and TNS are the setup figures at the slow
-corner with placement parasitics. A WNS of 0 means that no endpoint fails,
-and the worst slack is then given in parentheses.
+``3_place.odb``). Instances are counted after placement, with the buffers of
+the repair step. WNS and TNS are the setup figures at the slow corner with
+placement parasitics and ideal clocks. A WNS of 0 means that no endpoint
+fails, and the worst slack is then given in parentheses. The worst path is
+named by its start and end point, and the commit is the one whose RTL was
+laid out.
+
+The die of each build is sized by ``CORE_UTILIZATION``, which is 30% unless
+the unit sets ``PBL_UTILIZATION`` in the config. The edge of the die has
+about ten pin positions per micrometre on layers M4 and M5, so a unit with
+many port bits on little logic needs a larger die than 30% gives. The table
+gives the units that set a lower utilization, with their port bits at the
+reduced size.
+
+.. list-table:: Units with a lower utilization
+   :header-rows: 1
+
+   * - Build
+     - Port bits
+     - Die perimeter needed at 30% (um)
+     - Utilization (%)
+   * - ``xbar_out``
+     - 2,528
+     - 243 (199 available)
+     - 16
+   * - ``sys_i``
+     - 3,542
+     - 340 (232 available)
+     - 11
+   * - ``l1_rsp``
+     - 6,286
+     - 603 (534 available)
+     - 20
+   * - ``l1_pipe``
+     - 7,250 (before its split)
+     - about 710 (estimated for the split pipeline)
+     - 12 (did not converge at 20)
+
+The table gives every layout build that was placed and timed, one row per
+build.
 
 .. list-table:: Reduced layout builds, setup timing after global placement
    :header-rows: 1
 
    * - Build
-     - Cells
-     - Flip-flops
-     - Macros
      - Instances
      - WNS (ps)
      - TNS (ps)
      - Failing endpoints
-   * - ``xbar_voq-D`` [#place]_
-     - 18,480
-     - 2,518
-     - 8
-     - 20,008
-     - 0 (+438.7)
-     - 0
-     - 0
+     - Worst path
+     - Commit
    * - ``xbar_in-D``
-     - 10,591
-     - 1,846
-     - 4
      - 12,032
      - 0 (+498.6)
      - 0
      - 0
-   * - ``l2_tag-D`` [#place]_
-     - 45,667
-     - 5,296
-     - 12
-     - 50,363
-     - -27.9
-     - -45.6
-     - 2
-   * - ``l1_pipe-D``
-     - 35,711
-     - 4,540
-     - 26
+     - ``i_part[1]`` to ``o_req_hdr[93]``
+     - ``a676f35``
+   * - ``xbar_voq-D`` [#place]_
+     - 20,008
+     - 0 (+438.7)
+     - 0
+     - 0
+     - ``i_dst[1]`` to ``next_r[14]``
+     - ``50542bd``
+   * - ``xbar_alloc-D``
+     - 1,557
+     - 0 (+420.4)
+     - 0
+     - 0
+     - ``grant_phase_r`` to ``o_accept_valid[1]``
+     - ``c9f5db1``
+   * - ``xbar_dst-D``
+     - 12,920
+     - 0 (+526.1)
+     - 0
+     - 0
+     - ``i_ready`` to ``o_credit``
+     - ``c9f5db1``
+   * - ``xbar_out-D``
+     - 9,058
+     - 0 (+52.7)
+     - 0
+     - 0
+     - ``i_req_hdr[297]`` to ``o_grant[3]``
+     - ``82ceeea``
+   * - ``l1_pipe-D``, before the boundary registers
      - 48,904
      - -711.6
      - -77,709.5
      - 544
-   * - ``regs-D``
-     - 10,746
-     - 1,725
+     - ``i_sm_req[1205]`` to ``o_slot_alloc``
+     - ``6a4a5bb``
+   * - ``l1_mshr-D``, before the boundary registers
+     - 25,329
+     - -451.0
+     - -1,668.2
+     - 7
+     - ``i_lu_line[4]`` to ``o_lu_subset``
+     - ``c9f5db1``
+   * - ``l1_out-D``
+     - 17,619
+     - 0 (+145.1)
      - 0
+     - 0
+     - ``i_xrsp[262]`` to ``o_store_acked``
+     - ``c9f5db1``
+   * - ``l1_fence-D``, before the registered outputs
+     - 38,158
+     - -867.7
+     - -14,667.3
+     - 71
+     - ``gen_cnt_r[14]`` to ``o_rsp[1031]``
+     - ``c9f5db1``
+   * - ``l1_fence-D``
+     - 32,743
+     - 0 (+209.2)
+     - 0
+     - 0
+     - ``gen_busy_r[2]`` to ``fstate_r[76]``
+     - ``f3df763``
+   * - ``l1_rsp-D``
+     - 20,917
+     - 0 (+249.4)
+     - 0
+     - 0
+     - ``i_fence_valid`` to ``o_ans_grant``
+     - ``c732113``
+   * - ``l2_tag-D`` [#place]_, whole, before the split
+     - 50,363
+     - -27.9
+     - -45.6
+     - 2
+     - ``i_head_hdr[455]`` to ``o_issue_part[0]``
+     - ``50542bd``
+   * - ``l2_tag_front-D``
+     - 38,091
+     - 0 (+39.9)
+     - 0
+     - 0
+     - ``i_squash_part[1]`` to ``o_look_line[25]``
+     - ``1af9841``
+   * - ``l2_tag_back-D``
+     - 15,687
+     - 0 (+107.4)
+     - 0
+     - 0
+     - ``i_t3_op[1]`` to ``o_t4_code[558]``
+     - ``1af9841``
+   * - ``l2_tag_back-I``
+     - 15,844
+     - 0 (+155.8)
+     - 0
+     - 0
+     - ``i_t3_op[1]`` to ``o_t4_code[327]``
+     - ``1af9841``
+   * - ``l2_wbb-D``
+     - 34,821
+     - -113.2
+     - -155.6
+     - 2
+     - ``i_pw_line[8]`` to ``o_pw_hit[0]``
+     - ``9dc44c6``
+   * - ``l2_mem_axi-D``
+     - 12,690
+     - 0 (+3.1)
+     - 0
+     - 0
+     - ``i_mem_r[259]`` to ``o_mem_rready``
+     - ``75cd247``
+   * - ``l2_maint-D``
+     - 3,451
+     - 0 (+510.6)
+     - 0
+     - 0
+     - ``i_again`` to ``o_set_want``
+     - ``0721cf3``
+   * - ``l2_atomic-D``
+     - 7,109
+     - 0 (+60.2)
+     - 0
+     - 0
+     - ``i_amo_64`` to ``u_fadd16_hi.s1_small_r[0]``
+     - ``86d396e``
+   * - ``regs-D``
      - 12,313
      - 0 (+107.2)
      - 0
      - 0
-   * - ``regs-D``, before the fix of 8.2
-     - 10,356
-     - 1,693
-     - 0
+     - ``i_apb_paddr[3]`` to ``o_maint_req``
+     - ``a2ebf91``
+   * - ``regs-D``, before the read data fix
      - 12,101
      - -27.3
      - -50.4
      - 4
+     - ``i_apb_paddr[3]`` to ``o_apb_prdata[12]``
+     - ``834b772``
+   * - ``regs-I``
+     - 12,366
+     - 0 (+80.8)
+     - 0
+     - 0
+     - ``i_apb_paddr[8]`` to ``o_commit_req``
+     - ``da1d9f9``
+   * - ``reconfig-D``
+     - 7,249
+     - 0 (+491.3)
+     - 0
+     - 0
+     - ``i_maint_busy[1]`` to ``o_maint_done``
+     - ``c9f5db1``
+   * - ``reconfig-I``
+     - 7,239
+     - 0 (+493.4)
+     - 0
+     - 0
+     - ``i_maint_busy[1]`` to ``o_maint_done``
+     - ``ebf7b8a``
+   * - ``sys_d-D``
+     - 15,929
+     - 0 (+408.8)
+     - 0
+     - 0
+     - ``i_wstrb[6]`` to ``u_rd.id_r[164]``
+     - ``3d72e3e``
+   * - ``sys_i-D``
+     - 9,659
+     - 0 (+246.4)
+     - 0
+     - 0
+     - ``i_slc_awvalid[0]`` to ``o_slc_awready[0]``
+     - ``82ceeea``
 
 .. [#place] Run with ``make pnr PNR_TARGET=place`` and timed on ``3_place.odb``.
 
-The following builds were not run in this state of the RTL, because the flow
-runs one build at a time on a shared machine: ``l1_data``, ``l1_mshr``,
-``l1_out``, ``l1_fence``, ``l1_rsp``, ``l2_inq``, ``l2_mshr``,
-``l2_data_bank``, ``l2_wbb``, ``l2_mem_axi``, ``l2_sys``, ``l2_maint``,
-``l2_atomic``, ``xbar_out``, ``xbar_alloc``, ``xbar_dst``, ``reconfig``,
-``sys_d``, ``sys_i`` and every variant I build. At 48,904 placed instances
-``l1_pipe-D`` is above the 40,000-cell limit as well.
+The following builds have not been placed and timed on the current RTL:
+``l1_pipe-D``, ``l1_lines-D``, ``l1_mshr-D`` and ``l1_out-D`` since the L1
+unit-boundary registers, ``l1_data-D``, ``l2_inq-D``, ``l2_mshr-D``,
+``l2_data_bank-D``, ``l2_sys-D`` and ``l1_fence-I``. The other units have no
+variant parameter and are laid out once. ``l2_mshr-D`` was stopped in macro
+placement, because its 80,252 cells after synthesis are twice the 40,000-cell
+limit and it must be split first. ``l1_data-D`` stopped in the power grid step
+(PDN-0179), which left a channel on M2 between its 16 data bank macros without
+a VSS strap. The split ``l1_pipe-D`` (9,521 cells after synthesis) did not
+converge in global placement at 20% utilization and was stopped after 45
+minutes, so its utilization is now 12%, which has not been run.
 
-At 45,667 cells ``l2_tag-D`` is above the 40,000-cell limit. It was laid out
-whole so that stage T2 (section 8.1) is timed from its tag RAM to the T3
-registers without a port budget between them. Splitting it is still open.
+Two builds meet by less than 60 ps. In ``l2_mem_axi-D`` (+3.1 ps) the
+memory read ready is decoded from the ID of the beat on the R channel,
+through the fill-space check of its sector, and leaves the unit in the same
+cycle. In ``xbar_out-D`` (+52.7 ps) the grant to an input stage follows from
+the header of its request in the same cycle.
+
+The tag pipeline was laid out whole (``l2_tag-D``, 50,363 placed instances)
+until it was split into ``l2_tag_front`` and ``l2_tag_back``. The cut lies on
+the T3 registers, so stage T2 (section 8.1) stays whole inside the front, from
+the tag RAM to the T3 registers, and the T3 decision of the back is timed from
+its ports with the input budget. Before its boundary registers
+``l1_pipe-D`` was above the 40,000-cell limit at 48,904 placed instances.
+The split pipeline has 9,521 cells after synthesis.
 
 The L1 was started whole (``l1-D``) and stopped after the flow's synthesis,
 because it had 298,830 cells, 45,628 flip-flops and 102 macros, most of them
@@ -763,20 +950,44 @@ was done.
        T0 same-set compare against T1 and the partition arbiter (12 logic
        cells). Both ports carry the 30% budget, so the path has 750 ps.
      - -27.9
-     - Fixed in the RTL and not laid out again. The partition queues now
-       compare the set of their next head with the operation issued at T0
-       one cycle early and register the result, so T0 arbitrates on
-       flip-flops. Every register-to-register path met, the worst at
-       +40.9 ps.
+     - Fixed. The partition queues now compare the set of their next head
+       with the operation issued at T0 one cycle early and register the
+       result, so T0 arbitrates on flip-flops. The split tag pipeline
+       (``l2_tag_front-D``, ``l2_tag_back-D`` and ``l2_tag_back-I``) meets.
    * - ``l1_pipe-D``
      - ``i_sm_req`` to ``o_slot_alloc`` through the request decode and the
        slot allocation (13 logic cells and 8 buffers), and ``i_sm_req`` to
        ``o_slot_wdata`` (store data into the slot payload). The 30 worst
        endpoints are all outputs to the outbound unit.
      - -711.6
-     - Open after the first attempt. The store data and slot allocation
-       should leave the pipeline from registers, or the outbound unit should
-       take them one stage later.
+     - Fixed in the RTL and not placed again. The tables allocate in P1 from
+       pipeline registers, the outbound unit copies the store data in P3
+       from the pipeline's slot RAM, and the line state has moved to
+       ``pbl_l1_lines``.
+   * - ``l1_mshr-D``
+     - ``i_lu_line`` to ``o_lu_subset``, the line lookup of the pipeline
+       compared against every MSHR and returned in the same cycle
+     - -451.0
+     - Fixed in the RTL and not placed again. The lookup is compared in P1
+       and its result is registered for P2.
+   * - ``l1_fence-D``
+     - ``gen_cnt_r`` to ``o_rsp``, from the outstanding-write counters
+       through the fence decision to the response port (34 logic cells and
+       buffers)
+     - -867.7
+     - Fixed. The response and token outputs, the counter zero flags, the
+       generation busy bits and the bump permission are registered, and the
+       arbitration is flattened. The run at ``f3df763`` meets with
+       +209.2 ps. The later change that shows a waiting fence response
+       straight from its register (``c732113``) has not been placed.
+   * - ``l2_wbb-D``
+     - ``i_pw_line`` to ``o_pw_hit``, the posted-write lookup of the tag
+       pipeline compared against every write-back buffer entry and returned
+       in the same cycle (three buffers and 9 logic cells). Both ports carry
+       the 30% budget, so the path has 750 ps.
+     - -113.2
+     - Open. The hit should be returned from a register, with the line
+       presented one stage earlier.
    * - ``xbar-D`` (whole, earlier RTL)
      - ``i_rsp_valid`` through the VOQ push to the write mask of the VOQ
        payload macros (512 loads), and ``i_rst_n`` to the same pins through
@@ -798,7 +1009,11 @@ was done.
 
 The following were not run in this state of the RTL:
 
-* The layout builds listed in section 7 as not run, and every variant I
-  build.
-* Detailed placement timing, routing, the fast-corner hold check and the
-  gate-level test from X.
+* The layout builds listed in section 7 as not run.
+* Detailed placement, except where section 7 says so, clock tree synthesis
+  and routing. No build has routed timing, a router DRC count or a hold
+  check. The hold figures that ``syn/place_sta.tcl`` prints are read with
+  ideal clocks before clock tree synthesis and are not a hold check.
+* The fast-corner setup and hold check.
+* The gate-level test of the synthesized netlist from X in Icarus.
+* Layouts at full size. Only ``make synth`` (section 6) covers them.

@@ -29,8 +29,11 @@ endif
 
 # Sub-units of the units that are past 40,000 cells at the reduced size. Each
 # takes the parameters that its parent passes in the reduced build.
-ifeq ($(PBL_UNIT),l2_tag)
-export DESIGN_NAME        = pbl_l2_tag
+ifeq ($(PBL_UNIT),l2_tag_front)
+export DESIGN_NAME        = pbl_l2_tag_front
+export VERILOG_TOP_PARAMS = SLICE_SETS 64
+else ifeq ($(PBL_UNIT),l2_tag_back)
+export DESIGN_NAME        = pbl_l2_tag_back
 export VERILOG_TOP_PARAMS = VARIANT VARIANT_$(PBL_VARIANT) SLICE_SETS 64
 else ifeq ($(PBL_UNIT),l2_inq)
 export DESIGN_NAME        = pbl_l2_inq
@@ -87,8 +90,9 @@ endif
 # L1 sub-units
 ifeq ($(PBL_UNIT),l1_pipe)
 export DESIGN_NAME        = pbl_l1_pipe
-# about 7,300 port bits need a die perimeter of about 710 um
-PBL_UTILIZATION          := 20
+# about 7,300 port bits need a die perimeter of about 710 um, and global
+# placement did not converge at 20%
+PBL_UTILIZATION          := 12
 else ifeq ($(PBL_UNIT),l1_lines)
 export DESIGN_NAME        = pbl_l1_lines
 else ifeq ($(PBL_UNIT),l1_data)
