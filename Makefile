@@ -61,7 +61,8 @@ mutants:
 # Formal: SymbiYosys proofs at small sizes, one run per task
 # -----------------------------------------------------------------------------
 FORMAL_TASKS := fifo:depth4 fifo:depth6 credit:max4 rr_arb:n4 rr_arb:n5 \
-                xbar_voq:order xbar_alloc:safety xbar_alloc:progress
+                xbar_voq:order xbar_alloc:safety xbar_alloc:progress \
+                l2_mshr:prove l2_mshr:cover l2_mshr:fetch_d l2_mshr:fetch_i
 
 formal: $(addprefix formal-,$(subst :,.,$(FORMAL_TASKS)))
 
