@@ -634,13 +634,21 @@ module pbl_l2_mshr
       (cmd_alloc || cmd_rearm) |-> (i_cmd.fetch != '0));
 
   // One MSHR per line
-  for (genvar m = 0; m < NUM_MSHR; m++) begin : g_line_pair
-    for (genvar n = m + 1; n < NUM_MSHR; n++) begin : g_other
-      a_lines_distinct :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          (busy[m] && busy[n]) |-> (line_r[m] != line_r[n]));
+  // One loop in place of a property per pair, which at 96 MSHRs would make
+  // 4,560 properties per slice for the simulator to evaluate every cycle
+  logic line_clash;
+
+  always_comb begin
+    line_clash = 1'b0;
+    for (int m = 0; m < NUM_MSHR; m++) begin
+      for (int n = m + 1; n < NUM_MSHR; n++) begin
+        if (busy[m] && busy[n] && (line_r[m] == line_r[n])) line_clash = 1'b1;
+      end
     end
   end
+
+  a_lines_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !line_clash);
 
   // Nothing lost or duplicated: slot and target counts match the table, and
   // every waiting MSHR sits in exactly one of the two index queues

@@ -1,6 +1,7 @@
 // Variant I, 4 SM x 4 slice, 64 sets per slice
 // build-cost: 1150
 // build-memory: 3
+// timeout-scale: 2
 -f rtl/pbl_rtl.f
 dv/top/waivers.vlt
 dv/common/pbl_tb_pkg.sv
