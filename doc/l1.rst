@@ -409,9 +409,14 @@ the latency of each fence response when the response port is free.
    * - GPU and SYS release
      - 3 after the handshake of the last acknowledgement
 
-A fence answers in the cycle after its bump is made, so the epoch has changed by
-the time the SM sees the response. Fences that become ready together share the
-response port one per cycle, which adds a cycle for each fence ahead.
+The fence engine picks one ready fence per cycle, in the cycle its condition is
+met or its bump is made, and holds it in a response register until the SM port
+takes it, so the epoch has changed by the time the SM sees the response. The
+register drives the SM port directly whenever the output register of the
+response select is empty. While a fence waits nothing else enters the output
+register, so a fence waits at most for the one response already held there.
+Fences that become ready together share the register one per cycle, which adds
+a cycle for each fence ahead.
 
 Fence responses take priority over every other response, followed by atomic
 results, store responses, MSHR answers and hits. Fence responses never enter
@@ -425,7 +430,8 @@ met, and round-robin by warp among equals. When at most one acquire becomes read
 In variant I a SYS-scope acquire, once its loads and atomics are answered, sends
 one TOKEN flit (``token = TOKEN_SYS_ACQ``, ``scope = SYS``). The crossbar copies
 it to every slice, and the acquire waits for ``NUM_SLICE`` TOKEN responses with
-its transaction id before it bumps the epoch.
+its transaction id before it bumps the epoch. The token is offered from a
+register in the fence engine.
 
 7.2 Epoch and scrub
 -------------------

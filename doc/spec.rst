@@ -203,8 +203,10 @@ The table gives the action for each error.
 There is one clock domain and one synchronous reset, so there is no partial
 reset to specify: ``i_rst_n`` resets every unit together. Control state is
 reset; SRAM contents are not. Each tag array (one per L1, one per slice) is
-cleared by an init walk after reset, and the ports accept nothing until every
-walk has ended (``STATUS[0]``). A reset in mid-traffic abandons every request in
+cleared by an init walk after reset. An SM port opens when its own L1 walk
+ends, and a slice queues crossbar flits during its walk and performs them once
+it ends, so ``STATUS[0]``, which rises when every walk has ended, may rise after
+the SM ports open. A reset in mid-traffic abandons every request in
 flight: no response is sent for a request accepted before the reset, and
 memory-port transactions in flight are dropped by the block, so the memory
 model or fabric must be reset with it.

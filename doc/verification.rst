@@ -547,8 +547,10 @@ stalls.
    * - ``isolation``
      - Partition 1 keeps at least 90% of its undisturbed hit bandwidth, and
        the shrink ends within 12,000 cycles
-     - Partition 0 (lower half of the SMs, ways 0 to 7) writes whole lines
-       until every set of its 8 ways in every slice is dirty; partition 1
+     - Partition 0 (lower half of the SMs, ways 0 to 7) writes one random
+       byte of every sector of its lines until every set of its 8 ways in
+       every slice is dirty (whole lines made the reference model too large
+       at full size); partition 1
        (upper half, ways 8 to 15) loads 4 lines per set. Partition 1 then
        keeps 48 GPU-scope whole-line loads of random lines of its set in
        flight per SM. Its bytes per cycle over 4,000 cycles, from 1,000 cycles
