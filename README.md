@@ -98,24 +98,27 @@ undriven or multiply driven net), `test` (every testbench under `dv/` listed by
 its `tests*.txt`, on fixed seeds; `dv/run.py` sizes its parallelism from the
 core count and memory), `mutants` (the rows of `dv/mutants/mutants.tsv` in
 state `ci`) and `formal` (SymbiYosys proofs at small sizes of the common FIFO,
-credit counter and round-robin arbiter and of the crossbar response buffer and
-allocator: order, nothing lost or repeated, credit limits and an accept bound,
-all unbounded; see `doc/formal.rst`). Verilator 5, slang, Yosys with
+credit counter and round-robin arbiter, of the crossbar response buffer and
+allocator, and of the L2 MSHR table at 4 MSHRs: order, nothing lost or
+repeated, one MSHR per line, credit limits and an accept bound, all unbounded;
+see `doc/formal.rst`). `make ci` prints the wall time of each stage. Verilator 5, slang, Yosys with
 `read_slang`, SymbiYosys with bitwuzla, eqy and Python 3 must be on the path.
 
 `make test` runs the 4 SM x 4 slice builds of both variants (`dv/top/d4x4`,
-`dv/top/i4x4`) and one 16 SM x 16 slice build of variant D
-(`dv/top/d16x16s`) whose slices have 64 sets (128 KiB) in place of 256.
-`make test-long` adds the long runs, the 16 x 16 build of variant I with 64
-sets (`dv/top/i16x16s`), the full-size `d16x16` and `i16x16`, and the 1 SM x
-1 slice bring-up builds (`dv/top/d1x1`, `i1x1`). `make model` runs the
+`dv/top/i4x4`) and one 16 SM x 16 slice build of each variant
+(`dv/top/d16x16s`, `dv/top/i16x16s`), whose slices have 64 sets (128 KiB)
+in place of 256. `make test-long` adds the long runs, the full-size
+`d16x16` and `i16x16`, and the 1 SM x 1 slice bring-up builds
+(`dv/top/d1x1`, `i1x1`). `make coverage` measures line and branch coverage
+of the unit testbenches (`dv/coverage/run.py`, outside CI). `make model` runs the
 protocol models with rumur (Debian package `rumur`), `make flops` counts
 flip-flops and macros per sub-unit, and `make synth`, `make pnr`,
 `make pnr-place-resized` and `make pnr-place-timing` run the implementation
 flow. `make pnr` lays out the reduced build; the L1, the crossbar and the L2
 slice are past 40,000 cells there, so they are laid out by their sub-units
-from the one configuration and SDC in `syn/` (listed in
-`doc/implementation.rst`). None of these is part of CI.
+from the one configuration and SDC in `syn/` (the tag pipeline as its front
+and back halves; every build is listed in `doc/implementation.rst`). None of
+these is part of CI.
 
 ## Measured results
 
@@ -145,55 +148,75 @@ parts and the full-size lists were not run.
 
 Each line gives the issue and its reason. The design is not ready for release.
 
-- Timing: the reduced L1 pipeline (`l1_pipe-D`, 48,904 placed instances)
-  misses setup by 711.6 ps on its paths from the SM request port to the slot
-  allocation and store data of the outbound unit. The L1 sub-units other than
-  the pipeline, the crossbar output stages, allocator and destination buffers,
-  the reconfiguration sequencer, both system ports and the slice sub-units
-  other than the tag pipeline have not been laid out, and nothing has been
-  routed, so hold, the fast corner and the gate-level test were not run.
-  `l2_tag-D` (50,363 instances) and `l1_pipe-D` are above the 40,000-cell
-  layout limit and are not split yet. `make synth` finishes for every unit
-  (the crossbar in 27 minutes); its unbuffered slack figures are set by
-  fan-out. Stage T2 of the tag pipeline meets with +250.6 ps at 64 sets
-  (DR-12); 256 sets were not laid out. The variant D host port misses by
-  6.0 ns in unbuffered synthesis on one net of 745 loads from `i_wvalid`.
+- Timing: `l2_wbb-D` misses setup by 113.2 ps on the posted-write lookup
+  (`i_pw_line` to `o_pw_hit`, port to port). The L1 pipeline, MSHRs,
+  outbound unit and line state have not been placed since their boundary
+  registers (the pipeline and MSHRs missed by 711.6 and 451.0 ps before; the
+  split pipeline has 14,877 instances and meets before global placement, but
+  did not converge in global placement at 20% utilization). `l1_data-D` stops
+  in the power grid step (PDN-0179). `l2_mshr-D` has 80,252 cells, twice the
+  40,000-cell layout limit, and must be split. `l2_inq-D`, `l2_data_bank-D`
+  and `l2_sys-D` were not placed. No build has been taken through clock tree
+  synthesis and routing, so routed setup, hold, the fast corner, the router
+  DRC count and the gate-level test from X were not run. `make synth`
+  finishes for every unit at full size; its unbuffered slack figures are set
+  by fan-out, and the variant D host port misses there by 6.0 ns on one net
+  of 745 loads from `i_wvalid` (the placed `sys_d-D` meets). Stage T2 of the
+  tag pipeline meets with +250.6 ps at 64 sets (DR-12); 256 sets were not
+  laid out.
 - Area: a full-size slice has 71,397 flip-flops (`make flops-l2_slice`),
   most of them in queue headers, result buffers and pipeline registers.
-- The full-size 16 x 16 builds (`d16x16`, `i16x16`) were never run, so the
-  full-size isolation figure is not measured. A 16 x 16 build generates about
-  540 MB of C++, four times the 4 x 4 build, because Verilator gives every
-  L1 and slice instance its own code, and its hierarchical mode rebuilt the
-  blocks inline instead of reusing them. `dv/top/d16x16s` took 2,036 s to
-  build on a shared 8-core machine and `dv/top/i16x16s` 1,593 s, so only
-  variant D runs at 16 x 16 in CI.
+- Fence latency: the GPU acquire under an acquire storm now takes 4 cycles,
+  the limit, because fence responses leave from a register (the fence engine
+  missed timing by 867.7 ps without it); a waiting fence could pass an
+  output-register entry the SM has not yet refused, which is not built.
+  Random `dv/l1` tests reach a release latency of 8 against the limit of 10.
+- The full-size 16 x 16 lists were run only in part, on the RTL before the L1
+  boundary registers, the fence registers and the tag pipeline split: in
+  `d16x16` (variant D) `hit_bw_long` (93.6%), `miss_bw_long` (80.0%),
+  `acq_storm` (worst 3), `poll_flag`, `rand_small`, `rand_large`, `directed`
+  and 144 of 315 long litmus parts passed; `regs` and `isolation_long`
+  failed on test bugs (a `STATUS` read before the 256-set slice walks end,
+  and a reference model of 18.5 GB for whole-line dirty fills), which are
+  fixed and not run again. So the full-size isolation figure is not measured.
+  `i16x16` was not run. A 16 x 16 build with 64 sets takes about 2,900 CPU
+  seconds, because Verilator gives every L1 and slice instance its own code,
+  and the 40 tests of `dv/top/i16x16s` took about 5,100 CPU seconds in their
+  last run, five to seven times those of variant D; a profile of one litmus
+  part put half of its time in the testbench's associative-array lookups.
 - The litmus tests run 112 times per scope pair in CI, in seven parts of eight
-  rounds, in the 4 x 4 builds and in `dv/top/d16x16s`. `make test-long` runs
-  1,008 per scope pair as 63 further parts of eight rounds; these were not
-  run. No litmus test runs during a migration or a paused partition yet.
+  rounds, in the 4 x 4 builds and both 16 x 16 builds with 64 sets.
+  `make test-long` runs 1,008 per scope pair as 63 further parts; 144 of the
+  315 parts of `d16x16` were run (no forbidden outcome, relaxed outcomes only
+  where a CTA scope does not cover threads on different SMs), the rest were
+  not. One-SM outcome counts barely vary between parts. No litmus test runs
+  during a migration or a paused partition yet.
 - Mutants: 35 rows in the table (M04, M18 and M25 left it with their lines).
-  31 rows are killed by their tests and run in CI, M24 is proved equivalent with eqy, and M26 is waived (it differs only
-  while all 32 L1 MSHRs are valid, when P0 admission lets no load allocate).
-  M09 and M22 survive: each adds a loop pass that writes only elements outside
-  the array, and Yosys `equiv_simple` and `equiv_induct` prove each faulty
-  module equal to the original at 64 sets, but eqy did not finish on
-  `pbl_l2_tag` (11,308 partitions) and crashed on `pbl_l2_data_bank`.
-  `rtl/common` and the top-level wiring were not in the draw pool.
-- The coverage target is not built. The formal target does not prove the L2
-  MSHR table (its sizes are fixed in the package, and one induction step at
-  full size did not finish in 500 s), the L1 MSHRs, the fence engine or the
-  crossbar request network. The MSHR harness found an unstated contract: an
-  allocate or re-arm command with an empty fetch mask would leave the MSHR
-  waiting and never queued. No path that sends one was found, and no
-  assertion rules it out yet.
-- Variant I: an uncorrectable tag error that wipes the entry of a line with a
-  fill outstanding lets the replays rebuild the entry without its hc bit, so a
-  later system-scope acquire would skip the line. Not tested.
+  31 rows are killed by their tests and run in CI, M09, M22 and M24 are
+  proved equivalent with eqy in `make mutants`, and M26 is waived (it differs
+  only while all 32 L1 MSHRs are valid, when P0 admission lets no load
+  allocate). `rtl/common` and the top-level wiring were not in the draw pool.
+- Coverage: `make coverage` (unit testbenches only, outside CI) measured
+  lines 98.6% (3,548 of 3,598) and branches 97.1% (1,565 of 1,612) before the
+  tag pipeline split; `pbl_l1_fence` has 80.6% of its branches and
+  `pbl_l2_tag_park` 77.8% of lines and 57.1% of branches (function case arms
+  that return, which Verilator 5.052 does not count). The target fails as it
+  stands: `pbl_core`, `pbl_top_d` and `pbl_top_i` are not measured, and 17 of
+  the 19 test-plan cover points have no cover properties yet.
+- Formal: the L1 MSHRs, the fence engine and the crossbar request network are
+  not proved. The L2 MSHR proof counts pops but does not check which target is
+  popped, and leaves out the hc poison state and the target payloads.
+- L1: the MSHR lookup is compared in P1 and registered; the test `lu_spacing`
+  places a load or store 0 to 3 operations behind an allocating load, but no
+  directed test lands a last fill in the P1 cycle of a merging load, and
+  `lu_spacing` was not shown to fail without the same-cycle allocation match.
 - Variant I: every atomic to a host-coherent line goes to the host, whatever
   its scope, because an L2 atomic would leave a dirty host-coherent line. One
   slice that cannot take an R beat stalls the R channel for every slice. The
   AtomicCompare data layout is shared by the design and the fabric model, so a
-  misreading of it would not be caught.
+  misreading of it would not be caught. A tag entry wiped by an uncorrectable
+  error is rebuilt with the hc bit of the replayed request, which assumes that
+  every request to a line carries the same attribute.
 - Variant D host port: R bursts and B responses return in AR and AW order
   across IDs, so a slow read holds up later reads of other IDs; exclusive
   accesses get OKAY; each narrow read beat fetches its whole sector.
@@ -202,7 +225,8 @@ Each line gives the issue and its reason. The design is not ready for release.
   over sets with many fills pending took 1,200 to 3,800 cycles in `dv/l2`.
 - The reference model lets an acquiring warp synchronise with releases it
   learnt of only through another warp's release, which may be stricter than
-  the memory model requires.
+  the memory model requires. Its memory grows with every written byte (about
+  4 KB each), which limits long tests that write much.
 - CI time: the last `.ci/run` took 71 minutes on 8 cores shared with a
   layout run and another simulation (`make test` 50 minutes, of which the
   top-level builds were about 20), against the ten-minute aim. A 2-core machine will take
