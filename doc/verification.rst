@@ -690,13 +690,12 @@ runs on the top level.
 ==========
 
 The table gives a ``make ci`` run at seed 1, in which every test of
-``make test`` passed (404 tests), including 112 runs of every litmus per
-scope pair in each build. The ``dv/top/i16x16s`` list and the 1 x 1 lists
-were run alone in ``make test-long`` at seed 1 and passed (40, 26 and 27
-tests); ``i16x16s`` ran on the RTL before the last changes to the tag
-pipeline issue, the data banks, the crossbar response ready and the register
-read path. The full builds (``d16x16``, ``i16x16``) and the long litmus parts
-were not run.
+``make test`` passed (446 tests), including 112 runs of every litmus per
+scope pair in each build. The 1 x 1 lists last passed in ``make test-long``
+(26 and 27 tests) on the RTL before the L1 boundary registers, the fence
+registers and the tag pipeline split. Of the full builds only part of
+``d16x16`` was run, on that older RTL; the long litmus parts were run in part
+(144 of the 315 of ``d16x16``).
 
 .. list-table:: Results at seed 1
    :header-rows: 1
@@ -705,46 +704,55 @@ were not run.
      - ``d4x4``
      - ``i4x4``
      - ``d16x16s``
+     - ``i16x16s``
      - Target
    * - L2 hit bandwidth, fraction of NUM_SM x 32 B/clk
      - 97.2%
      - 97.4%
      - 93.6%
+     - 93.7%
      - 85%
    * - Miss path, fraction of 32 B/clk on one port, four SMs
      - 80.0%
      - 80.0%
+     - not run
      - not run
      - 80%
    * - GPU acquire latency, worst
      - 2 cycles
      - 2 cycles
      - not run
+     - not run
      - 4 cycles
    * - Acquire storm, worst
-     - 3 cycles
-     - 3 cycles
-     - 3 cycles
+     - 4 cycles
+     - 4 cycles
+     - 4 cycles
+     - 4 cycles
      - 4 cycles
    * - Release after the last store response, worst
-     - 0 cycles
-     - 0 cycles
+     - 1 cycle
+     - 1 cycle
+     - not run
      - not run
      - 10 cycles
    * - Isolation, partition 1 bandwidth kept during the shrink
-     - 100.0%
-     - 100.0%
+     - 100.1%
+     - 100.3%
+     - not run
      - not run
      - 90%
    * - Isolation, shrink time (4 slices of 64 sets)
-     - 2,022 cycles
-     - 2,013 cycles
+     - 2,031 cycles
+     - 2,001 cycles
+     - not run
      - not run
      - 12,000 cycles
    * - SYS acquire in variant I, worst
      - n/a
-     - 105 cycles
+     - 106 cycles
      - n/a
+     - not run
      - none
 
 The isolation figures are measured at a quarter of the full slice count and

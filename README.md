@@ -128,21 +128,17 @@ says otherwise.
 
 | Target (requirement) | Measured | Test (make target) |
 |---|---|---|
-| L2 hit bandwidth, 85% of 16 x 32 B/clk with 16 SMs | 93.6% of 16 x 32 B/clk with 16 SMs (D, 64 sets per slice); 97.2% (D) and 97.4% (I) of 4 x 32 B/clk with 4 SMs | `hit_bw` in `dv/top/d16x16s` and in `dv/top/d4x4`, `i4x4` (`make test`) |
+| L2 hit bandwidth, 85% of 16 x 32 B/clk with 16 SMs | 93.6% (D) and 93.7% (I) of 16 x 32 B/clk with 16 SMs and 64 sets per slice; 97.2% (D) and 97.4% (I) of 4 x 32 B/clk with 4 SMs | `hit_bw` in `dv/top/d16x16s`, `i16x16s`, `d4x4`, `i4x4` (`make test`) |
 | Crossbar response network alone, uniform traffic | 96.0% of 16 x 32 B/clk | `dv/xbar` `uniform` (`make test`) |
 | Miss path, 80% of one port at 300 cycles | 80.0% (both variants) with 4 SMs into one slice | `miss_bw` (`make test`) |
-| GPU acquire, 4 cycles or fewer | worst 2; 3 under an acquire storm, also with 16 SMs; SYS acquire in variant I worst 105 cycles | `acq_latency`, `acq_storm` (`make test`); every `dv/l1` test checks it |
-| Release, 10 cycles or fewer after the last write ack | worst 0 at the top level; worst 4 in `dv/l1` `dr19` under a hit stream | `rel_latency`, `dv/l1` `dr19` (`make test`) |
-| Isolation: partition 1 keeps 90% while partition 0 shrinks from 8 to 4 ways, shrink within 12,000 cycles | 100.0% kept in both variants, shrink in 2,022 (D) and 2,013 (I) cycles, at 4 slices of 64 sets (1,024 dirty lines in all); full size not measured | `isolation` (`make test`); `isolation_long` in `dv/top/d16x16` (`make test-long`, not run) |
+| GPU acquire, 4 cycles or fewer | worst 2; 4 under an acquire storm, also with 16 SMs; SYS acquire in variant I worst 106 cycles | `acq_latency`, `acq_storm` (`make test`); every `dv/l1` test checks it |
+| Release, 10 cycles or fewer after the last write ack | worst 1 at the top level; worst 5 in `dv/l1` `dr19` under a hit stream | `rel_latency`, `dv/l1` `dr19` (`make test`) |
+| Isolation: partition 1 keeps 90% while partition 0 shrinks from 8 to 4 ways, shrink within 12,000 cycles | 100.1% (D) and 100.3% (I) kept, shrink in 2,031 (D) and 2,001 (I) cycles, at 4 slices of 64 sets (1,024 dirty lines in all); full size not measured | `isolation` (`make test`); `isolation_long` in `dv/top/d16x16` (`make test-long`, not run on this RTL) |
 | Replay of 16 waiting loads after a fill, last answer within 40 cycles | 28 cycles | `dv/l2` `replay_burst_dr20` (`make test`) |
-| 533 MHz on ASAP7 | not met: of the reduced sub-unit layouts timed after global placement, `xbar_voq-D`, `xbar_in-D` and `regs-D` meet (+438.7, +498.6 and +107.2 ps); `l2_tag-D` missed by 27.9 ps (fixed in the RTL, not laid out again) and `l1_pipe-D` misses by 711.6 ps; the other units were not laid out | `make pnr-place-resized`, `make pnr-place-timing` (see `doc/implementation.rst`) |
+| 533 MHz on ASAP7 | not met: `l2_wbb-D` misses by 113.2 ps; of the other reduced layout builds timed after global placement, every crossbar sub-unit, both system ports, the registers and the reconfiguration sequencer in both variants, the split tag pipeline, the L2 maintenance, atomic and memory-port units, `l1_rsp-D` and the registered fence engine meet (closest `l2_mem_axi-D`, +3.1 ps); the L1 pipeline and MSHRs missed by 711.6 and 451.0 ps before their boundary registers and were not placed since; several units were not placed | `make pnr-place-resized`, `make pnr-place-timing` (see `doc/implementation.rst` section 7) |
 
-Lists of `make test-long` were run alone at seed 1. The 1 x 1 builds passed
-26 of 26 (`d1x1`) and 27 of 27 (`i1x1`) on the RTL of this run.
-`dv/top/i16x16s` passed 40 of 40 (hit bandwidth 93.7% of 16 x 32 B/clk) on
-the RTL before the last changes to the tag pipeline issue, the data banks,
-the crossbar response ready and the register read path. The long litmus
-parts and the full-size lists were not run.
+Lists of `make test-long` were run in part, on the RTL before this run's L1,
+fence and tag pipeline changes; see the known issues.
 
 ## Known issues
 
@@ -206,6 +202,11 @@ Each line gives the issue and its reason. The design is not ready for release.
 - Formal: the L1 MSHRs, the fence engine and the crossbar request network are
   not proved. The L2 MSHR proof counts pops but does not check which target is
   popped, and leaves out the hc poison state and the target payloads.
+- Run time: `reconf_way_mshr` takes 257 CPU seconds in `dv/top/d4x4`
+  against 131 before the tag pipeline split and the new MSHR assertions (372
+  while line uniqueness was checked by one property per pair); the cause of
+  the rest was not isolated. The 4 x 4 lists have twice the default
+  wall-clock budget.
 - L1: the MSHR lookup is compared in P1 and registered; the test `lu_spacing`
   places a load or store 0 to 3 operations behind an allocating load, but no
   directed test lands a last fill in the P1 cycle of a merging load, and
