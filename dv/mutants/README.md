@@ -44,3 +44,9 @@ Rows removed because their line is gone: M04 and M18 (the L1 request-ready and
 outbound-queue push lines were rewritten in the L1 rework) and M25 (the
 register block's memory-log clear now uses the write that passed the refusal
 checks).
+
+Rows that follow their line: M09 and M28 moved with the tag pipeline split
+(to `pbl_l2_tag_back.sv` and `pbl_l2_tag_front.sv`), and M10's line in
+`pbl_l2_mshr.sv` now indexes the error flags by `fill_idx`, the sized copy of
+the fill's MSHR number, so its old and new text name `fill_idx`; the fault
+(the flag cleared instead of set) is unchanged.
