@@ -228,7 +228,12 @@ Each line gives the issue and its reason. The design is not ready for release.
   learnt of only through another warp's release, which may be stricter than
   the memory model requires. Its memory grows with every written byte (about
   4 KB each), which limits long tests that write much.
-- CI time: the last `.ci/run` took 71 minutes on 8 cores shared with a
-  layout run and another simulation (`make test` 50 minutes, of which the
-  top-level builds were about 20), against the ten-minute aim. A 2-core machine will take
-  considerably longer.
+- CI time: the last `.ci/run` took 49 minutes on 8 otherwise idle cores
+  (lint and elab 185 s, test 2,137 s, mutants about 8 minutes), against the
+  ten-minute aim, and stopped at the mutant step on M10, whose line had been
+  rewritten; the row now follows the line, and `make mutants` (34 passed,
+  689 s) and `make formal` (12 tasks, 66 s) were then run alone on clean
+  clones; the whole `.ci/run` was not repeated.
+  `make test` is bound by its total CPU time, about 18,000 CPU seconds with
+  both 16 x 16 builds, so a 4-core machine takes about twice as long and a
+  2-core machine does not finish within 120 minutes.
