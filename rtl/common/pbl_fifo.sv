@@ -77,7 +77,7 @@ module pbl_fifo #(
   // Every entry leaves with the number it was pushed with
   logic [31:0] push_seq_r;
   logic [31:0] pop_seq_r;
-  logic [31:0] seq_mem_r [DEPTH];
+  logic [31:0] seq_mem_r  [DEPTH];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

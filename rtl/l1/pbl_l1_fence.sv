@@ -7,8 +7,10 @@ module pbl_l1_fence
   import pbl_pkg::*;
   import pbl_l1_pkg::*;
 #(
-    parameter variant_e VARIANT   = VARIANT_D,
-    parameter int       NUM_SLICE = 16
+    parameter variant_e VARIANT    = VARIANT_D,
+    parameter int       NUM_SLICE  = 16,
+    parameter int       WARP_COUNT = NUM_WARP,
+    parameter int       WARP_IDX_W = WARP_W
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
@@ -16,30 +18,30 @@ module pbl_l1_fence
     input  logic                        i_acc_load,
     input  logic                        i_acc_store,
     input  logic                        i_acc_fence,
-    input  logic    [       WARP_W-1:0] i_acc_warp,
+    input  logic    [   WARP_IDX_W-1:0] i_acc_warp,
     input  logic    [    REQ_TAG_W-1:0] i_acc_tag,
     input  scope_e                      i_acc_scope,
     input  fence_e                      i_acc_type,
-    output logic    [     NUM_WARP-1:0] o_phase,
-    output logic    [     NUM_WARP-1:0] o_fence_busy,
+    output logic    [   WARP_COUNT-1:0] o_phase,
+    output logic    [   WARP_COUNT-1:0] o_fence_busy,
     output logic                        o_release_ok,
     output logic    [        GEN_W-1:0] o_cur_gen,
     // Progress of earlier requests
     input  logic                        i_store_p3,
-    input  logic    [       WARP_W-1:0] i_store_p3_warp,
+    input  logic    [   WARP_IDX_W-1:0] i_store_p3_warp,
     input  logic                        i_store_p3_phase,
     input  logic                        i_rsp_fire,
-    input  logic    [       WARP_W-1:0] i_rsp_warp,
+    input  logic    [   WARP_IDX_W-1:0] i_rsp_warp,
     input  logic                        i_rsp_phase,
     input  logic                        i_rsp_counted,
     input  logic                        i_store_acked,
     input  logic    [        GEN_W-1:0] i_store_acked_gen,
     // System acquire tokens
     output logic                        o_tok_valid,
-    output logic    [       WARP_W-1:0] o_tok_warp,
+    output logic    [   WARP_IDX_W-1:0] o_tok_warp,
     input  logic                        i_tok_ready,
     input  logic                        i_tok_answer,
-    input  logic    [       WARP_W-1:0] i_tok_answer_warp,
+    input  logic    [   WARP_IDX_W-1:0] i_tok_answer_warp,
     // Epoch and scrub
     output logic    [      EPOCH_W-1:0] o_epoch,
     output logic                        o_bump,
@@ -75,20 +77,20 @@ module pbl_l1_fence
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  fstate_e [     NUM_WARP-1:0]                                    fstate_r;
-  logic    [     NUM_WARP-1:0]                                    phase_r;
-  logic    [     NUM_WARP-1:0]                                    wait_phase_r;
-  logic    [     NUM_WARP-1:0][   REQ_TAG_W-1:0]                  ftag_r;
-  logic    [     NUM_WARP-1:0]                                    acq_r;
-  logic    [     NUM_WARP-1:0]                                    cta_r;
-  logic    [     NUM_WARP-1:0]                                    gpu_acq_r;
-  logic    [     NUM_WARP-1:0]                                    sys_token_r;
-  logic    [     NUM_WARP-1:0][     NUM_GEN-1:0]                  gen_wait_r;
-  logic    [     NUM_WARP-1:0][ SLICE_CNT_W-1:0]                  token_cnt_r;
-  logic    [     NUM_WARP-1:0][             1:0][ LOAD_CNT_W-1:0] load_cnt_r;
-  logic    [     NUM_WARP-1:0][             1:0][STORE_CNT_W-1:0] store_cnt_r;
-  logic    [     NUM_WARP-1:0][             1:0]                  load_zero_r;
-  logic    [     NUM_WARP-1:0][             1:0]                  store_zero_r;
+  fstate_e [   WARP_COUNT-1:0]                                    fstate_r;
+  logic    [   WARP_COUNT-1:0]                                    phase_r;
+  logic    [   WARP_COUNT-1:0]                                    wait_phase_r;
+  logic    [   WARP_COUNT-1:0][   REQ_TAG_W-1:0]                  ftag_r;
+  logic    [   WARP_COUNT-1:0]                                    acq_r;
+  logic    [   WARP_COUNT-1:0]                                    cta_r;
+  logic    [   WARP_COUNT-1:0]                                    gpu_acq_r;
+  logic    [   WARP_COUNT-1:0]                                    sys_token_r;
+  logic    [   WARP_COUNT-1:0][     NUM_GEN-1:0]                  gen_wait_r;
+  logic    [   WARP_COUNT-1:0][ SLICE_CNT_W-1:0]                  token_cnt_r;
+  logic    [   WARP_COUNT-1:0][             1:0][ LOAD_CNT_W-1:0] load_cnt_r;
+  logic    [   WARP_COUNT-1:0][             1:0][STORE_CNT_W-1:0] store_cnt_r;
+  logic    [   WARP_COUNT-1:0][             1:0]                  load_zero_r;
+  logic    [   WARP_COUNT-1:0][             1:0]                  store_zero_r;
   logic    [      NUM_GEN-1:0][   GEN_CNT_W-1:0]                  gen_cnt_r;
   logic    [      NUM_GEN-1:0]                                    gen_busy_r;
   logic    [        GEN_W-1:0]                                    cur_gen_r;
@@ -97,30 +99,30 @@ module pbl_l1_fence
   logic                                                           bump_allowed_r;
   logic    [    NUM_EPOCH-1:0][SCRUB_GROUPS-1:0]                  visited_r;
   logic    [SCRUB_GROUP_W-1:0]                                    scrub_group_r;
-  logic    [     NUM_WARP-1:0][       AGE_W-1:0]                  age_r;
-  logic    [      NUM_ARB-1:0][    NUM_WARP-1:0]                  mask_r;
+  logic    [   WARP_COUNT-1:0][       AGE_W-1:0]                  age_r;
+  logic    [      NUM_ARB-1:0][  WARP_COUNT-1:0]                  mask_r;
   logic                                                           rsp_valid_r;
-  logic    [     NUM_WARP-1:0]                                    rsp_warp_r;
+  logic    [   WARP_COUNT-1:0]                                    rsp_warp_r;
   logic                                                           tok_valid_r;
-  logic    [       WARP_W-1:0]                                    tok_warp_r;
+  logic    [   WARP_IDX_W-1:0]                                    tok_warp_r;
 
-  logic    [     NUM_WARP-1:0]                                    load_zero;
-  logic    [     NUM_WARP-1:0]                                    store_zero;
-  logic    [     NUM_WARP-1:0]                                    fast;
-  logic    [     NUM_WARP-1:0]                                    cond_met;
-  logic    [     NUM_WARP-1:0]                                    bump_eligible;
-  logic    [     NUM_WARP-1:0]                                    done_req;
-  logic    [     NUM_WARP-1:0]                                    token_req;
-  logic    [      NUM_ARB-1:0][    NUM_WARP-1:0]                  arb_req;
-  logic    [      NUM_ARB-1:0][    NUM_WARP-1:0]                  arb_grant;
-  logic    [      NUM_ARB-1:0][    NUM_WARP-1:0]                  mask_nxt;
+  logic    [   WARP_COUNT-1:0]                                    load_zero;
+  logic    [   WARP_COUNT-1:0]                                    store_zero;
+  logic    [   WARP_COUNT-1:0]                                    fast;
+  logic    [   WARP_COUNT-1:0]                                    cond_met;
+  logic    [   WARP_COUNT-1:0]                                    bump_eligible;
+  logic    [   WARP_COUNT-1:0]                                    done_req;
+  logic    [   WARP_COUNT-1:0]                                    token_req;
+  logic    [      NUM_ARB-1:0][  WARP_COUNT-1:0]                  arb_req;
+  logic    [      NUM_ARB-1:0][  WARP_COUNT-1:0]                  arb_grant;
+  logic    [      NUM_ARB-1:0][  WARP_COUNT-1:0]                  mask_nxt;
   logic    [      NUM_ARB-1:0]                                    arb_any;
-  logic    [     NUM_WARP-1:0]                                    rsp_grant;
+  logic    [   WARP_COUNT-1:0]                                    rsp_grant;
   logic                                                           rsp_load;
   logic                                                           tok_load;
   logic    [    REQ_TAG_W-1:0]                                    rsp_tag;
-  logic    [     NUM_WARP-1:0][             1:0][ LOAD_CNT_W-1:0] load_cnt_nxt;
-  logic    [     NUM_WARP-1:0][             1:0][STORE_CNT_W-1:0] store_cnt_nxt;
+  logic    [   WARP_COUNT-1:0][             1:0][ LOAD_CNT_W-1:0] load_cnt_nxt;
+  logic    [   WARP_COUNT-1:0][             1:0][STORE_CNT_W-1:0] store_cnt_nxt;
   logic    [      NUM_GEN-1:0][   GEN_CNT_W-1:0]                  gen_cnt_nxt;
   logic    [    NUM_EPOCH-1:0][SCRUB_GROUPS-1:0]                  visited_nxt;
   logic                                                           bump;
@@ -133,30 +135,30 @@ module pbl_l1_fence
   // ---------------------------------------------------------------------------
   // Bit i of the result is set when any bit at or below i is set. The doubling
   // spans keep the depth logarithmic in the warp count.
-  function automatic logic [NUM_WARP-1:0] prefix_or(input logic [NUM_WARP-1:0] bits);
-    logic [NUM_WARP-1:0] acc;
+  function automatic logic [WARP_COUNT-1:0] prefix_or(input logic [WARP_COUNT-1:0] bits);
+    logic [WARP_COUNT-1:0] acc;
     acc = bits;
-    for (int span = 1; span < NUM_WARP; span = span * 2) acc = acc | (acc << span);
+    for (int span = 1; span < WARP_COUNT; span = span * 2) acc = acc | (acc << span);
     return acc;
   endfunction
 
-  function automatic logic [WARP_W-1:0] onehot_idx(input logic [NUM_WARP-1:0] onehot);
-    logic [WARP_W-1:0] idx;
+  function automatic logic [WARP_IDX_W-1:0] onehot_idx(input logic [WARP_COUNT-1:0] onehot);
+    logic [WARP_IDX_W-1:0] idx;
     idx = '0;
-    for (int warp = 0; warp < NUM_WARP; warp++) begin
-      if (onehot[warp]) idx = idx | WARP_W'(warp);
+    for (int warp = 0; warp < WARP_COUNT; warp++) begin
+      if (onehot[warp]) idx = idx | WARP_IDX_W'(warp);
     end
     return idx;
   endfunction
 
   // Among the requests, those whose age equals the largest requesting age
-  function automatic logic [NUM_WARP-1:0] oldest(input logic [NUM_WARP-1:0] req,
-                                                 input logic [NUM_WARP-1:0][AGE_W-1:0] age);
-    logic [NUM_WARP-1:0] at_least;
-    logic [NUM_WARP-1:0] keep;
+  function automatic logic [WARP_COUNT-1:0] oldest(input logic [WARP_COUNT-1:0] req,
+                                                   input logic [WARP_COUNT-1:0][AGE_W-1:0] age);
+    logic [WARP_COUNT-1:0] at_least;
+    logic [WARP_COUNT-1:0] keep;
     keep = req;
     for (int level = 1; level < NUM_AGE; level++) begin
-      for (int warp = 0; warp < NUM_WARP; warp++) begin
+      for (int warp = 0; warp < WARP_COUNT; warp++) begin
         at_least[warp] = (age[warp] >= AGE_W'(level));
       end
       if ((req & at_least) != '0) keep = keep & at_least;
@@ -170,7 +172,7 @@ module pbl_l1_fence
   // The zero flags and generation busy bits are registered copies of their
   // counters, to keep the counter compares off the response arbitration.
   always_comb begin
-    for (int warp = 0; warp < NUM_WARP; warp++) begin
+    for (int warp = 0; warp < WARP_COUNT; warp++) begin
       load_zero[warp]  = load_zero_r[warp][wait_phase_r[warp]];
       store_zero[warp] = store_zero_r[warp][wait_phase_r[warp]];
       fast[warp]       = gpu_acq_r[warp] || sys_token_r[warp];
@@ -216,12 +218,12 @@ module pbl_l1_fence
 
   always_comb begin
     for (int arb = 0; arb < NUM_ARB; arb++) begin
-      logic [NUM_WARP-1:0] masked_seen;
-      logic [NUM_WARP-1:0] plain_seen;
+      logic [WARP_COUNT-1:0] masked_seen;
+      logic [WARP_COUNT-1:0] plain_seen;
       masked_seen  = prefix_or(arb_req[arb] & mask_r[arb]);
       plain_seen   = prefix_or(arb_req[arb]);
-      arb_any[arb] = plain_seen[NUM_WARP-1];
-      if (masked_seen[NUM_WARP-1]) begin
+      arb_any[arb] = plain_seen[WARP_COUNT-1];
+      if (masked_seen[WARP_COUNT-1]) begin
         arb_grant[arb] = arb_req[arb] & mask_r[arb] & ~(masked_seen << 1);
         mask_nxt[arb]  = masked_seen << 1;
       end else begin
@@ -237,7 +239,7 @@ module pbl_l1_fence
     if (!i_rst_n) begin
       age_r <= '0;
     end else begin
-      for (int warp = 0; warp < NUM_WARP; warp++) begin
+      for (int warp = 0; warp < WARP_COUNT; warp++) begin
         if (!(bump_eligible[warp] || done_req[warp])) begin
           age_r[warp] <= '0;
         end else if (age_r[warp] != '1) begin
@@ -292,12 +294,12 @@ module pbl_l1_fence
   // a port grant needs no warp compare.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int warp = 0; warp < NUM_WARP; warp++) begin
+      for (int warp = 0; warp < WARP_COUNT; warp++) begin
         fstate_r[warp] <= F_IDLE;
       end
       phase_r <= '0;
     end else begin
-      for (int warp = 0; warp < NUM_WARP; warp++) begin
+      for (int warp = 0; warp < WARP_COUNT; warp++) begin
         if (rsp_load && rsp_grant[warp]) begin
           fstate_r[warp] <= F_SENT;
         end else if (tok_load && arb_grant[ARB_TOKEN][warp]) begin
@@ -328,7 +330,7 @@ module pbl_l1_fence
               if (i_rsp_grant) fstate_r[warp] <= F_IDLE;
             end
             F_IDLE: begin
-              if (i_acc_fence && (i_acc_warp == WARP_W'(warp))) fstate_r[warp] <= F_WAIT;
+              if (i_acc_fence && (i_acc_warp == WARP_IDX_W'(warp))) fstate_r[warp] <= F_WAIT;
             end
             default: begin
             end
@@ -340,11 +342,11 @@ module pbl_l1_fence
   end
 
   always_ff @(posedge i_clk) begin
-    for (int warp = 0; warp < NUM_WARP; warp++) begin
+    for (int warp = 0; warp < WARP_COUNT; warp++) begin
       gen_wait_r[warp] <= gen_wait_r[warp] & gen_busy_r;
       if ((fstate_r[warp] == F_TOKSENT) && i_tok_ready) begin
         token_cnt_r[warp] <= SLICE_CNT_W'(NUM_SLICE);
-      end else if (i_tok_answer && (i_tok_answer_warp == WARP_W'(warp))) begin
+      end else if (i_tok_answer && (i_tok_answer_warp == WARP_IDX_W'(warp))) begin
         token_cnt_r[warp] <= token_cnt_r[warp] - 1'b1;
       end
     end
@@ -365,17 +367,17 @@ module pbl_l1_fence
   // Outstanding counts per warp and phase
   // ---------------------------------------------------------------------------
   always_comb begin
-    for (int warp = 0; warp < NUM_WARP; warp++) begin
+    for (int warp = 0; warp < WARP_COUNT; warp++) begin
       for (int ph = 0; ph < 2; ph++) begin
         load_cnt_nxt[warp][ph] = load_cnt_r[warp][ph]
-            + LOAD_CNT_W'(i_acc_load && (i_acc_warp == WARP_W'(warp)) &&
+            + LOAD_CNT_W'(i_acc_load && (i_acc_warp == WARP_IDX_W'(warp)) &&
                           (phase_r[warp] == 1'(ph)))
-            - LOAD_CNT_W'(i_rsp_fire && i_rsp_counted && (i_rsp_warp == WARP_W'(warp)) &&
+            - LOAD_CNT_W'(i_rsp_fire && i_rsp_counted && (i_rsp_warp == WARP_IDX_W'(warp)) &&
                           (i_rsp_phase == 1'(ph)));
         store_cnt_nxt[warp][ph] = store_cnt_r[warp][ph]
-            + STORE_CNT_W'(i_acc_store && (i_acc_warp == WARP_W'(warp)) &&
+            + STORE_CNT_W'(i_acc_store && (i_acc_warp == WARP_IDX_W'(warp)) &&
                            (phase_r[warp] == 1'(ph)))
-            - STORE_CNT_W'(i_store_p3 && (i_store_p3_warp == WARP_W'(warp)) &&
+            - STORE_CNT_W'(i_store_p3 && (i_store_p3_warp == WARP_IDX_W'(warp)) &&
                            (i_store_p3_phase == 1'(ph)));
       end
     end
@@ -390,7 +392,7 @@ module pbl_l1_fence
     end else begin
       load_cnt_r  <= load_cnt_nxt;
       store_cnt_r <= store_cnt_nxt;
-      for (int warp = 0; warp < NUM_WARP; warp++) begin
+      for (int warp = 0; warp < WARP_COUNT; warp++) begin
         for (int ph = 0; ph < 2; ph++) begin
           load_zero_r[warp][ph]  <= (load_cnt_nxt[warp][ph] == '0);
           store_zero_r[warp][ph] <= (store_cnt_nxt[warp][ph] == '0);
@@ -474,7 +476,7 @@ module pbl_l1_fence
   // ---------------------------------------------------------------------------
   always_comb begin
     rsp_tag = '0;
-    for (int warp = 0; warp < NUM_WARP; warp++) begin
+    for (int warp = 0; warp < WARP_COUNT; warp++) begin
       if (rsp_warp_r[warp]) rsp_tag = rsp_tag | ftag_r[warp];
     end
   end
@@ -494,13 +496,13 @@ module pbl_l1_fence
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  logic [NUM_WARP-1:0] sent;
-  logic [NUM_WARP-1:0] tok_sent;
-  logic                zero_flags_ok;
+  logic [WARP_COUNT-1:0] sent;
+  logic [WARP_COUNT-1:0] tok_sent;
+  logic                  zero_flags_ok;
 
   always_comb begin
     zero_flags_ok = 1'b1;
-    for (int warp = 0; warp < NUM_WARP; warp++) begin
+    for (int warp = 0; warp < WARP_COUNT; warp++) begin
       sent[warp]     = (fstate_r[warp] == F_SENT);
       tok_sent[warp] = (fstate_r[warp] == F_TOKSENT);
       for (int ph = 0; ph < 2; ph++) begin
@@ -569,6 +571,57 @@ module pbl_l1_fence
       (o_tok_valid && !i_tok_ready) |=> (o_tok_valid && $stable(
       o_tok_warp
   )));
+
+  // Fence answers against what came before the fence. A GPU or SYS release
+  // keeps the store count of every generation at its acceptance and counts
+  // acknowledges down; an acquire that bumps records the bump after its
+  // acceptance and after its last token answer.
+  logic [WARP_COUNT-1:0][NUM_GEN-1:0][GEN_CNT_W-1:0] older_left_r;
+  logic [WARP_COUNT-1:0]                             bumped_r;
+  logic [WARP_COUNT-1:0]                             fence_answered;
+  logic                                              answers_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      older_left_r <= '0;
+      bumped_r     <= '0;
+    end else begin
+      for (int warp = 0; warp < WARP_COUNT; warp++) begin
+        for (int gen = 0; gen < NUM_GEN; gen++) begin
+          if (i_store_acked && (i_store_acked_gen == GEN_W'(gen)) &&
+              (older_left_r[warp][gen] != '0))
+            older_left_r[warp][gen] <= older_left_r[warp][gen] - 1'b1;
+        end
+      end
+      if (bump) bumped_r <= '1;
+      if (i_tok_answer) bumped_r[i_tok_answer_warp] <= 1'b0;
+      if (i_acc_fence) begin
+        bumped_r[i_acc_warp] <= 1'b0;
+        for (int gen = 0; gen < NUM_GEN; gen++) begin
+          older_left_r[i_acc_warp][gen] <= ((i_acc_type == FENCE_REL) &&
+                                            (i_acc_scope != SCOPE_CTA)) ?
+              (gen_cnt_r[gen] - GEN_CNT_W'(i_store_acked && (i_store_acked_gen == GEN_W'(gen)))) :
+              '0;
+        end
+      end
+    end
+  end
+
+  assign fence_answered = (rsp_valid_r && i_rsp_grant) ? rsp_warp_r : '0;
+
+  always_comb begin
+    answers_ok = 1'b1;
+    for (int warp = 0; warp < WARP_COUNT; warp++) begin
+      if (fence_answered[warp]) begin
+        if (!load_zero_r[warp][wait_phase_r[warp]]) answers_ok = 1'b0;
+        if (older_left_r[warp] != '0) answers_ok = 1'b0;
+        if (acq_r[warp] && !cta_r[warp] && !bumped_r[warp]) answers_ok = 1'b0;
+      end
+    end
+  end
+
+  a_fence_answers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) answers_ok);
 `endif
 
 endmodule

@@ -6,50 +6,53 @@
 module pbl_l1_mshr
   import pbl_pkg::*;
   import pbl_l1_pkg::*;
-(
+#(
+    parameter int NUM_MSHR = L1_MSHRS,
+    parameter int IDX_W    = MSHR_IDX_W
+) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
     // Lookup from P1, answered in P2
     input  logic       [ LINE_ADDR_W-1:0] i_lu_line,
     input  logic       [  NUM_SECTOR-1:0] i_lu_mask,
-    output logic       [    L1_MSHRS-1:0] o_lu_match,
+    output logic       [    NUM_MSHR-1:0] o_lu_match,
     output logic                          o_lu_open_valid,
-    output logic       [  MSHR_IDX_W-1:0] o_lu_open_idx,
+    output logic       [       IDX_W-1:0] o_lu_open_idx,
     output logic                          o_lu_subset,
     // Entry state for P0 and P3
-    output logic       [    L1_MSHRS-1:0] o_open,
-    output logic       [    L1_MSHRS-1:0] o_complete,
-    output logic       [    L1_MSHRS-1:0] o_full,
+    output logic       [    NUM_MSHR-1:0] o_open,
+    output logic       [    NUM_MSHR-1:0] o_complete,
+    output logic       [    NUM_MSHR-1:0] o_full,
     output logic                          o_free_valid,
-    output logic       [  MSHR_IDX_W-1:0] o_free_idx,
-    output logic       [    MSHR_IDX_W:0] o_free_cnt,
+    output logic       [       IDX_W-1:0] o_free_idx,
+    output logic       [         IDX_W:0] o_free_cnt,
     // Allocate, merge and close from P3
     input  logic                          i_alloc_valid,
-    input  logic       [  MSHR_IDX_W-1:0] i_alloc_idx,
+    input  logic       [       IDX_W-1:0] i_alloc_idx,
     input  logic       [ LINE_ADDR_W-1:0] i_alloc_line,
     input  logic       [  NUM_SECTOR-1:0] i_alloc_mask,
     input  logic                          i_merge_valid,
-    input  logic       [  MSHR_IDX_W-1:0] i_merge_idx,
+    input  logic       [       IDX_W-1:0] i_merge_idx,
     input  l1_target_t                    i_target,
-    input  logic       [    L1_MSHRS-1:0] i_close_mask,
+    input  logic       [    NUM_MSHR-1:0] i_close_mask,
     input  logic                          i_bump,
     // Fill flits
     input  logic                          i_fill_valid,
-    input  logic       [  MSHR_IDX_W-1:0] i_fill_idx,
+    input  logic       [       IDX_W-1:0] i_fill_idx,
     input  logic       [SECTOR_IDX_W-1:0] i_fill_sector,
     input  logic                          i_fill_err,
     input  logic       [    SECTOR_W-1:0] i_fill_data,
     // Install requests to P0, fill read at P2, done at P3
     output logic                          o_inst_valid,
-    output logic       [  MSHR_IDX_W-1:0] o_inst_idx,
+    output logic       [       IDX_W-1:0] o_inst_idx,
     output logic       [ LINE_ADDR_W-1:0] o_inst_line,
     output logic       [  NUM_SECTOR-1:0] o_inst_mask,
     input  logic                          i_inst_pop,
     input  logic                          i_inst_rd,
-    input  logic       [  MSHR_IDX_W-1:0] i_inst_rd_idx,
+    input  logic       [       IDX_W-1:0] i_inst_rd_idx,
     output logic       [      LINE_W-1:0] o_inst_rdata,
     input  logic                          i_inst_done,
-    input  logic       [  MSHR_IDX_W-1:0] i_inst_done_idx,
+    input  logic       [       IDX_W-1:0] i_inst_done_idx,
     // Answers to waiting warps
     output logic                          o_ans_valid,
     output l1_rsp_t                       o_ans,
@@ -57,51 +60,51 @@ module pbl_l1_mshr
     output logic                          o_idle
 );
 
-  localparam int TGT_ADDR_W = MSHR_IDX_W + TARGET_IDX_W;
+  localparam int TGT_ADDR_W = IDX_W + TARGET_IDX_W;
   localparam int TGT_W = $bits(l1_target_t);
 
   // ---------------------------------------------------------------------------
   // Entry state
   // ---------------------------------------------------------------------------
-  logic       [    L1_MSHRS-1:0]                  valid_r;
-  logic       [    L1_MSHRS-1:0]                  open_r;
-  logic       [    L1_MSHRS-1:0]                  complete_r;
-  logic       [    L1_MSHRS-1:0]                  answered_r;
-  logic       [    L1_MSHRS-1:0]                  installed_r;
-  logic       [    L1_MSHRS-1:0][LINE_ADDR_W-1:0] line_r;
-  logic       [    L1_MSHRS-1:0][ NUM_SECTOR-1:0] req_r;
-  logic       [    L1_MSHRS-1:0][ NUM_SECTOR-1:0] arrived_r;
-  logic       [    L1_MSHRS-1:0][ NUM_SECTOR-1:0] err_r;
-  logic       [    L1_MSHRS-1:0][MERGE_CNT_W-1:0] count_r;
-  logic       [    MSHR_IDX_W:0]                  free_cnt_r;
+  logic       [    NUM_MSHR-1:0]                  valid_r;
+  logic       [    NUM_MSHR-1:0]                  open_r;
+  logic       [    NUM_MSHR-1:0]                  complete_r;
+  logic       [    NUM_MSHR-1:0]                  answered_r;
+  logic       [    NUM_MSHR-1:0]                  installed_r;
+  logic       [    NUM_MSHR-1:0][LINE_ADDR_W-1:0] line_r;
+  logic       [    NUM_MSHR-1:0][ NUM_SECTOR-1:0] req_r;
+  logic       [    NUM_MSHR-1:0][ NUM_SECTOR-1:0] arrived_r;
+  logic       [    NUM_MSHR-1:0][ NUM_SECTOR-1:0] err_r;
+  logic       [    NUM_MSHR-1:0][MERGE_CNT_W-1:0] count_r;
+  logic       [         IDX_W:0]                  free_cnt_r;
 
-  logic       [    L1_MSHRS-1:0]                  valid_nxt;
-  logic       [    L1_MSHRS-1:0]                  free_now;
+  logic       [    NUM_MSHR-1:0]                  valid_nxt;
+  logic       [    NUM_MSHR-1:0]                  free_now;
   logic       [  NUM_SECTOR-1:0]                  fill_onehot;
   logic                                           fill_last;
-  logic       [    MSHR_IDX_W:0]                  free_cnt_nxt;
+  logic       [         IDX_W:0]                  free_cnt_nxt;
 
   // Answer engine
   logic                                           ans_busy_r;
-  logic       [  MSHR_IDX_W-1:0]                  ans_idx_r;
+  logic       [       IDX_W-1:0]                  ans_idx_r;
   logic       [TARGET_IDX_W-1:0]                  ans_t_r;
   logic                                           a1_valid_r;
   logic       [  NUM_SECTOR-1:0]                  a1_err_r;
   logic                                           a1_free;
   logic                                           ans_issue;
-  logic       [  MSHR_IDX_W-1:0]                  ans_cur_idx;
+  logic       [       IDX_W-1:0]                  ans_cur_idx;
   logic       [TARGET_IDX_W-1:0]                  ans_cur_t;
   logic                                           ans_last;
 
   // Queues
   logic                                           done_empty;
   logic                                           done_full;
-  logic       [  MSHR_IDX_W-1:0]                  done_head;
+  logic       [       IDX_W-1:0]                  done_head;
   logic                                           done_pop;
   logic                                           inst_empty;
   logic                                           inst_full;
-  logic       [    MSHR_IDX_W:0]                  done_count;
-  logic       [    MSHR_IDX_W:0]                  inst_count;
+  logic       [         IDX_W:0]                  done_count;
+  logic       [         IDX_W:0]                  inst_count;
 
   // RAM ports
   logic                                           tgt_wen;
@@ -118,21 +121,21 @@ module pbl_l1_mshr
   // The compare runs in P1 and its result is registered for P2. The allocation
   // made in this cycle is included, and the match vector is masked with the
   // valid bits in P2, so an entry freed meanwhile does not match.
-  logic       [    L1_MSHRS-1:0]                  lu_present;
-  logic       [    L1_MSHRS-1:0]                  lu_match;
-  logic       [    L1_MSHRS-1:0]                  lu_open;
-  logic       [    L1_MSHRS-1:0]                  lu_subset;
+  logic       [    NUM_MSHR-1:0]                  lu_present;
+  logic       [    NUM_MSHR-1:0]                  lu_match;
+  logic       [    NUM_MSHR-1:0]                  lu_open;
+  logic       [    NUM_MSHR-1:0]                  lu_subset;
   logic                                           lu_alloc_hit;
-  logic       [    L1_MSHRS-1:0]                  lu_match_r;
+  logic       [    NUM_MSHR-1:0]                  lu_match_r;
   logic                                           lu_open_valid_r;
-  logic       [  MSHR_IDX_W-1:0]                  lu_open_idx_r;
+  logic       [       IDX_W-1:0]                  lu_open_idx_r;
   logic                                           lu_subset_r;
-  logic       [  MSHR_IDX_W-1:0]                  lu_open_idx;
+  logic       [       IDX_W-1:0]                  lu_open_idx;
 
   assign lu_alloc_hit = i_alloc_valid && (i_alloc_line == i_lu_line);
 
   always_comb begin
-    for (int idx = 0; idx < L1_MSHRS; idx++) begin
+    for (int idx = 0; idx < NUM_MSHR; idx++) begin
       lu_present[idx] = valid_r[idx] && (line_r[idx] == i_lu_line);
       lu_match[idx]   = lu_present[idx];
       lu_open[idx]    = lu_present[idx] && open_r[idx] && !complete_r[idx];
@@ -150,8 +153,8 @@ module pbl_l1_mshr
 
     // at most one open candidate, so the index is an OR of the set bits
     lu_open_idx = '0;
-    for (int idx = 0; idx < L1_MSHRS; idx++) begin
-      if (lu_open[idx]) lu_open_idx = lu_open_idx | MSHR_IDX_W'(idx);
+    for (int idx = 0; idx < NUM_MSHR; idx++) begin
+      if (lu_open[idx]) lu_open_idx = lu_open_idx | IDX_W'(idx);
     end
   end
 
@@ -178,13 +181,13 @@ module pbl_l1_mshr
   always_comb begin
     o_free_valid = 1'b0;
     o_free_idx   = '0;
-    for (int idx = L1_MSHRS - 1; idx >= 0; idx--) begin
+    for (int idx = NUM_MSHR - 1; idx >= 0; idx--) begin
       if (!valid_r[idx]) begin
         o_free_valid = 1'b1;
-        o_free_idx   = MSHR_IDX_W'(idx);
+        o_free_idx   = IDX_W'(idx);
       end
     end
-    for (int idx = 0; idx < L1_MSHRS; idx++) begin
+    for (int idx = 0; idx < NUM_MSHR; idx++) begin
       o_full[idx] = (count_r[idx] == MERGE_CNT_W'(L1_MERGE));
     end
   end
@@ -204,8 +207,8 @@ module pbl_l1_mshr
     valid_nxt = valid_r & ~free_now;
     if (i_alloc_valid) valid_nxt[i_alloc_idx] = 1'b1;
     free_cnt_nxt = '0;
-    for (int idx = 0; idx < L1_MSHRS; idx++) begin
-      free_cnt_nxt = free_cnt_nxt + (MSHR_IDX_W + 1)'(!valid_nxt[idx]);
+    for (int idx = 0; idx < NUM_MSHR; idx++) begin
+      free_cnt_nxt = free_cnt_nxt + (IDX_W + 1)'(!valid_nxt[idx]);
     end
   end
 
@@ -216,7 +219,7 @@ module pbl_l1_mshr
       complete_r  <= '0;
       answered_r  <= '0;
       installed_r <= '0;
-      free_cnt_r  <= (MSHR_IDX_W + 1)'(L1_MSHRS);
+      free_cnt_r  <= (IDX_W + 1)'(NUM_MSHR);
     end else begin
       valid_r    <= valid_nxt;
       free_cnt_r <= free_cnt_nxt;
@@ -271,7 +274,7 @@ module pbl_l1_mshr
   assign tgt_raddr = {ans_cur_idx, ans_cur_t};
 
   pbl_sram_2p #(
-      .DEPTH(L1_MSHRS * L1_MERGE),
+      .DEPTH(NUM_MSHR * L1_MERGE),
       .WIDTH(TGT_W)
   ) u_targets (
       .i_clk  (i_clk),
@@ -290,7 +293,7 @@ module pbl_l1_mshr
   // kept twice and neither reader can disturb the other's held output.
   for (genvar col = 0; col < NUM_SECTOR; col++) begin : g_fill
     pbl_sram_2p #(
-        .DEPTH(L1_MSHRS),
+        .DEPTH(NUM_MSHR),
         .WIDTH(SECTOR_W)
     ) u_fill_ans (
         .i_clk  (i_clk),
@@ -303,7 +306,7 @@ module pbl_l1_mshr
     );
 
     pbl_sram_2p #(
-        .DEPTH(L1_MSHRS),
+        .DEPTH(NUM_MSHR),
         .WIDTH(SECTOR_W)
     ) u_fill_inst (
         .i_clk  (i_clk),
@@ -320,8 +323,8 @@ module pbl_l1_mshr
   // Completion queues
   // ---------------------------------------------------------------------------
   pbl_fifo #(
-      .WIDTH(MSHR_IDX_W),
-      .DEPTH(L1_MSHRS)
+      .WIDTH(IDX_W),
+      .DEPTH(NUM_MSHR)
   ) u_done_q (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -335,8 +338,8 @@ module pbl_l1_mshr
   );
 
   pbl_fifo #(
-      .WIDTH(MSHR_IDX_W),
-      .DEPTH(L1_MSHRS)
+      .WIDTH(IDX_W),
+      .DEPTH(NUM_MSHR)
   ) u_inst_q (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -441,6 +444,58 @@ module pbl_l1_mshr
       (a1_valid_r && !i_ans_grant) |=> (a1_valid_r && $stable(
       o_ans
   )));
+
+  // Line ownership, merge limit, stale fills and answer counts. An entry is
+  // stale once a bump has passed it since its allocation.
+  logic [NUM_MSHR-1:0]                  stale_r;
+  logic [NUM_MSHR-1:0][MERGE_CNT_W-1:0] issued_r;
+  logic                                 open_lines_ok;
+  logic                                 merge_limit_ok;
+  logic                                 answers_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stale_r <= '0;
+    end else begin
+      if (i_bump) stale_r <= '1;
+      if (i_alloc_valid) stale_r[i_alloc_idx] <= i_bump;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ans_issue) issued_r[ans_cur_idx] <= issued_r[ans_cur_idx] + 1'b1;
+    if (i_alloc_valid) issued_r[i_alloc_idx] <= '0;
+  end
+
+  always_comb begin
+    open_lines_ok  = 1'b1;
+    merge_limit_ok = 1'b1;
+    answers_ok     = 1'b1;
+    for (int idx = 0; idx < NUM_MSHR; idx++) begin
+      if (free_now[idx] && (issued_r[idx] != count_r[idx])) answers_ok = 1'b0;
+      if (valid_r[idx] && (count_r[idx] > MERGE_CNT_W'(L1_MERGE))) merge_limit_ok = 1'b0;
+      for (int other = idx + 1; other < NUM_MSHR; other++) begin
+        if (valid_r[idx] && open_r[idx] && !complete_r[idx] && valid_r[other] &&
+            open_r[other] && !complete_r[other] && (line_r[idx] == line_r[other]))
+          open_lines_ok = 1'b0;
+      end
+    end
+  end
+
+  a_open_lines :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_lines_ok);
+  a_merge_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) merge_limit_ok);
+  a_stale_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (stale_r & open_r) == '0);
+  a_stale_install :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_inst_done |-> !(stale_r[i_inst_done_idx] && open_r[i_inst_done_idx]));
+  a_answer_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ans_issue |-> (issued_r[ans_cur_idx] < count_r[ans_cur_idx]));
+  a_answer_all :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) answers_ok);
 `endif
 
 endmodule

@@ -295,25 +295,25 @@ module pbl_l2_back
         i_sys_arready ^ i_sys_awready ^ i_sys_wready ^ i_sys_bvalid ^ (^i_sys_b) ^
         i_sys_rvalid ^ (^i_sys_r) ^ mem_r_take ^ sys_rsp_ready;
     // verilator lint_on UNUSEDSIGNAL
-    assign mrd_to_sys        = 1'b0;
-    assign sys_rd_ready      = 1'b0;
-    assign sys_fill_valid    = 1'b0;
-    assign sys_fill          = '0;
-    assign sys_done_valid    = 1'b0;
-    assign sys_done          = '0;
-    assign sys_rsp_valid     = 1'b0;
-    assign sys_rsp           = '0;
-    assign sys_rd_err        = 1'b0;
-    assign sys_wr_err        = 1'b0;
-    assign sys_err_addr      = '0;
-    assign o_sys_arvalid     = 1'b0;
-    assign o_sys_ar          = '0;
-    assign o_sys_awvalid     = 1'b0;
-    assign o_sys_aw          = '0;
-    assign o_sys_wvalid      = 1'b0;
-    assign o_sys_w           = '0;
-    assign o_sys_bready      = 1'b1;
-    assign o_sys_rready      = 1'b1;
+    assign mrd_to_sys = 1'b0;
+    assign sys_rd_ready = 1'b0;
+    assign sys_fill_valid = 1'b0;
+    assign sys_fill = '0;
+    assign sys_done_valid = 1'b0;
+    assign sys_done = '0;
+    assign sys_rsp_valid = 1'b0;
+    assign sys_rsp = '0;
+    assign sys_rd_err = 1'b0;
+    assign sys_wr_err = 1'b0;
+    assign sys_err_addr = '0;
+    assign o_sys_arvalid = 1'b0;
+    assign o_sys_ar = '0;
+    assign o_sys_awvalid = 1'b0;
+    assign o_sys_aw = '0;
+    assign o_sys_wvalid = 1'b0;
+    assign o_sys_w = '0;
+    assign o_sys_bready = 1'b1;
+    assign o_sys_rready = 1'b1;
     assign o_sys_bucket_busy = '0;
   end
 

@@ -10,42 +10,42 @@ module pbl_l2_maint
     parameter int SLICE_SETS = 256,
     parameter int SET_W      = $clog2(SLICE_SETS)
 ) (
-    input  logic                                   i_clk,
-    input  logic                                   i_rst_n,
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
     // Token queue
-    input  logic                                   i_tok_push,
-    input  logic       [    SRC_W-1:0]             i_tok_src,
-    input  logic       [   XTXN_W-1:0]             i_tok_txn,
-    input  logic                                   i_tok_pop,
-    output logic       [    SRC_W-1:0]             o_tok_src,
-    output logic       [   XTXN_W-1:0]             o_tok_txn,
-    output logic       [TOK_CNT_W-1:0]             o_tok_count,
+    input  logic                                    i_tok_push,
+    input  logic       [    SRC_W-1:0]              i_tok_src,
+    input  logic       [   XTXN_W-1:0]              i_tok_txn,
+    input  logic                                    i_tok_pop,
+    output logic       [    SRC_W-1:0]              o_tok_src,
+    output logic       [   XTXN_W-1:0]              o_tok_txn,
+    output logic       [TOK_CNT_W-1:0]              o_tok_count,
     // Maintenance command
-    input  logic                                   i_start,
-    input  maint_cmd_t                             i_cmd,
+    input  logic                                    i_start,
+    input  maint_cmd_t                              i_cmd,
     input  logic       [ NUM_PART-1:0][L2_WAYS-1:0] i_way_mask,
-    output maint_cmd_t                             o_cmd,
-    output logic                                   o_busy,
-    input  logic       [ PW_DEPTH-1:0]             i_pw_valid,
-    input  logic                                   i_answer_hold,
+    output maint_cmd_t                              o_cmd,
+    output logic                                    o_busy,
+    input  logic       [ PW_DEPTH-1:0]              i_pw_valid,
+    input  logic                                    i_answer_hold,
     // Issue at T0
-    input  logic                                   i_issue_walk,
-    input  logic                                   i_issue_queue,
-    output logic                                   o_set_want,
-    output logic                                   o_answer_want,
-    output logic       [    SET_W-1:0]             o_set,
-    output logic       [   WALK_N-1:0]             o_walk,
-    output logic                                   o_turn,
+    input  logic                                    i_issue_walk,
+    input  logic                                    i_issue_queue,
+    output logic                                    o_set_want,
+    output logic                                    o_answer_want,
+    output logic       [    SET_W-1:0]              o_set,
+    output logic       [   WALK_N-1:0]              o_walk,
+    output logic                                    o_turn,
     // Results from T4
-    input  logic                                   i_again,
-    input  logic                                   i_again_wait,
-    input  logic       [    SET_W-1:0]             i_again_set,
-    input  logic       [  L2_WAYS-1:0]             i_again_ways,
-    input  logic       [    SET_W-1:0]             i_look_set,
-    output logic                                   o_wait_valid,
-    output logic       [  L2_WAYS-1:0]             o_wait_ways,
-    input  logic                                   i_pass,
-    input  logic       [   WALK_N-1:0]             i_pass_walk
+    input  logic                                    i_again,
+    input  logic                                    i_again_wait,
+    input  logic       [    SET_W-1:0]              i_again_set,
+    input  logic       [  L2_WAYS-1:0]              i_again_ways,
+    input  logic       [    SET_W-1:0]              i_look_set,
+    output logic                                    o_wait_valid,
+    output logic       [  L2_WAYS-1:0]              o_wait_ways,
+    input  logic                                    i_pass,
+    input  logic       [   WALK_N-1:0]              i_pass_walk
 );
 
   localparam int CNT_W = SET_W + 1;
@@ -65,31 +65,31 @@ module pbl_l2_maint
   } mnt_state_e;
 
   // Set pointer shared by both walks
-  logic       [    SET_W-1:0]            set_r;
-  logic       [BACKOFF_W-1:0]            backoff_r;
-  logic                                  turn_r;
-  logic       [   WALK_N-1:0]            active;
-  logic       [   WALK_N-1:0][CNT_W-1:0] issued_r;
-  logic       [   WALK_N-1:0][CNT_W-1:0] passed_r;
-  logic       [   WALK_N-1:0]            finish;
-  logic                                  issue_set;
-  logic                                  wait_valid_r;
-  logic       [    SET_W-1:0]            wait_set_r;
-  logic       [  L2_WAYS-1:0]            wait_ways_r;
+  logic       [       SET_W-1:0]            set_r;
+  logic       [   BACKOFF_W-1:0]            backoff_r;
+  logic                                     turn_r;
+  logic       [      WALK_N-1:0]            active;
+  logic       [      WALK_N-1:0][CNT_W-1:0] issued_r;
+  logic       [      WALK_N-1:0][CNT_W-1:0] passed_r;
+  logic       [      WALK_N-1:0]            finish;
+  logic                                     issue_set;
+  logic                                     wait_valid_r;
+  logic       [       SET_W-1:0]            wait_set_r;
+  logic       [     L2_WAYS-1:0]            wait_ways_r;
 
   // System acquire tokens
-  sys_state_e                            sys_state_r;
-  logic       [TOK_CNT_W-1:0]            cover_r;
-  logic       [TOK_CNT_W-1:0]            answer_issue_r;
-  logic       [TOK_CNT_W-1:0]            answer_left_r;
-  logic       [SRC_W+XTXN_W-1:0]         tok_head;
-  logic                                  tok_empty;
-  logic                                  tok_full;
+  sys_state_e                               sys_state_r;
+  logic       [   TOK_CNT_W-1:0]            cover_r;
+  logic       [   TOK_CNT_W-1:0]            answer_issue_r;
+  logic       [   TOK_CNT_W-1:0]            answer_left_r;
+  logic       [SRC_W+XTXN_W-1:0]            tok_head;
+  logic                                     tok_empty;
+  logic                                     tok_full;
 
   // Maintenance command
-  mnt_state_e                            mnt_state_r;
-  maint_cmd_t                            cmd_r;
-  logic       [ PW_DEPTH-1:0]            drain_r;
+  mnt_state_e                               mnt_state_r;
+  maint_cmd_t                               cmd_r;
+  logic       [    PW_DEPTH-1:0]            drain_r;
 
   // ---------------------------------------------------------------------------
   // Token queue
@@ -119,7 +119,7 @@ module pbl_l2_maint
   // have passed T4 for it. A pass that must run again restarts the pointer at
   // its own set; every later walk operation is squashed, so the passes of a
   // walk are consecutive sets and the issue count restarts from the passes.
-  assign active[WALK_SYS]   = (sys_state_r == SYS_WALK);
+  assign active[WALK_SYS] = (sys_state_r == SYS_WALK);
   assign active[WALK_MAINT] = (mnt_state_r == MNT_WALK);
 
   always_comb begin

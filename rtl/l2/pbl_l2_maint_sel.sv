@@ -10,12 +10,12 @@ module pbl_l2_maint_sel
     parameter int SET_W = 8
 ) (
     input  tag_row_t                 i_row,
-    input  logic     [   SET_W-1:0]  i_set,
+    input  logic       [  SET_W-1:0] i_set,
     // The partition field was turned into a way mask at the start
     // verilator lint_off UNUSEDSIGNAL
     input  maint_cmd_t               i_cmd,
     // verilator lint_on UNUSEDSIGNAL
-    output logic     [ L2_WAYS-1:0]  o_sel
+    output logic       [L2_WAYS-1:0] o_sel
 );
 
   // The line address is rebuilt from the stored tag and the set; a 256-set

@@ -9,50 +9,50 @@ module pbl_l2_sys
 #(
     parameter int SLICE_ID = 0
 ) (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
     // Host-coherent reads from the MSHRs
-    input  logic                                 i_rd_valid,
-    input  mem_rd_t                              i_rd,
-    output logic                                 o_rd_ready,
+    input  logic                        i_rd_valid,
+    input  mem_rd_t                     i_rd,
+    output logic                        o_rd_ready,
     // Write-throughs and atomics from T4, by MSHR
-    input  logic                                 i_op_valid,
-    input  logic          [     L2_MSHR_W-1:0]   i_op_mshr,
-    input  xreq_flit_t                           i_op_flit,
+    input  logic                        i_op_valid,
+    input  logic       [ L2_MSHR_W-1:0] i_op_mshr,
+    input  xreq_flit_t                  i_op_flit,
     // Fill beats to the banks
-    output logic                                 o_fill_valid,
-    output fill_beat_t                           o_fill,
-    input  logic          [    NUM_SECTOR-1:0]   i_fill_space,
-    input  logic                                 i_mem_r_take,
+    output logic                        o_fill_valid,
+    output fill_beat_t                  o_fill,
+    input  logic       [NUM_SECTOR-1:0] i_fill_space,
+    input  logic                        i_mem_r_take,
     // Completions of write-throughs and atomics to the MSHRs
-    output logic                                 o_done_valid,
-    output fill_done_t                           o_done,
-    input  logic                                 i_done_ready,
+    output logic                        o_done_valid,
+    output fill_done_t                  o_done,
+    input  logic                        i_done_ready,
     // Atomic results
-    output logic                                 o_rsp_valid,
-    output xrsp_flit_t                           o_rsp,
-    input  logic                                 i_rsp_ready,
+    output logic                        o_rsp_valid,
+    output xrsp_flit_t                  o_rsp,
+    input  logic                        i_rsp_ready,
     // System port, local IDs
-    output logic                                 o_sys_arvalid,
-    output sys_ax_t                              o_sys_ar,
-    input  logic                                 i_sys_arready,
-    output logic                                 o_sys_awvalid,
-    output sys_ax_t                              o_sys_aw,
-    input  logic                                 i_sys_awready,
-    output logic                                 o_sys_wvalid,
-    output mem_w_t                               o_sys_w,
-    input  logic                                 i_sys_wready,
-    input  logic                                 i_sys_bvalid,
-    input  sys_b_t                               i_sys_b,
-    output logic                                 o_sys_bready,
-    input  logic                                 i_sys_rvalid,
-    input  sys_r_t                               i_sys_r,
-    output logic                                 o_sys_rready,
+    output logic                        o_sys_arvalid,
+    output sys_ax_t                     o_sys_ar,
+    input  logic                        i_sys_arready,
+    output logic                        o_sys_awvalid,
+    output sys_ax_t                     o_sys_aw,
+    input  logic                        i_sys_awready,
+    output logic                        o_sys_wvalid,
+    output mem_w_t                      o_sys_w,
+    input  logic                        i_sys_wready,
+    input  logic                        i_sys_bvalid,
+    input  sys_b_t                      i_sys_b,
+    output logic                        o_sys_bready,
+    input  logic                        i_sys_rvalid,
+    input  sys_r_t                      i_sys_r,
+    output logic                        o_sys_rready,
     // Status
-    output logic          [    NUM_BUCKET-1:0]   o_bucket_busy,
-    output logic                                 o_rd_err,
-    output logic                                 o_wr_err,
-    output logic          [          PA_W-1:0]   o_err_addr
+    output logic       [NUM_BUCKET-1:0] o_bucket_busy,
+    output logic                        o_rd_err,
+    output logic                        o_wr_err,
+    output logic       [      PA_W-1:0] o_err_addr
 );
 
   localparam int SLOTS = 1 << SYS_LID_W;
@@ -136,38 +136,38 @@ module pbl_l2_sys
   // ===========================================================================
   // Slot state, one slot per local ID
   // ===========================================================================
-  logic       [SLOTS-1:0]                   busy_r;
-  slot_kind_e [SLOTS-1:0]                   kind_r;
-  logic       [SLOTS-1:0][   L2_MSHR_W-1:0] mshr_r;
-  logic       [SLOTS-1:0][ LINE_ADDR_W-1:0] line_r;
-  logic       [SLOTS-1:0][    L2_ROW_W-1:0] row_r;
-  logic       [SLOTS-1:0][  NUM_SECTOR-1:0] mask_r;
-  logic       [SLOTS-1:0][  NUM_SECTOR-1:0] dirty_r;
-  logic       [SLOTS-1:0][SECTOR_IDX_W-1:0] sector_r;
-  logic       [SLOTS-1:0][SECTOR_OFF_W-1:0] offset_r;
-  logic       [SLOTS-1:0]                   wide_r;
-  logic       [SLOTS-1:0]                   half_r;
-  logic       [SLOTS-1:0][       SRC_W-1:0] dst_r;
-  logic       [SLOTS-1:0][      XTXN_W-1:0] txn_r;
-  logic       [SLOTS-1:0][            31:0] operand_r;
-  logic       [SLOTS-1:0][            31:0] expect_r;
-  logic       [SLOTS-1:0][            31:0] sum_r;
-  logic       [SLOTS-1:0][      WORD_W-1:0] old_r;
-  logic       [SLOTS-1:0]                   got_r_r;
-  logic       [SLOTS-1:0]                   got_b_r;
-  logic       [SLOTS-1:0]                   err_r;
-  logic       [SLOTS-1:0]                   finish_r;
-  logic       [SLOTS-1:0]                   fp_want_r;
-  logic       [SLOTS-1:0]                   retry_r;
+  logic       [    SLOTS-1:0]                   busy_r;
+  slot_kind_e [    SLOTS-1:0]                   kind_r;
+  logic       [    SLOTS-1:0][   L2_MSHR_W-1:0] mshr_r;
+  logic       [    SLOTS-1:0][ LINE_ADDR_W-1:0] line_r;
+  logic       [    SLOTS-1:0][    L2_ROW_W-1:0] row_r;
+  logic       [    SLOTS-1:0][  NUM_SECTOR-1:0] mask_r;
+  logic       [    SLOTS-1:0][  NUM_SECTOR-1:0] dirty_r;
+  logic       [    SLOTS-1:0][SECTOR_IDX_W-1:0] sector_r;
+  logic       [    SLOTS-1:0][SECTOR_OFF_W-1:0] offset_r;
+  logic       [    SLOTS-1:0]                   wide_r;
+  logic       [    SLOTS-1:0]                   half_r;
+  logic       [    SLOTS-1:0][       SRC_W-1:0] dst_r;
+  logic       [    SLOTS-1:0][      XTXN_W-1:0] txn_r;
+  logic       [    SLOTS-1:0][            31:0] operand_r;
+  logic       [    SLOTS-1:0][            31:0] expect_r;
+  logic       [    SLOTS-1:0][            31:0] sum_r;
+  logic       [    SLOTS-1:0][      WORD_W-1:0] old_r;
+  logic       [    SLOTS-1:0]                   got_r_r;
+  logic       [    SLOTS-1:0]                   got_b_r;
+  logic       [    SLOTS-1:0]                   err_r;
+  logic       [    SLOTS-1:0]                   finish_r;
+  logic       [    SLOTS-1:0]                   fp_want_r;
+  logic       [    SLOTS-1:0]                   retry_r;
 
   // ===========================================================================
   // Operation queue and payload RAM, by MSHR
   // ===========================================================================
-  logic                 opq_empty;
-  logic                 opq_full;
-  logic                 opq_pop;
-  logic [L2_MSHR_W-1:0] opq_head;
-  xreq_flit_t           op_rdata;
+  logic                                         opq_empty;
+  logic                                         opq_full;
+  logic                                         opq_pop;
+  logic       [L2_MSHR_W-1:0]                   opq_head;
+  xreq_flit_t                                   op_rdata;
 
   pbl_fifo #(
       .WIDTH(L2_MSHR_W),
@@ -200,24 +200,24 @@ module pbl_l2_sys
   // ===========================================================================
   // Issue stage 0: pick a read, a new operation or a compare retry
   // ===========================================================================
-  logic       [   SLOTS-1:0] free_vec;
-  logic       [  SLOT_W-1:0] free_slot;
-  logic                      free_any;
-  logic       [  SLOT_W-1:0] retry_slot;
-  logic                      out_room;
-  logic                      take_retry;
-  logic                      take_op;
-  logic                      take_read;
-  logic                      prefer_read_r;
+  logic       [    SLOTS-1:0] free_vec;
+  logic       [   SLOT_W-1:0] free_slot;
+  logic                       free_any;
+  logic       [   SLOT_W-1:0] retry_slot;
+  logic                       out_room;
+  logic                       take_retry;
+  logic                       take_op;
+  logic                       take_read;
+  logic                       prefer_read_r;
   logic       [OUT_CNT_W-1:0] ar_count;
   logic       [OUT_CNT_W-1:0] aw_count;
   logic       [OUT_CNT_W-1:0] w_count;
 
-  logic                      s1_valid_r;
-  issue_src_e                s1_src_r;
-  logic       [  SLOT_W-1:0] s1_slot_r;
+  logic                       s1_valid_r;
+  issue_src_e                 s1_src_r;
+  logic       [   SLOT_W-1:0] s1_slot_r;
   logic       [L2_MSHR_W-1:0] s1_mshr_r;
-  mem_rd_t                   s1_rd_r;
+  mem_rd_t                    s1_rd_r;
 
   always_comb begin
     free_vec   = ~busy_r;
@@ -286,12 +286,12 @@ module pbl_l2_sys
   logic    [             7:0] op_strb;
   logic    [SECTOR_OFF_W-1:0] retry_pair;
 
-  assign op_fp     = (op_rdata.hdr.kind == XREQ_ATOMIC) && is_fp(op_rdata.hdr.amo_op);
-  assign op_store  = (op_rdata.hdr.kind == XREQ_STORE);
-  assign op_sector = low_sector(op_rdata.hdr.sector_mask);
-  assign op_offset = low_byte(op_rdata.hdr.byte_mask);
-  assign op_strb   = op_rdata.hdr.amo_64 ? 8'hFF : 8'h0F;
-  assign retry_pair = offset_r[s1_slot_r] ^ SECTOR_OFF_W'(4);
+  assign op_fp       = (op_rdata.hdr.kind == XREQ_ATOMIC) && is_fp(op_rdata.hdr.amo_op);
+  assign op_store    = (op_rdata.hdr.kind == XREQ_STORE);
+  assign op_sector   = low_sector(op_rdata.hdr.sector_mask);
+  assign op_offset   = low_byte(op_rdata.hdr.byte_mask);
+  assign op_strb     = op_rdata.hdr.amo_64 ? 8'hFF : 8'h0F;
+  assign retry_pair  = offset_r[s1_slot_r] ^ SECTOR_OFF_W'(4);
 
   // A compare sends twice the operand size: the compare value on the
   // addressed word, the swap value on the other half
@@ -326,7 +326,7 @@ module pbl_l2_sys
         ar_in.len  = 8'(high_sector(s1_rd_r.sector_mask) - low_sector(s1_rd_r.sector_mask));
       end
       IS_RETRY: begin
-        aw_push    = s1_valid_r;
+        aw_push = s1_valid_r;
         aw_in.addr = {line_r[s1_slot_r], sector_r[s1_slot_r], offset_r[s1_slot_r]};
         aw_in.size = 3'd3;
         aw_in.atop = ATOP_COMPARE;
@@ -341,13 +341,13 @@ module pbl_l2_sys
           ar_in.addr = {op_rdata.hdr.line, op_sector, op_offset};
           ar_in.size = 3'd2;
         end else if (op_store) begin
-          aw_push     = s1_valid_r;
-          aw_in.addr  = {op_rdata.hdr.line, op_sector, SECTOR_OFF_W'(0)};
-          aw_in.size  = AXI_SIZE_32B;
+          aw_push = s1_valid_r;
+          aw_in.addr = {op_rdata.hdr.line, op_sector, SECTOR_OFF_W'(0)};
+          aw_in.size = AXI_SIZE_32B;
           aw_in.snoop = (op_rdata.hdr.byte_mask == '1) ? ACE_AWSNOOP_WRITE_UNIQUE_FULL :
               ACE_AWSNOOP_WRITE_UNIQUE_PTL;
-          w_in.data   = op_rdata.data;
-          w_in.strb   = op_rdata.hdr.byte_mask;
+          w_in.data = op_rdata.data;
+          w_in.strb = op_rdata.hdr.byte_mask;
         end else begin
           aw_push    = s1_valid_r;
           aw_in.addr = {op_rdata.hdr.line, op_sector, op_offset};
@@ -438,60 +438,131 @@ module pbl_l2_sys
   logic [      WORD_W-1:0] r_word;
   logic                    r_err;
 
-  assign r_slot    = i_sys_r.id;
-  assign r_is_fill = (kind_r[r_slot] == SK_READ);
-  assign r_sector  = sector_r[r_slot];
-  assign r_wanted  = mask_r[r_slot][r_sector];
-  assign r_err     = i_sys_r.resp[1];
-  assign r_word    = WORD_W'(i_sys_r.data >> (8 * offset_r[r_slot]));
+  assign r_slot       = i_sys_r.id;
+  assign r_is_fill    = (kind_r[r_slot] == SK_READ);
+  assign r_sector     = sector_r[r_slot];
+  assign r_wanted     = mask_r[r_slot][r_sector];
+  assign r_err        = i_sys_r.resp[1];
+  assign r_word       = WORD_W'(i_sys_r.data >> (8 * offset_r[r_slot]));
+
+  // Every slot owns return space for its R data from issue on (four return
+  // rows for a ReadOnce, the result registers for an atomic), so a beat never
+  // waits on the fill path and never holds the shared R channel.
+  assign o_sys_rready = i_rst_n;
+  assign r_take       = i_sys_rvalid && o_sys_rready;
+
+  // ===========================================================================
+  // Return rows: ReadOnce beats wait here for the fill path
+  // ===========================================================================
+  localparam int RET_ROWS = SLOTS * NUM_SECTOR;
+  localparam int RET_CNT_W = $clog2(RET_ROWS + 1);
+
+  typedef struct packed {
+    logic [SLOT_W-1:0]       slot;
+    logic [SECTOR_IDX_W-1:0] sector;
+    logic                    err;
+    logic                    last;
+  } ret_entry_t;
+
+  logic                       ret_push;
+  ret_entry_t                 ret_in;
+  ret_entry_t                 ret_head;
+  logic                       ret_empty;
+  logic                       ret_full;
+  logic                       ret_pop;
+  logic       [RET_CNT_W-1:0] ret_count;
+  logic       [ SECTOR_W-1:0] ret_rdata;
+
+  assign ret_push      = r_take && r_is_fill && r_wanted;
+  assign ret_in.slot   = r_slot;
+  assign ret_in.sector = r_sector;
+  assign ret_in.err    = r_err;
+  assign ret_in.last   = (r_sector == high_sector(mask_r[r_slot]));
+
+  pbl_fifo #(
+      .WIDTH($bits(ret_entry_t)),
+      .DEPTH(RET_ROWS),
+      .CNT_W(RET_CNT_W)
+  ) u_ret_order (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (ret_push),
+      .i_data (ret_in),
+      .i_pop  (ret_pop),
+      .o_data (ret_head),
+      .o_empty(ret_empty),
+      .o_full (ret_full),
+      .o_count(ret_count)
+  );
+
+  pbl_sram_2p #(
+      .DEPTH(RET_ROWS),
+      .WIDTH(SECTOR_W)
+  ) u_ret_data (
+      .i_clk  (i_clk),
+      .i_ren  (ret_pop),
+      .i_raddr({ret_head.slot, ret_head.sector}),
+      .o_rdata(ret_rdata),
+      .i_wen  (ret_push),
+      .i_waddr({r_slot, r_sector}),
+      .i_wdata(i_sys_r.data)
+  );
 
   // Memory-port beats have the fill path first
-  assign o_sys_rready = i_rst_n &&
-      (!r_is_fill || !r_wanted || (i_fill_space[r_sector] && !i_mem_r_take));
-  assign r_take = i_sys_rvalid && o_sys_rready;
+  assign ret_pop = !ret_empty && i_fill_space[ret_head.sector] && !i_mem_r_take;
 
-  logic       r1_valid_r;
-  fill_beat_t r1_beat_r;
+  logic                         r1_valid_r;
+  fill_hdr_t                    r1_hdr_r;
+  logic      [SECTOR_IDX_W-1:0] r1_sector_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       r1_valid_r <= 1'b0;
     end else begin
-      r1_valid_r <= r_take && r_is_fill && r_wanted;
+      r1_valid_r <= ret_pop;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (r_take) begin
-      r1_beat_r.sector <= r_sector;
-      r1_beat_r.mshr   <= mshr_r[r_slot];
-      r1_beat_r.err    <= r_err;
-      r1_beat_r.row    <= row_r[r_slot];
-      r1_beat_r.line   <= line_r[r_slot];
-      r1_beat_r.dirty  <= dirty_r[r_slot][r_sector];
-      r1_beat_r.data   <= i_sys_r.data;
+    if (ret_pop) begin
+      r1_sector_r    <= ret_head.sector;
+      r1_hdr_r.mshr  <= mshr_r[ret_head.slot];
+      r1_hdr_r.err   <= ret_head.err;
+      r1_hdr_r.row   <= row_r[ret_head.slot];
+      r1_hdr_r.line  <= line_r[ret_head.slot];
+      r1_hdr_r.dirty <= dirty_r[ret_head.slot][ret_head.sector];
     end
   end
 
+  always_comb begin
+    o_fill        = '0;
+    o_fill.sector = r1_sector_r;
+    o_fill.mshr   = r1_hdr_r.mshr;
+    o_fill.err    = r1_hdr_r.err;
+    o_fill.row    = r1_hdr_r.row;
+    o_fill.line   = r1_hdr_r.line;
+    o_fill.dirty  = r1_hdr_r.dirty;
+    o_fill.data   = ret_rdata;
+  end
+
   assign o_fill_valid = r1_valid_r;
-  assign o_fill       = r1_beat_r;
 
   // ===========================================================================
   // Floating-point adds
   // ===========================================================================
-  logic              fp_go;
-  logic [SLOT_W-1:0] fp_slot;
-  logic [    31:0]   fp_single;
-  logic [    15:0]   fp_hi;
-  logic [    15:0]   fp_lo;
-  logic              fp_done;
+  logic                          fp_go;
+  logic [SLOT_W-1:0]             fp_slot;
+  logic [      31:0]             fp_single;
+  logic [      15:0]             fp_hi;
+  logic [      15:0]             fp_lo;
+  logic                          fp_done;
   // The binary16 lanes run in step with the binary32 adder
   // verilator lint_off UNUSEDSIGNAL
-  logic              fp_hi_valid;
-  logic              fp_lo_valid;
+  logic                          fp_hi_valid;
+  logic                          fp_lo_valid;
   // verilator lint_on UNUSEDSIGNAL
   logic [FP_LAT-1:0][SLOT_W-1:0] fp_pipe_slot_r;
-  logic [FP_LAT-1:0] fp_pipe_half_r;
+  logic [FP_LAT-1:0]             fp_pipe_half_r;
 
   always_comb begin
     fp_slot = '0;
@@ -566,26 +637,26 @@ module pbl_l2_sys
   assign fin_go  = fin_any && i_done_ready && (!fin_rsp || i_rsp_ready) && i_rst_n;
 
   always_comb begin
-    o_done_valid  = fin_go;
-    o_done.mshr   = mshr_r[fin_slot];
-    o_done.sector = sector_r[fin_slot];
-    o_done.err    = err_r[fin_slot];
+    o_done_valid     = fin_go;
+    o_done.mshr      = mshr_r[fin_slot];
+    o_done.sector    = sector_r[fin_slot];
+    o_done.err       = err_r[fin_slot];
 
-    o_rsp_valid          = fin_go && fin_rsp;
-    o_rsp                = '0;
-    o_rsp.hdr.kind       = XRSP_ATOMIC;
-    o_rsp.hdr.dst        = dst_r[fin_slot];
-    o_rsp.hdr.slice      = SLICE_W'(SLICE_ID);
-    o_rsp.hdr.txn        = txn_r[fin_slot];
-    o_rsp.hdr.sector     = sector_r[fin_slot];
-    o_rsp.hdr.err        = err_r[fin_slot] ? ERR_DATA : ERR_NONE;
-    o_rsp.data[63:0]     = wide_r[fin_slot] ? old_r[fin_slot] : {32'd0, old_r[fin_slot][31:0]};
+    o_rsp_valid      = fin_go && fin_rsp;
+    o_rsp            = '0;
+    o_rsp.hdr.kind   = XRSP_ATOMIC;
+    o_rsp.hdr.dst    = dst_r[fin_slot];
+    o_rsp.hdr.slice  = SLICE_W'(SLICE_ID);
+    o_rsp.hdr.txn    = txn_r[fin_slot];
+    o_rsp.hdr.sector = sector_r[fin_slot];
+    o_rsp.hdr.err    = err_r[fin_slot] ? ERR_DATA : ERR_NONE;
+    o_rsp.data[63:0] = wide_r[fin_slot] ? old_r[fin_slot] : {32'd0, old_r[fin_slot][31:0]};
   end
 
-  assign o_wr_err   = fin_go && (kind_r[fin_slot] == SK_WRITE) && err_r[fin_slot];
-  assign o_rd_err   = r1_valid_r && r1_beat_r.err;
+  assign o_wr_err = fin_go && (kind_r[fin_slot] == SK_WRITE) && err_r[fin_slot];
+  assign o_rd_err = r1_valid_r && r1_hdr_r.err;
   assign o_err_addr = o_wr_err ? {line_r[fin_slot], LINE_OFF_W'(0)} :
-      {r1_beat_r.line, r1_beat_r.sector, SECTOR_OFF_W'(0)};
+      {r1_hdr_r.line, r1_sector_r, SECTOR_OFF_W'(0)};
 
   // ===========================================================================
   // Slot updates
@@ -610,18 +681,11 @@ module pbl_l2_sys
       if (take_op || take_read) busy_r[free_slot] <= 1'b1;
       if (take_retry) retry_r[retry_slot] <= 1'b0;
 
-      // Read data
-      if (r_take) begin
-        case (kind_r[r_slot])
-          SK_READ: begin
-            if (r_sector == high_sector(mask_r[r_slot])) busy_r[r_slot] <= 1'b0;
-          end
-          SK_FREAD: begin
-            if (r_err) finish_r[r_slot] <= 1'b1;
-            else fp_want_r[r_slot] <= 1'b1;
-          end
-          default: got_r_r[r_slot] <= 1'b1;
-        endcase
+      // Atomic and fp read data
+      if (r_take && !r_is_fill) begin
+        if (kind_r[r_slot] != SK_FREAD) got_r_r[r_slot] <= 1'b1;
+        else if (r_err) finish_r[r_slot] <= 1'b1;
+        else fp_want_r[r_slot] <= 1'b1;
       end
 
       // Write responses
@@ -642,6 +706,9 @@ module pbl_l2_sys
           end
         end
       end
+
+      // A ReadOnce slot frees once its last beat has left the return rows
+      if (ret_pop && ret_head.last) busy_r[ret_head.slot] <= 1'b0;
 
       // Adds
       if (fp_go) fp_want_r[fp_slot] <= 1'b0;
@@ -728,23 +795,58 @@ module pbl_l2_sys
       (kind_r[b_slot] != SK_FREAD)));
   a_r_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (r_take && r_is_fill) |-> (i_sys_r.last == (r_sector == high_sector(mask_r[r_slot]))));
+      (r_take && r_is_fill) |-> (i_sys_r.last == (r_sector == high_sector(
+      mask_r[r_slot]
+  ))));
   a_r_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (r_take && !r_is_fill) |-> i_sys_r.last);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (r_take && !r_is_fill) |-> i_sys_r.last);
   a_ar_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_sys_arvalid && !i_sys_arready) |=> (o_sys_arvalid && $stable(o_sys_ar)));
+      (o_sys_arvalid && !i_sys_arready) |=> (o_sys_arvalid && $stable(
+      o_sys_ar
+  )));
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_sys_awvalid && !i_sys_awready) |=> (o_sys_awvalid && $stable(o_sys_aw)));
+      (o_sys_awvalid && !i_sys_awready) |=> (o_sys_awvalid && $stable(
+      o_sys_aw
+  )));
   a_w_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_sys_wvalid && !i_sys_wready) |=> (o_sys_wvalid && $stable(o_sys_w)));
+      (o_sys_wvalid && !i_sys_wready) |=> (o_sys_wvalid && $stable(
+      o_sys_w
+  )));
   a_out_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (ar_push |-> (ar_count < OUT_CNT_W'(OUT_DEPTH))) and
       (aw_push |-> (aw_count < OUT_CNT_W'(OUT_DEPTH))));
+  a_r_never_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sys_rvalid |-> o_sys_rready);
+  a_ret_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ret_push |-> !ret_full);
+  a_ret_slot_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ret_pop |-> (busy_r[ret_head.slot] && (kind_r[ret_head.slot] == SK_READ)));
+
+  // A return row is written only while empty
+  logic [RET_ROWS-1:0] ret_held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ret_held_r <= '0;
+    end else begin
+      if (ret_push) ret_held_r[{r_slot, r_sector}] <= 1'b1;
+      if (ret_pop) ret_held_r[{ret_head.slot, ret_head.sector}] <= 1'b0;
+    end
+  end
+
+  a_ret_row_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ret_push |-> !ret_held_r[{
+    r_slot, r_sector
+  }]);
+  a_ret_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(ret_count) == $countones(
+      ret_held_r
+  ));
   a_rd_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rd_valid |-> ((i_rd.sector_mask != '0) && (i_rd.dirty_mask == '0)));

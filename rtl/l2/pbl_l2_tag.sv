@@ -99,6 +99,7 @@ module pbl_l2_tag
   logic       [  L2_WAY_W-1:0]                 t3_victim;
   logic       [     LRU_W-1:0]                 t3_lru;
   logic       [   L2_WAYS-1:0]                 t3_msel;
+  logic       [   L2_WAYS-1:0]                 t3_owned;
   maint_act_e                                  maint_act;
   logic                                        wait_valid;
   logic       [   L2_WAYS-1:0]                 wait_ways;
@@ -185,6 +186,7 @@ module pbl_l2_tag
       .o_t3_victim      (t3_victim),
       .o_t3_lru         (t3_lru),
       .o_t3_msel        (t3_msel),
+      .o_t3_owned       (t3_owned),
       .o_maint_act      (maint_act),
       .o_wait_valid     (wait_valid),
       .o_wait_ways      (wait_ways),
@@ -228,6 +230,7 @@ module pbl_l2_tag
       .i_t3_victim      (t3_victim),
       .i_t3_lru         (t3_lru),
       .i_t3_msel        (t3_msel),
+      .i_t3_owned       (t3_owned),
       .i_maint_act      (maint_act),
       .i_wait_valid     (wait_valid),
       .i_wait_ways      (wait_ways),

@@ -27,6 +27,7 @@ module pbl_l2_tag_back
     input  logic       [  L2_WAY_W-1:0]                 i_t3_victim,
     input  logic       [     LRU_W-1:0]                 i_t3_lru,
     input  logic       [   L2_WAYS-1:0]                 i_t3_msel,
+    input  logic       [   L2_WAYS-1:0]                 i_t3_owned,
     input  maint_act_e                                  i_maint_act,
     input  logic                                        i_wait_valid,
     input  logic       [   L2_WAYS-1:0]                 i_wait_ways,
@@ -219,6 +220,7 @@ module pbl_l2_tag_back
       .i_mact        (i_maint_act),
       .i_wait_valid  (i_wait_valid),
       .i_wait_ways   (i_wait_ways),
+      .i_owned       (i_t3_owned),
       .o_act         (t3_act),
       .o_row         (t3_new_row),
       .o_lru         (t3_new_lru)

@@ -9,30 +9,31 @@ module pbl_l2_tag_decide
 #(
     parameter variant_e VARIANT = VARIANT_D
 ) (
-    input  op_t                     i_op,
-    input  logic     [   TAG_W-1:0] i_tag,
-    input  tag_row_t                i_row,
-    input  logic                    i_corr_any,
-    input  logic     [ L2_WAYS-1:0] i_uncorr,
-    input  logic     [ L2_WAYS-1:0] i_hit,
-    input  logic                    i_victim_valid,
-    input  logic     [L2_WAY_W-1:0] i_victim,
-    input  logic     [   LRU_W-1:0] i_lru,
-    input  logic     [L2_MSHRS-1:0] i_match,
-    input  logic                    i_pw_hit,
-    input  logic                    i_mshr_free,
-    input  logic                    i_tgt_free,
-    input  logic                    i_quota_ok,
-    input  logic                    i_wbb_free,
-    input  logic                    i_last,
-    input  logic                    i_tok_full,
-    input  logic     [ L2_WAYS-1:0] i_msel,
-    input  maint_act_e              i_mact,
-    input  logic                    i_wait_valid,
-    input  logic     [ L2_WAYS-1:0] i_wait_ways,
-    output t4_act_t                 o_act,
-    output tag_row_t                o_row,
-    output logic     [   LRU_W-1:0] o_lru
+    input  op_t                       i_op,
+    input  logic       [   TAG_W-1:0] i_tag,
+    input  tag_row_t                  i_row,
+    input  logic                      i_corr_any,
+    input  logic       [ L2_WAYS-1:0] i_uncorr,
+    input  logic       [ L2_WAYS-1:0] i_hit,
+    input  logic                      i_victim_valid,
+    input  logic       [L2_WAY_W-1:0] i_victim,
+    input  logic       [   LRU_W-1:0] i_lru,
+    input  logic       [L2_MSHRS-1:0] i_match,
+    input  logic                      i_pw_hit,
+    input  logic                      i_mshr_free,
+    input  logic                      i_tgt_free,
+    input  logic                      i_quota_ok,
+    input  logic                      i_wbb_free,
+    input  logic                      i_last,
+    input  logic                      i_tok_full,
+    input  logic       [ L2_WAYS-1:0] i_msel,
+    input  maint_act_e                i_mact,
+    input  logic                      i_wait_valid,
+    input  logic       [ L2_WAYS-1:0] i_wait_ways,
+    input  logic       [ L2_WAYS-1:0] i_owned,
+    output t4_act_t                   o_act,
+    output tag_row_t                  o_row,
+    output logic       [   LRU_W-1:0] o_lru
 );
 
   logic [  NUM_SECTOR-1:0] sect;
@@ -45,12 +46,18 @@ module pbl_l2_tag_decide
   logic                    ecc_bad;
   logic                    direct_op;
 
-  assign sect       = i_op.hdr.sector_mask;
-  assign s          = sector_idx(sect);
+  function automatic logic [L2_WAYS-1:0] entry_lv(input tag_row_t row);
+    logic [L2_WAYS-1:0] lv;
+    for (int w = 0; w < L2_WAYS; w++) lv[w] = row[w].lv;
+    return lv;
+  endfunction
+
+  assign sect = i_op.hdr.sector_mask;
+  assign s = sector_idx(sect);
   assign full_store = (i_op.hdr.byte_mask == '1);
-  assign hit_any    = (i_hit != '0);
-  assign match_any  = (i_match != '0);
-  assign ecc_bad    = i_corr_any || (i_uncorr != '0);
+  assign hit_any = (i_hit != '0);
+  assign match_any = (i_match != '0);
+  assign ecc_bad = i_corr_any || (i_uncorr != '0);
 
   // Host-coherent stores and atomics (variant I) go through the system port
   // under an MSHR that holds the line until the host answers
@@ -82,6 +89,7 @@ module pbl_l2_tag_decide
     logic       [   L2_WAYS-1:0] write;
     logic       [   L2_WAYS-1:0] wait_way;
     logic       [   L2_WAYS-1:0] stale;
+    logic       [   L2_WAYS-1:0] lost;
     logic       [  L2_WAY_W-1:0] first;
 
     o_act            = '0;
@@ -99,6 +107,7 @@ module pbl_l2_tag_decide
     o_act.mcmd.line  = i_op.hdr.line;
     o_act.mcmd.part  = i_op.hdr.part;
     o_act.mcmd.done  = i_op.mdone;
+    o_act.mcmd.hc    = i_op.mhc;
 
     entry            = '0;
     fresh            = '0;
@@ -116,6 +125,7 @@ module pbl_l2_tag_decide
     write            = '0;
     wait_way         = '0;
     stale            = '0;
+    lost             = i_owned & ~entry_lv(i_row);
     first            = '0;
 
     if ((i_op.src == OPSRC_QUEUE) && (i_op.hdr.kind == XREQ_TOKEN)) begin
@@ -154,7 +164,9 @@ module pbl_l2_tag_decide
     end else if (i_op.src == OPSRC_WALK) begin
       // Write back one dirty chosen line per pass and drop the clean ones to
       // invalidate. A line chosen by the command with its fill pending holds
-      // the walk at this set; the system acquire walk skips such lines.
+      // the walk at this set; the system acquire walk skips such lines. A way
+      // owned by an MSHR whose entry was lost to a tag error may hold any
+      // line, so it holds the walk whatever the selection.
       for (int w = 0; w < L2_WAYS; w++) begin
         pick_sys[w]   = i_op.walk[WALK_SYS] && i_row[w].lv && i_row[w].hc;
         pick_maint[w] = i_op.walk[WALK_MAINT] && i_row[w].lv && i_msel[w];
@@ -162,9 +174,10 @@ module pbl_l2_tag_decide
           pick_sys[w]   = 1'b0;
           pick_maint[w] = 1'b0;
         end
-        drop[w]  = pick_sys[w] || (pick_maint[w] && (i_mact == MACT_CLEAN_INV));
+        drop[w] = pick_sys[w] || (pick_maint[w] && (i_mact == MACT_CLEAN_INV));
         write[w] = (pick_sys[w] || pick_maint[w]) && (i_row[w].dirty != '0);
-        wait_way[w] = i_op.walk[WALK_MAINT] && i_row[w].lv && i_msel[w] && i_row[w].pend;
+        wait_way[w] = i_op.walk[WALK_MAINT] &&
+            ((i_row[w].lv && i_msel[w] && i_row[w].pend) || lost[w]);
       end
       // A retry waits only for ways that were pending at the first visit
       if (i_wait_valid) wait_way = wait_way & i_wait_ways;
@@ -207,11 +220,11 @@ module pbl_l2_tag_decide
     end else if (i_op.src == OPSRC_REPLAY) begin
       // Target replay on the pinned way; the fetched sectors become valid at
       // the first replay after the fill
-      entry            = i_row[i_op.mway];
-      // A way wiped by an uncorrectable tag error is rebuilt here, and the
-      // host-coherent bit comes back from the target so that a system
-      // acquire still drops the line
-      if (!entry.lv) entry.hc = i_op.hdr.hc;
+      entry = i_row[i_op.mway];
+      // A way wiped by an uncorrectable tag error is rebuilt here, with the
+      // host-coherent bit that the MSHR kept for the line, so that a system
+      // acquire still drops it whatever the attribute of this target
+      if (!entry.lv) entry.hc = i_op.mhc;
       entry.tag        = i_tag;
       entry.lv         = 1'b1;
       entry.pend       = 1'b1;
@@ -381,6 +394,7 @@ module pbl_l2_tag_decide
         o_act.mcmd_valid = 1'b1;
         o_act.mcmd.kind  = MCMD_ALLOC;
         o_act.mcmd.way   = hit_way;
+        o_act.mcmd.hc    = entry.hc;
         o_act.mcmd.fetch = missing;
         o_act.mcmd.dirty = missing & entry.dirty;
         entry.pend       = 1'b1;
@@ -441,6 +455,7 @@ module pbl_l2_tag_decide
           o_act.mcmd_valid = 1'b1;
           o_act.mcmd.kind  = MCMD_ALLOC;
           o_act.mcmd.way   = i_victim;
+          o_act.mcmd.hc    = fresh.hc;
           o_act.mcmd.fetch = sect;
           entry.pend       = 1'b1;
         end

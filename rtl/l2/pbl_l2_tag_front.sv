@@ -63,6 +63,7 @@ module pbl_l2_tag_front
     output logic       [          L2_WAY_W-1:0]              o_t3_victim,
     output logic       [             LRU_W-1:0]              o_t3_lru,
     output logic       [           L2_WAYS-1:0]              o_t3_msel,
+    output logic       [           L2_WAYS-1:0]              o_t3_owned,
     output maint_act_e                                       o_maint_act,
     output logic                                             o_wait_valid,
     output logic       [           L2_WAYS-1:0]              o_wait_ways,
@@ -134,6 +135,7 @@ module pbl_l2_tag_front
   logic       [L2_WAY_W-1:0] t3_victim_r;
   logic       [   LRU_W-1:0] t3_lru_r;
   logic       [ L2_WAYS-1:0] t3_msel_r;
+  logic       [ L2_WAYS-1:0] t3_owned_r;
 
   logic                      r1_valid_r;
   logic       [   SET_W-1:0] r1_set_r;
@@ -514,6 +516,7 @@ module pbl_l2_tag_front
     t3_victim_r       <= t2_victim;
     t3_lru_r          <= t2_lru;
     t3_msel_r         <= t2_msel;
+    t3_owned_r        <= t2_owned_r;
   end
 
   assign o_t3_valid        = t3_valid_r;
@@ -529,6 +532,7 @@ module pbl_l2_tag_front
   assign o_t3_victim       = t3_victim_r;
   assign o_t3_lru          = t3_lru_r;
   assign o_t3_msel         = t3_msel_r;
+  assign o_t3_owned        = t3_owned_r;
 
   // Store and atomic data wait in T4 for the bank commands and the MSHR
   always_ff @(posedge i_clk) begin
@@ -604,6 +608,15 @@ module pbl_l2_tag_front
     return ways;
   endfunction
 
+  // A replay rebuilds the entry of the way its MSHR owned before any freeze,
+  // when a tag error has lost it, so that way is not a placement
+  logic [L2_WAYS-1:0] t4_rebuilt;
+
+  always_comb begin
+    t4_rebuilt = '0;
+    if (i_t4_op.src == OPSRC_REPLAY) t4_rebuilt[i_t4_op.mway] = 1'b1;
+  end
+
   // A partition places lines only in its own ways and never in a frozen way
   a_place_in_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -615,7 +628,7 @@ module pbl_l2_tag_front
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_t4_valid && i_t4_act.row_write) |-> ((placed(
       t4_old_row_r, t4_row
-  ) & t4_frozen_r) == '0));
+  ) & t4_frozen_r & ~t4_rebuilt) == '0));
   a_victim_in_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_t4_valid && i_t4_act.fresh) |-> t4_mask_r[i_t4_act.victim]);

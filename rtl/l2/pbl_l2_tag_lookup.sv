@@ -57,11 +57,11 @@ module pbl_l2_tag_lookup
   end
 
   // A forwarded row was built by the pipeline, so its check bits are not read
-  assign use_row    = i_bypass_valid ? i_bypass_row : raw_row;
-  assign o_row      = i_bypass_valid ? i_bypass_row : fixed_row;
-  assign o_compare_row  = use_row;
-  assign o_corr_any = !i_bypass_valid && (corr != '0);
-  assign o_uncorr   = i_bypass_valid ? '0 : uncorr;
+  assign use_row       = i_bypass_valid ? i_bypass_row : raw_row;
+  assign o_row         = i_bypass_valid ? i_bypass_row : fixed_row;
+  assign o_compare_row = use_row;
+  assign o_corr_any    = !i_bypass_valid && (corr != '0);
+  assign o_uncorr      = i_bypass_valid ? '0 : uncorr;
 
   always_comb begin
     o_syndrome = '0;

@@ -62,6 +62,7 @@ package pbl_l2_tag_pkg;
     logic [NUM_SECTOR-1:0] marrived;
     logic [NUM_SECTOR-1:0] merr;
     logic [NUM_SECTOR-1:0] mdone;
+    logic                  mhc;
     logic [WALK_N-1:0]     walk;
   } op_t;
 
@@ -104,6 +105,7 @@ package pbl_l2_tag_pkg;
     logic [NUM_SECTOR-1:0]  fetch;
     logic [NUM_SECTOR-1:0]  dirty;
     logic [NUM_SECTOR-1:0]  done;
+    logic                   hc;
   } mshr_cmd_t;
 
   // ---------------------------------------------------------------------------

@@ -17,7 +17,7 @@ module pbl_l2_wbb
     // Eviction data from the banks
     input  logic        [  NUM_SECTOR-1:0]                  i_evict_valid,
     input  evict_beat_t [  NUM_SECTOR-1:0]                  i_evict,
-    // Pending-write lookups
+    // Pending-write lookups, line at T1 and T3, hit at T2 and T3
     input  logic        [             1:0][LINE_ADDR_W-1:0] i_pw_line,
     output logic        [             1:0]                  o_pw_hit,
     output logic                                            o_pw_release,
@@ -50,28 +50,42 @@ module pbl_l2_wbb
   // ===========================================================================
   // Write-back entries
   // ===========================================================================
-  logic [WBB_DEPTH-1:0]                  wb_valid_r;
-  logic [WBB_DEPTH-1:0]                  wb_queued_r;
-  logic [WBB_DEPTH-1:0][LINE_ADDR_W-1:0] wb_line_r;
-  logic [WBB_DEPTH-1:0][ NUM_SECTOR-1:0] wb_expect_r;
-  logic [WBB_DEPTH-1:0][ NUM_SECTOR-1:0] wb_arrived_r;
-  logic [WBB_DEPTH-1:0][   PW_IDX_W-1:0] wb_pw_r;
-  logic [  WBB_IDX_W:0]                  wb_free_r;
-  logic [WBB_DEPTH-1:0]                  wb_ready;
-  logic [WBB_DEPTH-1:0]                  wb_grant;
-  logic [WBB_IDX_W-1:0]                  wb_grant_idx;
-  logic                                  wb_any_ready;
-  logic                                  wr_take;
+  logic [  WBB_DEPTH-1:0]                  wb_valid_r;
+  logic [  WBB_DEPTH-1:0]                  wb_queued_r;
+  logic [  WBB_DEPTH-1:0][LINE_ADDR_W-1:0] wb_line_r;
+  logic [  WBB_DEPTH-1:0][ NUM_SECTOR-1:0] wb_expect_r;
+  logic [  WBB_DEPTH-1:0][ NUM_SECTOR-1:0] wb_arrived_r;
+  logic [  WBB_DEPTH-1:0][   PW_IDX_W-1:0] wb_pw_r;
+  logic [    WBB_IDX_W:0]                  wb_free_r;
+  logic [  WBB_DEPTH-1:0]                  wb_ready;
+  logic [  WBB_DEPTH-1:0]                  wb_grant;
+  logic [  WBB_IDX_W-1:0]                  wb_grant_idx;
+  logic                                    wb_any_ready;
+  logic                                    wr_take;
 
   // ===========================================================================
   // Pending writes
   // ===========================================================================
-  logic [ PW_DEPTH-1:0]                  pw_valid_r;
-  logic [ PW_DEPTH-1:0][LINE_ADDR_W-1:0] pw_line_r;
-  logic [ PW_DEPTH-1:0][   BUCKET_W-1:0] pw_bucket_r;
-  logic [   PW_IDX_W:0]                  pw_free_r;
-  logic [ PW_IDX_W-1:0]                  pw_alloc_idx;
-  logic [ PW_IDX_W-1:0]                  b_idx;
+  logic [   PW_DEPTH-1:0]                  pw_valid_r;
+  logic [   PW_DEPTH-1:0][LINE_ADDR_W-1:0] pw_line_r;
+  logic [   PW_DEPTH-1:0][   BUCKET_W-1:0] pw_bucket_r;
+  logic [     PW_IDX_W:0]                  pw_free_r;
+  logic [   PW_IDX_W-1:0]                  pw_alloc_idx;
+  logic [   PW_IDX_W-1:0]                  b_idx;
+  logic [   PW_DEPTH-1:0]                  pw_valid_nxt;
+  logic [   PW_DEPTH-1:0]                  pw_alloc_vec;
+  logic [   PW_DEPTH-1:0]                  pw_clear_vec;
+
+  // ===========================================================================
+  // Lookup pipeline
+  // ===========================================================================
+  logic [LINE_ADDR_W-1:0]                  t2_line_r;
+  logic [   PW_DEPTH-1:0]                  t2_match_nxt;
+  logic [   PW_DEPTH-1:0]                  t2_match_r;
+  logic [   PW_DEPTH-1:0]                  t3_match_nxt;
+  logic [   PW_DEPTH-1:0]                  t3_match_r;
+  logic                                    t1_alloc_match;
+  logic                                    t2_alloc_match;
 
   // ---------------------------------------------------------------------------
   // Free entry search
@@ -111,15 +125,14 @@ module pbl_l2_wbb
         wb_valid_r[o_alloc_idx]   <= 1'b1;
         wb_queued_r[o_alloc_idx]  <= 1'b0;
         wb_arrived_r[o_alloc_idx] <= '0;
-        pw_valid_r[pw_alloc_idx]  <= 1'b1;
       end
       for (int bank = 0; bank < NUM_SECTOR; bank++) begin
         if (i_evict_valid[bank]) wb_arrived_r[i_evict[bank].idx][bank] <= 1'b1;
       end
       if (i_sent_valid) wb_valid_r[i_sent_idx] <= 1'b0;
-      if (i_b_valid) pw_valid_r[b_idx] <= 1'b0;
-      wb_free_r <= wb_free_r - (WBB_IDX_W + 1)'(i_alloc_valid) + (WBB_IDX_W + 1)'(i_sent_valid);
-      pw_free_r <= pw_free_r - (PW_IDX_W + 1)'(i_alloc_valid) + (PW_IDX_W + 1)'(i_b_valid);
+      pw_valid_r <= pw_valid_nxt;
+      wb_free_r  <= wb_free_r - (WBB_IDX_W + 1)'(i_alloc_valid) + (WBB_IDX_W + 1)'(i_sent_valid);
+      pw_free_r  <= pw_free_r - (PW_IDX_W + 1)'(i_alloc_valid) + (PW_IDX_W + 1)'(i_b_valid);
     end
   end
 
@@ -134,15 +147,58 @@ module pbl_l2_wbb
   end
 
   // ---------------------------------------------------------------------------
-  // Lookups and status
+  // Lookups
+  // ---------------------------------------------------------------------------
+  // The line is looked up at T1 (port 0) and the per-entry matches ride with
+  // the operation to T3, so the hit leaves from a register. The tag pipeline
+  // never stalls between T1 and T3, so the line at T3 (port 1) is the line
+  // seen two cycles earlier. Each stage applies the allocation and release of
+  // its cycle, which keeps the matches equal to a compare against the table
+  // at T2 and T3.
+  always_comb begin
+    pw_alloc_vec = '0;
+    pw_clear_vec = '0;
+    if (i_alloc_valid) pw_alloc_vec[pw_alloc_idx] = 1'b1;
+    if (i_b_valid) pw_clear_vec[b_idx] = 1'b1;
+  end
+
+  assign pw_valid_nxt   = (pw_valid_r | pw_alloc_vec) & ~pw_clear_vec;
+
+  assign t1_alloc_match = i_alloc.line == i_pw_line[0];
+  assign t2_alloc_match = i_alloc.line == t2_line_r;
+
+  always_comb begin
+    for (int entry = 0; entry < PW_DEPTH; entry++) begin
+      t2_match_nxt[entry] = pw_valid_nxt[entry] &&
+          (pw_alloc_vec[entry] ? t1_alloc_match : (pw_line_r[entry] == i_pw_line[0]));
+      t3_match_nxt[entry] = pw_valid_nxt[entry] &&
+          (pw_alloc_vec[entry] ? t2_alloc_match : t2_match_r[entry]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      t2_match_r <= '0;
+      t3_match_r <= '0;
+    end else begin
+      t2_match_r <= t2_match_nxt;
+      t3_match_r <= t3_match_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    t2_line_r <= i_pw_line[0];
+  end
+
+  assign o_pw_hit[0] = |t2_match_r;
+  assign o_pw_hit[1] = |t3_match_r;
+
+  // ---------------------------------------------------------------------------
+  // Status
   // ---------------------------------------------------------------------------
   always_comb begin
-    o_pw_hit      = '0;
     o_bucket_busy = '0;
     for (int entry = 0; entry < PW_DEPTH; entry++) begin
-      for (int port = 0; port < 2; port++) begin
-        if (pw_valid_r[entry] && (pw_line_r[entry] == i_pw_line[port])) o_pw_hit[port] = 1'b1;
-      end
       if (pw_valid_r[entry]) o_bucket_busy[pw_bucket_r[entry]] = 1'b1;
     end
   end
@@ -237,6 +293,30 @@ module pbl_l2_wbb
   // A line is never written back twice at once, because T1 and T3 park on a hit
   a_alloc_new_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> !alloc_dup);
+  // The T3 line must be the T1 line of two cycles earlier
+  logic [1:0] past_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) past_valid_r <= '0;
+    else past_valid_r <= {past_valid_r[0], 1'b1};
+  end
+
+  logic ref_hit;
+
+  always_comb begin
+    ref_hit = 1'b0;
+    for (int entry = 0; entry < PW_DEPTH; entry++) begin
+      if (pw_valid_r[entry] && (pw_line_r[entry] == i_pw_line[1])) ref_hit = 1'b1;
+    end
+  end
+
+  a_lookup_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      past_valid_r[1] |-> (i_pw_line[1] == $past(
+      i_pw_line[0], 2
+  )));
+  a_lookup_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pw_hit[1] == ref_hit);
   a_b_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_b_valid |-> (pw_valid_r[b_idx] && (i_b_id < MEM_ID_W'(PW_DEPTH))));

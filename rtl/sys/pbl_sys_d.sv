@@ -10,6 +10,9 @@ module pbl_sys_d
     input  logic                        i_clk,
     input  logic                        i_rst_n,
     input  logic                        i_init_done,
+    // Commit hold: no new bursts, report idle when all are done
+    input  logic                        i_hold,
+    output logic                        o_idle,
     // AXI4 slave
     input  logic                        i_awvalid,
     output logic                        o_awready,
@@ -52,6 +55,10 @@ module pbl_sys_d
 
   logic                             open_r;
   logic                             open;
+  logic                             accept;
+  logic                             rd_empty;
+  logic                             wr_empty;
+  logic                             idle_r;
   host_ax_t                         aw;
   host_ax_t                         ar;
 
@@ -94,18 +101,32 @@ module pbl_sys_d
   end
 
   // The reset term closes the ports in the first cycle of a reset as well
-  assign open = open_r && i_rst_n;
+  assign open   = open_r && i_rst_n;
+  assign accept = open && !i_hold;
+
+  // ---------------------------------------------------------------------------
+  // Idle report while held
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idle_r <= 1'b0;
+    end else begin
+      idle_r <= i_hold && rd_empty && wr_empty && !req_valid_r && !rsp_valid_r;
+    end
+  end
+
+  assign o_idle = idle_r && i_hold;
 
   // ---------------------------------------------------------------------------
   // Read and write paths
   // ---------------------------------------------------------------------------
-  assign ar   = '{addr: i_araddr, len: i_arlen, size: i_arsize, burst: i_arburst};
-  assign aw   = '{addr: i_awaddr, len: i_awlen, size: i_awsize, burst: i_awburst};
+  assign ar = '{addr: i_araddr, len: i_arlen, size: i_arsize, burst: i_arburst};
+  assign aw = '{addr: i_awaddr, len: i_awlen, size: i_awsize, burst: i_awburst};
 
   pbl_sys_d_rd u_rd (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_open       (open),
+      .i_accept     (accept),
       .i_arvalid    (i_arvalid),
       .o_arready    (o_arready),
       .i_arid       (i_arid),
@@ -123,13 +144,14 @@ module pbl_sys_d
       .i_data_valid (rsp_data),
       .i_data_slot  (rsp_r.hdr.txn[RD_SLOT_W-1:0]),
       .i_data_err   (rsp_r.hdr.err != ERR_NONE),
-      .i_data       (rsp_r.data)
+      .i_data       (rsp_r.data),
+      .o_empty      (rd_empty)
   );
 
   pbl_sys_d_wr u_wr (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_open       (open),
+      .i_accept     (accept),
       .i_awvalid    (i_awvalid),
       .o_awready    (o_awready),
       .i_awid       (i_awid),
@@ -146,7 +168,8 @@ module pbl_sys_d
       .i_beat_store (w_store),
       .i_ack_valid  (rsp_ack),
       .i_ack_burst  (rsp_r.hdr.txn[WR_BURST_W-1:0]),
-      .i_ack_err    (rsp_r.hdr.err != ERR_NONE)
+      .i_ack_err    (rsp_r.hdr.err != ERR_NONE),
+      .o_empty      (wr_empty)
   );
 
   // ---------------------------------------------------------------------------
@@ -213,9 +236,11 @@ module pbl_sys_d
     end
   end
 
+  // Loaded in every cycle and qualified by the valid bit, so the issue
+  // decision drives no enables here
   always_ff @(posedge i_clk) begin
-    if (rd_issue || w_store) req_hdr_r <= hdr_nxt;
-    if (w_store) req_data_r <= i_wdata;
+    req_hdr_r  <= hdr_nxt;
+    req_data_r <= i_wdata;
   end
 
   assign o_req_valid = req_valid_r;
@@ -248,8 +273,36 @@ module pbl_sys_d
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Bursts accepted at the port and not yet answered, counted from the AXI
+  // handshakes alone, and the cycles for which none has been open while held
+  int open_bursts;
+  int quiet_cycles;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_bursts  <= 0;
+      quiet_cycles <= 0;
+    end else begin
+      open_bursts <= open_bursts + int'(i_arvalid && o_arready) + int'(i_awvalid && o_awready) -
+          int'(o_rvalid && i_rready && o_rlast) - int'(o_bvalid && i_bready);
+      quiet_cycles <= (i_hold && (open_bursts == 0)) ? quiet_cycles + 1 : 0;
+    end
+  end
+
+  a_idle_no_open_burst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_idle |-> (open_bursts == 0));
+  a_idle_within_four :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_hold && (quiet_cycles >= 4)) |-> o_idle);
+  a_no_answer_without_burst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_bursts >= 0);
   a_closed_in_reset :
   assert property (@(posedge i_clk) !open |-> !(o_awready || o_wready || o_arready));
+  a_held_no_burst :
+  assert property (@(posedge i_clk) i_hold |-> !(o_awready || o_arready));
+  a_idle_nothing_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_idle |-> (rd_empty && wr_empty && !o_req_valid && !o_rvalid && !o_bvalid));
   a_one_flit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rd_issue && w_store));
   a_credit_in_range :

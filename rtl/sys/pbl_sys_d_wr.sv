@@ -1,6 +1,6 @@
 // =============================================================================
 // pbl_sys_d_wr.sv
-// Host write path: address queue, beats, B tracking
+// Host write path: address queue, beats, per-ID B tracking
 // =============================================================================
 
 module pbl_sys_d_wr
@@ -9,7 +9,7 @@ module pbl_sys_d_wr
 (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
-    input  logic                           i_open,
+    input  logic                           i_accept,
     // AW channel
     input  logic                           i_awvalid,
     output logic                           o_awready,
@@ -30,45 +30,63 @@ module pbl_sys_d_wr
     // Store acknowledgements from L2
     input  logic                           i_ack_valid,
     input  logic     [     WR_BURST_W-1:0] i_ack_burst,
-    input  logic                           i_ack_err
+    input  logic                           i_ack_err,
+    // Nothing accepted is left
+    output logic                           o_empty
 );
 
   localparam int AX_W = $bits(host_ax_t) + WR_BURST_W;
   localparam int AX_CNT_W = $clog2(AX_DEPTH + 1);
-  localparam int CNT_W = $clog2(WR_BURSTS + 1);
+  localparam int OPEN_W = $clog2(WR_BURSTS + 1);
 
-  logic     [      AX_W-1:0]                aw_head;
-  logic                                     aw_empty;
-  logic                                     aw_full;
-  logic     [  AX_CNT_W-1:0]                aw_count;
-  logic                                     aw_push;
-  logic                                     aw_pop;
-  host_ax_t                                 aw_sized;
-  host_ax_t                                 head_ax;
-  logic     [WR_BURST_W-1:0]                head_burst;
+  logic     [      AX_W-1:0]                 aw_head;
+  logic                                      aw_empty;
+  logic                                      aw_full;
+  logic     [  AX_CNT_W-1:0]                 aw_count;
+  logic                                      aw_push;
+  logic                                      aw_pop;
+  host_ax_t                                  aw_sized;
+  host_ax_t                                  head_ax;
+  logic     [WR_BURST_W-1:0]                 head_burst;
 
-  logic                                     beat_valid;
-  logic     [      PA_W-1:0]                beat_addr;
-  logic     [    SIZE_W-1:0]                beat_size;
-  logic                                     beat_last;
-  logic     [WR_BURST_W-1:0]                beat_burst;
-  logic     [    LANE_W-1:0]                lane_base;
-  logic     [AXI_STRB_W-1:0]                lane_width;
-  logic     [AXI_STRB_W-1:0]                container_lanes;
+  logic                                      beat_valid;
+  logic     [      PA_W-1:0]                 beat_addr;
+  logic     [    SIZE_W-1:0]                 beat_size;
+  logic                                      beat_last;
+  logic     [WR_BURST_W-1:0]                 beat_burst;
+  logic     [    LANE_W-1:0]                 lane_base;
+  logic     [AXI_STRB_W-1:0]                 lane_width;
+  logic     [AXI_STRB_W-1:0]                 container_lanes;
 
-  logic     [WR_BURST_W-1:0]                alloc_r;
-  logic     [WR_BURST_W-1:0]                retire_r;
-  logic     [     CNT_W-1:0]                count_r;
-  logic     [ WR_BURSTS-1:0]                live_r;
-  logic     [ WR_BURSTS-1:0]                sent_r;
-  logic     [ WR_BURSTS-1:0]                err_r;
-  logic     [ WR_BURSTS-1:0][  BEATS_W-1:0] pending_r;
-  logic     [ WR_BURSTS-1:0][HOST_ID_W-1:0] id_r;
-  logic                                     retire;
+  // Burst entries: each ID's entries form a list from its head to its tail
+  logic     [ WR_BURSTS-1:0]                 live_r;
+  logic     [ WR_BURSTS-1:0]                 first_r;
+  logic     [ WR_BURSTS-1:0]                 final_r;
+  logic     [ WR_BURSTS-1:0]                 sent_r;
+  logic     [ WR_BURSTS-1:0]                 err_r;
+  logic     [ WR_BURSTS-1:0][   BEATS_W-1:0] pending_r;
+  logic     [ WR_BURSTS-1:0][ HOST_ID_W-1:0] id_r;
+  logic     [ WR_BURSTS-1:0][WR_BURST_W-1:0] next_r;
 
-  logic                                     b_valid_r;
-  logic     [ HOST_ID_W-1:0]                b_id_r;
-  logic                                     b_err_r;
+  logic     [ WR_BURSTS-1:0]                 free_pick;
+  logic     [WR_BURST_W-1:0]                 alloc;
+  logic     [ WR_BURSTS-1:0]                 alloc_onehot;
+  logic     [ WR_BURSTS-1:0]                 same_id;
+  logic                                      link;
+  logic     [WR_BURST_W-1:0]                 link_entry;
+
+  logic     [ WR_BURSTS-1:0]                 done;
+  logic     [ WR_BURSTS-1:0]                 retire_onehot;
+  logic     [WR_BURST_W-1:0]                 retire_entry;
+  logic                                      retire_valid;
+  logic                                      retire;
+  logic     [ WR_BURSTS-1:0]                 retire_mask;
+  logic     [ WR_BURSTS-1:0]                 promote;
+  logic     [    OPEN_W-1:0]                 open_r;
+
+  logic                                      b_valid_r;
+  logic     [ HOST_ID_W-1:0]                 b_id_r;
+  logic                                      b_err_r;
 
   // ---------------------------------------------------------------------------
   // Address queue and burst table allocation
@@ -78,7 +96,9 @@ module pbl_sys_d_wr
     aw_sized.size = size_clamp(i_aw.size);
   end
 
-  assign o_awready = i_open && !aw_full && (count_r != CNT_W'(WR_BURSTS));
+  // A burst counts from AW acceptance to its B handshake, so the B register
+  // holds one of the 16
+  assign o_awready = i_accept && !aw_full && (open_r != OPEN_W'(WR_BURSTS));
   assign aw_push   = i_awvalid && o_awready;
 
   pbl_fifo #(
@@ -88,7 +108,7 @@ module pbl_sys_d_wr
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (aw_push),
-      .i_data ({alloc_r, aw_sized}),
+      .i_data ({alloc, aw_sized}),
       .i_pop  (aw_pop),
       .o_data (aw_head),
       .o_empty(aw_empty),
@@ -131,30 +151,84 @@ module pbl_sys_d_wr
   assign o_beat_burst = beat_burst;
 
   // ---------------------------------------------------------------------------
-  // Burst table: stores in flight per burst, retired in AW order
+  // Burst table allocation, lowest free entry
   // ---------------------------------------------------------------------------
-  assign retire = live_r[retire_r] && sent_r[retire_r] && (pending_r[retire_r] == '0) &&
-      (!b_valid_r || i_bready);
+  assign free_pick = ~live_r & (live_r + 1'b1);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      alloc_r  <= '0;
-      retire_r <= '0;
-      count_r  <= '0;
-      live_r   <= '0;
-    end else begin
-      if (aw_push) begin
-        alloc_r         <= alloc_r + 1'b1;
-        live_r[alloc_r] <= 1'b1;
-      end
-      if (retire) begin
-        retire_r         <= retire_r + 1'b1;
-        live_r[retire_r] <= 1'b0;
-      end
-      count_r <= count_r + CNT_W'(aw_push) - CNT_W'(retire);
+  always_comb begin
+    alloc = '0;
+    for (int entry = 0; entry < WR_BURSTS; entry++) begin
+      if (free_pick[entry]) alloc = WR_BURST_W'(entry);
     end
   end
 
+  assign alloc_onehot = aw_push ? free_pick : '0;
+
+  // The new burst joins behind the tail of its ID. When that tail retires
+  // in this cycle the new burst heads the list instead.
+  always_comb begin
+    for (int entry = 0; entry < WR_BURSTS; entry++) begin
+      same_id[entry] = live_r[entry] && final_r[entry] && (id_r[entry] == i_awid) &&
+          !retire_mask[entry];
+    end
+    link       = aw_push && (same_id != '0);
+    link_entry = '0;
+    for (int entry = 0; entry < WR_BURSTS; entry++) begin
+      if (same_id[entry]) link_entry = WR_BURST_W'(entry);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Retirement: any ID's head whose stores are all acknowledged
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int entry = 0; entry < WR_BURSTS; entry++) begin
+      done[entry] = live_r[entry] && first_r[entry] && sent_r[entry] && (pending_r[entry] == '0);
+    end
+  end
+
+  assign retire = retire_valid && (!b_valid_r || i_bready);
+  assign retire_mask = retire ? retire_onehot : '0;
+
+  pbl_rr_arb #(
+      .N(WR_BURSTS)
+  ) u_retire (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (done),
+      .i_advance  (retire),
+      .o_grant    (retire_onehot),
+      .o_grant_idx(retire_entry),
+      .o_valid    (retire_valid)
+  );
+
+  assign promote = (retire && !final_r[retire_entry]) ? (WR_BURSTS'(1) << next_r[retire_entry]) :
+      '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r  <= '0;
+      first_r <= '0;
+      final_r <= '0;
+    end else begin
+      live_r <= (live_r | alloc_onehot) & ~retire_mask;
+      first_r <= (first_r | promote | (link ? '0 : alloc_onehot)) & ~retire_mask;
+      final_r <= (final_r | alloc_onehot) & ~retire_mask &
+          ~(link ? (WR_BURSTS'(1) << link_entry) : '0);
+    end
+  end
+
+  // Written in every cycle, push or not; read only once live and linked
+  always_ff @(posedge i_clk) begin
+    for (int entry = 0; entry < WR_BURSTS; entry++) begin
+      if (free_pick[entry]) id_r[entry] <= i_awid;
+      if (same_id[entry]) next_r[entry] <= alloc;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stores in flight per burst
+  // ---------------------------------------------------------------------------
   for (genvar entry = 0; entry < WR_BURSTS; entry++) begin : g_entry
     logic add;
     logic sub;
@@ -167,7 +241,7 @@ module pbl_sys_d_wr
         pending_r[entry] <= '0;
         sent_r[entry]    <= 1'b0;
         err_r[entry]     <= 1'b0;
-      end else if (aw_push && (alloc_r == WR_BURST_W'(entry))) begin
+      end else if (alloc_onehot[entry]) begin
         pending_r[entry] <= '0;
         sent_r[entry]    <= 1'b0;
         err_r[entry]     <= 1'b0;
@@ -179,25 +253,23 @@ module pbl_sys_d_wr
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (aw_push) id_r[alloc_r] <= i_awid;
-  end
-
   // ---------------------------------------------------------------------------
   // B channel
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       b_valid_r <= 1'b0;
+      open_r    <= '0;
     end else begin
       b_valid_r <= retire || (b_valid_r && !i_bready);
+      open_r    <= open_r + OPEN_W'(aw_push) - OPEN_W'(b_valid_r && i_bready);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (retire) begin
-      b_id_r  <= id_r[retire_r];
-      b_err_r <= err_r[retire_r];
+      b_id_r  <= id_r[retire_entry];
+      b_err_r <= err_r[retire_entry];
     end
   end
 
@@ -205,12 +277,33 @@ module pbl_sys_d_wr
   assign o_bid    = b_id_r;
   assign o_bresp  = b_err_r ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
 
+  assign o_empty  = aw_empty && !beat_valid && (live_r == '0) && !b_valid_r;
+
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // One head and one tail per ID with live entries
+  function automatic int heads_of(input logic [HOST_ID_W-1:0] id);
+    int count;
+    count = 0;
+    for (int entry = 0; entry < WR_BURSTS; entry++) begin
+      if (live_r[entry] && first_r[entry] && (id_r[entry] == id)) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic int tails_of(input logic [HOST_ID_W-1:0] id);
+    int count;
+    count = 0;
+    for (int entry = 0; entry < WR_BURSTS; entry++) begin
+      if (live_r[entry] && final_r[entry] && (id_r[entry] == id)) count++;
+    end
+    return count;
+  endfunction
+
   a_closed_no_aw :
-  assert property (@(posedge i_clk) !i_open |-> !o_awready);
+  assert property (@(posedge i_clk) !i_accept |-> !o_awready);
   a_take_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat_take |-> beat_valid);
   a_store_taken :
@@ -225,11 +318,32 @@ module pbl_sys_d_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_beat_store |-> (pending_r[beat_burst] != '1));
   a_count_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (int'(count_r) <= WR_BURSTS) && (int'(aw_count) <= AX_DEPTH));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(aw_count) <= AX_DEPTH);
   a_no_beat_of_retired :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      retire |-> !(beat_valid && (beat_burst == retire_r)));
+      retire |-> !(beat_valid && (beat_burst == retire_entry)));
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_push |-> !live_r[alloc]);
+  a_open_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (int'(open_r) <= WR_BURSTS) && ((live_r != '1) || (open_r == OPEN_W'(WR_BURSTS))));
+  a_one_link :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(same_id));
+  a_retire_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      retire |-> (live_r[retire_entry] && first_r[retire_entry]));
+  a_one_head_per_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) retire |-> (heads_of(
+      id_r[retire_entry]
+  ) == 1) && (tails_of(
+      id_r[retire_entry]
+  ) == 1));
+  a_push_id_lists :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_push |-> (heads_of(
+      i_awid
+  ) <= 1) && (tails_of(
+      i_awid
+  ) <= 1));
   a_bvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_bvalid && !i_bready) |=> o_bvalid);
   a_b_held :

@@ -8,65 +8,65 @@ module pbl_sys_i
 #(
     parameter int NUM_SLICE = 16
 ) (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
     // Slice channels, local IDs
-    input  logic    [NUM_SLICE-1:0]        i_slc_arvalid,
-    input  sys_ax_t [NUM_SLICE-1:0]        i_slc_ar,
-    output logic    [NUM_SLICE-1:0]        o_slc_arready,
-    input  logic    [NUM_SLICE-1:0]        i_slc_awvalid,
-    input  sys_ax_t [NUM_SLICE-1:0]        i_slc_aw,
-    output logic    [NUM_SLICE-1:0]        o_slc_awready,
-    input  logic    [NUM_SLICE-1:0]        i_slc_wvalid,
-    input  mem_w_t  [NUM_SLICE-1:0]        i_slc_w,
-    output logic    [NUM_SLICE-1:0]        o_slc_wready,
-    output logic    [NUM_SLICE-1:0]        o_slc_bvalid,
-    output sys_b_t  [NUM_SLICE-1:0]        o_slc_b,
-    input  logic    [NUM_SLICE-1:0]        i_slc_bready,
-    output logic    [NUM_SLICE-1:0]        o_slc_rvalid,
-    output sys_r_t  [NUM_SLICE-1:0]        o_slc_r,
-    input  logic    [NUM_SLICE-1:0]        i_slc_rready,
+    input  logic    [ NUM_SLICE-1:0] i_slc_arvalid,
+    input  sys_ax_t [ NUM_SLICE-1:0] i_slc_ar,
+    output logic    [ NUM_SLICE-1:0] o_slc_arready,
+    input  logic    [ NUM_SLICE-1:0] i_slc_awvalid,
+    input  sys_ax_t [ NUM_SLICE-1:0] i_slc_aw,
+    output logic    [ NUM_SLICE-1:0] o_slc_awready,
+    input  logic    [ NUM_SLICE-1:0] i_slc_wvalid,
+    input  mem_w_t  [ NUM_SLICE-1:0] i_slc_w,
+    output logic    [ NUM_SLICE-1:0] o_slc_wready,
+    output logic    [ NUM_SLICE-1:0] o_slc_bvalid,
+    output sys_b_t  [ NUM_SLICE-1:0] o_slc_b,
+    input  logic    [ NUM_SLICE-1:0] i_slc_bready,
+    output logic    [ NUM_SLICE-1:0] o_slc_rvalid,
+    output sys_r_t  [ NUM_SLICE-1:0] o_slc_r,
+    input  logic    [ NUM_SLICE-1:0] i_slc_rready,
     // ACE5-Lite master
-    output logic                           o_sys_awvalid,
-    input  logic                           i_sys_awready,
-    output logic    [      SYS_ID_W-1:0]   o_sys_awid,
-    output logic    [          PA_W-1:0]   o_sys_awaddr,
-    output logic    [               7:0]   o_sys_awlen,
-    output logic    [               2:0]   o_sys_awsize,
-    output logic    [               1:0]   o_sys_awburst,
-    output logic                           o_sys_awlock,
-    output logic    [               3:0]   o_sys_awcache,
-    output logic    [               2:0]   o_sys_awprot,
-    output logic    [               3:0]   o_sys_awsnoop,
-    output logic    [               1:0]   o_sys_awdomain,
-    output logic    [               5:0]   o_sys_awatop,
-    output logic                           o_sys_wvalid,
-    input  logic                           i_sys_wready,
-    output logic    [    AXI_DATA_W-1:0]   o_sys_wdata,
-    output logic    [    AXI_STRB_W-1:0]   o_sys_wstrb,
-    output logic                           o_sys_wlast,
-    input  logic                           i_sys_bvalid,
-    output logic                           o_sys_bready,
-    input  logic    [      SYS_ID_W-1:0]   i_sys_bid,
-    input  logic    [               1:0]   i_sys_bresp,
-    output logic                           o_sys_arvalid,
-    input  logic                           i_sys_arready,
-    output logic    [      SYS_ID_W-1:0]   o_sys_arid,
-    output logic    [          PA_W-1:0]   o_sys_araddr,
-    output logic    [               7:0]   o_sys_arlen,
-    output logic    [               2:0]   o_sys_arsize,
-    output logic    [               1:0]   o_sys_arburst,
-    output logic                           o_sys_arlock,
-    output logic    [               3:0]   o_sys_arcache,
-    output logic    [               2:0]   o_sys_arprot,
-    output logic    [               3:0]   o_sys_arsnoop,
-    output logic    [               1:0]   o_sys_ardomain,
-    input  logic                           i_sys_rvalid,
-    output logic                           o_sys_rready,
-    input  logic    [      SYS_ID_W-1:0]   i_sys_rid,
-    input  logic    [    AXI_DATA_W-1:0]   i_sys_rdata,
-    input  logic    [               1:0]   i_sys_rresp,
-    input  logic                           i_sys_rlast
+    output logic                     o_sys_awvalid,
+    input  logic                     i_sys_awready,
+    output logic    [  SYS_ID_W-1:0] o_sys_awid,
+    output logic    [      PA_W-1:0] o_sys_awaddr,
+    output logic    [           7:0] o_sys_awlen,
+    output logic    [           2:0] o_sys_awsize,
+    output logic    [           1:0] o_sys_awburst,
+    output logic                     o_sys_awlock,
+    output logic    [           3:0] o_sys_awcache,
+    output logic    [           2:0] o_sys_awprot,
+    output logic    [           3:0] o_sys_awsnoop,
+    output logic    [           1:0] o_sys_awdomain,
+    output logic    [           5:0] o_sys_awatop,
+    output logic                     o_sys_wvalid,
+    input  logic                     i_sys_wready,
+    output logic    [AXI_DATA_W-1:0] o_sys_wdata,
+    output logic    [AXI_STRB_W-1:0] o_sys_wstrb,
+    output logic                     o_sys_wlast,
+    input  logic                     i_sys_bvalid,
+    output logic                     o_sys_bready,
+    input  logic    [  SYS_ID_W-1:0] i_sys_bid,
+    input  logic    [           1:0] i_sys_bresp,
+    output logic                     o_sys_arvalid,
+    input  logic                     i_sys_arready,
+    output logic    [  SYS_ID_W-1:0] o_sys_arid,
+    output logic    [      PA_W-1:0] o_sys_araddr,
+    output logic    [           7:0] o_sys_arlen,
+    output logic    [           2:0] o_sys_arsize,
+    output logic    [           1:0] o_sys_arburst,
+    output logic                     o_sys_arlock,
+    output logic    [           3:0] o_sys_arcache,
+    output logic    [           2:0] o_sys_arprot,
+    output logic    [           3:0] o_sys_arsnoop,
+    output logic    [           1:0] o_sys_ardomain,
+    input  logic                     i_sys_rvalid,
+    output logic                     o_sys_rready,
+    input  logic    [  SYS_ID_W-1:0] i_sys_rid,
+    input  logic    [AXI_DATA_W-1:0] i_sys_rdata,
+    input  logic    [           1:0] i_sys_rresp,
+    input  logic                     i_sys_rlast
 );
 
   localparam int SLC_IDX_W = clog2_min1(NUM_SLICE);
@@ -243,7 +243,7 @@ module pbl_sys_i
   logic   w_take;
   mem_w_t w_head;
 
-  assign w_take = !word_empty && i_slc_wvalid[word_head] && !w_full && i_rst_n;
+  assign w_take   = !word_empty && i_slc_wvalid[word_head] && !w_full && i_rst_n;
   assign word_pop = w_take && i_slc_w[word_head].last;
 
   always_comb begin
@@ -282,14 +282,14 @@ module pbl_sys_i
 
   always_comb begin
     for (int s = 0; s < NUM_SLICE; s++) begin
-      o_slc_bvalid[s]  = i_sys_bvalid && (b_slice == SLICE_W'(s)) && i_rst_n;
-      o_slc_b[s].id    = i_sys_bid[SYS_LID_W-1:0];
-      o_slc_b[s].resp  = i_sys_bresp;
-      o_slc_rvalid[s]  = i_sys_rvalid && (r_slice == SLICE_W'(s)) && i_rst_n;
-      o_slc_r[s].id    = i_sys_rid[SYS_LID_W-1:0];
-      o_slc_r[s].data  = i_sys_rdata;
-      o_slc_r[s].resp  = i_sys_rresp;
-      o_slc_r[s].last  = i_sys_rlast;
+      o_slc_bvalid[s] = i_sys_bvalid && (b_slice == SLICE_W'(s)) && i_rst_n;
+      o_slc_b[s].id   = i_sys_bid[SYS_LID_W-1:0];
+      o_slc_b[s].resp = i_sys_bresp;
+      o_slc_rvalid[s] = i_sys_rvalid && (r_slice == SLICE_W'(s)) && i_rst_n;
+      o_slc_r[s].id   = i_sys_rid[SYS_LID_W-1:0];
+      o_slc_r[s].data = i_sys_rdata;
+      o_slc_r[s].resp = i_sys_rresp;
+      o_slc_r[s].last = i_sys_rlast;
     end
   end
 
@@ -302,16 +302,27 @@ module pbl_sys_i
 `ifndef SYNTHESIS
   a_ar_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_sys_arvalid && !i_sys_arready) |=> (o_sys_arvalid && $stable(o_sys_araddr) &&
-      $stable(o_sys_arid)));
+      (o_sys_arvalid && !i_sys_arready) |=> (o_sys_arvalid && $stable(
+      o_sys_araddr
+  ) && $stable(
+      o_sys_arid
+  )));
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_sys_awvalid && !i_sys_awready) |=> (o_sys_awvalid && $stable(o_sys_awaddr) &&
-      $stable(o_sys_awid) && $stable(o_sys_awatop)));
+      (o_sys_awvalid && !i_sys_awready) |=> (o_sys_awvalid && $stable(
+      o_sys_awaddr
+  ) && $stable(
+      o_sys_awid
+  ) && $stable(
+      o_sys_awatop
+  )));
   a_w_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_sys_wvalid && !i_sys_wready) |=> (o_sys_wvalid && $stable(o_sys_wdata) &&
-      $stable(o_sys_wlast)));
+      (o_sys_wvalid && !i_sys_wready) |=> (o_sys_wvalid && $stable(
+      o_sys_wdata
+  ) && $stable(
+      o_sys_wlast
+  )));
   a_ar_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_slc_arready));
   a_aw_one_grant :
@@ -324,6 +335,10 @@ module pbl_sys_i
   a_r_slice_exists :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_sys_rvalid |-> (int'(r_slice) < NUM_SLICE));
+  // Every slice reserves the return space of its reads and atomics at issue,
+  // so the shared R channel never waits
+  a_r_never_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sys_rvalid |-> o_sys_rready);
   a_word_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(word_count) <= WORD_DEPTH);
 `endif

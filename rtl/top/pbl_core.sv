@@ -84,7 +84,10 @@ module pbl_core
     output logic                                           o_apb_pready,
     output logic                                           o_apb_pslverr,
     output logic                                           o_irq,
-    output logic                                           o_init_done
+    output logic                                           o_init_done,
+    // Host port hold during a commit, used by the D system port
+    output logic                                           o_host_hold,
+    input  logic                                           i_host_idle
 );
 
   localparam bit HOST_PORT = (VARIANT == VARIANT_D);
@@ -122,6 +125,12 @@ module pbl_core
   logic       [ NUM_SLICE-1:0]                 drain_seen;
   logic       [    NUM_SM-1:0]                 quiesce_req;
   logic       [    NUM_SM-1:0]                 quiesced;
+  logic                                        host_hold;
+  logic                                        host_idle;
+
+  // Variant I has no host port to hold
+  assign host_idle   = HOST_PORT && i_host_idle;
+  assign o_host_hold = host_hold;
 
   assign o_init_done = (&l1_init_done) && (&slice_init_done);
 
@@ -155,6 +164,8 @@ module pbl_core
       .i_commit_done(rc_commit_done),
       .i_maint_done (rc_maint_done),
       .i_reject     (rc_reject),
+      .i_host_hold  (host_hold),
+      .i_host_idle  (host_idle),
       .i_init_done  (o_init_done),
       .i_slice_evt  (slice_evt),
       .o_irq        (o_irq)
@@ -192,7 +203,9 @@ module pbl_core
       .i_bucket_busy(bucket_busy),
       .i_drain_seen (drain_seen),
       .o_quiesce_req(quiesce_req),
-      .i_quiesced   (quiesced)
+      .i_quiesced   (quiesced),
+      .o_host_hold  (host_hold),
+      .i_host_idle  (host_idle)
   );
 
   // ---------------------------------------------------------------------------

@@ -43,7 +43,10 @@ module pbl_reconfig
     input  logic       [ NUM_SLICE-1:0]                 i_drain_seen,
     // L1 quiesce
     output logic       [    NUM_SM-1:0]                 o_quiesce_req,
-    input  logic       [    NUM_SM-1:0]                 i_quiesced
+    input  logic       [    NUM_SM-1:0]                 i_quiesced,
+    // Host port hold, variant D
+    output logic                                        o_host_hold,
+    input  logic                                        i_host_idle
 );
 
   localparam bit HOST_PORT = (VARIANT == VARIANT_D);
@@ -104,6 +107,7 @@ module pbl_reconfig
   maint_cmd_t                              maint_cmd_r;
   logic       [    NUM_SM-1:0]             quiesce_r;
   logic       [    NUM_SM-1:0]             released_r;
+  logic                                    host_hold_r;
 
   // ---------------------------------------------------------------------------
   // Check stage
@@ -114,6 +118,7 @@ module pbl_reconfig
   logic       [ NUM_SLICE-1:0]             check_old_slices;
   logic       [    NUM_SM-1:0]             check_sm_move;
   logic       [    NUM_SM-1:0]             check_sm_carve;
+  logic                                    check_host_move;
 
   pbl_reconfig_check #(
       .NUM_SM   (NUM_SM),
@@ -129,7 +134,8 @@ module pbl_reconfig
       .o_move_buckets(check_buckets),
       .o_old_slices  (check_old_slices),
       .o_sm_move     (check_sm_move),
-      .o_sm_carve    (check_sm_carve)
+      .o_sm_carve    (check_sm_carve),
+      .o_host_move   (check_host_move)
   );
 
   // ---------------------------------------------------------------------------
@@ -160,6 +166,8 @@ module pbl_reconfig
   logic                 maint_sel_ok;
   logic                 maint_done;
   logic                 quiesce_done;
+  logic                 host_done;
+  logic                 start_done;
   logic                 release_done;
   logic [NUM_SLICE-1:0] seen_all;
   logic                 drained;
@@ -171,6 +179,8 @@ module pbl_reconfig
   assign maint_sel_ok = (32'(i_maint.sel) <= SW_SEL_MAX);
   assign maint_done   = (maint_start_r == '0) && (i_maint_busy == '0);
   assign quiesce_done = ((quiesce_r & ~i_quiesced) == '0);
+  assign host_done    = !host_hold_r || i_host_idle;
+  assign start_done   = quiesce_done && host_done;
   assign release_done = ((released_r & i_quiesced) == '0);
   assign old_idle     = ((old_slices_r & bucket_busy_r) == '0);
 
@@ -205,7 +215,7 @@ module pbl_reconfig
         else state_nxt = S_QUIESCE;
       end
       S_QUIESCE: begin
-        if (quiesce_done) state_nxt = S_WAY_FREEZE;
+        if (start_done) state_nxt = S_WAY_FREEZE;
       end
       S_WAY_FREEZE: begin
         if (move_ways_r == '0) state_nxt = S_WAY_INSTALL;
@@ -333,7 +343,9 @@ module pbl_reconfig
   logic table_apply;
   logic sm_apply;
 
-  assign host_apply  = (state_r == S_CHECK) && (check_code == RC_OK);
+  // The host partition changes only while the host port is idle, so no host
+  // request is left in a partition that loses its ways
+  assign host_apply  = (state_r == S_QUIESCE) && start_done;
   assign ways_apply  = (state_r == S_WAY_INSTALL);
   assign table_apply = (state_r == S_BKT_IDLE) && old_idle;
   assign sm_apply    = (state_r == S_SM_QUIESCE) && quiesce_done;
@@ -365,7 +377,7 @@ module pbl_reconfig
       frozen_r <= '0;
       settle_r <= '0;
     end else begin
-      if (state_r == S_QUIESCE && quiesce_done) begin
+      if (state_r == S_QUIESCE && start_done) begin
         frozen_r <= move_ways_r;
         settle_r <= SETTLE_W'(FREEZE_SETTLE);
       end else if (ways_apply) begin
@@ -479,7 +491,7 @@ module pbl_reconfig
       quiesce_r  <= '0;
       released_r <= '0;
     end else begin
-      if (host_apply) begin
+      if (state_r == S_CHECK && check_code == RC_OK) begin
         quiesce_r <= check_sm_move;
       end else if (state_r == S_BKT_EMPTY && state_nxt == S_SM_QUIESCE) begin
         quiesce_r <= quiesce_r | sm_carve_r;
@@ -488,6 +500,19 @@ module pbl_reconfig
         released_r <= quiesce_r;
       end
       if (state_r == S_SM_RELEASE && release_done) released_r <= '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Host port hold, from the start of the commit to its end
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      host_hold_r <= 1'b0;
+    end else if (state_r == S_CHECK && check_code == RC_OK) begin
+      host_hold_r <= check_host_move;
+    end else if (commit_done) begin
+      host_hold_r <= 1'b0;
     end
   end
 
@@ -523,6 +548,7 @@ module pbl_reconfig
   assign o_maint_cmd = maint_cmd_r;
   assign o_frozen_ways = frozen_r;
   assign o_quiesce_req = quiesce_r;
+  assign o_host_hold = host_hold_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -570,10 +596,28 @@ module pbl_reconfig
     ) && release_r);
   end
 
-  // Masks change only while the moving SMs are quiesced and the ways are clean
+  // Masks change only while the moving SMs and a held host port are idle and
+  // the ways are clean
   a_ways_after_quiesce :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ways_apply |-> ((sm_move_r & ~i_quiesced) == '0) && (i_maint_busy == '0));
+      ways_apply |-> ((sm_move_r & ~i_quiesced) == '0) && host_done && (i_maint_busy == '0));
+
+  // The host is held only by a commit, and its partition changes only while
+  // it is idle
+  if (HOST_PORT) begin : g_host_assert
+    a_host_hold_in_commit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        host_hold_r |-> o_commit_busy && (state_r != S_CHECK));
+    a_host_part_while_idle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (cfg_r.host_part != $past(
+        cfg_r.host_part
+    )) |-> $past(
+        host_hold_r && i_host_idle
+    ));
+  end else begin : g_no_host_assert
+    a_no_host_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !host_hold_r);
+  end
   a_frozen_during_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r == S_WAY_MAINT) |-> (frozen_r == move_ways_r));

@@ -14,7 +14,7 @@ module pbl_reconfig_check
     input  logic                     i_clk,
     input  logic                     i_rst_n,
     input  shadow_t                  i_shadow,
-    // Quotas and the host partition take effect without moving anything
+    // Quotas take effect without moving anything
     /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t                     i_live,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -24,7 +24,8 @@ module pbl_reconfig_check
     output logic    [NUM_BUCKET-1:0] o_move_buckets,
     output logic    [ NUM_SLICE-1:0] o_old_slices,
     output logic    [    NUM_SM-1:0] o_sm_move,
-    output logic    [    NUM_SM-1:0] o_sm_carve
+    output logic    [    NUM_SM-1:0] o_sm_carve,
+    output logic                     o_host_move
 );
 
   // ---------------------------------------------------------------------------
@@ -37,6 +38,7 @@ module pbl_reconfig_check
   logic                   empty_mask;
   logic                   quota_range;
   logic                   quota_zero;
+  logic                   host_empty;
   logic                   bad_slice;
   logic                   bad_carve;
   rc_err_e                code;
@@ -44,8 +46,11 @@ module pbl_reconfig_check
   always_comb begin
     owner = '0;
     for (int sm = 0; sm < NUM_SM; sm++) owner[i_shadow.sm_part[sm]] = 1'b1;
-    if (HOST_PORT) owner[i_shadow.host_part] = 1'b1;
   end
+
+  // Host misses in a partition without ways or MSHRs would wait for ever
+  assign host_empty = HOST_PORT && ((i_shadow.way_mask[i_shadow.host_part] == '0) ||
+      (i_shadow.quota[i_shadow.host_part] == '0));
 
   always_comb begin
     ways_seen  = '0;
@@ -87,6 +92,7 @@ module pbl_reconfig_check
     else if (quota_zero) code = RC_QUOTA_ZERO;
     else if (bad_slice) code = RC_BUCKET_SLICE;
     else if (bad_carve) code = RC_CARVEOUT_CODE;
+    else if (host_empty) code = RC_HOST_EMPTY;
     else code = RC_OK;
   end
 
@@ -98,6 +104,9 @@ module pbl_reconfig_check
   logic [ NUM_SLICE-1:0] old_slices;
   logic [    NUM_SM-1:0] sm_move;
   logic [    NUM_SM-1:0] sm_carve;
+  logic                  host_move;
+
+  assign host_move = HOST_PORT && (i_live.host_part != i_shadow.host_part);
 
   always_comb begin
     move_ways = '0;
@@ -131,6 +140,7 @@ module pbl_reconfig_check
       o_old_slices   <= '0;
       o_sm_move      <= '0;
       o_sm_carve     <= '0;
+      o_host_move    <= 1'b0;
     end else begin
       o_code         <= code;
       o_move_ways    <= move_ways;
@@ -138,6 +148,7 @@ module pbl_reconfig_check
       o_old_slices   <= old_slices;
       o_sm_move      <= sm_move;
       o_sm_carve     <= sm_carve;
+      o_host_move    <= host_move;
     end
   end
 
@@ -152,6 +163,12 @@ module pbl_reconfig_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (code == RC_OK) |-> ((owner & ~ways_any(
       i_shadow.way_mask
   )) == '0));
+  if (HOST_PORT) begin : g_host_assert
+    a_legal_host_ways :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (code == RC_OK) |-> (i_shadow.way_mask[i_shadow.host_part] != '0) &&
+        (i_shadow.quota[i_shadow.host_part] != '0));
+  end
 
   function automatic logic [NUM_PART-1:0] ways_any(input logic [NUM_PART-1:0][L2_WAYS-1:0] masks);
     for (int part = 0; part < NUM_PART; part++) ways_any[part] = (masks[part] != '0);

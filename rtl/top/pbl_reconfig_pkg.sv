@@ -63,7 +63,8 @@ package pbl_reconfig_pkg;
     RC_BUCKET_SLICE  = 4'd6,
     RC_CARVEOUT_CODE = 4'd7,
     RC_MAINT_BUSY    = 4'd8,
-    RC_MAINT_SEL     = 4'd9
+    RC_MAINT_SEL     = 4'd9,
+    RC_HOST_EMPTY    = 4'd10
   } rc_err_e;
 
   // Highest carveout code and software selector accepted

@@ -42,6 +42,8 @@ module pbl_regs
     input  logic                         i_commit_done,
     input  logic                         i_maint_done,
     input  logic                         i_reject,
+    input  logic                         i_host_hold,
+    input  logic                         i_host_idle,
     // Unit status and events
     input  logic                         i_init_done,
     input  l2_evt_t   [   NUM_SLICE-1:0] i_slice_evt,
@@ -234,6 +236,8 @@ module pbl_regs
       ADDR_STATUS: begin
         rdata[0]    = i_init_done;
         rdata[1]    = i_busy;
+        rdata[2]    = i_host_hold;
+        rdata[3]    = i_host_hold && i_host_idle;
         rdata[7:4]  = i_step;
         rdata[11:8] = i_err;
       end

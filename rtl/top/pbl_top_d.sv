@@ -129,6 +129,8 @@ module pbl_top_d
   logic                       host_rsp_valid;
   xrsp_flit_t                 host_rsp;
   logic                       host_rsp_ready;
+  logic                       host_hold;
+  logic                       host_idle;
 
   for (genvar slice = 0; slice < NUM_SLICE; slice++) begin : g_mem
     assign o_mem_awid[slice]    = mem_aw[slice].id;
@@ -223,7 +225,9 @@ module pbl_top_d
       .o_apb_pready     (o_apb_pready),
       .o_apb_pslverr    (o_apb_pslverr),
       .o_irq            (o_irq),
-      .o_init_done      (init_done)
+      .o_init_done      (init_done),
+      .o_host_hold      (host_hold),
+      .i_host_idle      (host_idle)
   );
 
   // ---------------------------------------------------------------------------
@@ -233,6 +237,8 @@ module pbl_top_d
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_init_done (init_done),
+      .i_hold      (host_hold),
+      .o_idle      (host_idle),
       .i_awvalid   (i_host_awvalid),
       .o_awready   (o_host_awready),
       .i_awid      (i_host_awid),

@@ -235,7 +235,9 @@ module pbl_top_i
       .o_apb_pready     (o_apb_pready),
       .o_apb_pslverr    (o_apb_pslverr),
       .o_irq            (o_irq),
-      .o_init_done      ()
+      .o_init_done      (),
+      .o_host_hold      (),
+      .i_host_idle      (1'b0)
   );
 
   // ---------------------------------------------------------------------------

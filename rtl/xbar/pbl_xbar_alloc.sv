@@ -232,8 +232,11 @@ module pbl_xbar_alloc
 
   for (genvar in = 0; in < NUM_IN; in++) begin : g_accept_ptr_check
     a_accept_pointer_onehot :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        $onehot(accept_ptr_r[0][in]) && $onehot(accept_ptr_r[1][in]));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(
+        accept_ptr_r[0][in]
+    ) && $onehot(
+        accept_ptr_r[1][in]
+    ));
   end
 
   for (genvar out = 0; out < NUM_OUT; out++) begin : g_grant_r_check

@@ -6,8 +6,10 @@
 module pbl_xbar_in
   import pbl_pkg::*;
 #(
-    parameter int               NUM_SLICE = 16,
-    parameter logic [SRC_W-1:0] SRC_CODE  = '0
+    parameter int               NUM_SLICE  = 16,
+    parameter logic [SRC_W-1:0] SRC_CODE   = '0,
+    parameter int               IN_DEPTH   = XBAR_IN_DEPTH,
+    parameter int               HOLD_DEPTH = 8
 ) (
     input  logic                                     i_clk,
     input  logic                                     i_rst_n,
@@ -36,14 +38,13 @@ module pbl_xbar_in
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
-  localparam int HOLD_DEPTH = 8;
   // One slot beyond the two queues covers a released flit in the route stage
   // while the FIFO is full again behind it.
-  localparam int NUM_SLOT = XBAR_IN_DEPTH + HOLD_DEPTH + 1;
+  localparam int NUM_SLOT = IN_DEPTH + HOLD_DEPTH + 1;
   localparam int SLOT_W = $clog2(NUM_SLOT);
   localparam int HDR_W = $bits(xreq_hdr_t);
   localparam int ENTRY_W = HDR_W + SLOT_W;
-  localparam int IN_CNT_W = $clog2(XBAR_IN_DEPTH + 1);
+  localparam int IN_CNT_W = $clog2(IN_DEPTH + 1);
   localparam int HOLD_CNT_W = $clog2(HOLD_DEPTH + 1);
 
   xreq_hdr_t                  arrive_hdr;
@@ -127,7 +128,7 @@ module pbl_xbar_in
 
   pbl_fifo #(
       .WIDTH(ENTRY_W),
-      .DEPTH(XBAR_IN_DEPTH)
+      .DEPTH(IN_DEPTH)
   ) u_in_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -322,9 +323,12 @@ module pbl_xbar_in
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   logic [31:0] seq_next_r;
-  logic [31:0] slot_seq_r[NUM_SLOT];
-  logic [31:0] last_direct_r[NUM_SLICE];
-  logic [31:0] last_held_r[NUM_SLICE];
+  logic [31:0] slot_seq_r      [  NUM_SLOT];
+  logic [31:0] last_direct_r   [ NUM_SLICE];
+  logic [31:0] last_held_r     [ NUM_SLICE];
+  logic [31:0] last_bucket_r   [NUM_BUCKET];
+  logic        flit_grant;
+  logic        bucket_order_ok;
 
   // Sequence numbers per flit, checked per slice in arrival order
   always_ff @(posedge i_clk) begin
@@ -334,7 +338,9 @@ module pbl_xbar_in
         last_direct_r[slice] <= '0;
         last_held_r[slice]   <= '0;
       end
+      for (int bucket = 0; bucket < NUM_BUCKET; bucket++) last_bucket_r[bucket] <= '0;
     end else begin
+      if (flit_grant) last_bucket_r[route_hdr_r.bucket] <= slot_seq_r[route_slot_r];
       if (i_valid) begin
         slot_seq_r[alloc_slot] <= seq_next_r;
         seq_next_r             <= seq_next_r + 1;
@@ -355,6 +361,19 @@ module pbl_xbar_in
     end
   end
 
+  // Flits of one bucket leave in arrival order, held ones included, and a
+  // held flit is released only once its bucket is no longer held. Tokens go
+  // to every slice and belong to no bucket.
+  assign flit_grant = (i_grant != '0) && route_has_slot_r && !drain_bypass &&
+      (route_hdr_r.kind != XREQ_TOKEN);
+  assign bucket_order_ok = !flit_grant ||
+      (slot_seq_r[route_slot_r] > last_bucket_r[route_hdr_r.bucket]);
+
+  a_bucket_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bucket_order_ok);
+  a_release_after_flip :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load_hold |-> !i_hold_mask[held_hdr.bucket]);
   a_credit_fifo_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !in_full);
   a_slot_free :

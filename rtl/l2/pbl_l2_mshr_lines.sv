@@ -1,0 +1,95 @@
+// =============================================================================
+// pbl_l2_mshr_lines.sv
+// Line and way of each slice MSHR, with lookups
+// =============================================================================
+
+module pbl_l2_mshr_lines
+  import pbl_pkg::*;
+#(
+    parameter int SLICE_SETS = 256,
+    parameter int NUM_MSHR   = L2_MSHRS,
+    parameter int MSHR_W     = $clog2(NUM_MSHR)
+) (
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic [          NUM_MSHR-1:0] i_busy,
+    // Lookups at T1
+    input  logic [       LINE_ADDR_W-1:0] i_look_line,
+    output logic [          NUM_MSHR-1:0] o_look_match,
+    input  logic [$clog2(SLICE_SETS)-1:0] i_look_set,
+    output logic [           L2_WAYS-1:0] o_look_ways,
+    // Allocation from T4
+    input  logic                          i_alloc,
+    input  logic [            MSHR_W-1:0] i_alloc_idx,
+    input  logic [       LINE_ADDR_W-1:0] i_alloc_line,
+    input  logic [          L2_WAY_W-1:0] i_alloc_way,
+    // Way of the staged target
+    input  logic [            MSHR_W-1:0] i_stage_idx,
+    output logic [          L2_WAY_W-1:0] o_stage_way,
+    // Line and way of the next memory read
+    input  logic [            MSHR_W-1:0] i_read_idx,
+    output logic [       LINE_ADDR_W-1:0] o_read_line,
+    output logic [          L2_WAY_W-1:0] o_read_way
+);
+
+  localparam int SET_W = $clog2(SLICE_SETS);
+
+  logic [NUM_MSHR-1:0][LINE_ADDR_W-1:0] line_r;
+  logic [NUM_MSHR-1:0][   L2_WAY_W-1:0] way_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_alloc) begin
+      line_r[i_alloc_idx] <= i_alloc_line;
+      way_r[i_alloc_idx]  <= i_alloc_way;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lookups
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int m = 0; m < NUM_MSHR; m++) begin
+      o_look_match[m] = i_busy[m] && (line_r[m] == i_look_line);
+    end
+  end
+
+  // Ways of a set owned by MSHRs. The reservation lives here rather than in
+  // the tag entry, so that a way whose entry was lost to an uncorrectable
+  // error is still never chosen as a victim and still holds the set walker.
+  always_comb begin
+    o_look_ways = '0;
+    for (int m = 0; m < NUM_MSHR; m++) begin
+      if (i_busy[m] && (line_r[m][SET_W-1:0] == i_look_set)) o_look_ways[way_r[m]] = 1'b1;
+    end
+  end
+
+  assign o_stage_way = way_r[i_stage_idx];
+  assign o_read_line = line_r[i_read_idx];
+  assign o_read_way  = way_r[i_read_idx];
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_line_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_look_match));
+
+  // One MSHR per line
+  // One loop in place of a property per pair, which at 96 MSHRs would make
+  // 4,560 properties per slice for the simulator to evaluate every cycle
+  logic line_clash;
+
+  always_comb begin
+    line_clash = 1'b0;
+    for (int m = 0; m < NUM_MSHR; m++) begin
+      for (int n = m + 1; n < NUM_MSHR; n++) begin
+        if (i_busy[m] && i_busy[n] && (line_r[m] == line_r[n])) line_clash = 1'b1;
+      end
+    end
+  end
+
+  a_lines_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !line_clash);
+`endif
+
+endmodule

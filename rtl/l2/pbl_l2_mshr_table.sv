@@ -1,0 +1,581 @@
+// =============================================================================
+// pbl_l2_mshr_table.sv
+// Slice MSHR entry states, replay queues and memory reads
+// =============================================================================
+
+module pbl_l2_mshr_table
+  import pbl_pkg::*;
+  import pbl_l2_tag_pkg::*;
+#(
+    parameter int NUM_MSHR = L2_MSHRS,
+    parameter int MSHR_W   = $clog2(NUM_MSHR)
+) (
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    output logic       [  NUM_MSHR-1:0]           o_busy,
+    // Resources
+    output logic       [    MSHR_W-1:0]           o_free_idx,
+    output logic       [      MSHR_W:0]           o_free_cnt,
+    output logic       [  NUM_PART-1:0][MSHR_W:0] o_part_cnt,
+    output logic                                  o_freed,
+    // Commands from T4, decoded for the lists and the lines
+    input  logic                                  i_cmd_valid,
+    // The line and the way of a command are kept by the lines
+    // verilator lint_off UNUSEDSIGNAL
+    input  mshr_cmd_t                             i_cmd,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                                  i_cmd_direct,
+    input  logic                                  i_tok_arrive,
+    output logic                                  o_alloc,
+    output logic                                  o_join,
+    output logic                                  o_pop,
+    output logic       [    MSHR_W-1:0]           o_cmd_idx,
+    input  logic                                  i_pop_last,
+    // Stream control for the lists
+    output logic                                  o_start_stream,
+    output logic       [    MSHR_W-1:0]           o_start_idx,
+    output logic                                  o_stage_load,
+    output logic       [    MSHR_W-1:0]           o_load_idx,
+    output logic                                  o_cur_valid,
+    output logic                                  o_cur_end,
+    output logic       [    MSHR_W-1:0]           o_cur_idx,
+    input  logic                                  i_cur_ptr_valid,
+    input  logic                                  i_cur_one,
+    // Staged target toward T0
+    output logic                                  o_stage_valid,
+    output logic       [    MSHR_W-1:0]           o_stage_idx,
+    output logic       [NUM_SECTOR-1:0]           o_stage_arrived,
+    output logic       [NUM_SECTOR-1:0]           o_stage_err,
+    output logic       [NUM_SECTOR-1:0]           o_stage_done,
+    output logic                                  o_stage_hc,
+    input  logic                                  i_stage_accept,
+    // Memory reads and fills
+    output logic                                  o_mrd_valid,
+    output logic       [    MSHR_W-1:0]           o_mrd_idx,
+    output logic       [NUM_SECTOR-1:0]           o_mrd_fetch,
+    output logic       [NUM_SECTOR-1:0]           o_mrd_dirty,
+    output logic                                  o_mrd_hc,
+    output logic                                  o_hc_wait,
+    input  logic                                  i_mrd_ready,
+    input  logic                                  i_fill_valid,
+    input  fill_done_t                            i_fill
+);
+
+  localparam int QCNT_W = $clog2(NUM_MSHR + 1);
+
+  typedef enum logic [1:0] {
+    MS_IDLE   = 2'd0,
+    MS_FETCH  = 2'd1,
+    MS_WAIT   = 2'd2,
+    MS_STREAM = 2'd3
+  } mshr_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Entry state
+  // ---------------------------------------------------------------------------
+  mshr_state_e [  NUM_MSHR-1:0]                 state_r;
+  logic        [  NUM_MSHR-1:0][    PART_W-1:0] part_r;
+  logic        [  NUM_MSHR-1:0][NUM_SECTOR-1:0] fetch_r;
+  logic        [  NUM_MSHR-1:0][NUM_SECTOR-1:0] dirty_r;
+  logic        [  NUM_MSHR-1:0][NUM_SECTOR-1:0] arrived_r;
+  logic        [  NUM_MSHR-1:0][NUM_SECTOR-1:0] err_r;
+  logic        [  NUM_MSHR-1:0][NUM_SECTOR-1:0] done_r;
+  logic        [  NUM_MSHR-1:0]                 busy;
+
+  // Host-coherent state: the fetch is a write-through or host atomic, the
+  // line is host-coherent, and the read was outstanding at a SYS_ACQ token
+  logic        [  NUM_MSHR-1:0]                 direct_r;
+  logic        [  NUM_MSHR-1:0]                 hc_r;
+  logic        [  NUM_MSHR-1:0]                 poison_r;
+  logic        [  NUM_MSHR-1:0]                 poison_now;
+
+  // Free slots and counts
+  logic        [    MSHR_W-1:0]                 free_idx_r;
+  logic        [    MSHR_W-1:0]                 mshr_pick;
+  logic        [      MSHR_W:0]                 free_cnt_r;
+  logic        [  NUM_PART-1:0][      MSHR_W:0] part_cnt_r;
+
+  // Command decode
+  logic                                         cmd_alloc;
+  logic                                         cmd_join;
+  logic                                         cmd_pop;
+  logic                                         cmd_rearm;
+  logic                                         cmd_again;
+  logic                                         cmd_stop;
+  logic        [    MSHR_W-1:0]                 cmd_idx;
+  logic        [    MSHR_W-1:0]                 cmd_mshr;
+  logic                                         free_now;
+  logic        [    PART_W-1:0]                 free_part;
+
+  // Staging
+  logic                                         stage_valid_r;
+  logic        [    MSHR_W-1:0]                 stage_idx_r;
+  logic                                         stage_first_r;
+  logic                                         stage_load;
+  logic                                         stage_free;
+  logic                                         stage_drop;
+  logic                                         take_ready;
+  logic                                         prefer_ready_r;
+  logic        [    MSHR_W-1:0]                 start_idx;
+  logic                                         start_stream;
+  logic                                         start_fill;
+  logic                                         next_stream;
+
+  // Stream of the MSHR whose targets replay back to back
+  logic                                         cur_valid_r;
+  logic        [    MSHR_W-1:0]                 cur_idx_r;
+  logic        [    MSHR_W-1:0]                 load_idx;
+  logic                                         cur_end;
+  logic                                         cur_release;
+  logic                                         requeue;
+  logic        [  NUM_MSHR-1:0]                 release_r;
+  logic                                         ready_push;
+  logic                                         ready_pop;
+  logic        [    MSHR_W-1:0]                 ready_head;
+  logic                                         ready_empty;
+  logic                                         ready_full;
+  logic                                         again_push;
+  logic                                         again_pop;
+  logic        [    MSHR_W-1:0]                 again_head;
+  logic                                         again_empty;
+  logic                                         again_full;
+  logic        [    QCNT_W-1:0]                 ready_count;
+  logic        [    QCNT_W-1:0]                 again_count;
+
+  // Memory read queue
+  logic                                         mrdq_push;
+  logic        [    MSHR_W-1:0]                 mrdq_head;
+  logic                                         mrdq_empty;
+  logic                                         mrdq_full;
+  logic                                         mrdq_pop;
+
+  // Fill of this cycle; the port fields keep the full-size widths
+  logic        [    MSHR_W-1:0]                 fill_idx;
+  logic        [NUM_SECTOR-1:0]                 fill_mask;
+  logic                                         fill_last;
+
+  assign cmd_mshr = MSHR_W'(i_cmd.mshr);
+  assign fill_idx = MSHR_W'(i_fill.mshr);
+
+  for (genvar m = 0; m < NUM_MSHR; m++) begin : g_busy
+    assign busy[m] = (state_r[m] != MS_IDLE);
+  end
+
+  assign o_busy = busy;
+
+  // ---------------------------------------------------------------------------
+  // Free slots
+  // ---------------------------------------------------------------------------
+  // Free slots are found one cycle ahead, skipping the slot taken now, so
+  // that T4 uses a registered index
+  always_comb begin
+    mshr_pick = '0;
+    for (int m = NUM_MSHR - 1; m >= 0; m--) begin
+      if (!busy[m] && !(cmd_alloc && (int'(free_idx_r) == m))) begin
+        mshr_pick = MSHR_W'(m);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    free_idx_r <= mshr_pick;
+  end
+
+  assign o_free_idx = free_idx_r;
+  assign o_free_cnt = free_cnt_r;
+  assign o_part_cnt = part_cnt_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_cnt_r <= (MSHR_W + 1)'(NUM_MSHR);
+      part_cnt_r <= '0;
+    end else begin
+      if (cmd_alloc) begin
+        free_cnt_r             <= free_cnt_r - 1'b1;
+        part_cnt_r[i_cmd.part] <= part_cnt_r[i_cmd.part] + 1'b1;
+      end
+      if (free_now) begin
+        free_cnt_r            <= free_cnt_r + 1'b1;
+        part_cnt_r[free_part] <= part_cnt_r[free_part] - 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Command decode
+  // ---------------------------------------------------------------------------
+  assign cmd_alloc = i_cmd_valid && (i_cmd.kind == MCMD_ALLOC);
+  assign cmd_join  = i_cmd_valid && (i_cmd.kind == MCMD_JOIN);
+  assign cmd_pop   = i_cmd_valid && (i_cmd.kind == MCMD_POP);
+  assign cmd_rearm = i_cmd_valid && (i_cmd.kind == MCMD_REARM);
+  assign cmd_again = i_cmd_valid && (i_cmd.kind == MCMD_AGAIN);
+  assign cmd_stop  = cmd_again || cmd_rearm;
+  assign cmd_idx   = cmd_alloc ? free_idx_r : cmd_mshr;
+  assign free_now  = cmd_pop && i_pop_last;
+  assign free_part = part_r[cmd_idx];
+  assign o_freed   = free_now;
+  assign o_alloc   = cmd_alloc;
+  assign o_join    = cmd_join;
+  assign o_pop     = cmd_pop;
+  assign o_cmd_idx = cmd_idx;
+
+  // ---------------------------------------------------------------------------
+  // Entry updates
+  // ---------------------------------------------------------------------------
+  // Only the MSHR named by a fill changes its arrived sectors, so only that
+  // one can complete its fetch in this cycle
+  always_comb begin
+    fill_mask = arrived_r[fill_idx];
+    fill_mask[i_fill.sector] = 1'b1;
+  end
+
+  assign fill_last = i_fill_valid && (state_r[fill_idx] == MS_FETCH) &&
+      ((fill_mask & fetch_r[fill_idx]) == fetch_r[fill_idx]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int m = 0; m < NUM_MSHR; m++) state_r[m] <= MS_IDLE;
+    end else begin
+      // Fills
+      if (fill_last) state_r[fill_idx] <= MS_WAIT;
+
+      // Stream start
+      if (start_stream) state_r[start_idx] <= MS_STREAM;
+
+      // T4 results
+      if (cmd_alloc) state_r[cmd_idx] <= MS_FETCH;
+      if (cmd_rearm) state_r[cmd_idx] <= MS_FETCH;
+      if (cmd_again || requeue) state_r[cmd_idx] <= MS_WAIT;
+      if (free_now) state_r[cmd_idx] <= MS_IDLE;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_fill_valid) arrived_r[fill_idx] <= fill_mask;
+    if (i_fill_valid && i_fill.err) err_r[fill_idx][i_fill.sector] <= 1'b1;
+
+    if (cmd_alloc) begin
+      part_r[cmd_idx]    <= i_cmd.part;
+      fetch_r[cmd_idx]   <= i_cmd.fetch;
+      dirty_r[cmd_idx]   <= i_cmd.dirty;
+      arrived_r[cmd_idx] <= '0;
+      err_r[cmd_idx]     <= '0;
+      done_r[cmd_idx]    <= '0;
+    end
+    if (cmd_rearm) begin
+      fetch_r[cmd_idx]   <= i_cmd.fetch;
+      dirty_r[cmd_idx]   <= i_cmd.dirty;
+      // Host-coherent: only the new fetch may install, because a SYS_ACQ walk
+      // can have dropped sectors that arrived earlier
+      arrived_r[cmd_idx] <= '0;
+      done_r[cmd_idx]    <= i_cmd.done;
+      // A sector fetched again drops its old read error, so a write-through
+      // behind a failed ReadOnce reports only its own B response
+      err_r[cmd_idx]     <= err_r[cmd_idx] & ~i_cmd.fetch;
+    end
+    if (cmd_again) done_r[cmd_idx] <= i_cmd.done;
+    if (cmd_pop) done_r[cmd_idx] <= '0;
+    // A write-through or host atomic leaves no arrived sector and no error
+    // behind, because neither installed data
+    if (cmd_pop && direct_r[cmd_idx]) begin
+      arrived_r[cmd_idx] <= '0;
+      err_r[cmd_idx]     <= '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Host-coherent state
+  // ---------------------------------------------------------------------------
+  // A read outstanding or not yet installed when a SYS_ACQ token acts must
+  // install nothing, because its data may be older than the acquire. Every
+  // replay of the fetch sets the valid bits, so the mask holds until the
+  // MSHR fetches again.
+  always_comb begin
+    for (int m = 0; m < NUM_MSHR; m++) begin
+      poison_now[m] = poison_r[m] || (i_tok_arrive && hc_r[m] && !direct_r[m] && busy[m]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      direct_r <= '0;
+      hc_r     <= '0;
+      poison_r <= '0;
+    end else begin
+      poison_r <= poison_now;
+      // The line keeps the attribute it was allocated with, whatever the
+      // attribute of a target that fetches again
+      if (cmd_alloc) hc_r[cmd_idx] <= i_cmd.hc;
+      if (cmd_alloc || cmd_rearm) begin
+        direct_r[cmd_idx] <= i_cmd_direct;
+        poison_r[cmd_idx] <= 1'b0;
+      end
+      if (cmd_pop) direct_r[cmd_idx] <= 1'b0;
+    end
+  end
+
+  // A SYS_ACQ answer waits until every poisoned read has returned its data
+  always_comb begin
+    o_hc_wait = 1'b0;
+    for (int m = 0; m < NUM_MSHR; m++) begin
+      if (poison_r[m] && (state_r[m] == MS_FETCH)) o_hc_wait = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Replay staging
+  // ---------------------------------------------------------------------------
+  // MSHRs that need T0 wait in two index queues, one filled by the last fill
+  // of a fetch and one by replays that must start again. One MSHR at a time
+  // streams its targets in list order, one per T0 slot, so the targets of a
+  // line follow each other at the same-set rate. A target that cannot act
+  // stops the stream; T4 squashes the later targets in flight and the MSHR
+  // queues again or fetches, starting from that target.
+  assign ready_push = fill_last;
+  assign again_push = cmd_again || requeue;
+
+  pbl_fifo #(
+      .WIDTH(MSHR_W),
+      .DEPTH(NUM_MSHR)
+  ) u_readyq (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (ready_push && !start_fill),
+      .i_data (fill_idx),
+      .i_pop  (ready_pop),
+      .o_data (ready_head),
+      .o_empty(ready_empty),
+      .o_full (ready_full),
+      .o_count(ready_count)
+  );
+
+  pbl_fifo #(
+      .WIDTH(MSHR_W),
+      .DEPTH(NUM_MSHR)
+  ) u_againq (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (again_push),
+      .i_data (cmd_idx),
+      .i_pop  (again_pop),
+      .o_data (again_head),
+      .o_empty(again_empty),
+      .o_full (again_full),
+      .o_count(again_count)
+  );
+
+  // The stream ends when its MSHR frees, or stops on a target that must wait
+  assign cur_end = cur_valid_r && (cmd_pop || cmd_stop) && (cmd_idx == cur_idx_r) &&
+      (free_now || cmd_stop);
+
+  // Stream release. Once the one target left in the list is staged, the next
+  // MSHR may start, so that single-target MSHRs replay one per T0 slot and
+  // not one per pass of the tag pipeline. The released MSHR stays in
+  // MS_STREAM until T4 acts on that target. A target that joins it in the
+  // meantime makes the pop not the last, and the MSHR queues again.
+  assign cur_release = cur_valid_r && !cur_end && !i_cur_ptr_valid && i_cur_one &&
+      !(cmd_join && (cmd_idx == cur_idx_r));
+  assign requeue = cmd_pop && !i_pop_last && release_r[cmd_idx];
+
+  // A staged target behind one that stops is dropped before T0 takes it
+  assign stage_drop = stage_valid_r && cmd_stop && (cmd_idx == stage_idx_r);
+  assign stage_free = !stage_valid_r || i_stage_accept || stage_drop;
+
+  // The two queues take turns when both hold work. With both empty, an MSHR
+  // whose last sector arrives now starts at once.
+  assign take_ready = !ready_empty && (again_empty || prefer_ready_r);
+  assign start_fill   = ready_push && ready_empty && again_empty && stage_free &&
+      (!cur_valid_r || cur_end || cur_release);
+  assign start_idx = start_fill ? fill_idx : take_ready ? ready_head : again_head;
+  assign start_stream = stage_free && (!cur_valid_r || cur_end || cur_release) &&
+      (!(ready_empty && again_empty) || ready_push);
+  assign next_stream = stage_free && cur_valid_r && !cur_end && i_cur_ptr_valid;
+  assign ready_pop = start_stream && !start_fill && take_ready;
+  assign again_pop = start_stream && !start_fill && !take_ready;
+  assign stage_load = start_stream || next_stream;
+  assign load_idx = start_stream ? start_idx : cur_idx_r;
+
+  assign o_start_stream = start_stream;
+  assign o_start_idx = start_idx;
+  assign o_stage_load = stage_load;
+  assign o_load_idx = load_idx;
+  assign o_cur_valid = cur_valid_r;
+  assign o_cur_end = cur_end;
+  assign o_cur_idx = cur_idx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prefer_ready_r <= 1'b0;
+    end else if (start_stream) begin
+      prefer_ready_r <= !take_ready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cur_valid_r <= 1'b0;
+    end else begin
+      if (cur_end) cur_valid_r <= 1'b0;
+      if (start_stream) cur_valid_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start_stream) cur_idx_r <= start_idx;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      release_r <= '0;
+    end else begin
+      if (cmd_pop || cmd_stop) release_r[cmd_idx] <= 1'b0;
+      if (start_stream && cur_release) release_r[cur_idx_r] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_valid_r <= 1'b0;
+    end else if (stage_load) begin
+      stage_valid_r <= 1'b1;
+    end else if (i_stage_accept || stage_drop) begin
+      stage_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stage_load) begin
+      stage_idx_r   <= load_idx;
+      stage_first_r <= start_stream;
+    end
+  end
+
+  // Only the head target carries the sectors already answered. A
+  // write-through or host atomic installs nothing and reports its sector done
+  // to the head target; a poisoned read installs nothing.
+  always_comb begin
+    o_stage_valid   = stage_valid_r;
+    o_stage_idx     = stage_idx_r;
+    o_stage_arrived = arrived_r[stage_idx_r];
+    o_stage_err     = err_r[stage_idx_r];
+    o_stage_done    = stage_first_r ? done_r[stage_idx_r] : '0;
+    o_stage_hc      = hc_r[stage_idx_r];
+    if (direct_r[stage_idx_r] || poison_now[stage_idx_r]) o_stage_arrived = '0;
+    if (direct_r[stage_idx_r] && stage_first_r) begin
+      o_stage_done = done_r[stage_idx_r] | arrived_r[stage_idx_r];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Memory reads
+  // ---------------------------------------------------------------------------
+  assign mrdq_push = (cmd_alloc || cmd_rearm) && !i_cmd_direct;
+  assign mrdq_pop  = !mrdq_empty && i_mrd_ready;
+
+  pbl_fifo #(
+      .WIDTH(MSHR_W),
+      .DEPTH(NUM_MSHR)
+  ) u_mrdq (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (mrdq_push),
+      .i_data (cmd_idx),
+      .i_pop  (mrdq_pop),
+      .o_data (mrdq_head),
+      .o_empty(mrdq_empty),
+      .o_full (mrdq_full),
+      .o_count()
+  );
+
+  assign o_mrd_valid = !mrdq_empty;
+  assign o_mrd_idx   = mrdq_head;
+  assign o_mrd_fetch = fetch_r[mrdq_head];
+  assign o_mrd_dirty = dirty_r[mrdq_head];
+  assign o_mrd_hc    = hc_r[mrdq_head];
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_readyq_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ready_push |-> !ready_full);
+  a_againq_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) again_push |-> !again_full);
+  a_free_idx_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_alloc |-> !busy[free_idx_r]);
+  a_staged_streams :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_valid_r |-> (state_r[stage_idx_r] == MS_STREAM));
+  a_stream_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cur_valid_r |-> (state_r[cur_idx_r] == MS_STREAM));
+  a_start_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (start_stream && !start_fill) |-> (state_r[start_idx] == MS_WAIT));
+  a_mrdq_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mrdq_push |-> !mrdq_full);
+  a_alloc_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_alloc |-> (free_cnt_r != '0));
+  a_fill_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fill_valid |-> ((state_r[fill_idx] == MS_FETCH) && fetch_r[fill_idx][i_fill.sector]));
+  a_pop_streaming :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (cmd_pop || cmd_again || cmd_rearm) |->
+      ((cur_valid_r && (cmd_idx == cur_idx_r)) || release_r[cmd_idx]));
+  a_requeue_released :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (cmd_pop && !i_pop_last) |-> ((cur_valid_r && (cmd_idx == cur_idx_r)) || release_r[cmd_idx]));
+  a_staged_not_released :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_valid_r |-> !release_r[stage_idx_r]);
+  a_stage_accept_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stage_accept |-> stage_valid_r);
+  a_direct_not_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mrd_valid |-> !direct_r[mrdq_head]);
+  a_pop_last_frees :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (cmd_pop && i_pop_last) |-> free_now);
+
+  // A fetch of no sector would leave the MSHR waiting outside both queues
+  a_fetch_not_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (cmd_alloc || cmd_rearm) |-> (i_cmd.fetch != '0));
+
+  // Nothing lost or duplicated: slot counts match the table, and every
+  // waiting MSHR sits in exactly one of the two index queues
+  logic [QCNT_W-1:0] wait_count;
+  logic [QCNT_W-1:0] busy_count;
+  logic [QCNT_W-1:0] part_sum;
+
+  always_comb begin
+    wait_count = '0;
+    busy_count = '0;
+    part_sum   = '0;
+    for (int m = 0; m < NUM_MSHR; m++) begin
+      wait_count = wait_count + QCNT_W'(state_r[m] == MS_WAIT);
+      busy_count = busy_count + QCNT_W'(busy[m]);
+    end
+    for (int p = 0; p < NUM_PART; p++) part_sum = part_sum + QCNT_W'(part_cnt_r[p]);
+  end
+
+  // A streaming MSHR is the stream's own or released from it, never both
+  for (genvar m = 0; m < NUM_MSHR; m++) begin : g_release
+    a_release_streams :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (state_r[m] == MS_STREAM) == ((cur_valid_r && (int'(cur_idx_r) == m)) || release_r[m]));
+    a_release_not_current :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        release_r[m] |-> !(cur_valid_r && (int'(cur_idx_r) == m)));
+  end
+
+  a_mshr_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (int'(free_cnt_r) + int'(busy_count)) == NUM_MSHR);
+  a_part_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) part_sum == busy_count);
+  a_wait_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(wait_count) == (int'(ready_count) + int'(again_count)));
+`endif
+
+endmodule
