@@ -29,7 +29,8 @@ module pbl_l2_mshr_fetch_formal
     input logic       [ L2_WAYS-1:0] i_msel,
     input maint_act_e                i_mact,
     input logic                      i_wait_valid,
-    input logic       [ L2_WAYS-1:0] i_wait_ways
+    input logic       [ L2_WAYS-1:0] i_wait_ways,
+    input logic       [ L2_WAYS-1:0] i_owned
 );
 
   t4_act_t  act;
@@ -60,6 +61,7 @@ module pbl_l2_mshr_fetch_formal
       .i_mact        (i_mact),
       .i_wait_valid  (i_wait_valid),
       .i_wait_ways   (i_wait_ways),
+      .i_owned       (i_owned),
       .o_act         (act),
       .o_row         (row),
       .o_lru         ()

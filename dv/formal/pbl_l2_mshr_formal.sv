@@ -8,7 +8,8 @@ module pbl_l2_mshr_formal
   import pbl_l2_tag_pkg::*;
 #(
     parameter int NUM_MSHR = 4,
-    parameter int NUM_TGT  = 4
+    parameter int NUM_TGT  = 4,
+    parameter int ID_W     = 3
 ) (
     input logic                         i_clk,
     input logic                         i_rst_n,
@@ -18,6 +19,7 @@ module pbl_l2_mshr_formal
     input logic                         i_cmd_valid,
     input mshr_cmd_t                    i_cmd,
     input logic                         i_cmd_hc,
+    input logic       [       ID_W-1:0] i_cmd_id,
     input logic                         i_cmd_direct,
     input logic                         i_tok_arrive,
     input logic                         i_stage_accept,
@@ -36,6 +38,8 @@ module pbl_l2_mshr_formal
   localparam logic [1:0] MS_STREAM = 2'd3;
 
   logic                                    stage_valid;
+  op_t                                     stage_op;
+  logic       [ SECTOR_W-1:0]              stage_data;
   xreq_flit_t                              cmd_flit;
   logic                                    mrd_valid;
   mem_rd_t                                 mrd;
@@ -69,8 +73,8 @@ module pbl_l2_mshr_formal
       .i_cmd_direct  (i_cmd_direct),
       .i_tok_arrive  (i_tok_arrive),
       .o_stage_valid (stage_valid),
-      .o_stage_op    (),
-      .o_stage_data  (),
+      .o_stage_op    (stage_op),
+      .o_stage_data  (stage_data),
       .i_stage_accept(i_stage_accept),
       .o_mrd_valid   (mrd_valid),
       .o_mrd         (mrd),
@@ -81,11 +85,13 @@ module pbl_l2_mshr_formal
       .i_fill        (i_fill)
   );
 
-  // Target payloads do not take part in the properties, so only the
-  // host-coherent bit of a target is left free
+  // Every target carries an id in its header and its payload, and the
+  // host-coherent bit is left free
   always_comb begin
-    cmd_flit        = '0;
-    cmd_flit.hdr.hc = i_cmd_hc;
+    cmd_flit                   = '0;
+    cmd_flit.hdr.hc            = i_cmd_hc;
+    cmd_flit.hdr.txn[ID_W-1:0] = i_cmd_id;
+    cmd_flit.data[ID_W-1:0]    = i_cmd_id;
   end
 
   // ---------------------------------------------------------------------------
@@ -124,15 +130,85 @@ module pbl_l2_mshr_formal
     end
   end
 
-  // Targets of the stream between T0 and T4. A retry or re-arm squashes the
-  // ones behind it.
+  // Targets between T0 and T4, oldest first, with their MSHR and id. T4 acts
+  // on the oldest; a retry or re-arm squashes every later target of its MSHR
+  // alone, as the tag pipeline does.
+  logic [NUM_MSHR-1:0][NUM_TGT-1:0][ID_W-1:0] ref_r;
+  logic [ NUM_TGT-1:0][   ID_W-1:0]           taken_r;
+  logic [ NUM_TGT-1:0][ MSHR_W-1:0]           taken_mshr_r;
+  logic [ NUM_TGT-1:0][   ID_W-1:0]           taken_nxt;
+  logic [ NUM_TGT-1:0][ MSHR_W-1:0]           taken_mshr_nxt;
+  logic [   POS_W-1:0]                        flight_nxt;
+  logic [    ID_W-1:0]                        stage_id;
+  logic [ NUM_TGT-1:0]                        id_live;
+  logic                                       stop_cmd;
+
+  assign stage_id = stage_op.hdr.txn[ID_W-1:0];
+  assign stop_cmd = i_cmd_valid && ((i_cmd.kind == MCMD_AGAIN) || (i_cmd.kind == MCMD_REARM));
+
+  always_comb begin
+    taken_nxt      = taken_r;
+    taken_mshr_nxt = taken_mshr_r;
+    flight_nxt     = flight_r;
+    if (stream_cmd) begin
+      flight_nxt = '0;
+      for (int pos = 1; pos < NUM_TGT; pos++) begin
+        if ((POS_W'(pos) < flight_r) && !(stop_cmd && (taken_mshr_r[pos] == cmd_idx))) begin
+          taken_nxt[flight_nxt[TGT_IDX_W-1:0]]      = taken_r[pos];
+          taken_mshr_nxt[flight_nxt[TGT_IDX_W-1:0]] = taken_mshr_r[pos];
+          flight_nxt                                = flight_nxt + 1'b1;
+        end
+      end
+    end
+    if (i_stage_accept) begin
+      taken_nxt[flight_nxt[TGT_IDX_W-1:0]]      = stage_id;
+      taken_mshr_nxt[flight_nxt[TGT_IDX_W-1:0]] = u_dut.u_table.stage_idx_r;
+      flight_nxt                                = flight_nxt + 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       flight_r <= '0;
-    end else if (stream_cmd && (i_cmd.kind != MCMD_POP)) begin
-      flight_r <= '0;
     end else begin
-      flight_r <= flight_r + POS_W'(i_stage_accept) - POS_W'(stream_cmd);
+      flight_r <= flight_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    taken_r      <= taken_nxt;
+    taken_mshr_r <= taken_mshr_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (alloc) ref_r[u_dut.u_table.cmd_idx][0] <= i_cmd_id;
+    if (join_cmd) ref_r[cmd_idx][u_dut.u_lists.tcount_r[cmd_idx][TGT_IDX_W-1:0]] <= i_cmd_id;
+    if (i_cmd_valid && (i_cmd.kind == MCMD_POP)) begin
+      for (int pos = 0; pos < NUM_TGT - 1; pos++) ref_r[cmd_idx][pos] <= ref_r[cmd_idx][pos+1];
+    end
+  end
+
+  // Targets of each MSHR in flight, and of the stream's MSHR
+  logic [NUM_MSHR-1:0][POS_W-1:0] flight_of;
+  logic [   POS_W-1:0]            cur_flight;
+
+  always_comb begin
+    flight_of = '0;
+    for (int pos = 0; pos < NUM_TGT; pos++) begin
+      if (POS_W'(pos) < flight_r) begin
+        flight_of[taken_mshr_r[pos]] = flight_of[taken_mshr_r[pos]] + 1'b1;
+      end
+    end
+    cur_flight = flight_of[u_dut.u_table.cur_idx_r];
+  end
+
+  always_comb begin
+    id_live = '0;
+    for (int m = 0; m < NUM_MSHR; m++) begin
+      for (int pos = 0; pos < NUM_TGT; pos++) begin
+        if (u_dut.u_table.busy[m] && (POS_W'(pos) < u_dut.u_lists.tcount_r[m]))
+          id_live[ref_r[m][pos]] = 1'b1;
+      end
     end
   end
 
@@ -143,7 +219,7 @@ module pbl_l2_mshr_formal
     end else begin
       if (mrd_valid && i_mrd_ready) issued_r[MSHR_W'(mrd.mshr)] <= 1'b1;
       if (alloc || (i_cmd_valid && (i_cmd.kind == MCMD_REARM))) begin
-        issued_r[u_dut.cmd_idx] <= i_cmd_direct;
+        issued_r[u_dut.u_table.cmd_idx] <= i_cmd_direct;
       end
     end
   end
@@ -151,7 +227,7 @@ module pbl_l2_mshr_formal
   always_comb begin
     line_held = 1'b0;
     for (int m = 0; m < NUM_MSHR; m++) begin
-      if (u_dut.busy[m] && (u_dut.line_r[m] == i_cmd.line)) line_held = 1'b1;
+      if (u_dut.u_table.busy[m] && (u_dut.u_lines.line_r[m] == i_cmd.line)) line_held = 1'b1;
     end
   end
 
@@ -167,18 +243,20 @@ module pbl_l2_mshr_formal
                                                    MCMD_AGAIN}));
       // An allocation finds room and a line that no MSHR holds
       assume (!alloc || (alloc_ok_r && !line_held));
-      assume (!join_cmd || (take_ok_r && u_dut.busy[cmd_idx]));
-      // Pops, retries and re-arms come from the stream in T4
-      assume (!stream_cmd || (u_dut.cur_valid_r && (cmd_idx == u_dut.cur_idx_r) &&
-                              (flight_r != '0)));
+      assume (!join_cmd || (take_ok_r && u_dut.u_table.busy[cmd_idx]));
+      // Pops, retries and re-arms act on the oldest target in flight
+      assume (!stream_cmd || ((flight_r != '0) && (cmd_idx == taken_mshr_r[0])));
       // The contract that keeps a fetch from waiting unqueued
       assume (!(alloc || (i_cmd_valid && (i_cmd.kind == MCMD_REARM))) || (i_cmd.fetch != '0));
+      // Every target joins with an id that no live target holds
+      assume (!take || !id_live[i_cmd_id]);
       // Each fetched sector returns once
-      assume (!i_fill_valid || ((u_dut.state_r[fill_idx] == MS_FETCH) && issued_r[fill_idx] &&
-                                u_dut.fetch_r[fill_idx][i_fill.sector] &&
-                                !u_dut.arrived_r[fill_idx][i_fill.sector]));
-      // T0 takes no target of an MSHR whose stream T4 stops now
-      assume (!i_stage_accept || (stage_valid && !(stream_cmd && (i_cmd.kind != MCMD_POP))));
+      assume (!i_fill_valid || ((u_dut.u_table.state_r[fill_idx] == MS_FETCH) && issued_r[fill_idx] &&
+                                u_dut.u_table.fetch_r[fill_idx][i_fill.sector] &&
+                                !u_dut.u_table.arrived_r[fill_idx][i_fill.sector]));
+      // T0 takes no target of an MSHR that T4 stops now
+      assume (!i_stage_accept ||
+              (stage_valid && !(stop_cmd && (cmd_idx == u_dut.u_table.stage_idx_r))));
     end
   end
 
@@ -201,14 +279,14 @@ module pbl_l2_mshr_formal
     part_sum = 0;
     for (int m = 0; m < NUM_MSHR; m++) begin
       for (int n = m + 1; n < NUM_MSHR; n++) begin
-        if (u_dut.busy[m] && u_dut.busy[n] && (u_dut.line_r[m] == u_dut.line_r[n])) begin
+        if (u_dut.u_table.busy[m] && u_dut.u_table.busy[n] && (u_dut.u_lines.line_r[m] == u_dut.u_lines.line_r[n])) begin
           line_clash[m] = 1'b1;
         end
       end
-      count_clash[m] = u_dut.busy[m] != (u_dut.tcount_r[m] != '0);
-      busy_count = busy_count + int'(u_dut.busy[m]);
-      wait_count = wait_count + int'(u_dut.state_r[m] == MS_WAIT);
-      if (u_dut.busy[m]) held_count = held_count + int'(u_dut.tcount_r[m]);
+      count_clash[m] = u_dut.u_table.busy[m] != (u_dut.u_lists.tcount_r[m] != '0);
+      busy_count = busy_count + int'(u_dut.u_table.busy[m]);
+      wait_count = wait_count + int'(u_dut.u_table.state_r[m] == MS_WAIT);
+      if (u_dut.u_table.busy[m]) held_count = held_count + int'(u_dut.u_lists.tcount_r[m]);
     end
     for (int p = 0; p < NUM_PART; p++) part_sum = part_sum + int'(part_cnt[p]);
   end
@@ -221,17 +299,26 @@ module pbl_l2_mshr_formal
       // Nothing lost or duplicated
       a_mshr_count : assert ((int'(free_cnt) + busy_count) == NUM_MSHR);
       a_part_count : assert (part_sum == busy_count);
-      a_tgt_free_count : assert (int'(tgt_free_cnt) == $countones(u_dut.tgt_free_r));
+      a_tgt_free_count : assert (int'(tgt_free_cnt) == $countones(u_dut.u_lists.tgt_free_r));
       a_tgt_held : assert ((int'(tgt_free_cnt) + held_count) == NUM_TGT);
-      a_wait_queued : assert (wait_count == (int'(u_dut.ready_count) + int'(u_dut.again_count)));
+      a_wait_queued :
+      assert (wait_count == (int'(u_dut.u_table.ready_count) + int'(u_dut.u_table.again_count)));
       a_busy_has_target : assert (count_clash == '0);
-      a_free_idx_free : assert (!alloc || !u_dut.busy[free_idx]);
-      a_tgt_idx_free : assert (!take || u_dut.tgt_free_r[u_dut.tgt_free_idx]);
+      a_free_idx_free : assert (!alloc || !u_dut.u_table.busy[free_idx]);
+      a_tgt_idx_free : assert (!take || u_dut.u_lists.tgt_free_r[u_dut.u_lists.tgt_free_idx]);
       // Queues never overflow, and a staged target belongs to a streaming MSHR
-      a_readyq_room : assert (!u_dut.ready_push || !u_dut.ready_full);
-      a_againq_room : assert (!u_dut.again_push || !u_dut.again_full);
-      a_mrdq_room : assert (!u_dut.mrdq_push || !u_dut.mrdq_full);
-      a_staged_streams : assert (!stage_valid || (u_dut.state_r[u_dut.stage_idx_r] == MS_STREAM));
+      a_readyq_room : assert (!u_dut.u_table.ready_push || !u_dut.u_table.ready_full);
+      a_againq_room : assert (!u_dut.u_table.again_push || !u_dut.u_table.again_full);
+      a_mrdq_room : assert (!u_dut.u_table.mrdq_push || !u_dut.u_table.mrdq_full);
+      a_staged_streams :
+      assert (!stage_valid || (u_dut.u_table.state_r[u_dut.u_table.stage_idx_r] == MS_STREAM));
+      // Targets replay in arrival order with their own payload, and a pop
+      // removes the oldest target of its MSHR
+      a_stage_next :
+      assert (!i_stage_accept || (stage_id == ref_r[u_dut.u_table.stage_idx_r][cur_flight[TGT_IDX_W-1:0]]));
+      a_stage_payload : assert (!stage_valid || (stage_data[ID_W-1:0] == stage_id));
+      a_pop_oldest :
+      assert (!(i_cmd_valid && (i_cmd.kind == MCMD_POP)) || (taken_r[0] == ref_r[cmd_idx][0]));
     end
   end
 
@@ -246,8 +333,8 @@ module pbl_l2_mshr_formal
 
   always_ff @(posedge i_clk) begin
     if (take) begin
-      owner_r[u_dut.tgt_free_idx] <= u_dut.cmd_idx;
-      pos_r[u_dut.tgt_free_idx]   <= alloc ? '0 : pos_r[u_dut.tail_r[u_dut.cmd_idx]] + 1'b1;
+      owner_r[u_dut.u_lists.tgt_free_idx] <= u_dut.u_table.cmd_idx;
+      pos_r[u_dut.u_lists.tgt_free_idx]   <= alloc ? '0 : pos_r[u_dut.u_lists.tail_r[u_dut.u_table.cmd_idx]] + 1'b1;
     end
   end
 
@@ -275,8 +362,11 @@ module pbl_l2_mshr_formal
   endfunction
 
   always_comb begin
-    int owned;
-    int remain;
+    int                                   owned;
+    int                                   remain;
+    logic       [NUM_MSHR-1:0][POS_W-1:0] rank;
+    xreq_flit_t                           slot_flit;
+    logic       [    ID_W-1:0]            slot_id;
     slot_bad   = '0;
     list_bad   = '0;
     queue_bad  = '0;
@@ -286,12 +376,12 @@ module pbl_l2_mshr_formal
 
     // Slots: an owned slot that is not its list's tail links to the next place
     for (int t = 0; t < NUM_TGT; t++) begin
-      if (!u_dut.tgt_free_r[t]) begin
-        if (!u_dut.busy[owner_r[t]]) slot_bad[t] = 1'b1;
-        if (TGT_IDX_W'(t) != u_dut.tail_r[owner_r[t]]) begin
-          if (u_dut.tgt_free_r[u_dut.next_r[t]] ||
-              (owner_r[u_dut.next_r[t]] != owner_r[t]) ||
-              (pos_r[u_dut.next_r[t]] != POS_W'(pos_r[t] + 1'b1))) begin
+      if (!u_dut.u_lists.tgt_free_r[t]) begin
+        if (!u_dut.u_table.busy[owner_r[t]]) slot_bad[t] = 1'b1;
+        if (TGT_IDX_W'(t) != u_dut.u_lists.tail_r[owner_r[t]]) begin
+          if (u_dut.u_lists.tgt_free_r[u_dut.u_lists.next_r[t]] ||
+              (owner_r[u_dut.u_lists.next_r[t]] != owner_r[t]) ||
+              (pos_r[u_dut.u_lists.next_r[t]] != POS_W'(pos_r[t] + 1'b1))) begin
             slot_bad[t] = 1'b1;
           end
         end
@@ -302,14 +392,14 @@ module pbl_l2_mshr_formal
       // Lists: head and tail owned, span and count agree
       owned = 0;
       for (int t = 0; t < NUM_TGT; t++) begin
-        if (!u_dut.tgt_free_r[t] && (int'(owner_r[t]) == m)) owned++;
+        if (!u_dut.u_lists.tgt_free_r[t] && (int'(owner_r[t]) == m)) owned++;
       end
-      if (owned != int'(u_dut.tcount_r[m])) list_bad[m] = 1'b1;
-      if (u_dut.busy[m]) begin
-        if (u_dut.tgt_free_r[u_dut.head_r[m]] || (int'(owner_r[u_dut.head_r[m]]) != m) ||
-            u_dut.tgt_free_r[u_dut.tail_r[m]] || (int'(owner_r[u_dut.tail_r[m]]) != m) ||
-            (POS_W'(pos_r[u_dut.tail_r[m]] - pos_r[u_dut.head_r[m]]) !=
-             POS_W'(u_dut.tcount_r[m] - 1'b1))) begin
+      if (owned != int'(u_dut.u_lists.tcount_r[m])) list_bad[m] = 1'b1;
+      if (u_dut.u_table.busy[m]) begin
+        if (u_dut.u_lists.tgt_free_r[u_dut.u_lists.head_r[m]] || (int'(owner_r[u_dut.u_lists.head_r[m]]) != m) ||
+            u_dut.u_lists.tgt_free_r[u_dut.u_lists.tail_r[m]] || (int'(owner_r[u_dut.u_lists.tail_r[m]]) != m) ||
+            (POS_W'(pos_r[u_dut.u_lists.tail_r[m]] - pos_r[u_dut.u_lists.head_r[m]]) !=
+             POS_W'(u_dut.u_lists.tcount_r[m] - 1'b1))) begin
           list_bad[m] = 1'b1;
         end
       end
@@ -317,66 +407,118 @@ module pbl_l2_mshr_formal
       // Queues: a waiting MSHR in one index queue, a fetch not yet sent in
       // the read queue
       if ((occurrences(
-              u_dut.u_readyq.mem_r, u_dut.u_readyq.rd_ptr_r, int'(u_dut.u_readyq.count_r), m
+              u_dut.u_table.u_readyq.mem_r,
+              u_dut.u_table.u_readyq.rd_ptr_r,
+              int'(u_dut.u_table.u_readyq.count_r),
+              m
           ) + occurrences(
-              u_dut.u_againq.mem_r, u_dut.u_againq.rd_ptr_r, int'(u_dut.u_againq.count_r), m
-          )) != int'(u_dut.state_r[m] == MS_WAIT)) begin
+              u_dut.u_table.u_againq.mem_r,
+              u_dut.u_table.u_againq.rd_ptr_r,
+              int'(u_dut.u_table.u_againq.count_r),
+              m
+          )) != int'(u_dut.u_table.state_r[m] == MS_WAIT)) begin
         queue_bad[m] = 1'b1;
       end
       if (occurrences(
-              u_dut.u_mrdq.mem_r, u_dut.u_mrdq.rd_ptr_r, int'(u_dut.u_mrdq.count_r), m
-          ) != int'((u_dut.state_r[m] == MS_FETCH) && !issued_r[m])) begin
+              u_dut.u_table.u_mrdq.mem_r,
+              u_dut.u_table.u_mrdq.rd_ptr_r,
+              int'(u_dut.u_table.u_mrdq.count_r),
+              m
+          ) != int'((u_dut.u_table.state_r[m] == MS_FETCH) && !issued_r[m])) begin
         queue_bad[m] = 1'b1;
       end
 
-      // Entries: a fetch has sectors still to come, and the stream state
-      // belongs to the stream pointer alone
-      if ((u_dut.state_r[m] == MS_FETCH) && ((u_dut.fetch_r[m] == '0) ||
-                                             ((u_dut.arrived_r[m] & u_dut.fetch_r[m]) ==
-                                              u_dut.fetch_r[m]))) begin
+      // Entries: a fetch has sectors still to come
+      if ((u_dut.u_table.state_r[m] == MS_FETCH) && ((u_dut.u_table.fetch_r[m] == '0) ||
+                                             ((u_dut.u_table.arrived_r[m] & u_dut.u_table.fetch_r[m]) ==
+                                              u_dut.u_table.fetch_r[m]))) begin
         entry_bad[m] = 1'b1;
       end
-      if ((u_dut.state_r[m] == MS_STREAM) !=
-          (u_dut.cur_valid_r && (int'(u_dut.cur_idx_r) == m))) begin
-        entry_bad[m] = 1'b1;
-      end
+    end
+
+    // Payloads: each owned slot holds the id of its place in the reference list
+    for (int t = 0; t < NUM_TGT; t++) begin
+      slot_flit = xreq_flit_t'(u_dut.u_lists.u_tgt_ram.g_model.mem_r[t]);
+      slot_id   = ref_r[owner_r[t]][POS_W'(pos_r[t]-pos_r[u_dut.u_lists.head_r[owner_r[t]]])];
+      if (!u_dut.u_lists.tgt_free_r[t] &&
+          ((slot_flit.hdr.txn[ID_W-1:0] != slot_id) || (slot_flit.data[ID_W-1:0] != slot_id)))
+        slot_bad[t] = 1'b1;
     end
 
     // Partition counts
     for (int p = 0; p < NUM_PART; p++) begin
       owned = 0;
       for (int m = 0; m < NUM_MSHR; m++) begin
-        if (u_dut.busy[m] && (int'(u_dut.part_r[m]) == p)) owned++;
+        if (u_dut.u_table.busy[m] && (int'(u_dut.u_table.part_r[m]) == p)) owned++;
       end
-      if (owned != int'(u_dut.part_cnt_r[p])) part_bad[p] = 1'b1;
+      if (owned != int'(u_dut.u_table.part_cnt_r[p])) part_bad[p] = 1'b1;
     end
 
     // Stream: targets in flight, staged and still to stage make up the list
     remain = 0;
-    if (u_dut.cur_ptr_valid_r) begin
-      remain = int'(POS_W'(pos_r[u_dut.tail_r[u_dut.cur_idx_r]] - pos_r[u_dut.cur_ptr_r])) + 1;
+    if (u_dut.u_lists.cur_ptr_valid_r) begin
+      remain = int'(POS_W'(pos_r[u_dut.u_lists.tail_r[u_dut.u_table.cur_idx_r]] - pos_r[u_dut.u_lists.cur_ptr_r])) + 1;
     end
-    if (u_dut.cur_valid_r) begin
-      if (int'(u_dut.tcount_r[u_dut.cur_idx_r]) !=
-          (int'(flight_r) + int'(u_dut.stage_valid_r) + remain)) begin
+    if (u_dut.u_table.cur_valid_r) begin
+      if (int'(u_dut.u_lists.tcount_r[u_dut.u_table.cur_idx_r]) !=
+          (int'(cur_flight) + int'(u_dut.u_table.stage_valid_r) + remain)) begin
         stream_bad = 1'b1;
       end
-      if (u_dut.cur_ptr_valid_r && (u_dut.tgt_free_r[u_dut.cur_ptr_r] ||
-                                    (owner_r[u_dut.cur_ptr_r] != u_dut.cur_idx_r))) begin
+      if (u_dut.u_lists.cur_ptr_valid_r && (u_dut.u_lists.tgt_free_r[u_dut.u_lists.cur_ptr_r] ||
+                                    (owner_r[u_dut.u_lists.cur_ptr_r] != u_dut.u_table.cur_idx_r))) begin
         stream_bad = 1'b1;
       end
-      if (u_dut.stage_valid_r && (u_dut.stage_idx_r != u_dut.cur_idx_r)) stream_bad = 1'b1;
-    end else if ((flight_r != '0) || u_dut.stage_valid_r) begin
+      if (u_dut.u_table.stage_valid_r && (u_dut.u_table.stage_idx_r != u_dut.u_table.cur_idx_r))
+        stream_bad = 1'b1;
+      if (u_dut.u_table.stage_valid_r &&
+          ((stage_id != ref_r[u_dut.u_table.cur_idx_r][cur_flight[TGT_IDX_W-1:0]]) ||
+           (stage_data[ID_W-1:0] != stage_id)))
+        stream_bad = 1'b1;
+      if (u_dut.u_lists.cur_ptr_valid_r &&
+          (POS_W'(pos_r[u_dut.u_lists.cur_ptr_r] - pos_r[u_dut.u_lists.head_r[u_dut.u_table.cur_idx_r]]) !=
+           POS_W'(cur_flight + POS_W'(u_dut.u_table.stage_valid_r))))
+        stream_bad = 1'b1;
+      if (!u_dut.u_lists.cur_one_r != (u_dut.u_lists.tcount_r[u_dut.u_table.cur_idx_r] != POS_W'(1)))
+        stream_bad = 1'b1;
+    end else if (u_dut.u_table.stage_valid_r) begin
       stream_bad = 1'b1;
+    end
+
+    // Flight: each target in flight is the next of its MSHR in list order. A
+    // released MSHR has exactly its head in flight, an MSHR not streaming none.
+    rank = '0;
+    for (int pos = 0; pos < NUM_TGT; pos++) begin
+      if (POS_W'(pos) < flight_r) begin
+        if (taken_r[pos] != ref_r[taken_mshr_r[pos]][rank[taken_mshr_r[pos]][TGT_IDX_W-1:0]])
+          stream_bad = 1'b1;
+        rank[taken_mshr_r[pos]] = rank[taken_mshr_r[pos]] + 1'b1;
+      end
+    end
+    for (int m = 0; m < NUM_MSHR; m++) begin
+      if (u_dut.u_table.release_r[m] && (flight_of[m] != POS_W'(1))) stream_bad = 1'b1;
+      if ((u_dut.u_table.state_r[m] != MS_STREAM) && (flight_of[m] != '0)) stream_bad = 1'b1;
+      if ((u_dut.u_table.state_r[m] == MS_STREAM) !=
+          ((u_dut.u_table.cur_valid_r && (int'(u_dut.u_table.cur_idx_r) == m)) ||
+           u_dut.u_table.release_r[m]))
+        stream_bad = 1'b1;
+      if (u_dut.u_table.release_r[m] && u_dut.u_table.cur_valid_r &&
+          (int'(u_dut.u_table.cur_idx_r) == m))
+        stream_bad = 1'b1;
     end
   end
 
   assign fifo_bad = !fifo_ok(
-      u_dut.u_readyq.wr_ptr_r, u_dut.u_readyq.rd_ptr_r, int'(u_dut.u_readyq.count_r)
+      u_dut.u_table.u_readyq.wr_ptr_r,
+      u_dut.u_table.u_readyq.rd_ptr_r,
+      int'(u_dut.u_table.u_readyq.count_r)
   ) || !fifo_ok(
-      u_dut.u_againq.wr_ptr_r, u_dut.u_againq.rd_ptr_r, int'(u_dut.u_againq.count_r)
+      u_dut.u_table.u_againq.wr_ptr_r,
+      u_dut.u_table.u_againq.rd_ptr_r,
+      int'(u_dut.u_table.u_againq.count_r)
   ) || !fifo_ok(
-      u_dut.u_mrdq.wr_ptr_r, u_dut.u_mrdq.rd_ptr_r, int'(u_dut.u_mrdq.count_r)
+      u_dut.u_table.u_mrdq.wr_ptr_r,
+      u_dut.u_table.u_mrdq.rd_ptr_r,
+      int'(u_dut.u_table.u_mrdq.count_r)
   );
 
   always_comb begin
@@ -389,21 +531,52 @@ module pbl_l2_mshr_formal
       a_stream : assert (!stream_bad);
       a_fifos : assert (!fifo_bad);
       a_alloc_room :
-      assert (!alloc_ok_r || (!u_dut.busy[u_dut.free_idx_r] &&
-                                             u_dut.tgt_free_r[u_dut.tgt_free_idx]));
-      a_take_room : assert (!take_ok_r || u_dut.tgt_free_r[u_dut.tgt_free_idx]);
+      assert (!alloc_ok_r || (!u_dut.u_table.busy[u_dut.u_table.free_idx_r] &&
+                                             u_dut.u_lists.tgt_free_r[u_dut.u_lists.tgt_free_idx]));
+      a_take_room : assert (!take_ok_r || u_dut.u_lists.tgt_free_r[u_dut.u_lists.tgt_free_idx]);
     end
   end
 
   // ---------------------------------------------------------------------------
   // Reachability
   // ---------------------------------------------------------------------------
+  // MSHRs re-armed while released
+  logic [NUM_MSHR-1:0] refetch_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      refetch_r <= '0;
+    end else begin
+      if (alloc) refetch_r[u_dut.u_table.cmd_idx] <= 1'b0;
+      if (i_cmd_valid && (i_cmd.kind == MCMD_REARM) && u_dut.u_table.release_r[cmd_idx]) begin
+        refetch_r[cmd_idx] <= 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     if (check) begin
-      c_table_full : cover (u_dut.busy == '1);
-      c_join : cover (join_cmd && (u_dut.state_r[cmd_idx] == MS_STREAM));
+      c_table_full : cover (u_dut.u_table.busy == '1);
+      c_join : cover (join_cmd && (u_dut.u_table.state_r[cmd_idx] == MS_STREAM));
       c_retry : cover (stream_cmd && (i_cmd.kind == MCMD_AGAIN));
-      c_free : cover (u_dut.free_now);
+      c_free : cover (u_dut.u_table.free_now);
+      // Host-coherent poison, and the payload of a later target replayed
+      c_poison : cover (u_dut.u_table.poison_r != '0);
+      c_poison_replay :
+      cover (i_stage_accept && u_dut.u_table.poison_now[u_dut.u_table.stage_idx_r] && (stage_op.marrived == '0));
+      c_second_target :
+      cover (i_stage_accept && (cur_flight == POS_W'(1)) &&
+                               (stage_data[ID_W-1:0] == ref_r[u_dut.u_table.stage_idx_r][1]));
+      c_pop_second :
+      cover ((i_cmd_valid && (i_cmd.kind == MCMD_POP)) &&
+                            (u_dut.u_lists.tcount_r[cmd_idx] == POS_W'(2)) && (taken_r[0] != '0));
+      // Stream release: the next MSHR starts behind a released one, which
+      // then pops, queues again for a target that joined, or stops
+      c_release : cover (u_dut.u_table.start_stream && u_dut.u_table.cur_release);
+      c_requeue : cover (u_dut.u_table.requeue);
+      c_release_stop :
+      cover (stop_cmd && u_dut.u_table.release_r[cmd_idx] && u_dut.u_table.cur_valid_r);
+      c_release_refetch : cover (u_dut.u_table.fill_last && refetch_r[fill_idx]);
     end
   end
 

@@ -15,10 +15,10 @@ module pbl_rr_arb_formal #(
   localparam int IDX_W = (N <= 1) ? 1 : $clog2(N);
   localparam int WAIT_W = $clog2(N + 1);
 
-  logic [     N-1:0]             grant;
-  logic [ IDX_W-1:0]             grant_idx;
-  logic                          valid;
-  logic [     N-1:0][WAIT_W-1:0] wait_r;
+  logic [    N-1:0]             grant;
+  logic [IDX_W-1:0]             grant_idx;
+  logic                         valid;
+  logic [    N-1:0][WAIT_W-1:0] wait_r;
 
   pbl_rr_arb #(
       .N(N)

@@ -39,7 +39,7 @@ module pbl_xbar_alloc_formal
   logic [NUM_OUT-1:0][ NUM_IN+1:0]             taken;
   logic [NUM_OUT-1:0]                          deq_r;
   logic [NUM_OUT-1:0]                          lane_r;
-  logic [NUM_OUT-1:0][ OCC_W-1:0]              occupancy_r;
+  logic [NUM_OUT-1:0][  OCC_W-1:0]             occupancy_r;
   logic [ NUM_IN-1:0][NUM_OUT-1:0][WAIT_W-1:0] wait_r;
 
   pbl_xbar_alloc #(
@@ -224,16 +224,16 @@ module pbl_xbar_alloc_formal
   for (genvar in = 0; in < NUM_IN; in++) begin : g_in
     always_comb begin
       if (check) begin
-        a_lanes_distinct : assert (!(accept_valid[in] == '1) ||
-            (accept_out[in][0] != accept_out[in][1]));
+        a_lanes_distinct :
+        assert (!(accept_valid[in] == '1) || (accept_out[in][0] != accept_out[in][1]));
       end
     end
 
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
       always_comb begin
         if (check) begin
-          a_accept_range : assert (!accept_valid[in][lane] ||
-              (int'(accept_out[in][lane]) < NUM_OUT));
+          a_accept_range :
+          assert (!accept_valid[in][lane] || (int'(accept_out[in][lane]) < NUM_OUT));
           a_accept_pending : assert (!accept_valid[in][lane] || pending[in][accept_out[in][lane]]);
         end
       end

@@ -11,32 +11,32 @@ module pbl_xbar_voq_formal
     parameter int SEQ_W   = 3,
     parameter int DST_W   = clog2_min1(NUM_DST)
 ) (
-    input logic                         i_clk,
-    input logic                         i_rst_n,
-    input logic                         i_valid,
-    input xrsp_flit_t                   i_flit,
-    input logic [  DST_W-1:0]           i_dst,
-    input logic [        1:0]           i_accept_valid,
-    input logic [        1:0][DST_W-1:0] i_accept_dst
+    input logic                              i_clk,
+    input logic                              i_rst_n,
+    input logic                              i_valid,
+    input xrsp_flit_t                        i_flit,
+    input logic       [DST_W-1:0]            i_dst,
+    input logic       [      1:0]            i_accept_valid,
+    input logic       [      1:0][DST_W-1:0] i_accept_dst
 );
 
   localparam int CNT_W = $clog2(DEPTH + 1);
   localparam int LANES = 2;
 
-  logic                                    ready;
-  logic       [NUM_DST-1:0]                pending;
-  logic       [NUM_DST-1:0]                multi;
-  logic       [  LANES-1:0]                out_valid;
-  logic       [  LANES-1:0][    DST_W-1:0] out_dst;
-  xrsp_flit_t [  LANES-1:0]                out_flit;
+  logic                                ready;
+  logic       [NUM_DST-1:0]            pending;
+  logic       [NUM_DST-1:0]            multi;
+  logic       [  LANES-1:0]            out_valid;
+  logic       [  LANES-1:0][DST_W-1:0] out_dst;
+  xrsp_flit_t [  LANES-1:0]            out_flit;
 
-  logic                                    push;
-  logic       [NUM_DST-1:0][    SEQ_W-1:0] seq_in_r;
-  logic       [NUM_DST-1:0][    SEQ_W-1:0] seq_out_r;
-  logic       [NUM_DST-1:0][    CNT_W-1:0] waiting_r;
-  logic       [  CNT_W-1:0]                held_r;
-  logic       [  CNT_W-1:0]                leave;
-  logic                                    reset_last_r;
+  logic                                push;
+  logic       [NUM_DST-1:0][SEQ_W-1:0] seq_in_r;
+  logic       [NUM_DST-1:0][SEQ_W-1:0] seq_out_r;
+  logic       [NUM_DST-1:0][CNT_W-1:0] waiting_r;
+  logic       [  CNT_W-1:0]            held_r;
+  logic       [  CNT_W-1:0]            leave;
+  logic                                reset_last_r;
 
   pbl_xbar_voq #(
       .NUM_DST(NUM_DST),
@@ -114,9 +114,11 @@ module pbl_xbar_voq_formal
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     always_comb begin
       if (check) begin
-        a_order : assert (!out_valid[lane] ||
+        a_order :
+        assert (!out_valid[lane] ||
             (out_flit[lane].hdr.txn[SEQ_W-1:0] == seq_out_r[out_dst[lane]]));
-        a_payload : assert (!out_valid[lane] ||
+        a_payload :
+        assert (!out_valid[lane] ||
             (out_flit[lane].data[DST_W+SEQ_W-1:0] == {out_dst[lane], seq_out_r[out_dst[lane]]}));
       end
     end
@@ -148,13 +150,13 @@ module pbl_xbar_voq_formal
   localparam int IDX_W = clog2_min1(DEPTH);
 
   logic [NUM_DST-1:0][DEPTH-1:0][IDX_W-1:0] position;
-  logic [NUM_DST-1:0][  CNT_W-1:0]           lane_deq;
-  logic [NUM_DST-1:0][  CNT_W-1:0]           lane_out;
-  logic [  DEPTH-1:0][  CNT_W-1:0]           owners;
-  logic [  DEPTH-1:0]                        entry_good;
-  logic [NUM_DST-1:0]                        tail_good;
-  logic [NUM_DST-1:0]                        seq_good;
-  logic [  CNT_W+1:0]                        entry_total;
+  logic [NUM_DST-1:0][CNT_W-1:0]            lane_deq;
+  logic [NUM_DST-1:0][CNT_W-1:0]            lane_out;
+  logic [  DEPTH-1:0][CNT_W-1:0]            owners;
+  logic [  DEPTH-1:0]                       entry_good;
+  logic [NUM_DST-1:0]                       tail_good;
+  logic [NUM_DST-1:0]                       seq_good;
+  logic [  CNT_W+1:0]                       entry_total;
 
   always_comb begin
     entry_total = (CNT_W + 2)'(u_dut.free_count_r);
@@ -210,12 +212,13 @@ module pbl_xbar_voq_formal
 
   always_comb begin
     if (check) begin
-      a_ring : assert (u_dut.free_wr_r ==
+      a_ring :
+      assert (u_dut.free_wr_r ==
           IDX_W'((int'(u_dut.free_rd_r) + int'(u_dut.free_count_r)) % DEPTH));
       a_out_entries : assert ((held_r - leave) == CNT_W'(DEPTH - int'(u_dut.free_count_r)));
       a_entry_total : assert (entry_total == (CNT_W + 2)'(DEPTH));
-      a_deq_distinct : assert (!(u_dut.deq_valid_r == '1) ||
-          (u_dut.deq_dst_r[0] != u_dut.deq_dst_r[1]));
+      a_deq_distinct :
+      assert (!(u_dut.deq_valid_r == '1) || (u_dut.deq_dst_r[0] != u_dut.deq_dst_r[1]));
     end
   end
 
@@ -233,7 +236,8 @@ module pbl_xbar_voq_formal
       if (check) begin
         a_count_match : assert (u_dut.count_r[dst] == waiting_r[dst]);
         a_list_count : assert (u_dut.list_count_r[dst] == (waiting_r[dst] + lane_deq[dst]));
-        a_list_range : assert ((waiting_r[dst] <= u_dut.list_count_r[dst]) &&
+        a_list_range :
+        assert ((waiting_r[dst] <= u_dut.list_count_r[dst]) &&
                                (u_dut.list_count_r[dst] <= CNT_W'(DEPTH)));
         a_tail : assert (tail_good[dst]);
         a_seq : assert (seq_good[dst]);
