@@ -4,9 +4,10 @@
 # Build and run every testbench listed under dv/
 # =============================================================================
 """Builds each dv/<area>/tb<suffix>.f with Verilator and runs the tests listed
-in the matching tests<suffix>.txt. Tests named *_long or *_long<k>, and every test of a list
-holding the line '# bench: long', run only with --long; a testbench with no
-other test is then not built. A test passes only on its own closing line
+in the matching tests<suffix>.txt. Tests named *_long or *_long<k>, tests
+whose line ends in the comment '# long', and every test of a list holding the
+line '# bench: long', run only with --long; a testbench with no other test is
+then not built. A test passes only on its own closing line
 'TEST PASSED <name>' with exit code 0. A build error, crash, time-out or a
 missing closing line is a failure. Lines marked '# known: <reason>' are run
 and reported, and do not fail the suite.
@@ -24,7 +25,13 @@ first, then tests, those of the costliest builds first. Tests of a testbench
 start as soon as it is built. When PBL_TOP_LOCK names a file, top-level builds hold an flock
 on it while building, so that several checkouts on one machine build their
 top levels one at a time. Each build log ends with the verilation and C++
-compile times and the size of the generated C++."""
+compile times and the size of the generated C++. The CPU seconds of every
+build and test (with their child processes) are printed, summed per bench and
+in all.
+
+With --coverage every bench is built with line and user (cover point)
+coverage, and each passing test leaves its data at
+build/test/<bench>/cov/<test>.dat; the data of a failing test is removed."""
 
 import argparse
 import concurrent.futures
@@ -136,12 +143,16 @@ def parse_tests(path, include_long):
         words = shlex.split(line)
         if not words:
             continue
+        # '# long' moves a line to --long; it may be followed by ', known: <reason>'
+        long_line = re.match(r"\s*long\b\s*,?", comment)
+        if long_line:
+            comment = comment[long_line.end():]
         known = None
         match = re.match(r"\s*known:\s*(.*)", comment)
         if match:
             known = match.group(1).strip()
         name = words[0]
-        if re.search(r"_long\d*$", name) and not include_long:
+        if (long_line or re.search(r"_long\d*$", name)) and not include_long:
             continue
         tests.append((name, words[1:], known))
     return tests
@@ -224,39 +235,69 @@ def verilate(tb_file, obj_dir, extra, jobs, cwd, log, compile_jobs=None):
         finally:
             if lock:
                 lock.close()
-    return ok
+    return ok, cpu
 
 
-def build(bench, tb_file, extra, jobs, compile_jobs=None):
+def bench_flags(tb_file, coverage):
+    """The flags of a bench's build beyond VERILATOR_FLAGS. dv/mutants/run.py
+    builds its copies with the same flags, so that ccache serves every
+    generated file that a mutant leaves unchanged."""
+    opt = list_option(tb_file, "cxx-opt", CXX_OPT)
+    extra = ["--coverage-line", "--coverage-user"] if coverage else []
+    return [*extra, "-MAKEFLAGS", f"OPT_FAST={opt}"]
+
+
+def build(bench, tb_file, coverage, jobs, compile_jobs=None):
     out = ROOT / "build" / "test" / bench
     out.mkdir(parents=True, exist_ok=True)
     log = out / "build.log"
-    opt = list_option(tb_file, "cxx-opt", CXX_OPT)
-    flags = [*extra, "-MAKEFLAGS", f"OPT_FAST={opt}"]
-    ok = verilate(tb_file, out / "obj", flags, jobs, ROOT, log, compile_jobs)
-    return ok, out / "obj" / "sim", log
+    flags = bench_flags(tb_file, coverage)
+    ok, cpu = verilate(tb_file, out / "obj", flags, jobs, ROOT, log, compile_jobs)
+    return ok, out / "obj" / "sim", log, cpu
 
 
-def run_test(binary, name, args, seed, timeout, cwd, log):
+def run_test(binary, name, args, seed, timeout, cwd, log, coverage=None):
+    """Runs one test and returns (passed, reason, timed out, CPU seconds). With
+    coverage, the data file is kept only when the test passes."""
     cmd = [str(binary), f"+test={name}", f"+seed={seed}", f"+verilator+seed+{seed}",
            "+verilator+rand+reset+2", *args]
-    try:
-        result = subprocess.run(cmd, cwd=cwd, capture_output=True, text=True, timeout=timeout)
-        text = result.stdout + result.stderr
-        code = result.returncode
-    except subprocess.TimeoutExpired as exc:
-        text = exc.stdout.decode(errors="replace") if isinstance(exc.stdout, bytes) else (exc.stdout or "")
-        text += f"\nTIME-OUT after {timeout} s\n"
-        code = -1
-    if log:
-        log.write_text(text)
+    if coverage:
+        coverage.parent.mkdir(parents=True, exist_ok=True)
+        coverage.unlink(missing_ok=True)
+        cmd.append(f"+verilator+coverage+file+{coverage}")
+    timed_out = threading.Event()
+    with open(log, "w+") as handle:
+        proc = subprocess.Popen(cmd, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT)
+
+        def expire():
+            timed_out.set()
+            proc.kill()
+
+        timer = threading.Timer(timeout, expire)
+        timer.start()
+        try:
+            _, status, usage = os.wait4(proc.pid, 0)
+        finally:
+            timer.cancel()
+        proc.returncode = os.waitstatus_to_exitcode(status)
+        cpu = usage.ru_utime + usage.ru_stime
+        code = -1 if timed_out.is_set() else proc.returncode
+        if timed_out.is_set():
+            handle.write(f"\nTIME-OUT after {timeout} s\n")
+        handle.seek(0)
+        text = handle.read()
     passed = code == 0 and re.search(rf"^TEST PASSED {re.escape(name)}\s*$", text, re.M) is not None
     failed_line = re.search(r"^TEST FAILED.*$", text, re.M)
     reason = failed_line.group(0) if failed_line else f"exit {code}, no closing line" if not passed else ""
     if re.search(r"%Error|Assertion failed|ASSERT", text) and passed:
         passed = False
         reason = "assertion or error message in log"
-    return passed, reason, code == -1
+    if coverage and not passed:
+        coverage.unlink(missing_ok=True)
+    elif coverage and not coverage.exists():
+        passed = False
+        reason = f"no coverage data at {coverage}"
+    return passed, reason, code == -1, cpu
 
 
 def main():
@@ -275,12 +316,15 @@ def main():
     if opts.cores > 0:
         cores = min(cores, opts.cores)
     budget = Budget(cores, mem_gib)
-    extra = ["--coverage-line", "--coverage-user"] if opts.coverage else []
     benches = find_benches(opts.areas)
     if not benches:
         print("no testbench found")
         print("0 passed, 1 failed")
         return 1
+    # Data of an earlier run must not pass for this one's
+    if opts.coverage:
+        for bench, _, _ in benches:
+            shutil.rmtree(ROOT / "build" / "test" / bench / "cov", ignore_errors=True)
     print(f"{cores} cores, {mem_gib:.0f} GiB", flush=True)
     start = time.monotonic()
 
@@ -293,11 +337,13 @@ def main():
         taken = budget.take(1, list_option(list_of[bench], "run-memory", 0.5), (1, -cost))
         try:
             log = binary.parent.parent / f"{name}.s{opts.seed}.log"
-            ok, reason, _ = run_test(binary, name, args, opts.seed, timeout, ROOT, log)
+            coverage = binary.parent.parent / "cov" / f"{name}.dat" if opts.coverage else None
+            ok, reason, _, cpu = run_test(binary, name, args, opts.seed, timeout, ROOT, log,
+                                          coverage)
         finally:
             budget.give(taken)
         with lock:
-            results.append((bench, name, ok, known, reason, log))
+            results.append((bench, name, ok, known, reason, log, cpu))
 
     def build_and_run(bench, tb_file, tests):
         nonlocal failed
@@ -316,11 +362,14 @@ def main():
             return taken[-1][0]
 
         try:
-            ok, binary, log = build(bench, tb_file, extra, jobs, compile_jobs)
+            ok, binary, log, cpu = build(bench, tb_file, opts.coverage, jobs, compile_jobs)
         finally:
             for part in taken:
                 budget.give(part)
-        print(f"built {bench} at {time.monotonic() - start:.0f} s{'' if ok else ' (failed)'}", flush=True)
+        with lock:
+            build_cpu[bench] = cpu
+        print(f"built {bench} at {time.monotonic() - start:.0f} s, {cpu:.0f} CPU s"
+              f"{'' if ok else ' (failed)'}", flush=True)
         if not ok:
             with lock:
                 print(f"FAIL {bench}: build failed, see {log.relative_to(ROOT)}")
@@ -331,6 +380,7 @@ def main():
                 for name, args, known in tests]
 
     list_of = {}
+    build_cpu = {}
     jobs = []
     for bench, tb_file, tests_file in benches:
         if not tests_file.exists():
@@ -353,18 +403,29 @@ def main():
                 run.result()
 
     passed = known_fail = 0
-    for bench, name, ok, known, reason, log in sorted(results, key=lambda r: (r[0], r[1])):
+    test_cpu = {}
+    for bench, name, ok, known, reason, log, cpu in sorted(results, key=lambda r: (r[0], r[1])):
+        test_cpu[bench] = test_cpu.get(bench, 0.0) + cpu
         if ok:
             passed += 1
             tag = "PASS" if not known else "PASS (listed as known failing; remove the mark)"
-            print(f"{tag} {bench}/{name}")
+            print(f"{tag} {bench}/{name} ({cpu:.1f} CPU s)")
         elif known:
             known_fail += 1
-            print(f"KNOWN {bench}/{name}: {known} [{reason}]")
+            print(f"KNOWN {bench}/{name}: {known} [{reason}] ({cpu:.0f} CPU s)")
         else:
             failed += 1
-            print(f"FAIL {bench}/{name}: {reason} ({log.relative_to(ROOT)})")
+            print(f"FAIL {bench}/{name}: {reason} ({log.relative_to(ROOT)}, {cpu:.0f} CPU s)")
 
+    # CPU seconds per bench, build and tests with their child processes
+    print(f"{'bench':<20} {'build CPU s':>12} {'tests CPU s':>12} {'tests':>6}")
+    for bench in sorted(build_cpu):
+        count = sum(1 for result in results if result[0] == bench)
+        print(f"{bench:<20} {build_cpu[bench]:>12.0f} {test_cpu.get(bench, 0.0):>12.0f} {count:>6}")
+    builds_total = sum(build_cpu.values())
+    tests_total = sum(test_cpu.values())
+    print(f"CPU time {builds_total + tests_total:.0f} s "
+          f"(builds {builds_total:.0f} s, tests {tests_total:.0f} s)")
     print(f"wall time {time.monotonic() - start:.0f} s")
     print(f"known failing: {known_fail}")
     print(f"{passed} passed, {failed} failed")

@@ -58,25 +58,25 @@ module pbl_ace_slave_model
   localparam logic [5:0] ATOP_COMPARE = 6'b110001;
 
   typedef struct {
-    logic [SYS_ID_W-1:0] id;
-    longint              addr;
-    int                  len;
-    logic [2:0]          size;
-    logic [1:0]          burst;
-    logic [3:0]          snoop;
-    logic [5:0]          atop;
-    longint              due;
-    logic [1:0]          resp;
+    logic [SYS_ID_W-1:0]   id;
+    longint                addr;
+    int                    len;
+    logic [2:0]            size;
+    logic [1:0]            burst;
+    logic [3:0]            snoop;
+    logic [5:0]            atop;
+    longint                due;
+    logic [1:0]            resp;
     logic [AXI_DATA_W-1:0] rdata;
   } txn_t;
 
-  txn_t   aw_q        [$];
-  txn_t   b_q         [$];
-  txn_t   ar_q        [$];
-  int     w_beat;
-  int     r_index = -1;
-  int     r_beat;
-  logic   rst_d_n = 1'b1;
+  txn_t aw_q           [$];
+  txn_t b_q            [$];
+  txn_t ar_q           [$];
+  int   w_beat;
+  int   r_index = -1;
+  int   r_beat;
+  logic rst_d_n = 1'b1;
 
   initial begin
     o_awready = 1'b0;
@@ -143,9 +143,9 @@ module pbl_ace_slave_model
     int                    lane;
     int                    other;
     logic [AXI_DATA_W-1:0] rdata;
-    logic [127:0]          old_value;
-    logic [127:0]          compare;
-    logic [127:0]          swap;
+    logic [         127:0] old_value;
+    logic [         127:0] compare;
+    logic [         127:0] swap;
     total = 1 << txn.size;
     bytes = (txn.atop == ATOP_COMPARE) ? total / 2 : total;
     lane  = int'(txn.addr % AXI_STRB_W);
@@ -154,8 +154,15 @@ module pbl_ace_slave_model
     // Alignment and width rules of the AXI5 atomics
     if (txn.len != 0 || (txn.atop == ATOP_COMPARE ? (total < 2 || total > 32) : total > 8) ||
         txn.addr % bytes != 0 || txn.atop[3] != 1'b0)
-      tb_error($sformatf("system port %s at 0x%010x size %0d len %0d is malformed",
-                         atop_name(txn.atop), txn.addr, total, txn.len + 1));
+      tb_error($sformatf(
+               "system port %s at 0x%010x size %0d len %0d is malformed",
+               atop_name(
+                   txn.atop
+               ),
+               txn.addr,
+               total,
+               txn.len + 1
+               ));
     old_value = '0;
     for (int i = 0; i < bytes; i++) old_value[i*8+:8] = host_read_byte(txn.addr + i);
     for (int i = 0; i < bytes; i++) rdata[(lane+i)*8+:8] = old_value[i*8+:8];
@@ -236,8 +243,8 @@ module pbl_ace_slave_model
           tb_error($sformatf("system port read with ARSNOOP %0d", i_arsnoop));
         ar_q.push_back('{id: i_arid, addr: longint'(i_araddr), len: int'(i_arlen),
                        size: i_arsize, burst: i_arburst, snoop: i_arsnoop, atop: 6'd0,
-                       due: cycle + latency(), resp: host_resp_of(longint'(i_araddr)),
-                       rdata: '0});
+                       due: cycle + latency(), resp: host_resp_of(longint'(i_araddr)), rdata: '0
+                       });
         sys_reads_once++;
       end
 
@@ -274,8 +281,11 @@ module pbl_ace_slave_model
     for (int i = 0; i < AXI_STRB_W; i++) begin
       if (!i_wstrb[i]) continue;
       if (!value_was_written(addr + i, i_wdata[i*8+:8]))
-        tb_error($sformatf("system port wrote %02x to 0x%010x, a value no agent wrote there",
-                           i_wdata[i*8+:8], addr + i));
+        tb_error($sformatf(
+                 "system port wrote %02x to 0x%010x, a value no agent wrote there",
+                 i_wdata[i*8+:8],
+                 addr + i
+                 ));
       if (aw_q[0].resp == AXI_RESP_OKAY) host_image[addr+i] = i_wdata[i*8+:8];
     end
     if ((w_beat == aw_q[0].len) != i_wlast)
@@ -340,26 +350,36 @@ module pbl_ace_slave_model
   a_awvalid_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_awvalid && !o_awready |=> i_awvalid &&
-                   $stable({i_awid, i_awaddr, i_awlen, i_awsize, i_awburst, i_awsnoop, i_awatop}))
+                   $stable(
+      {i_awid, i_awaddr, i_awlen, i_awsize, i_awburst, i_awsnoop, i_awatop}
+  ))
   else tb_error("system port AW changed before it was accepted");
 
   a_wvalid_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_wvalid && !o_wready |=> i_wvalid && $stable({i_wdata, i_wstrb, i_wlast}))
+                   i_wvalid && !o_wready |=> i_wvalid && $stable(
+      {i_wdata, i_wstrb, i_wlast}
+  ))
   else tb_error("system port W changed before it was accepted");
 
   a_arvalid_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_arvalid && !o_arready |=> i_arvalid &&
-                   $stable({i_arid, i_araddr, i_arlen, i_arsize, i_arburst, i_arsnoop}))
+                   $stable(
+      {i_arid, i_araddr, i_arlen, i_arsize, i_arburst, i_arsnoop}
+  ))
   else tb_error("system port AR changed before it was accepted");
 
   a_rvalid_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_rvalid && !i_rready |=> o_rvalid && $stable({o_rid, o_rdata, o_rlast}));
+                   o_rvalid && !i_rready |=> o_rvalid && $stable(
+      {o_rid, o_rdata, o_rlast}
+  ));
 
   a_bvalid_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_bvalid && !i_bready |=> o_bvalid && $stable({o_bid, o_bresp}));
+                   o_bvalid && !i_bready |=> o_bvalid && $stable(
+      {o_bid, o_bresp}
+  ));
 
 endmodule

@@ -52,19 +52,19 @@ module pbl_host_axi_bfm
   // ---------------------------------------------------------------------------
   // Transaction queues
   // ---------------------------------------------------------------------------
-  host_txn txns      [int];
+  host_txn txns               [int];
   int      next_handle;
-  int      aw_queue  [$];
-  int      w_queue   [$];
-  int      ar_queue  [$];
-  int      b_wait    [int][$];
-  int      r_wait    [int][$];
+  int      aw_queue           [$];
+  int      w_queue            [$];
+  int      ar_queue           [$];
+  int      b_wait             [int] [$];
+  int      r_wait             [int] [$];
   int      w_beat;
-  int      r_beat    [int];
+  int      r_beat             [int];
   int      aw_current = -1;
   int      ar_current = -1;
   int      w_current = -1;
-  floor_t  read_floor[int][int][AXI_STRB_W];
+  floor_t  read_floor         [int] [int][AXI_STRB_W];
   longint  host_bytes_read;
   longint  host_bytes_written;
   longint  host_txn_count;
@@ -97,6 +97,8 @@ module pbl_host_axi_bfm
     handle       = next_handle++;
     txn.t_push   = cycle;
     txn.t_accept = NEVER;
+    txn.t_first  = NEVER;
+    txn.t_wdone  = NEVER;
     txn.t_done   = NEVER;
     txns[handle] = txn;
     if (txn.write) begin
@@ -146,10 +148,10 @@ module pbl_host_axi_bfm
     host_txn txn;
     txn = txns[handle];
     for (int beat = 0; beat <= txn.len; beat++) begin
-      longint                addr;
-      logic [LINE_BYTES-1:0] mask;
-      logic [    LINE_W-1:0] data;
-      logic [AXI_STRB_W-1:0] strb;
+      longint                  addr;
+      logic   [LINE_BYTES-1:0] mask;
+      logic   [    LINE_W-1:0] data;
+      logic   [AXI_STRB_W-1:0] strb;
       addr = axi_beat_addr(txn.addr, txn.len, txn.size, txn.burst, beat);
       strb = txn.strb[beat] & axi_beat_lanes(txn.addr, txn.len, txn.size, txn.burst, beat);
       if (strb == '0) continue;
@@ -167,10 +169,21 @@ module pbl_host_axi_bfm
       txn.widx.push_back(host_write(txn.thread, cycle, line_base(PA_W'(addr)), mask, data));
       host_bytes_written += $countones(strb);
       if (line_base(PA_W'(addr)) == trace_line)
-        $display("[%0d] trace host id %0d write 0x%010x len %0d size %0d burst %0d beat %0d mask %032x w%0d byte %0d: %s%02x",
-                 cycle, txn.id, txn.addr, txn.len, txn.size, txn.burst, beat, mask,
-                 txn.widx[$], trace_byte, mask[trace_byte] ? "write " : "-- ",
-                 data[trace_byte*8+:8]);
+        $display(
+            "[%0d] trace host id %0d write 0x%010x len %0d size %0d burst %0d beat %0d mask %032x w%0d byte %0d: %s%02x",
+            cycle,
+            txn.id,
+            txn.addr,
+            txn.len,
+            txn.size,
+            txn.burst,
+            beat,
+            mask,
+            txn.widx[$],
+            trace_byte,
+            mask[trace_byte] ? "write " : "-- ",
+            data[trace_byte*8+:8]
+        );
     end
   endfunction
 
@@ -178,14 +191,15 @@ module pbl_host_axi_bfm
     host_txn txn;
     txn = txns[handle];
     for (int beat = 0; beat <= txn.len; beat++) begin
-      longint                addr;
-      logic [AXI_STRB_W-1:0] lanes;
+      longint                  addr;
+      logic   [AXI_STRB_W-1:0] lanes;
       addr  = axi_beat_addr(txn.addr, txn.len, txn.size, txn.burst, beat);
       lanes = axi_beat_lanes(txn.addr, txn.len, txn.size, txn.burst, beat);
       for (int lane = 0; lane < AXI_STRB_W; lane++) begin
         if (lanes[lane])
-          read_floor[handle][beat][lane] =
-              host_floor(txn.thread, (addr & ~longint'(AXI_STRB_W - 1)) + lane);
+          read_floor[handle][beat][lane] = host_floor(
+              txn.thread, (addr & ~longint'(AXI_STRB_W - 1)) + lane
+          );
       end
     end
   endfunction
@@ -193,8 +207,9 @@ module pbl_host_axi_bfm
   // An error response is legal only where the test injects a memory error
   function automatic bit read_may_fail(host_txn txn);
     for (int beat = 0; beat <= txn.len; beat++) begin
-      if (line_has_error(line_base(PA_W'(axi_beat_addr(txn.addr, txn.len, txn.size, txn.burst,
-                                                         beat)))))
+      if (line_has_error(
+              line_base(PA_W'(axi_beat_addr(txn.addr, txn.len, txn.size, txn.burst, beat)))
+          ))
         return 1;
     end
     return 0;
@@ -202,9 +217,9 @@ module pbl_host_axi_bfm
 
   function automatic void check_read_beat(int handle, int beat, logic [AXI_DATA_W-1:0] data,
                                           logic [1:0] resp);
-    host_txn               txn;
-    longint                addr;
-    logic [AXI_STRB_W-1:0] lanes;
+    host_txn                  txn;
+    longint                   addr;
+    logic    [AXI_STRB_W-1:0] lanes;
     txn   = txns[handle];
     addr  = axi_beat_addr(txn.addr, txn.len, txn.size, txn.burst, beat);
     lanes = axi_beat_lanes(txn.addr, txn.len, txn.size, txn.burst, beat);
@@ -212,16 +227,27 @@ module pbl_host_axi_bfm
     txn.resp.push_back(resp);
     if (resp != AXI_RESP_OKAY) begin
       if (!(resp == AXI_RESP_SLVERR && read_may_fail(txn)))
-        tb_error($sformatf("host read id %0d addr 0x%010x beat %0d answered RRESP %0d", txn.id,
-                           txn.addr, beat, resp));
+        tb_error($sformatf(
+                 "host read id %0d addr 0x%010x beat %0d answered RRESP %0d",
+                 txn.id,
+                 txn.addr,
+                 beat,
+                 resp
+                 ));
       return;
     end
     if (line_base(PA_W'(addr)) == trace_line)
-      $display("[%0d] trace host id %0d read 0x%010x beat %0d answered byte %0d: %s%02x", cycle,
-               txn.id, txn.addr, beat, trace_byte,
-               (addr & ~longint'(AXI_STRB_W - 1)) == trace_line + (trace_byte & ~(AXI_STRB_W - 1)) &&
+      $display(
+          "[%0d] trace host id %0d read 0x%010x beat %0d answered byte %0d: %s%02x",
+          cycle,
+          txn.id,
+          txn.addr,
+          beat,
+          trace_byte,
+          (addr & ~longint'(AXI_STRB_W - 1)) == trace_line + (trace_byte & ~(AXI_STRB_W - 1)) &&
                lanes[trace_byte%AXI_STRB_W] ? "read " : "-- ",
-               data[(trace_byte%AXI_STRB_W)*8+:8]);
+          data[(trace_byte%AXI_STRB_W)*8+:8]
+      );
     for (int lane = 0; lane < AXI_STRB_W; lane++) begin
       if (!lanes[lane]) continue;
       host_bytes_read++;
@@ -231,7 +257,8 @@ module pbl_host_axi_bfm
               data[lane*8+:8],
               read_floor[handle][beat][lane],
               txn.t_accept,
-              $sformatf("read id %0d beat %0d", txn.id, beat)
+              $sformatf(
+                  "read id %0d beat %0d", txn.id, beat)
           ))
         return;
     end
@@ -256,8 +283,9 @@ module pbl_host_axi_bfm
         b_wait[int'(txns[aw_current].id)].push_back(aw_current);
         aw_current = -1;
       end
-      if (aw_current < 0 && aw_queue.size() != 0 && i_enable &&
-          $urandom_range(99) >= host_stall_pct) begin
+      if (aw_current < 0 && aw_queue.size() != 0 && i_enable && $urandom_range(
+              99
+          ) >= host_stall_pct) begin
         host_txn txn;
         aw_current = aw_queue.pop_front();
         txn        = txns[aw_current];
@@ -275,6 +303,7 @@ module pbl_host_axi_bfm
       // Write data, in AW order, without waiting for AWREADY
       if (o_wvalid && i_wready && w_current >= 0) begin
         if (w_beat == txns[w_current].len) begin
+          txns[w_current].t_wdone = cycle;
           w_current = -1;
           w_beat    = 0;
         end else begin
@@ -282,8 +311,7 @@ module pbl_host_axi_bfm
         end
       end
       if (w_current < 0 && w_queue.size() != 0 && i_enable) w_current = w_queue.pop_front();
-      if (w_current >= 0 && (o_wvalid && !i_wready || $urandom_range(99) >= host_stall_pct))
-      begin
+      if (w_current >= 0 && (o_wvalid && !i_wready || $urandom_range(99) >= host_stall_pct)) begin
         o_wvalid <= 1'b1;
         o_wdata  <= txns[w_current].data[w_beat];
         o_wstrb  <= txns[w_current].strb[w_beat];
@@ -294,7 +322,7 @@ module pbl_host_axi_bfm
 
       // Write response
       if (i_bvalid && o_bready) take_b();
-      o_bready <= $urandom_range(99) >= host_stall_pct;
+      o_bready <= !host_bready_hold && $urandom_range(99) >= host_stall_pct;
 
       // Read address
       if (o_arvalid && i_arready && ar_current >= 0) begin
@@ -305,8 +333,9 @@ module pbl_host_axi_bfm
         r_beat[ar_current] = 0;
         ar_current = -1;
       end
-      if (ar_current < 0 && ar_queue.size() != 0 && i_enable &&
-          $urandom_range(99) >= host_stall_pct) begin
+      if (ar_current < 0 && ar_queue.size() != 0 && i_enable && $urandom_range(
+              99
+          ) >= host_stall_pct) begin
         host_txn txn;
         ar_current = ar_queue.pop_front();
         txn        = txns[ar_current];
@@ -323,7 +352,7 @@ module pbl_host_axi_bfm
 
       // Read data
       if (i_rvalid && o_rready) take_r();
-      o_rready <= $urandom_range(99) >= host_stall_pct;
+      o_rready <= !host_rready_hold && $urandom_range(99) >= host_stall_pct;
     end
   end
 
@@ -339,13 +368,16 @@ module pbl_host_axi_bfm
       return;
     end
     txns[handle].resp.push_back(i_bresp);
+    txns[handle].t_first = cycle;
     if (i_bresp != AXI_RESP_OKAY)
-      tb_error($sformatf("host write id %0d addr 0x%010x answered BRESP %0d", i_bid,
-                         txns[handle].addr, i_bresp));
+      tb_error(
+          $sformatf(
+          "host write id %0d addr 0x%010x answered BRESP %0d", i_bid, txns[handle].addr, i_bresp));
     foreach (txns[handle].widx[k]) host_write_done(txns[handle].widx[k], cycle);
     if (line_base(PA_W'(txns[handle].addr)) == trace_line)
-      $display("[%0d] trace host id %0d write 0x%010x B %0d", cycle, i_bid, txns[handle].addr,
-               i_bresp);
+      $display(
+          "[%0d] trace host id %0d write 0x%010x B %0d", cycle, i_bid, txns[handle].addr, i_bresp
+      );
     txns[handle].t_done = cycle;
     txns[handle].done   = 1;
     host_txn_count++;
@@ -360,10 +392,13 @@ module pbl_host_axi_bfm
     end
     handle = r_wait[int'(i_rid)][0];
     beat   = r_beat[handle];
+    if (beat == 0) txns[handle].t_first = cycle;
     check_read_beat(handle, beat, i_rdata, i_rresp);
     if ((beat == txns[handle].len) != i_rlast)
-      tb_error($sformatf("host R id %0d: RLAST %0d on beat %0d of %0d", i_rid, i_rlast, beat,
-                         txns[handle].len + 1));
+      tb_error(
+          $sformatf(
+          "host R id %0d: RLAST %0d on beat %0d of %0d", i_rid, i_rlast, beat, txns[handle].len + 1
+          ));
     if (beat == txns[handle].len) begin
       void'(r_wait[int'(i_rid)].pop_front());
       r_beat.delete(handle);
@@ -383,9 +418,14 @@ module pbl_host_axi_bfm
     if (i_rst_n && cycle % 64 == 0) begin
       foreach (txns[h]) begin
         if (!txns[h].done && cycle - txns[h].t_push > host_timeout) begin
-          tb_error($sformatf("host %s id %0d addr 0x%010x issued at %0d: %s time-out",
-                             txns[h].write ? "write" : "read", txns[h].id, txns[h].addr,
-                             txns[h].t_push, txns[h].accepted ? "response" : "address"));
+          tb_error($sformatf(
+                   "host %s id %0d addr 0x%010x issued at %0d: %s time-out",
+                   txns[h].write ? "write" : "read",
+                   txns[h].id,
+                   txns[h].addr,
+                   txns[h].t_push,
+                   txns[h].accepted ? "response" : "address"
+                   ));
           break;
         end
       end
@@ -397,24 +437,34 @@ module pbl_host_axi_bfm
   // ---------------------------------------------------------------------------
   a_bvalid_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_bvalid && !o_bready |=> i_bvalid && $stable({i_bid, i_bresp}))
+                   i_bvalid && !o_bready |=> i_bvalid && $stable(
+      {i_bid, i_bresp}
+  ))
   else tb_error("host B changed or dropped before it was taken");
 
   a_rvalid_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_rvalid && !o_rready |=> i_rvalid && $stable({i_rid, i_rdata, i_rresp, i_rlast}))
+                   i_rvalid && !o_rready |=> i_rvalid && $stable(
+      {i_rid, i_rdata, i_rresp, i_rlast}
+  ))
   else tb_error("host R changed or dropped before it was taken");
 
   a_awvalid_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_awvalid && !i_awready |=> o_awvalid && $stable({o_awid, o_awaddr, o_awlen}));
+                   o_awvalid && !i_awready |=> o_awvalid && $stable(
+      {o_awid, o_awaddr, o_awlen}
+  ));
 
   a_wvalid_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_wvalid && !i_wready |=> o_wvalid && $stable({o_wdata, o_wstrb, o_wlast}));
+                   o_wvalid && !i_wready |=> o_wvalid && $stable(
+      {o_wdata, o_wstrb, o_wlast}
+  ));
 
   a_arvalid_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_arvalid && !i_arready |=> o_arvalid && $stable({o_arid, o_araddr, o_arlen}));
+                   o_arvalid && !i_arready |=> o_arvalid && $stable(
+      {o_arid, o_araddr, o_arlen}
+  ));
 
 endmodule

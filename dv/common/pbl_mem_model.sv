@@ -61,9 +61,9 @@ module pbl_mem_model
     logic [1:0]      resp;
   } txn_t;
 
-  txn_t                           aw_q         [$];
-  txn_t                           b_q          [$];
-  txn_t                           ar_q         [$];
+  txn_t                           aw_q           [$];
+  txn_t                           b_q            [$];
+  txn_t                           ar_q           [$];
   int                             w_beat;
   int                             r_index = -1;
   int                             r_beat;

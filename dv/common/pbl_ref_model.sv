@@ -269,7 +269,8 @@ package pbl_ref_model;
     // Read by the warp
     if (seen_last.exists(gid) && seen_last[gid].exists(addr)) begin
       foreach (seen_last[gid][addr][x]) begin
-        if (writes[seen_last[gid][addr][x]].t_accept < now) floor_add(floor, seen_last[gid][addr][x]);
+        if (writes[seen_last[gid][addr][x]].t_accept < now)
+          floor_add(floor, seen_last[gid][addr][x]);
       end
     end
 
@@ -329,10 +330,18 @@ package pbl_ref_model;
     match_idx   = -1;
     if (agent_hist.exists(addr)) begin
       foreach (agent_hist[addr][agent]) begin
-        for (int k = first_candidate(addr, agent, floor); k < agent_hist[addr][agent].size(); k++)
-        begin
+        int first;
+        int candidates[$];
+
+        // Candidates are copied once, because every index into the nested
+        // associative arrays is a map search. A slice that starts past the
+        // end returns the last entry in this simulator, hence the guard.
+        first = first_candidate(addr, agent, floor);
+        candidates.delete();
+        if (first < agent_hist[addr][agent].size()) candidates = agent_hist[addr][agent][first:$];
+        foreach (candidates[k]) begin
           int widx;
-          widx = agent_hist[addr][agent][k];
+          widx = candidates[k];
           if (writes[widx].t_accept >= t_resp || co_before_floor(widx, floor)) continue;
           if (writes[widx].value_open) begin
             legal = 1;
@@ -383,8 +392,8 @@ package pbl_ref_model;
     int widx;
     int release_idx;
     release_idx = warp_last_rel.exists(gid) ? warp_last_rel[gid] : -1;
-    writes.push_back('{gid: gid, sm: sm, base: base, t_accept: t_accept, t_ack: NEVER, mask: mask,
-                     data: data, release_idx: release_idx, value_open: value_open});
+    writes.push_back('{gid: gid, sm: sm, base: base, t_accept: t_accept, t_ack: NEVER,
+                     mask: mask, data: data, release_idx: release_idx, value_open: value_open});
     widx = writes.size() - 1;
     for (int i = 0; i < LINE_BYTES; i++) begin
       if (!mask[i]) continue;
@@ -498,7 +507,11 @@ package pbl_ref_model;
       why  = "";
       if (wr.t_accept < t_accept) begin
         if (wr.gid == gid && sm != HOST_SM) why = {why, " own-warp"};
-        if (warp_vc.exists(gid) && warp_vc[gid].exists(wr.gid) && wr.t_accept < warp_vc[gid][wr.gid])
+        if (warp_vc.exists(
+                gid
+            ) && warp_vc[gid].exists(
+                wr.gid
+            ) && wr.t_accept < warp_vc[gid][wr.gid])
           why = {why, " released-to-warp"};
         if (has_seen(gid, addr, wr.sm, widx)) why = {why, " seen-by-warp"};
         if (ack_visible(wr, gid, sm, scope, t_accept)) why = {why, " acknowledged"};
@@ -570,7 +583,8 @@ package pbl_ref_model;
   // read only past the part already merged.
   function automatic void on_acquire_done(int gid, int sm, scope_e scope);
     bit progress;
-    if (scope == SCOPE_SYS && warp_fence_accept.exists(gid)) warp_sys_acq[gid] = warp_fence_accept[gid];
+    if (scope == SCOPE_SYS && warp_fence_accept.exists(gid))
+      warp_sys_acq[gid] = warp_fence_accept[gid];
     do begin
       int todo[$];
       progress = 0;
@@ -588,10 +602,12 @@ package pbl_ref_model;
             warp_vc[gid][x] = rel_vc[r][x];
         end
         source = rel_gid[r];
-        from = (keys_merged.exists(gid) && keys_merged[gid].exists(source)) ? keys_merged[gid][source] : 0;
+        from = (keys_merged.exists(gid) && keys_merged[gid].exists(source)) ?
+            keys_merged[gid][source] : 0;
         for (int j = from; j < rel_key_len[r]; j++) learn_write(gid, seen_log[source][j]);
         if (rel_key_len[r] > from) keys_merged[gid][source] = rel_key_len[r];
-        from = (rels_merged.exists(gid) && rels_merged[gid].exists(source)) ? rels_merged[gid][source] : 0;
+        from = (rels_merged.exists(gid) && rels_merged[gid].exists(source)) ?
+            rels_merged[gid][source] : 0;
         for (int j = from; j < rel_rel_len[r]; j++) learn_release(gid, rel_log[source][j]);
         if (rel_rel_len[r] > from) rels_merged[gid][source] = rel_rel_len[r];
       end
@@ -692,8 +708,9 @@ package pbl_ref_model;
     end
     if (rsp.err == ERR_DATA) begin
       // A write-through that the host answered with an error wrote nothing
-      if (req.op == SM_STORE && req.hc && variant_i &&
-          host_resp_of(line_base(req.addr)) != AXI_RESP_OKAY) begin
+      if (req.op == SM_STORE && req.hc && variant_i && host_resp_of(
+              line_base(req.addr)
+          ) != AXI_RESP_OKAY) begin
         drop_write(store_write[id]);
         store_write.delete(id);
         return;
@@ -784,7 +801,9 @@ package pbl_ref_model;
   // ---------------------------------------------------------------------------
   function automatic bit value_was_written(longint addr, byte unsigned value);
     if (!byte_hist.exists(addr)) return 0;
-    foreach (byte_hist[addr][k]) begin
+
+    // Newest first, because a written-back byte mostly holds a recent write
+    for (int k = byte_hist[addr].size() - 1; k >= 0; k--) begin
       int widx;
       widx = byte_hist[addr][k];
       if (writes[widx].value_open) return 1;
@@ -829,8 +848,17 @@ package pbl_ref_model;
     int match_idx;
     bytes_checked++;
     if (!byte_legal(addr, value, floor, cycle, match_idx)) begin
-      tb_error($sformatf("host thread %0d %s 0x%010x returned %02x, legal {%s } (accepted %0d)",
-                         thread, what, addr, value, legal_set_text(addr, floor, cycle), t_accept));
+      tb_error($sformatf(
+               "host thread %0d %s 0x%010x returned %02x, legal {%s } (accepted %0d)",
+               thread,
+               what,
+               addr,
+               value,
+               legal_set_text(
+                   addr, floor, cycle
+               ),
+               t_accept
+               ));
       dump_byte(addr, floor, host_gid(thread), HOST_SM, SCOPE_SYS, t_accept);
       return 0;
     end
@@ -850,15 +878,16 @@ package pbl_ref_model;
   function automatic bit final_legal(longint addr, byte unsigned value, output string legal_text);
     bit     legal;
     longint last_accept;
+    int     history     [$];
     legal_text = "";
     if (!byte_hist.exists(addr) || byte_hist[addr].size() == 0) begin
       legal_text = $sformatf("init %02x", mem_default(addr));
       return value == mem_default(addr);
     end
     last_accept = -1;
-    foreach (byte_hist[addr][k]) begin
-      if (writes[byte_hist[addr][k]].t_accept > last_accept)
-        last_accept = writes[byte_hist[addr][k]].t_accept;
+    history = byte_hist[addr];
+    foreach (history[k]) begin
+      if (writes[history[k]].t_accept > last_accept) last_accept = writes[history[k]].t_accept;
     end
     legal = 0;
     foreach (agent_hist[addr][agent]) begin
@@ -884,8 +913,14 @@ package pbl_ref_model;
       value = host_memory ? host_read_byte(addr) : mem_read_byte(addr);
       if (!final_legal(addr, value, legal_text)) begin
         if (wrong == 0)
-          tb_error($sformatf("%s: %s memory 0x%010x holds %02x, legal {%s }", what,
-                             host_memory ? "host" : "device", addr, value, legal_text));
+          tb_error($sformatf(
+                   "%s: %s memory 0x%010x holds %02x, legal {%s }",
+                   what,
+                   host_memory ? "host" : "device",
+                   addr,
+                   value,
+                   legal_text
+                   ));
         wrong++;
       end
     end

@@ -37,7 +37,7 @@ package pbl_tb_pkg;
   int mem_b_extra[MAX_SLICE];
   bit variant_i = 0;
   longint trace_line = -1;
-  int     trace_byte = 0;
+  int trace_byte = 0;
 
   // ---------------------------------------------------------------------------
   // Sparse memory image shared by every memory port
@@ -299,6 +299,13 @@ package pbl_tb_pkg;
   int host_lat_min = 40;
   int host_lat_max = 200;
   longint host_timeout = 20000;
+  // Host R and B ready held low while set, for a full read buffer
+  bit host_rready_hold = 0;
+  bit host_bready_hold = 0;
+  // System port of I: R valid must never wait for R ready while set
+  bit sys_rready_check = 0;
+  longint sys_rvalid_cycles;
+  longint sys_rwait_cycles;
   err_range_t host_err_ranges[$];
   longint sys_reads_once;
   longint sys_writes_unique;
@@ -313,24 +320,26 @@ package pbl_tb_pkg;
   endfunction
 
   class host_txn;
-    bit                    write;
-    int                    thread;
-    logic [7:0]            id;
-    longint                addr;
-    int                    len;
-    logic [2:0]            size;
-    logic [1:0]            burst;
-    bit                    lock;
-    logic [AXI_STRB_W-1:0] strb[$];
-    logic [AXI_DATA_W-1:0] data[$];
-    logic [1:0]            resp[$];
-    int                    widx[$];
-    longint                t_push;
-    longint                t_accept;
-    longint                t_done;
-    bit                    accepted;
-    bit                    done;
-    bit                    dropped;
+    bit                      write;
+    int                      thread;
+    logic   [           7:0] id;
+    longint                  addr;
+    int                      len;
+    logic   [           2:0] size;
+    logic   [           1:0] burst;
+    bit                      lock;
+    logic   [AXI_STRB_W-1:0] strb     [$];
+    logic   [AXI_DATA_W-1:0] data     [$];
+    logic   [           1:0] resp     [$];
+    int                      widx     [$];
+    longint                  t_push;
+    longint                  t_accept;
+    longint                  t_first;
+    longint                  t_wdone;
+    longint                  t_done;
+    bit                      accepted;
+    bit                      done;
+    bit                      dropped;
   endclass
 
   // Byte address of one beat (AXI4 address rules)
@@ -352,16 +361,16 @@ package pbl_tb_pkg;
         if (addr >= boundary + wrap_bytes) addr -= wrap_bytes;
         return addr;
       end
-      default: return beat == 0 ? start : aligned + longint'(beat) * bytes;
+      default:         return beat == 0 ? start : aligned + longint'(beat) * bytes;
     endcase
   endfunction
 
   // Byte lanes of one beat on the 32 B bus
   function automatic logic [AXI_STRB_W-1:0] axi_beat_lanes(longint start, int len, logic [2:0] size,
                                                            logic [1:0] burst, int beat);
-    longint                addr;
-    longint                bytes;
-    logic [AXI_STRB_W-1:0] lanes;
+    longint                  addr;
+    longint                  bytes;
+    logic   [AXI_STRB_W-1:0] lanes;
     bytes = longint'(1) << size;
     addr  = axi_beat_addr(start, len, size, burst, beat);
     lanes = '0;

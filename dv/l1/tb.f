@@ -12,3 +12,4 @@ dv/l1/tb.sv
 --top-module tb
 -GBUILD_I=0
 -GNUM_SLICE=16
+dv/coverage/pbl_l1_cover.sv

@@ -2114,17 +2114,23 @@ module tb;
       xbar.hold_line[line_x] = 1;
       keys[0] = issue(mk_load(8 * round, line_x, masks[0], SCOPE_CTA));
       waited = 0;
-      while (xbar.reads_of(line_x) == 0) begin
+      while (xbar.reads_of(
+          line_x
+      ) == 0) begin
         step();
         if (++waited > 200) test_fail("the first miss never reached the slice model");
       end
       for (int w = 1; w < 8; w++)
-        keys[w] = issue(mk_load(8 * round + w, line_x, masks[w], SCOPE_CTA));
+      keys[w] = issue(mk_load(8 * round + w, line_x, masks[w], SCOPE_CTA));
       while (drv_q.size() != 0 || have) step();
       step(40);
       if (xbar.loads_to(line_x) != 1)
-        test_fail($sformatf("%0d LOAD flits for eight loads of one line during its fill, expected 1",
-                            xbar.loads_to(line_x)));
+        test_fail($sformatf(
+                  "%0d LOAD flits for eight loads of one line during its fill, expected 1",
+                  xbar.loads_to(
+                      line_x
+                  )
+                  ));
       want = mem.l2_line(line_x);
       xbar.hold_line.delete(line_x);
       for (int w = 0; w < 8; w++) begin
@@ -2163,8 +2169,13 @@ module tb;
       while (drv_q.size() != 0 || have) step();
       step(40);
       if (xbar.loads_to(line_x) != 1)
-        test_fail($sformatf("load %0d behind a miss of its line sent %0d LOAD flits, expected 1",
-                            gap, xbar.loads_to(line_x)));
+        test_fail($sformatf(
+                  "load %0d behind a miss of its line sent %0d LOAD flits, expected 1",
+                  gap,
+                  xbar.loads_to(
+                      line_x
+                  )
+                  ));
       want = mem.l2_line(line_x);
       xbar.hold_line.delete(line_x);
       wait_key(key_first);
@@ -2190,9 +2201,81 @@ module tb;
       step(20);
       key_later = issue(mk_load(3, line_x, 4'hF, SCOPE_CTA));
       wait_key(key_later);
-      expect_data(key_later, line_x, mask, data, $sformatf("load after store %0d behind a miss",
-                                                           gap));
+      expect_data(key_later, line_x, mask, data, $sformatf("load after store %0d behind a miss", gap
+                  ));
     end
+    drain();
+  endtask
+
+  // The last fill flit of a line lands in the P1 cycle of a CTA load that would
+  // merge. The lookup still sees the MSHR open, P3 sees it complete, so the load
+  // allocates a second MSHR. A load two behind it is in P1 during that
+  // allocation and must merge into it through the same-cycle allocation match.
+  // The load is swept across the fill, and the exact cycle must be hit.
+  int fill_p1_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_mshr.i_fill_valid && dut.u_mshr.fill_last &&
+        dut.u_mshr.open_r[dut.u_mshr.i_fill_idx] &&
+        dut.u_pipe.p1_valid_r && (dut.u_pipe.p1_op_r.op == pbl_l1_pkg::OP_LOAD) &&
+        (dut.u_pipe.p1_op_r.scope == SCOPE_CTA) &&
+        (dut.u_pipe.p1_op_r.line == dut.u_mshr.line_r[dut.u_mshr.i_fill_idx]))
+      fill_p1_seen++;
+  end
+
+  task automatic test_fill_p1();
+    longint unsigned              line_x;
+    longint unsigned              line_hit;
+    int                           key_first;
+    int                           key_merge;
+    int                           key_behind;
+    int                           waited;
+    logic            [LINE_W-1:0] want;
+    fast_xbar();
+    start(0);
+    line_hit = fresh_line();
+    wait_key(issue(mk_load(3, line_hit, 4'hF, SCOPE_CTA)));
+    fill_p1_seen = 0;
+
+    for (int offset = 0; offset < 16; offset++) begin
+      line_x = fresh_line();
+      xbar.hold_line[line_x] = 1;
+      key_first = issue(mk_load(0, line_x, 4'hF, SCOPE_CTA));
+      waited = 0;
+      while (xbar.reads_of(
+          line_x
+      ) == 0) begin
+        step();
+        if (++waited > 200) test_fail("the first miss never reached the slice model");
+      end
+      step(4);
+      xbar.hold_line.delete(line_x);
+      step(offset);
+      key_merge = issue(mk_load(1, line_x, 4'b0011, SCOPE_CTA));
+      void'(issue(mk_load(3, line_hit, 4'hF, SCOPE_CTA)));
+      key_behind = issue(mk_load(2, line_x, 4'b0001, SCOPE_CTA));
+      while (drv_q.size() != 0 || have) step();
+      wait_key(key_first);
+      wait_key(key_merge);
+      wait_key(key_behind);
+      step(20);
+      if (xbar.loads_to(line_x) > 2)
+        test_fail($sformatf(
+                  "offset %0d: %0d LOAD flits for three loads of one line, expected at most 2",
+                  offset,
+                  xbar.loads_to(
+                      line_x
+                  )
+                  ));
+      want = mem.l2_line(line_x);
+      expect_data(key_first, line_x, '1, want, "allocating load");
+      expect_data(key_merge, line_x, sector_bytes(4'b0011), want, $sformatf(
+                  "load at fill offset %0d", offset));
+      expect_data(key_behind, line_x, sector_bytes(4'b0001), want, $sformatf(
+                  "load two behind, offset %0d", offset));
+    end
+    if (fill_p1_seen == 0) test_fail("no last fill landed in the P1 cycle of a merging load");
+    $display("last fill in the P1 cycle of a merging load: %0d times", fill_p1_seen);
     drain();
   endtask
 
@@ -2399,6 +2482,7 @@ module tb;
       "carve_seq":                test_carve_seq();
       "mshr_merge":               test_mshr_merge();
       "lu_spacing":               test_lu_spacing();
+      "fill_p1":                  test_fill_p1();
       "idle_req_reset": begin
         watch_idle_req();
         test_random(6000, 3, 3);

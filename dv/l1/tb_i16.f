@@ -13,3 +13,4 @@ dv/l1/tb.sv
 --top-module tb
 -GBUILD_I=1
 -GNUM_SLICE=16
+dv/coverage/pbl_l1_cover.sv

@@ -134,9 +134,7 @@ module tb
   bind pbl_sram_2p pbl_l2_tag_inject #(
       .WIDTH (WIDTH),
       .ADDR_W(ADDR_W)
-  ) u_tag_inject (
-      .i_clk(i_clk)
-  );
+  ) u_tag_inject (.i_clk(i_clk));
 
   bind pbl_sram_sp pbl_l2_ecc_inject #(
       .WIDTH (WIDTH),
@@ -1022,6 +1020,8 @@ module tb
       gap  = (rnd(8) == 0) ? int'(rnd(20)) + 1 : 1;
       while (send_q[src].size() > 12 && !stop_traffic) @(posedge clk);
       if (stop_traffic) break;
+      // The bucket may have been held while the source queue was full
+      if (held_bucket >= 0 && int'(bucket_of(line[LINE_ADDR_W-1:0])) == held_bucket) continue;
       if (rnd(100) < pair_pct) begin
         // Same-source read after write and write after read on one sector
         int                      sector;
@@ -1880,13 +1880,13 @@ module tb
   // Every selection on a quiet slice: exactly the chosen dirty lines are
   // written back once, and only clean-invalidate makes their next load miss
   task automatic test_maint_sel(maint_act_e act);
-    longint     lines    [$];
-    int         srcs     [$];
-    int         parts    [$];
-    int         sets     [$];
-    int         writes   [$];
-    int         reads    [$];
-    maint_cmd_t cmds     [$];
+    longint     lines  [$];
+    int         srcs   [$];
+    int         parts  [$];
+    int         sets   [$];
+    int         writes [$];
+    int         reads  [$];
+    maint_cmd_t cmds   [$];
     maint_cmd_t cmd;
     int         uid;
     int         chosen;
@@ -2013,7 +2013,7 @@ module tb
             longint start;
             maint_cmd_t cmd;
             start = cycle;
-            cmd = random_cmd();
+            cmd   = random_cmd();
             maint_run(cmd);
             $display("command selection %0d action %0d took %0d cycles", cmd.sel, cmd.act,
                      maint_end - start);
@@ -2065,8 +2065,9 @@ module tb
       if (maint_end - start < 300) fail("the command did not wait for the pending way");
       wait_quiet();
       if (writes_of(line) != 1)
-        fail($sformatf("line %h with a store on its target list written back %0d times", line,
-                       writes_of(line)));
+        fail($sformatf(
+             "line %h with a store on its target list written back %0d times", line, writes_of(line)
+             ));
       check_line_memory(line);
       frozen_ways = '0;
       load(0, line, 4'hF, 1, uid);
@@ -2079,8 +2080,8 @@ module tb
 
   // o_maint_busy falls only after the B of the last write-back it issued
   task automatic test_maint_slow_b();
-    longint     lines[$];
-    int         srcs [$];
+    longint     lines [$];
+    int         srcs  [$];
     longint     start;
     maint_cmd_t cmd;
     u_mem.b_lat_min = 800;
@@ -2120,10 +2121,10 @@ module tb
     ahead = 0;
     behind = 0;
     for (int offset = 0; offset < 48; offset++) begin
-      longint                  line;
-      logic [SECTOR_BYTES-1:0] bytes;
-      int                      writes;
-      bit                      stored_before;
+      longint                    line;
+      logic   [SECTOR_BYTES-1:0] bytes;
+      int                        writes;
+      bit                        stored_before;
       line = make_line(64'h2400 + offset, 24);
       load(0, line, 4'hF, 1, uid);
       store(0, line, 0, 32'h0000_00FF, rnd_sector(), 1, uid);
@@ -2145,8 +2146,8 @@ module tb
       join
       wait_quiet();
       if (writes_of(line) != writes + 1)
-        fail($sformatf("line %h written back %0d times by one command", line, writes_of(line) -
-                       writes));
+        fail($sformatf(
+             "line %h written back %0d times by one command", line, writes_of(line) - writes));
       stored_before = 1'b1;
       for (int idx = 16; idx < 24; idx++) begin
         longint addr;
@@ -2176,7 +2177,7 @@ module tb
     for (int round = 0; round < 4; round++) begin
       longint lines[$];
       stop_traffic = 1'b0;
-      held_bucket = -1;
+      held_bucket  = -1;
       fork
         random_traffic(100000, 4, 64'h3000, 24, sets, 45, 50, 5);
       join_none
@@ -2208,16 +2209,24 @@ module tb
       end
       drained = 0;
       foreach (pending[key]) begin
-        if (int'(bucket_of(LINE_ADDR_W'(pending[key].line))) == bucket &&
-            pending[key].kind != XREQ_TOKEN)
-          fail($sformatf("bucket %0d idle with a request of line %h open", bucket,
-                         pending[key].line));
+        if (int'(bucket_of(
+                LINE_ADDR_W'(pending[key].line)
+            )) == bucket && pending[key].kind != XREQ_TOKEN)
+          fail($sformatf("bucket %0d idle with a request of line %h open", bucket, pending[key].line
+               ));
       end
       foreach (history[addr]) begin
         if (int'(bucket_of(LINE_ADDR_W'(addr / LINE_BYTES))) == bucket) begin
           if (u_mem.peek(addr) != history[addr][history[addr].size()-1].value)
-            fail($sformatf("bucket %0d drained but memory %h holds %h, last store %h", bucket, addr,
-                           u_mem.peek(addr), history[addr][history[addr].size()-1].value));
+            fail($sformatf(
+                 "bucket %0d drained but memory %h holds %h, last store %h",
+                 bucket,
+                 addr,
+                 u_mem.peek(
+                     addr
+                 ),
+                 history[addr][history[addr].size()-1].value
+                 ));
           drained++;
         end
       end
@@ -2228,7 +2237,7 @@ module tb
       wait_all();
     end
     stop_traffic = 1'b0;
-    held_bucket = -1;
+    held_bucket  = -1;
     flush_by_eviction();
     check_memory();
   endtask
@@ -2236,8 +2245,8 @@ module tb
   // Reset in the middle of a command, then a start pulse in the first cycle
   // after reset, during the init walk
   task automatic test_maint_reset();
-    longint     lines  [$];
-    int         srcs   [$];
+    longint     lines      [$];
+    int         srcs       [$];
     maint_cmd_t cmd;
     longint     init_cycle;
     u_mem.b_lat_min = 300;
@@ -2260,7 +2269,9 @@ module tb
       // The first cycle of a synchronous reset still shows the old state
       rst_n <= 1'b0;
       @(posedge clk);
-      repeat (2 + rnd(8)) begin
+      repeat (2 + rnd(
+          8
+      )) begin
         @(posedge clk);
         if (maint_busy) fail("o_maint_busy high during reset");
       end
@@ -2274,10 +2285,11 @@ module tb
       init_cycle = cycle;
       while (maint_busy) @(posedge clk);
       if (cycle - init_cycle < SLICE_SETS)
-        fail($sformatf("a command started in the init walk ended %0d cycles after it",
-                       cycle - init_cycle));
+        fail($sformatf(
+             "a command started in the init walk ended %0d cycles after it", cycle - init_cycle));
       last_progress = cycle;
-      foreach (lines[idx]) store(srcs[idx], lines[idx], 1, 32'hF0F0_0000, rnd_sector(), 1, uid_dummy);
+      foreach (lines[idx])
+      store(srcs[idx], lines[idx], 1, 32'hF0F0_0000, rnd_sector(), 1, uid_dummy);
       wait_quiet();
       maint_run(cmd);
       wait_quiet();
@@ -2295,7 +2307,7 @@ module tb
     int     store_uid;
     gap_pct = 0;
     line_other = make_line(64'h2800, 9);
-    line_held  = make_line(64'h2801, 10);
+    line_held = make_line(64'h2801, 10);
     if (bucket_of(LINE_ADDR_W'(line_other)) == bucket_of(LINE_ADDR_W'(line_held)))
       line_held = make_line(64'h2803, 10);
     bucket = int'(bucket_of(LINE_ADDR_W'(line_held)));
@@ -2403,6 +2415,84 @@ module tb
   endtask
 
   // ===========================================================================
+  // Miss stream bandwidth
+  // ===========================================================================
+  // Cycles of the R beats taken from memory, and MSHRs busy per cycle
+  longint r_beat_cycle[$];
+  longint busy_sum;
+
+  always @(posedge clk) begin
+    if (rst_n && mem_rvalid && mem_rready) r_beat_cycle.push_back(cycle);
+    if (rst_n) busy_sum += longint'($countones(u_slice.u_mshr.u_table.busy));
+  end
+
+  // Whole-line loads of distinct missing lines from 16 sources at a fixed
+  // memory latency, so that every MSHR holds one target. The window runs from
+  // the 256th to the 1280th of 1536 answered lines. Where the 96 MSHRs cover
+  // the latency at one line per 4 cycles, the port must deliver at least
+  // 0.95 R beats per cycle. At a longer latency the MSHRs bound the rate, and
+  // by Little's law at least 90% of them must be waiting for memory on
+  // average, which the replay stream decides once the reads are issued.
+  task automatic test_stream_bw();
+    localparam int LINES = 1536;
+    localparam int FIRST = 256;
+    localparam int LAST = 1280;
+    localparam int LAT[3] = '{150, 300, 400};
+    gap_pct = 0;
+    rsp_stall_pct = 0;
+    u_mem.valid_pct = 100;
+    u_mem.ready_pct = 100;
+    for (int src = 0; src < 16; src++) src_part[src] = 0;
+    quota[0] = 7'd96;
+    way_mask[0] = '1;
+    for (int trial = 0; trial < 3; trial++) begin
+      int     uids       [$];
+      longint done       [$];
+      longint beats;
+      longint span;
+      longint busy_start;
+      real    beat_rate;
+      real    line_rate;
+      u_mem.read_lat_min = LAT[trial];
+      u_mem.read_lat_max = LAT[trial];
+      for (int idx = 0; idx < LINES; idx++) begin
+        int uid;
+        load(idx % 16, make_line(64'h3000 + 64'(trial * LINES + idx) / SLICE_SETS, idx), 4'b1111, 0,
+             uid);
+        uids.push_back(uid);
+      end
+      r_beat_cycle.delete();
+      busy_start = busy_sum;
+      wait_all();
+      foreach (uids[idx]) done.push_back(done_at[uids[idx]]);
+      done.sort();
+      span  = done[LAST] - done[FIRST];
+      beats = 0;
+      foreach (r_beat_cycle[idx]) begin
+        if (r_beat_cycle[idx] > done[FIRST] && r_beat_cycle[idx] <= done[LAST]) beats++;
+      end
+      beat_rate = real'(beats) / real'(span);
+      line_rate = real'(LAST - FIRST) / real'(span);
+      $display(
+          "latency %0d: %0.3f R beats per cycle, %0.4f lines answered per cycle, %0.1f MSHRs busy",
+          LAT[trial], beat_rate, line_rate,
+          real'(busy_sum - busy_start) / real'(done[LINES-1] - done[0] + 1));
+      if (real'(L2_MSHRS) >= real'(LAT[trial]) / 4.0) begin
+        if (beat_rate < 0.95)
+          fail($sformatf(
+               "memory port at %0.3f beats per cycle at latency %0d", beat_rate, LAT[trial]));
+      end else if (line_rate * real'(LAT[trial]) < 0.9 * real'(L2_MSHRS)) begin
+        fail($sformatf(
+             "%0.1f of %0d MSHRs waiting for memory at latency %0d",
+             line_rate * real'(LAT[trial]),
+             L2_MSHRS,
+             LAT[trial]
+             ));
+      end
+    end
+  endtask
+
+  // ===========================================================================
   // Target replay
   // ===========================================================================
   // Cycle of the last fill completion inside the slice, and of the last R beat
@@ -2417,7 +2507,7 @@ module tb
   // DR-20: 16 sources load one sector of one missing line; the last answer
   // must leave within 40 cycles of the fill
   task automatic test_replay_burst();
-    int     uids [$];
+    int     uids  [$];
     longint worst;
     gap_pct = 0;
     rsp_stall_pct = 0;
@@ -2441,7 +2531,8 @@ module tb
       wait_all();
       last_rsp = 0;
       foreach (uids[idx]) if (done_at[uids[idx]] > last_rsp) last_rsp = done_at[uids[idx]];
-      if (reads_of(line) != 1) fail($sformatf("16 loads of one line made %0d reads", reads_of(line)));
+      if (reads_of(line) != 1)
+        fail($sformatf("16 loads of one line made %0d reads", reads_of(line)));
       $display("trial %0d: last answer %0d cycles after the fill completion, %0d after the R beat",
                trial, last_rsp - last_fill_cycle, last_rsp - last_r_cycle);
       if (last_rsp - last_fill_cycle > worst) worst = last_rsp - last_fill_cycle;
@@ -2463,7 +2554,7 @@ module tb
       int     uid;
       int     store_uid;
       int     first_uid;
-      line = make_line(64'h2700 + trial, 3 * trial + 1);
+      line   = make_line(64'h2700 + trial, 3 * trial + 1);
       sector = trial % 4;
       for (int src = 0; src < 15; src++) begin
         load(src, line, 4'b0001 << sector, 0, uid);
@@ -2511,8 +2602,8 @@ module tb
         end else if (pick < 85) begin
           store(src, line, src / 4, owned_bytes(src), rnd_sector(), 0, uid);
         end else begin
-          atomic(src, line * LINE_BYTES + 8 * src + 4 * rnd(2), AMO_ADD, 1'b0,
-                 64'(1 + rnd(1000)), '0, 0, uid);
+          atomic(src, line * LINE_BYTES + 8 * src + 4 * rnd(2), AMO_ADD, 1'b0, 64'(1 + rnd(1000)),
+                 '0, 0, uid);
         end
         if (src == 0) first_uid = uid;
       end
@@ -2562,11 +2653,11 @@ module tb
       if (way < 0) fail($sformatf("line %h not found in the tag RAM", line));
       pbl_l2_ecc_tb_pkg::tag_set = set_of(line);
       pbl_l2_ecc_tb_pkg::tag_flip_bit.delete();
-      pbl_l2_ecc_tb_pkg::tag_flip_bit.push_back(way * pbl_l2_ecc_tb_pkg::TAG_CODE_W +
-                                                positions[trial]);
+      pbl_l2_ecc_tb_pkg::tag_flip_bit.push_back(
+          way * pbl_l2_ecc_tb_pkg::TAG_CODE_W + positions[trial]);
       if (double_error)
-        pbl_l2_ecc_tb_pkg::tag_flip_bit.push_back(way * pbl_l2_ecc_tb_pkg::TAG_CODE_W +
-                                                  (positions[trial] + 13) % 45);
+        pbl_l2_ecc_tb_pkg::tag_flip_bit.push_back(
+            way * pbl_l2_ecc_tb_pkg::TAG_CODE_W + (positions[trial] + 13) % 45);
       pbl_l2_ecc_tb_pkg::tag_injected = 0;
       pbl_l2_ecc_tb_pkg::tag_armed = 1'b1;
       repeat (4) @(posedge clk);
@@ -2604,9 +2695,147 @@ module tb
                tag_uncorr_count
                ));
         if (reads_of(line) != reads + 1)
-          fail($sformatf("line %h with a lost tag entry read %0d times, expected once", line,
-                         reads_of(line) - reads));
+          fail($sformatf(
+               "line %h with a lost tag entry read %0d times, expected once",
+               line,
+               reads_of(
+                   line
+               ) - reads
+               ));
       end
+    end
+    flush_by_eviction();
+    check_memory();
+  endtask
+
+  // ===========================================================================
+  // Lost tag entry of a way with a fill outstanding
+  // ===========================================================================
+  // Flips two tag bits of the entry of a line whose fill is outstanding, so
+  // that the next operation on the set finds an uncorrectable error
+  task automatic wipe_pending(longint line, output int way);
+    logic [pbl_l2_ecc_tb_pkg::TAG_ROW_W-1:0] row;
+    way = find_way(line);
+    if (way < 0) fail($sformatf("line %h not found in the tag RAM", line));
+    row = u_slice.u_tag.u_front.u_tag_ram.g_model.mem_r[set_of(line)];
+    if (!row[way*pbl_l2_ecc_tb_pkg::TAG_CODE_W+8])
+      fail($sformatf("entry of line %h has no fill pending", line));
+    pbl_l2_ecc_tb_pkg::tag_set = set_of(line);
+    pbl_l2_ecc_tb_pkg::tag_flip_bit.delete();
+    pbl_l2_ecc_tb_pkg::tag_flip_bit.push_back(way * pbl_l2_ecc_tb_pkg::TAG_CODE_W + 15);
+    pbl_l2_ecc_tb_pkg::tag_flip_bit.push_back(way * pbl_l2_ecc_tb_pkg::TAG_CODE_W + 30);
+    pbl_l2_ecc_tb_pkg::tag_injected = 0;
+    pbl_l2_ecc_tb_pkg::tag_armed = 1'b1;
+    repeat (4) @(posedge clk);
+    if (pbl_l2_ecc_tb_pkg::tag_injected != 1) fail("tag row not rewritten for injection");
+  endtask
+
+  // A load and a store wait on line A when its entry is lost. A partial store
+  // to line B and a load miss of line C of the same set follow before the
+  // fill. Partition 0 has two ways, the lost one and one other, so B must go
+  // to the other way and C must evict B there, and the fill rebuilds A.
+  task automatic test_dr22_victim();
+    int uid;
+    int uid_a;
+    int uid_b;
+    int uid_c;
+    int way_a;
+    int way_b;
+    u_mem.read_lat_min = 500;
+    u_mem.read_lat_max = 500;
+    gap_pct = 0;
+    way_mask[0] = 16'h0003;
+    for (int trial = 0; trial < 4; trial++) begin
+      longint line_a;
+      longint line_b;
+      longint line_c;
+      line_a = make_line(64'h2700 + trial, 30 + 5 * trial);
+      line_b = make_line(64'h2710 + trial, 30 + 5 * trial);
+      line_c = make_line(64'h2720 + trial, 30 + 5 * trial);
+      load(0, line_a, 4'b0011 << (trial % 3), 1, uid_a);
+      store(0, line_a, trial % 4, 32'h0FF0_F00F, rnd_sector(), 1, uid);
+      repeat (60) @(posedge clk);
+      wipe_pending(line_a, way_a);
+      tag_uncorr_count = 0;
+
+      store(0, line_b, (trial + 1) % 4, 32'h00FF_FF00, rnd_sector(), 1, uid_b);
+      wait_done(uid_b);
+      if (tag_uncorr_count != 1)
+        fail($sformatf("%0d uncorrectable tag events, expected 1", tag_uncorr_count));
+      if (done_at.exists(uid_a)) fail("the fill of line A returned before the test ran");
+      way_b = find_way(line_b);
+      if (way_b == way_a)
+        fail($sformatf("store to line %h placed in way %0d, whose fill is pending", line_b, way_b));
+
+      load(2, line_c, 4'hF, 1, uid_c);
+      wait_all();
+      if (writes_of(line_b) != 1)
+        fail($sformatf("line %h written back %0d times, expected once", line_b, writes_of(line_b)));
+      if (find_way(line_a) != way_a)
+        fail($sformatf(
+             "line %h rebuilt in way %0d, not in its own way %0d", line_a, find_way(line_a), way_a
+             ));
+
+      // Every byte of the three lines, then the write-backs of all of them
+      load(0, line_a, 4'hF, 1, uid);
+      load(0, line_b, 4'hF, 1, uid);
+      load(2, line_c, 4'hF, 1, uid);
+      wait_all();
+    end
+    flush_by_eviction();
+    check_memory();
+  endtask
+
+  // The same lost entry meets a clean-invalidate of the partition's ways. The
+  // walk must wait at the set until the fill has rebuilt line A and its store
+  // has acted, and then write the store's bytes back to A's address.
+  task automatic test_dr22_maint();
+    int         uid;
+    int         uid_a;
+    int         uid_b;
+    int         way_a;
+    longint     start;
+    maint_cmd_t cmd;
+    u_mem.read_lat_min = 900;
+    u_mem.read_lat_max = 900;
+    gap_pct = 0;
+    way_mask[0] = 16'h0003;
+    for (int trial = 0; trial < 3; trial++) begin
+      longint line_a;
+      longint line_b;
+      line_a = make_line(64'h2800 + trial, 7 + 11 * trial);
+      line_b = make_line(64'h2810 + trial, 7 + 11 * trial);
+      load(0, line_a, 4'hF, 1, uid_a);
+      store(0, line_a, trial, 32'h00FF_FF00, rnd_sector(), 1, uid);
+      repeat (60) @(posedge clk);
+      wipe_pending(line_a, way_a);
+      store(0, line_b, 3 - trial, 32'hF00F_0FF0, rnd_sector(), 1, uid_b);
+      wait_done(uid_b);
+
+      frozen_ways = way_mask[0];
+      cmd = make_cmd(MSEL_WAYS, MACT_CLEAN_INV);
+      cmd.ways = way_mask[0];
+      start = cycle;
+      maint_run(cmd);
+      if (!done_at.exists(uid_a) || done_at[uid_a] > maint_end)
+        fail("the command ended before the fill of the way whose entry was lost");
+      wait_quiet();
+      if (writes_of(line_a) != 1)
+        fail($sformatf(
+             "line %h with a store on its target list written back %0d times",
+             line_a,
+             writes_of(
+                 line_a
+             )
+             ));
+      if (writes_of(line_b) != 1)
+        fail($sformatf("line %h written back %0d times", line_b, writes_of(line_b)));
+      check_line_memory(line_a);
+      check_line_memory(line_b);
+      frozen_ways = '0;
+      load(0, line_a, 4'hF, 1, uid);
+      wait_all();
+      if (reads_of(line_a) != 2) fail($sformatf("line %h not invalidated by the command", line_a));
     end
     flush_by_eviction();
     check_memory();
@@ -2669,7 +2898,7 @@ module tb
         break;
       miss_lines.delete();
       for (int idx = 0; idx < 16; idx++)
-        miss_lines.push_back(make_line(64'h3100 + round * 16 + idx, 8 + idx));
+      miss_lines.push_back(make_line(64'h3100 + round * 16 + idx, 8 + idx));
       foreach (miss_lines[idx]) load(idx % 4, miss_lines[idx], 4'b0001, 0, uid);
       for (int op = 0; op < 240; op++) begin
         int     src;
@@ -2680,8 +2909,9 @@ module tb
       end
       wait_all();
     end
-    $display("bank 0: %0d write-port meetings, %0d T4 and fill pushes together, stage peak %0d, held %0d cycles",
-             payload_meet_count, push_pair_count, stage_peak, stage_held_count);
+    $display(
+        "bank 0: %0d write-port meetings, %0d T4 and fill pushes together, stage peak %0d, held %0d cycles",
+        payload_meet_count, push_pair_count, stage_peak, stage_held_count);
     if (payload_meet_count == 0) fail("testbench error: T4 write data never met a fill sector");
     if (stage_peak < pbl_l2_data_pkg::FILL_STAGE_DEPTH)
       fail("testbench error: the fill stage was never full");
@@ -2696,10 +2926,10 @@ module tb
       queue_peak = 0;
       miss_lines.delete();
       for (int idx = 0; idx < 8; idx++)
-        miss_lines.push_back(make_line(64'h3300 + trial * 8 + idx, 8 + idx));
+      miss_lines.push_back(make_line(64'h3300 + trial * 8 + idx, 8 + idx));
       foreach (miss_lines[idx]) load(idx % 4, miss_lines[idx], 4'b0001, 0, uid);
       for (int op = 0; op < 40; op++) begin
-        store(op % 4, store_lines[op % 8], 0, 32'hFF << (8 * (op % 4)), rnd_sector(), 0, uid);
+        store(op % 4, store_lines[op%8], 0, 32'hFF << (8 * (op % 4)), rnd_sector(), 0, uid);
       end
       start = cycle;
       while (queue_peak < pbl_l2_data_pkg::BANK_QDEPTH && cycle - start < 2000) @(posedge clk);
@@ -2709,8 +2939,11 @@ module tb
       wait_all();
     end
     if (queue_peak < pbl_l2_data_pkg::BANK_QDEPTH)
-      fail($sformatf("testbench error: bank 0 queue reached %0d entries, not %0d", queue_peak,
-                     pbl_l2_data_pkg::BANK_QDEPTH));
+      fail($sformatf(
+           "testbench error: bank 0 queue reached %0d entries, not %0d",
+           queue_peak,
+           pbl_l2_data_pkg::BANK_QDEPTH
+           ));
     flush_by_eviction();
     check_memory();
   endtask
@@ -2775,21 +3008,21 @@ module tb
     end
 
     case (test_name)
-      "hits":                   test_hits();
-      "sector_miss":            test_sector_miss();
-      "line_miss":              test_line_miss();
-      "merge_miss":             test_merge();
-      "partial_merge":          test_partial_merge();
-      "evict_partial":          test_evict_partial();
-      "quota_isolation":        test_quota();
-      "dr03_park_order":        test_dr03();
-      "case1_evict_reload":     test_case1();
-      "case2_one_way":          test_case2();
-      "mem_read_err":           test_mem_err();
-      "init_access":            test_init_access();
-      "reset_mid":              test_reset_mid();
-      "rand_mix", "rand_mix_b": test_random(3000, 40, 8, 0);
-      "rand_mix_amo":           test_random(3000, 40, 8, 10);
+      "hits":                       test_hits();
+      "sector_miss":                test_sector_miss();
+      "line_miss":                  test_line_miss();
+      "merge_miss":                 test_merge();
+      "partial_merge":              test_partial_merge();
+      "evict_partial":              test_evict_partial();
+      "quota_isolation":            test_quota();
+      "dr03_park_order":            test_dr03();
+      "case1_evict_reload":         test_case1();
+      "case2_one_way":              test_case2();
+      "mem_read_err":               test_mem_err();
+      "init_access":                test_init_access();
+      "reset_mid":                  test_reset_mid();
+      "rand_mix", "rand_mix_b":     test_random(3000, 40, 8, 0);
+      "rand_mix_amo":               test_random(3000, 40, 8, 10);
       "rand_hot": begin
         u_mem.ready_pct = 40;
         u_mem.valid_pct = 50;
@@ -2806,13 +3039,13 @@ module tb
         end
         test_random(3000, 30, 6, 0);
       end
-      "rand_s256":              test_random(3000, 40, 24, 0);
-      "amo_fp_vectors":         test_amo_fp();
-      "amo_int_ops":            test_amo_int();
-      "amo_two_source":         test_amo_two_source();
-      "amo_dr08":               test_amo_dr08();
-      "way_masks":              test_way_masks();
-      "mem_write_err":          test_mem_write_err();
+      "rand_s256":                  test_random(3000, 40, 24, 0);
+      "amo_fp_vectors":             test_amo_fp();
+      "amo_int_ops":                test_amo_int();
+      "amo_two_source":             test_amo_two_source();
+      "amo_dr08":                   test_amo_dr08();
+      "way_masks":                  test_way_masks();
+      "mem_write_err":              test_mem_write_err();
       "rand_one_way": begin
         way_mask[0] = 16'h0001;
         way_mask[1] = 16'h0100;
@@ -2842,26 +3075,29 @@ module tb
         quota[2] = 7'd16;
         test_random(3000, 40, 8, 0);
       end
-      "token_sys_acq":          test_tokens(TOKEN_SYS_ACQ);
-      "token_drain":            test_tokens(TOKEN_DRAIN);
-      "maint_clean":            test_maint_sel(MACT_CLEAN);
-      "maint_clean_inv":        test_maint_sel(MACT_CLEAN_INV);
+      "token_sys_acq":              test_tokens(TOKEN_SYS_ACQ);
+      "token_drain":                test_tokens(TOKEN_DRAIN);
+      "maint_clean":                test_maint_sel(MACT_CLEAN);
+      "maint_clean_inv":            test_maint_sel(MACT_CLEAN_INV);
       "maint_rand", "maint_rand_b": test_maint_rand(4000);
-      "maint_pend":             test_maint_pend();
-      "maint_slow_b":           test_maint_slow_b();
-      "maint_race":             test_maint_race();
-      "bucket_drain":           test_bucket_drain();
-      "maint_reset":            test_maint_reset();
-      "bucket_queued":          test_bucket_bank_queue();
-      "replay_burst_dr20":      test_replay_burst();
-      "replay_dr17":            test_replay_dr17();
-      "replay_mix":             test_replay_mix();
-      "tag_ecc_single":         test_tag_ecc(1'b0);
-      "tag_ecc_double":         test_tag_ecc(1'b1);
-      "ecc_single":             test_ecc(1'b0);
-      "ecc_double":             test_ecc(1'b1);
-      "bank_payload":           test_bank_payload();
-      default:                  fail("unknown test");
+      "maint_pend":                 test_maint_pend();
+      "maint_slow_b":               test_maint_slow_b();
+      "maint_race":                 test_maint_race();
+      "bucket_drain":               test_bucket_drain();
+      "maint_reset":                test_maint_reset();
+      "bucket_queued":              test_bucket_bank_queue();
+      "replay_burst_dr20":          test_replay_burst();
+      "replay_dr17":                test_replay_dr17();
+      "replay_mix":                 test_replay_mix();
+      "tag_ecc_single":             test_tag_ecc(1'b0);
+      "tag_ecc_double":             test_tag_ecc(1'b1);
+      "dr22_victim":                test_dr22_victim();
+      "dr22_maint":                 test_dr22_maint();
+      "ecc_single":                 test_ecc(1'b0);
+      "ecc_double":                 test_ecc(1'b1);
+      "bank_payload":               test_bank_payload();
+      "stream_bw":                  test_stream_bw();
+      default:                      fail("unknown test");
     endcase
 
     wait_all();

@@ -11,3 +11,6 @@ dv/l2/pbl_l2_tag_inject.sv
 dv/l2/pbl_l2_axi_mem.sv
 dv/l2/tb.sv
 --top-module tb
+dv/coverage/pbl_l2_back_cover.sv
+dv/coverage/pbl_l2_atomic_cover.sv
+dv/coverage/pbl_l2_slice_cover.sv

@@ -30,39 +30,39 @@ module pbl_l2i_ace_slave
   // ---------------------------------------------------------------------------
   // Settings, written by the test
   // ---------------------------------------------------------------------------
-  int              lat_min = 10;
-  int              lat_max = 60;
-  int              ready_pct = 70;
-  int              valid_pct = 80;
-  logic     [1:0]  err_sector  [longint];
-  longint unsigned rng_state = 64'h2F1D_33A7_C0DE_5EED;
+  int                     lat_min = 10;
+  int                     lat_max = 60;
+  int                     ready_pct = 70;
+  int                     valid_pct = 80;
+  logic            [ 1:0] err_sector                          [longint];
+  longint unsigned        rng_state = 64'h2F1D_33A7_C0DE_5EED;
 
   // Host agent racing the slice: after a ReadOnce or AtomicCompare that reads
   // watch_addr, the next value of watch_values is written to that word
-  longint          watch_addr = -1;
-  logic     [31:0] watch_values[$];
+  longint                 watch_addr = -1;
+  logic            [31:0] watch_values                        [$];
 
   // ---------------------------------------------------------------------------
   // Results, read by the test
   // ---------------------------------------------------------------------------
-  int              error_count = 0;
-  string           error_text = "";
-  byte unsigned    host_mem    [longint];
-  int              n_read_once = 0;
-  int              n_write_ptl = 0;
-  int              n_write_full = 0;
-  int              n_atomic = 0;
-  int              n_compare_fail = 0;
-  longint          last_b_cycle = 0;
-  longint          last_r_cycle = 0;
-  longint          last_aw_cycle = 0;
-  logic     [5:0]  last_atop = '0;
-  logic     [2:0]  last_awsize = '0;
-  longint          last_awaddr = 0;
-  longint          ar_log      [$];
-  longint          aw_exec_cycle [$];
-  longint          b_cycle_log [$];
-  longint          cycle = 0;
+  int                     error_count = 0;
+  string                  error_text = "";
+  byte unsigned           host_mem                            [longint];
+  int                     n_read_once = 0;
+  int                     n_write_ptl = 0;
+  int                     n_write_full = 0;
+  int                     n_atomic = 0;
+  int                     n_compare_fail = 0;
+  longint                 last_b_cycle = 0;
+  longint                 last_r_cycle = 0;
+  longint                 last_aw_cycle = 0;
+  logic            [ 5:0] last_atop = '0;
+  logic            [ 2:0] last_awsize = '0;
+  longint                 last_awaddr = 0;
+  longint                 ar_log                              [$];
+  longint                 aw_exec_cycle                       [$];
+  longint                 b_cycle_log                         [$];
+  longint                 cycle = 0;
 
   typedef struct {
     int                         id;
@@ -80,13 +80,13 @@ module pbl_l2i_ace_slave
     logic [1:0] resp;
   } b_t;
 
-  rd_t     rd_q[$];
-  b_t      b_q[$];
-  sys_ax_t aw_q[$];
-  mem_w_t  w_q[$];
-  bit      ar_busy[LIDS];
+  rd_t     rd_q     [   $];
+  b_t      b_q      [   $];
+  sys_ax_t aw_q     [   $];
+  mem_w_t  w_q      [   $];
+  bit      ar_busy  [LIDS];
   bit      r_atomic;
-  bit      aw_busy[LIDS];
+  bit      aw_busy  [LIDS];
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -162,13 +162,13 @@ module pbl_l2i_ace_slave
     mask = (bytes == 8) ? '1 : 64'hFFFF_FFFF;
     sign = (bytes == 8) ? 64'h8000_0000_0000_0000 : 64'h8000_0000;
     case (sub)
-      3'b000: result = old + data;
-      3'b001: result = old & ~data;
-      3'b010: result = old ^ data;
-      3'b011: result = old | data;
-      3'b100: result = ((old ^ sign) > (data ^ sign)) ? old : data;
-      3'b101: result = ((old ^ sign) < (data ^ sign)) ? old : data;
-      3'b110: result = (old > data) ? old : data;
+      3'b000:  result = old + data;
+      3'b001:  result = old & ~data;
+      3'b010:  result = old ^ data;
+      3'b011:  result = old | data;
+      3'b100:  result = ((old ^ sign) > (data ^ sign)) ? old : data;
+      3'b101:  result = ((old ^ sign) < (data ^ sign)) ? old : data;
+      3'b110:  result = (old > data) ? old : data;
       default: result = (old < data) ? old : data;
     endcase
     return result & mask;
@@ -216,9 +216,9 @@ module pbl_l2i_ace_slave
   endfunction
 
   function automatic void execute_write(sys_ax_t aw, mem_w_t w);
-    longint     addr;
-    logic [1:0] resp;
-    b_t         b;
+    longint       addr;
+    logic   [1:0] resp;
+    b_t           b;
     addr = longint'(aw.addr);
     resp = err_of(addr);
     aw_exec_cycle.push_back(cycle);
@@ -283,7 +283,8 @@ module pbl_l2i_ace_slave
         old = peek_word(addr, bytes);
         if (aw.atop[5:4] == 2'b10) begin
           if (aw.atop[3]) flag("big-endian atomic");
-          if (resp == AXI_RESP_OKAY) poke_word(addr, bytes, atomic_load(aw.atop[2:0], bytes, old, data));
+          if (resp == AXI_RESP_OKAY)
+            poke_word(addr, bytes, atomic_load(aw.atop[2:0], bytes, old, data));
         end else if (aw.atop == 6'b110000) begin
           if (resp == AXI_RESP_OKAY) poke_word(addr, bytes, data);
         end else begin
@@ -330,7 +331,7 @@ module pbl_l2i_ace_slave
       if (i_awvalid && o_awready) begin
         if (aw_busy[i_aw.id]) flag($sformatf("AWID %0d reused while outstanding", i_aw.id));
         aw_busy[i_aw.id] = 1'b1;
-        last_atop   = i_aw.atop;
+        last_atop = i_aw.atop;
         last_awsize = i_aw.size;
         last_awaddr = longint'(i_aw.addr);
         last_aw_cycle = cycle;
@@ -355,9 +356,9 @@ module pbl_l2i_ace_slave
           if (b_q[idx].due <= cycle && (pick < 0 || rnd(3) == 0)) pick = idx;
         end
         if (pick >= 0) begin
-          o_bvalid  <= 1'b1;
-          o_b.id    <= SYS_LID_W'(b_q[pick].id);
-          o_b.resp  <= b_q[pick].resp;
+          o_bvalid <= 1'b1;
+          o_b.id   <= SYS_LID_W'(b_q[pick].id);
+          o_b.resp <= b_q[pick].resp;
           b_q.delete(pick);
         end
       end
@@ -375,11 +376,11 @@ module pbl_l2i_ace_slave
           if (rd_q[idx].due <= cycle && (pick < 0 || rnd(3) == 0)) pick = idx;
         end
         if (pick >= 0) begin
-          o_rvalid  <= 1'b1;
-          o_r.id    <= SYS_LID_W'(rd_q[pick].id);
-          o_r.data  <= rd_q[pick].data[rd_q[pick].beat];
-          o_r.resp  <= rd_q[pick].resp;
-          o_r.last  <= (rd_q[pick].beat == rd_q[pick].beats - 1);
+          o_rvalid <= 1'b1;
+          o_r.id   <= SYS_LID_W'(rd_q[pick].id);
+          o_r.data <= rd_q[pick].data[rd_q[pick].beat];
+          o_r.resp <= rd_q[pick].resp;
+          o_r.last <= (rd_q[pick].beat == rd_q[pick].beats - 1);
           r_atomic = rd_q[pick].last_only;
           rd_q[pick].beat++;
           if (rd_q[pick].beat == rd_q[pick].beats) rd_q.delete(pick);

@@ -11,3 +11,7 @@ dv/l2/pbl_l2_axi_mem.sv
 dv/l2i/pbl_l2i_ace_slave.sv
 dv/l2i/tb.sv
 --top-module tb
+dv/coverage/pbl_l2_back_cover.sv
+dv/coverage/pbl_l2_atomic_cover.sv
+dv/coverage/pbl_l2_slice_cover.sv
+dv/coverage/pbl_l2_sys_cover.sv

@@ -143,9 +143,7 @@ module tb
   bind pbl_sram_2p pbl_l2_tag_inject #(
       .WIDTH (WIDTH),
       .ADDR_W(ADDR_W)
-  ) u_tag_inject (
-      .i_clk(i_clk)
-  );
+  ) u_tag_inject (.i_clk(i_clk));
 
   pbl_l2i_ace_slave u_host (
       .i_clk    (clk),
@@ -177,10 +175,10 @@ module tb
   bit              finished = 1'b0;
   int              rsp_stall_pct = 0;
   int              credit;
-  xreq_flit_t      send_q[$];
-  int              next_txn[NSRC+2];
-  xrsp_flit_t      rsp_log[int][$];
-  longint          rsp_at[int][$];
+  xreq_flit_t      send_q                [     $];
+  int              next_txn              [NSRC+2];
+  xrsp_flit_t      rsp_log               [int]    [$];
+  longint          rsp_at                [int]    [$];
   int              rd_err_events = 0;
   int              wr_err_events = 0;
   longint          wr_err_addr = -1;
@@ -225,15 +223,15 @@ module tb
   // ===========================================================================
   function automatic xreq_flit_t base_flit(int src, longint line, bit hc);
     xreq_flit_t flit;
-    flit             = '0;
-    flit.hdr.src     = SRC_W'(src);
-    flit.hdr.part    = '0;
-    flit.hdr.line    = LINE_ADDR_W'(line);
-    flit.hdr.bucket  = bucket_of(LINE_ADDR_W'(line));
-    flit.hdr.hc      = hc;
-    flit.hdr.scope   = SCOPE_GPU;
-    flit.hdr.txn     = XTXN_W'(next_txn[src]);
-    next_txn[src]    = (next_txn[src] + 1) % TXN_COUNT;
+    flit            = '0;
+    flit.hdr.src    = SRC_W'(src);
+    flit.hdr.part   = '0;
+    flit.hdr.line   = LINE_ADDR_W'(line);
+    flit.hdr.bucket = bucket_of(LINE_ADDR_W'(line));
+    flit.hdr.hc     = hc;
+    flit.hdr.scope  = SCOPE_GPU;
+    flit.hdr.txn    = XTXN_W'(next_txn[src]);
+    next_txn[src]   = (next_txn[src] + 1) % TXN_COUNT;
     return flit;
   endfunction
 
@@ -245,9 +243,8 @@ module tb
     return flit;
   endfunction
 
-  function automatic xreq_flit_t store_flit(int src, longint line, int sector,
-                                            logic [31:0] bytes, logic [SECTOR_W-1:0] data,
-                                            bit hc);
+  function automatic xreq_flit_t store_flit(int src, longint line, int sector, logic [31:0] bytes,
+                                            logic [SECTOR_W-1:0] data, bit hc);
     xreq_flit_t flit;
     flit                 = base_flit(src, line, hc);
     flit.hdr.kind        = XREQ_STORE;
@@ -288,12 +285,12 @@ module tb
   // SM semantics of each atomic, written from the interface specification
   function automatic logic [63:0] sm_amo(amo_op_e op, bit is64, logic [63:0] old,
                                          logic [63:0] operand, logic [63:0] compare);
-    logic [63:0] mask;
-    logic [63:0] a;
-    logic [63:0] b;
-    logic [63:0] result;
-    longint      sa;
-    longint      sb;
+    logic   [63:0] mask;
+    logic   [63:0] a;
+    logic   [63:0] b;
+    logic   [63:0] result;
+    longint        sa;
+    longint        sb;
     mask = is64 ? '1 : 64'hFFFF_FFFF;
     a    = old & mask;
     b    = operand & mask;
@@ -354,9 +351,16 @@ module tb
         if (rsp_flit.hdr.slice != SLICE_W'(SLICE_ID)) fail("response names another slice");
         rsp_log[key].push_back(rsp_flit);
         if (trace_key.exists(key))
-          $display("%0d rsp src %0d txn %0d kind %s sector %0d err %0d data %h", cycle,
-                   rsp_flit.hdr.dst, rsp_flit.hdr.txn, rsp_flit.hdr.kind.name(),
-                   rsp_flit.hdr.sector, rsp_flit.hdr.err, rsp_flit.data[255:0]);
+          $display(
+              "%0d rsp src %0d txn %0d kind %s sector %0d err %0d data %h",
+              cycle,
+              rsp_flit.hdr.dst,
+              rsp_flit.hdr.txn,
+              rsp_flit.hdr.kind.name(),
+              rsp_flit.hdr.sector,
+              rsp_flit.hdr.err,
+              rsp_flit.data[255:0]
+          );
         rsp_at[key].push_back(cycle);
       end
       rsp_ready <= (rnd(100) >= rsp_stall_pct);
@@ -382,7 +386,7 @@ module tb
   end
 
   longint trace_line = -1;
-  bit     trace_key[int];
+  bit     trace_key       [int];
 
   task automatic send(xreq_flit_t flit);
     rsp_log.delete(key_of(flit));
@@ -399,11 +403,13 @@ module tb
   task automatic wait_rsp(int key, int count, output xrsp_flit_t flit, output longint at);
     int waited;
     waited = 0;
-    while (!(rsp_log.exists(key) && rsp_log[key].size() >= count)) begin
+    while (!(rsp_log.exists(
+        key
+    ) && rsp_log[key].size() >= count)) begin
       @(posedge clk);
       waited++;
-      if (waited > WAIT_LIMIT) fail($sformatf("no response for source %0d txn %0d",
-                                              key / TXN_COUNT, key % TXN_COUNT));
+      if (waited > WAIT_LIMIT)
+        fail($sformatf("no response for source %0d txn %0d", key / TXN_COUNT, key % TXN_COUNT));
     end
     flit = rsp_log[key][count-1];
     at   = rsp_at[key][count-1];
@@ -433,8 +439,7 @@ module tb
   endtask
 
   task automatic do_store(int src, longint line, int sector, logic [31:0] bytes,
-                          logic [SECTOR_W-1:0] data, bit hc, output err_e err,
-                          output longint at);
+                          logic [SECTOR_W-1:0] data, bit hc, output err_e err, output longint at);
     xreq_flit_t flit;
     xrsp_flit_t rsp;
     int         key;
@@ -501,11 +506,11 @@ module tb
   // Directed tests
   // ===========================================================================
   task automatic test_hc_read();
-    logic [LINE_W-1:0] data;
-    err_e              err;
-    int                reads;
-    longint            line;
-    line = hc_line(1, 3);
+    logic   [LINE_W-1:0] data;
+    err_e                err;
+    int                  reads;
+    longint              line;
+    line  = hc_line(1, 3);
     reads = u_host.n_read_once;
     do_load(0, line, 4'b0101, 1'b1, data, err);
     if (err != ERR_NONE) fail("hc load error");
@@ -528,11 +533,11 @@ module tb
     end
     // Many misses in flight at once
     begin
-      int          keys[$];
-      int          peak;
-      xreq_flit_t  flit;
-      xrsp_flit_t  rsp;
-      longint      at;
+      int         keys [$];
+      int         peak;
+      xreq_flit_t flit;
+      xrsp_flit_t rsp;
+      longint     at;
       u_host.lat_min = 200;
       u_host.lat_max = 300;
       for (int n = 0; n < 12; n++) begin
@@ -554,21 +559,21 @@ module tb
   endtask
 
   task automatic test_wt_order();
-    logic [LINE_W-1:0]   data;
-    logic [SECTOR_W-1:0] value;
-    logic [SECTOR_W-1:0] expect_sector;
-    err_e                err;
-    longint              line;
-    longint              at;
-    int                  ptl;
-    int                  full;
-    int                  reads;
+    logic   [  LINE_W-1:0] data;
+    logic   [SECTOR_W-1:0] value;
+    logic   [SECTOR_W-1:0] expect_sector;
+    err_e                  err;
+    longint                line;
+    longint                at;
+    int                    ptl;
+    int                    full;
+    int                    reads;
     line = hc_line(2, 7);
     do_load(0, line, 4'b1111, 1'b1, data, err);
     reads = u_host.n_read_once;
 
     // Partial store: WriteUniquePtl, acknowledged after B, L2 copy updated
-    ptl = u_host.n_write_ptl;
+    ptl   = u_host.n_write_ptl;
     value = {8{32'hC0FF_EE00}} ^ SECTOR_W'(rnd64());
     do_store(0, line, 1, 32'h00FF_0F0F, value, 1'b1, err, at);
     if (err != ERR_NONE) fail("write-through error");
@@ -599,8 +604,8 @@ module tb
       expect_sector[63:0] = 64'hDEAD_BEEF_0BAD_F00D;
       sflit = store_flit(2, line, 3, 32'h0000_00FF, {192'd0, 64'hDEAD_BEEF_0BAD_F00D}, 1'b1);
       lflit = load_flit(2, line, 4'b1000, 1'b1);
-      s2flit = store_flit(2, line, 3, 32'h0000_FF00, {128'd0, 64'h1111_2222_3333_4444, 64'd0},
-                          1'b1);
+      s2flit =
+          store_flit(2, line, 3, 32'h0000_FF00, {128'd0, 64'h1111_2222_3333_4444, 64'd0}, 1'b1);
       aws = u_host.aw_exec_cycle.size();
       send(sflit);
       send(lflit);
@@ -628,20 +633,30 @@ module tb
   endtask
 
   task automatic test_amo_int();
-    amo_op_e     ops[10];
-    logic [63:0] old;
-    logic [63:0] operand;
-    logic [63:0] compare;
-    logic [63:0] prior;
-    logic [63:0] after;
-    logic [LINE_W-1:0] data;
-    err_e        err;
-    longint      line;
-    longint      addr;
-    int          reads;
-    int          offset;
-    ops = '{AMO_ADD, AMO_SMIN, AMO_SMAX, AMO_UMIN, AMO_UMAX, AMO_AND, AMO_OR, AMO_XOR, AMO_EXCH,
-            AMO_CAS};
+    amo_op_e              ops     [10];
+    logic    [      63:0] old;
+    logic    [      63:0] operand;
+    logic    [      63:0] compare;
+    logic    [      63:0] prior;
+    logic    [      63:0] after;
+    logic    [LINE_W-1:0] data;
+    err_e                 err;
+    longint               line;
+    longint               addr;
+    int                   reads;
+    int                   offset;
+    ops = '{
+        AMO_ADD,
+        AMO_SMIN,
+        AMO_SMAX,
+        AMO_UMIN,
+        AMO_UMAX,
+        AMO_AND,
+        AMO_OR,
+        AMO_XOR,
+        AMO_EXCH,
+        AMO_CAS
+    };
     for (int round = 0; round < 3; round++) begin
       foreach (ops[i]) begin
         for (int wide = 0; wide < 2; wide++) begin
@@ -653,7 +668,7 @@ module tb
             scope  = scope_e'(rnd(3));
             // Half of them find the sector valid in L2 first
             if (rnd(2) == 0) do_load(0, line, 4'b0010, 1'b1, data, err);
-            prior  = u_host.peek_word(addr, wide ? 8 : 4);
+            prior   = u_host.peek_word(addr, wide ? 8 : 4);
             operand = rnd64();
             if (round == 1) operand = {1'b1, operand[62:0]};
             compare = cas_hit ? prior : rnd64();
@@ -663,8 +678,8 @@ module tb
             expect_eq(old, prior, $sformatf("old value of %s/%0d", ops[i].name(), wide ? 64 : 32));
             expect_eq(u_host.last_atop, atop_of(ops[i]), $sformatf("AWATOP of %s", ops[i].name()));
             after = u_host.peek_word(addr, wide ? 8 : 4);
-            expect_eq(after, sm_amo(ops[i], wide, prior, operand, compare),
-                      $sformatf("host word after %s/%0d", ops[i].name(), wide ? 64 : 32));
+            expect_eq(after, sm_amo(ops[i], wide, prior, operand, compare), $sformatf(
+                      "host word after %s/%0d", ops[i].name(), wide ? 64 : 32));
             // The slice dropped its copy, so the next load reads the host
             reads = u_host.n_read_once;
             do_load(2, line, 4'b0010, 1'b1, data, err);
@@ -686,26 +701,28 @@ module tb
   // fp add vectors, optionally with the host changing the word between the
   // read and the compare
   task automatic test_amo_fp(bit contend);
-    int          fd;
-    string       op_name;
-    logic [31:0] vec_old;
-    logic [31:0] vec_operand;
-    logic [31:0] vec_new;
-    logic [63:0] old;
-    err_e        err;
-    int          count;
-    int          fails_before;
-    int          expected_fails;
-    string       line_text;
+    int           fd;
+    string        op_name;
+    logic  [31:0] vec_old;
+    logic  [31:0] vec_operand;
+    logic  [31:0] vec_new;
+    logic  [63:0] old;
+    err_e         err;
+    int           count;
+    int           fails_before;
+    int           expected_fails;
+    string        line_text;
     fd = $fopen("dv/tests/cases/amo_fp_vectors.txt", "r");
     if (fd == 0) fail("cannot open dv/tests/cases/amo_fp_vectors.txt");
     count = 0;
     expected_fails = 0;
     fails_before = u_host.n_compare_fail;
-    while (!$feof(fd)) begin
-      longint addr;
-      longint line;
-      int     offset;
+    while (!$feof(
+        fd
+    )) begin
+      longint  addr;
+      longint  line;
+      int      offset;
       amo_op_e op;
       void'($fgets(line_text, fd));
       if (line_text.len() < 8 || line_text.substr(0, 0) == "#") continue;
@@ -738,8 +755,8 @@ module tb
       end else begin
         u_host.host_write(addr, 4, 64'(vec_old));
       end
-      do_amo(count % NSRC, line, 2, offset, op, 1'b0, 64'(vec_operand), '0, 1'b1,
-             scope_e'(rnd(3)), old, err);
+      do_amo(count % NSRC, line, 2, offset, op, 1'b0, 64'(vec_operand), '0, 1'b1, scope_e'(rnd(3)),
+             old, err);
       if (err != ERR_NONE) fail("fp atomic error");
       expect_eq(old, 64'(vec_old), $sformatf("fp old value, vector %0d", count));
       expect_eq(u_host.peek_word(addr, 4), 64'(vec_new), $sformatf("fp sum, vector %0d", count));
@@ -748,20 +765,19 @@ module tb
     $fclose(fd);
     u_host.watch_addr = -1;
     if (count < 100) fail("too few fp vectors read");
-    if (contend)
-      expect_eq(u_host.n_compare_fail - fails_before, expected_fails, "failed compares");
+    if (contend) expect_eq(u_host.n_compare_fail - fails_before, expected_fails, "failed compares");
     $display("fp vectors checked: %0d", count);
   endtask
 
   task automatic test_errors();
-    logic [LINE_W-1:0] data;
-    logic [LINE_W-1:0] first;
-    logic [63:0]       old;
-    err_e              err;
-    longint            line;
-    longint            at;
-    int                reads;
-    int                events;
+    logic   [LINE_W-1:0] data;
+    logic   [LINE_W-1:0] first;
+    logic   [      63:0] old;
+    err_e                err;
+    longint              line;
+    longint              at;
+    int                  reads;
+    int                  events;
 
     // ReadOnce error: answered ERR_DATA, nothing installed
     line = hc_line(30, 11);
@@ -812,8 +828,8 @@ module tb
   // Tag entry of a line, read from the tag RAM model; found is 0 when no way
   // holds the line
   function automatic pbl_l2_tag_pkg::tag_entry_t tag_entry(longint line, output bit found);
-    logic [pbl_l2_tag_pkg::ROW_W-1:0] row;
-    pbl_l2_tag_pkg::tag_entry_t       entry;
+    logic                       [pbl_l2_tag_pkg::ROW_W-1:0] row;
+    pbl_l2_tag_pkg::tag_entry_t                             entry;
     found = 1'b0;
     row   = u_slice.u_tag.u_front.u_tag_ram.g_model.mem_r[SET_W'(line)];
     for (int way = 0; way < L2_WAYS; way++) begin
@@ -855,15 +871,15 @@ module tb
   // A failed ReadOnce answers every target waiting on it with ERR_DATA and
   // installs nothing; a write-through queued behind it still completes
   task automatic test_fill_err();
-    logic [LINE_W-1:0] data;
-    err_e              err;
-    xreq_flit_t        flits[$];
-    xrsp_flit_t        rsps[$];
-    longint            line;
-    longint            at;
-    int                reads;
-    int                events;
-    logic [1:0]        codes[2];
+    logic       [LINE_W-1:0] data;
+    err_e                    err;
+    xreq_flit_t              flits  [$];
+    xrsp_flit_t              rsps   [$];
+    longint                  line;
+    longint                  at;
+    int                      reads;
+    int                      events;
+    logic       [       1:0] codes  [2];
     codes = '{AXI_RESP_SLVERR, AXI_RESP_DECERR};
 
     foreach (codes[round]) begin
@@ -871,7 +887,7 @@ module tb
       for (int s = 0; s < NUM_SECTOR; s++) u_host.err_sector[line*LINE_BYTES+32*s] = codes[round];
       u_host.lat_min = 150;
       u_host.lat_max = 150;
-      reads  = u_host.n_read_once;
+      reads = u_host.n_read_once;
       events = rd_err_events;
 
       // Loads from every source, one atomic, all waiting on one fill
@@ -886,8 +902,13 @@ module tb
       foreach (rsps[n]) begin
         checks++;
         if (rsps[n].hdr.err != ERR_DATA)
-          fail($sformatf("round %0d: target of source %0d txn %0d answered err %0d", round,
-                         rsps[n].hdr.dst, rsps[n].hdr.txn, rsps[n].hdr.err));
+          fail($sformatf(
+               "round %0d: target of source %0d txn %0d answered err %0d",
+               round,
+               rsps[n].hdr.dst,
+               rsps[n].hdr.txn,
+               rsps[n].hdr.err
+               ));
       end
       expect_eq(u_host.n_read_once - reads, 1, "ReadOnce count of the failed fill");
       if (rd_err_events == events) fail("failed ReadOnce not logged");
@@ -918,10 +939,10 @@ module tb
     // A write-through waiting behind a failed ReadOnce of its sector is
     // written and acknowledged without error when the host accepts it
     for (int s = 0; s < NUM_SECTOR; s++) begin
-      logic [SECTOR_W-1:0] value;
-      logic [31:0]         bytes;
-      xreq_flit_t          store;
-      line  = hc_line(52 + s, 20 + s);
+      logic       [SECTOR_W-1:0] value;
+      logic       [        31:0] bytes;
+      xreq_flit_t                store;
+      line = hc_line(52 + s, 20 + s);
       value = SECTOR_W'({rnd64(), rnd64(), rnd64(), rnd64()});
       bytes = (s % 2 == 0) ? 32'hFFFF_FFFF : 32'h00FF_F00F;
       u_host.err_sector[line*LINE_BYTES+32*s] = AXI_RESP_SLVERR;
@@ -943,8 +964,11 @@ module tb
       wait_rsp(key_of(store), 1, rsps[0], at);
       if (rsps[0].hdr.kind != XRSP_ACK) fail("store answered with another kind");
       if (rsps[0].hdr.err != ERR_NONE)
-        fail($sformatf("sector %0d: write-through accepted by the host acknowledged with err %0d",
-                       s, rsps[0].hdr.err));
+        fail($sformatf(
+             "sector %0d: write-through accepted by the host acknowledged with err %0d",
+             s,
+             rsps[0].hdr.err
+             ));
       quiesce();
       for (int idx = 0; idx < SECTOR_BYTES; idx++) begin
         if (bytes[idx])
@@ -959,17 +983,17 @@ module tb
 
   // NO_FILL_WAIT: a SYS acquire racing a ReadOnce in flight
   task automatic test_sys_acq_race();
-    logic [LINE_W-1:0] data;
-    err_e              err;
-    xreq_flit_t        lflit;
-    xreq_flit_t        tflit;
-    xrsp_flit_t        rsp;
-    longint            token_at;
-    longint            load_at;
-    longint            line;
-    int                reads;
-    int                beats;
-    logic [SECTOR_W-1:0] fresh;
+    logic       [  LINE_W-1:0] data;
+    err_e                      err;
+    xreq_flit_t                lflit;
+    xreq_flit_t                tflit;
+    xrsp_flit_t                rsp;
+    longint                    token_at;
+    longint                    load_at;
+    longint                    line;
+    int                        reads;
+    int                        beats;
+    logic       [SECTOR_W-1:0] fresh;
     for (int round = 0; round < 4; round++) begin
       line = hc_line(40 + round, 13);
       u_host.lat_min = 300 + 50 * round;
@@ -981,7 +1005,8 @@ module tb
       while (u_host.n_read_once == reads) @(posedge clk);
       // The host writes the line after the ReadOnce took its snapshot
       fresh = SECTOR_W'(rnd64()) ^ {4{64'h0F0F_F0F0_1234_8765}};
-      for (int idx = 0; idx < SECTOR_BYTES; idx++) u_host.host_mem[line*LINE_BYTES+idx] = fresh[8*idx+:8];
+      for (int idx = 0; idx < SECTOR_BYTES; idx++)
+      u_host.host_mem[line*LINE_BYTES+idx] = fresh[8*idx+:8];
       settle(5 + 20 * round);
       tflit = token_flit(1);
       send(tflit);
@@ -1002,20 +1027,20 @@ module tb
   // flight wipes the entry; the replays rebuild it, and it must stay
   // host-coherent so that a system acquire still drops it
   task automatic test_tag_err_hc();
-    logic [LINE_W-1:0]                   data;
-    logic [SECTOR_W-1:0]                 fresh;
-    logic [pbl_l2_tag_pkg::ROW_W-1:0]    row;
-    pbl_l2_tag_pkg::tag_entry_t          entry;
-    err_e                                err;
-    xreq_flit_t                          lflit;
-    xreq_flit_t                          tflit;
-    xrsp_flit_t                          rsp;
-    longint                              at;
-    longint                              line;
-    int                                  reads;
-    int                                  way;
-    int                                  uncorr;
-    bit                                  found;
+    logic                       [               LINE_W-1:0] data;
+    logic                       [             SECTOR_W-1:0] fresh;
+    logic                       [pbl_l2_tag_pkg::ROW_W-1:0] row;
+    pbl_l2_tag_pkg::tag_entry_t                             entry;
+    err_e                                                   err;
+    xreq_flit_t                                             lflit;
+    xreq_flit_t                                             tflit;
+    xrsp_flit_t                                             rsp;
+    longint                                                 at;
+    longint                                                 line;
+    int                                                     reads;
+    int                                                     way;
+    int                                                     uncorr;
+    bit                                                     found;
     for (int round = 0; round < 3; round++) begin
       line = hc_line(60 + round, 23 + round);
       u_host.lat_min = 300;
@@ -1059,7 +1084,7 @@ module tb
       // The host writes the line; a system acquire must drop the L2 copy
       fresh = SECTOR_W'({rnd64(), rnd64(), rnd64(), rnd64()});
       for (int idx = 0; idx < SECTOR_BYTES; idx++)
-        u_host.host_mem[line*LINE_BYTES+SECTOR_BYTES*round+idx] = fresh[8*idx+:8];
+      u_host.host_mem[line*LINE_BYTES+SECTOR_BYTES*round+idx] = fresh[8*idx+:8];
       u_host.lat_min = 10;
       u_host.lat_max = 60;
       tflit = token_flit(NSRC - 1 - round % NSRC);
@@ -1068,8 +1093,143 @@ module tb
       if (rsp.hdr.kind != XRSP_TOKEN) fail("token answered with another kind");
       do_load(round % NSRC, line, 4'(1 << round), 1'b1, data, err);
       if (err != ERR_NONE) fail("load after the acquire reports an error");
-      expect_eq(data[SECTOR_W*round+:64], fresh[63:0], "load after the acquire returns the host write");
+      expect_eq(data[SECTOR_W*round+:64], fresh[63:0],
+                "load after the acquire returns the host write");
       check_line(data, line, 4'(1 << round), "load after the acquire");
+    end
+  endtask
+
+  // ===========================================================================
+  // Lost tag entry of a host-coherent line with a fill outstanding
+  // ===========================================================================
+  // Line A is host-coherent. Source 0 loads its sector 0 with the attribute
+  // and source 1 loads sectors 0 and 1 without it, so source 1 fetches sector
+  // 1 again after the first fill. While that ReadOnce is out, two tag bits of
+  // A's entry flip, and a partial store and a load miss to device lines of
+  // the same set follow. Partition 0 has two ways, so the store must take the
+  // way that A does not own. A must come back host-coherent, so that a
+  // system acquire drops it.
+  task automatic test_dr22_hc();
+    logic                       [               LINE_W-1:0] data;
+    logic                       [             SECTOR_W-1:0] store_data;
+    logic                       [             SECTOR_W-1:0] want;
+    logic                       [pbl_l2_tag_pkg::ROW_W-1:0] row;
+    pbl_l2_tag_pkg::tag_entry_t                             entry;
+    err_e                                                   err;
+    xreq_flit_t                                             flit_hc;
+    xreq_flit_t                                             flit_dev;
+    xreq_flit_t                                             flit_miss;
+    xreq_flit_t                                             tflit;
+    xrsp_flit_t                                             rsp;
+    longint                                                 at;
+    int                                                     reads;
+    int                                                     uncorr;
+    int                                                     waited;
+    int                                                     way_a;
+    int                                                     way_b;
+    way_mask[0] = 16'h0003;
+    for (int round = 0; round < 2; round++) begin
+      longint line_a;
+      longint line_b;
+      longint line_c;
+      line_a = hc_line(80 + round, 41 + 2 * round);
+      line_b = dev_line(80 + round, 41 + 2 * round);
+      line_c = dev_line(90 + round, 41 + 2 * round);
+      u_host.lat_min = 400;
+      u_host.lat_max = 400;
+      reads = u_host.n_read_once;
+      flit_hc = load_flit(0, line_a, 4'b0001, 1'b1);
+      flit_dev = load_flit(1, line_a, 4'b0011, 1'b0);
+      send(flit_hc);
+      send(flit_dev);
+      wait_rsp(key_of(flit_hc), 1, rsp, at);
+      waited = 0;
+      while (u_host.n_read_once < reads + 2) begin
+        @(posedge clk);
+        waited++;
+        if (waited > WAIT_LIMIT) fail("sector 1 of the host-coherent line was not read again");
+      end
+      settle(10);
+
+      // Two tag bits of A's entry flip while its ReadOnce is out
+      row   = u_slice.u_tag.u_front.u_tag_ram.g_model.mem_r[SET_W'(line_a)];
+      way_a = -1;
+      for (int w = 0; w < L2_WAYS; w++) begin
+        entry = row[w*pbl_l2_tag_pkg::CODE_W+:pbl_l2_tag_pkg::ENTRY_W];
+        if (entry.lv && (longint'(entry.tag) == (line_a >> SET_W))) way_a = w;
+      end
+      if (way_a < 0) fail($sformatf("round %0d: no tag entry for line %h", round, line_a));
+      entry = row[way_a*pbl_l2_tag_pkg::CODE_W+:pbl_l2_tag_pkg::ENTRY_W];
+      if (!entry.pend || !entry.hc)
+        fail($sformatf("round %0d: entry of line %h not pending and host-coherent", round, line_a));
+      pbl_l2_ecc_tb_pkg::tag_set = int'(SET_W'(line_a));
+      pbl_l2_ecc_tb_pkg::tag_flip_bit.delete();
+      pbl_l2_ecc_tb_pkg::tag_flip_bit.push_back(way_a * pbl_l2_tag_pkg::CODE_W + 17 + round);
+      pbl_l2_ecc_tb_pkg::tag_flip_bit.push_back(way_a * pbl_l2_tag_pkg::CODE_W + 33 - round);
+      pbl_l2_ecc_tb_pkg::tag_injected = 0;
+      pbl_l2_ecc_tb_pkg::tag_armed = 1'b1;
+      uncorr = tag_uncorr_events;
+      settle(4);
+      if (pbl_l2_ecc_tb_pkg::tag_injected != 1) fail("tag row not rewritten for injection");
+
+      // Partial store and load miss to other lines of the set
+      store_data = SECTOR_W'({rnd64(), rnd64(), rnd64(), rnd64()});
+      for (int idx = 0; idx < SECTOR_BYTES; idx++) begin
+        want[8*idx+:8] = ((32'h0FF0_F00F >> idx) & 1) != 0 ? store_data[8*idx+:8] :
+            u_mem.peek(line_b * LINE_BYTES + 2 * SECTOR_BYTES + idx);
+      end
+      do_store(2, line_b, 2, 32'h0FF0_F00F, store_data, 1'b0, err, at);
+      if (err != ERR_NONE) fail("store to a device line reports an error");
+      expect_eq(tag_uncorr_events - uncorr, 1, "uncorrectable tag events");
+      row   = u_slice.u_tag.u_front.u_tag_ram.g_model.mem_r[SET_W'(line_b)];
+      way_b = -1;
+      for (int w = 0; w < L2_WAYS; w++) begin
+        entry = row[w*pbl_l2_tag_pkg::CODE_W+:pbl_l2_tag_pkg::ENTRY_W];
+        if (entry.lv && (longint'(entry.tag) == (line_b >> SET_W))) way_b = w;
+      end
+      checks++;
+      if (way_b == way_a)
+        fail($sformatf("store to line %h placed in way %0d, whose fill is pending", line_b, way_b));
+      flit_miss = load_flit(3, line_c, 4'hF, 1'b0);
+      send(flit_miss);
+      wait_rsp(key_of(flit_dev), 2, rsp, at);
+      wait_rsp(key_of(flit_miss), 4, rsp, at);
+      quiesce();
+
+      // A is rebuilt in its own way with its attribute
+      row   = u_slice.u_tag.u_front.u_tag_ram.g_model.mem_r[SET_W'(line_a)];
+      entry = row[way_a*pbl_l2_tag_pkg::CODE_W+:pbl_l2_tag_pkg::ENTRY_W];
+      checks++;
+      if (!entry.lv || (longint'(entry.tag) != (line_a >> SET_W)))
+        fail($sformatf("round %0d: line %h not rebuilt in way %0d", round, line_a, way_a));
+      if (!entry.hc)
+        fail($sformatf("round %0d: line %h rebuilt without its hc bit", round, line_a));
+
+      // The host writes A; a system acquire must drop the L2 copy
+      for (int idx = 0; idx < 2 * SECTOR_BYTES; idx++)
+      u_host.host_mem[line_a*LINE_BYTES+idx] = 8'(rnd(256));
+      u_host.lat_min = 10;
+      u_host.lat_max = 60;
+      tflit = token_flit(NSRC - 1);
+      send(tflit);
+      wait_rsp(key_of(tflit), 1, rsp, at);
+      if (rsp.hdr.kind != XRSP_TOKEN) fail("token answered with another kind");
+      do_load(0, line_a, 4'b0011, 1'b1, data, err);
+      if (err != ERR_NONE) fail("load after the acquire reports an error");
+      check_line(data, line_a, 4'b0011, "load after the acquire");
+
+      // The store's bytes and the missed line, from L2 or from memory
+      do_load(2, line_b, 4'b0100, 1'b0, data, err);
+      if (err != ERR_NONE) fail("load of the stored line reports an error");
+      checks++;
+      if (data[2*SECTOR_W+:SECTOR_W] != want) fail("stored line differs from the store");
+      do_load(3, line_c, 4'hF, 1'b0, data, err);
+      if (err != ERR_NONE) fail("load of the missed line reports an error");
+      for (int idx = 0; idx < LINE_BYTES; idx++) begin
+        checks++;
+        if (data[8*idx+:8] != u_mem.peek(line_c * LINE_BYTES + idx))
+          fail($sformatf("missed line %h byte %0d differs from memory", line_c, idx));
+      end
     end
   endtask
 
@@ -1079,14 +1239,14 @@ module tb
   localparam int RAND_LINES = 24;
   localparam int HOST_OWNER = NSRC;
 
-  longint      rand_line[RAND_LINES];
-  bit          rand_hc[RAND_LINES];
-  byte unsigned model[longint];
-  longint      host_hist_at[longint][$];
-  logic [63:0] host_hist_val[longint][$];
-  longint      acq_at[NSRC];
-  int          rand_ops = 0;
-  bit          rand_stop = 1'b0;
+  longint              rand_line        [RAND_LINES];
+  bit                  rand_hc          [RAND_LINES];
+  byte unsigned        model            [longint];
+  longint              host_hist_at     [longint]    [$];
+  logic         [63:0] host_hist_val    [longint]    [$];
+  longint              acq_at           [      NSRC];
+  int                  rand_ops = 0;
+  bit                  rand_stop = 1'b0;
 
   function automatic int owner_of(longint addr);
     return int'((addr / 8) % (NSRC + 1));
@@ -1098,10 +1258,10 @@ module tb
   endfunction
 
   task automatic rand_source(int src);
-    logic [LINE_W-1:0] data;
-    logic [63:0]       old;
-    err_e              err;
-    longint            at;
+    logic   [LINE_W-1:0] data;
+    logic   [      63:0] old;
+    err_e                err;
+    longint              at;
     while (!rand_stop) begin
       int     pick;
       int     li;
@@ -1114,9 +1274,9 @@ module tb
       sector = rnd(4);
       pick   = rnd(100);
       if (pick < 45) begin
-        logic [3:0] mask;
-        longint     issue;
-        mask = 4'(1 + rnd(15));
+        logic   [3:0] mask;
+        longint       issue;
+        mask  = 4'(1 + rnd(15));
         issue = cycle;
         do_load(src, line, mask, hc, data, err);
         if (err != ERR_NONE) fail("random load error");
@@ -1130,8 +1290,15 @@ module tb
             if (owner_of(addr) == src) begin
               checks++;
               if (got != model_byte(addr, hc))
-                fail($sformatf("source %0d own byte %h: got %h, expected %h", src, addr, got,
-                               model_byte(addr, hc)));
+                fail($sformatf(
+                     "source %0d own byte %h: got %h, expected %h",
+                     src,
+                     addr,
+                     got,
+                     model_byte(
+                         addr, hc
+                     )
+                     ));
             end else if (hc && (owner_of(addr) == HOST_OWNER) && (acq_at[src] >= 0)) begin
               // After an acquire, the host write seen prior it, or a later one
               longint word;
@@ -1148,13 +1315,14 @@ module tb
                 if (host_hist_val[word][n][8*(addr-word)+:8] == got) ok = 1'b1;
               end
               checks++;
-              if (!ok) fail($sformatf("source %0d read host byte %h = %h, older than its acquire",
-                                      src, addr, got));
+              if (!ok)
+                fail($sformatf(
+                     "source %0d read host byte %h = %h, older than its acquire", src, addr, got));
             end
           end
         end
       end else if (pick < 75) begin
-        logic [31:0]         bytes;
+        logic [        31:0] bytes;
         logic [SECTOR_W-1:0] value;
         bytes = '0;
         for (int w = 0; w < 4; w++) begin
@@ -1169,24 +1337,24 @@ module tb
         do_store(src, line, sector, bytes, value, hc, err, at);
         if (err != ERR_NONE) fail("random store error");
       end else if (pick < 92) begin
-        amo_op_e     op;
-        bit          wide;
-        int          offset;
-        longint      addr;
-        logic [63:0] prior;
-        logic [63:0] operand;
-        logic [63:0] compare;
-        logic [63:0] result;
-        int          word;
+        amo_op_e        op;
+        bit             wide;
+        int             offset;
+        longint         addr;
+        logic    [63:0] prior;
+        logic    [63:0] operand;
+        logic    [63:0] compare;
+        logic    [63:0] result;
+        int             word;
         word = -1;
         for (int w = 0; w < 4; w++) begin
           if (owner_of(line * LINE_BYTES + sector * 32 + w * 8) == src) word = w;
         end
         if (word < 0) continue;
-        op      = amo_op_e'(rnd(10));
-        wide    = rnd(2);
-        offset  = word * 8 + (wide ? 0 : 4 * rnd(2));
-        addr    = line * LINE_BYTES + sector * 32 + offset;
+        op     = amo_op_e'(rnd(10));
+        wide   = rnd(2);
+        offset = word * 8 + (wide ? 0 : 4 * rnd(2));
+        addr   = line * LINE_BYTES + sector * 32 + offset;
         prior  = '0;
         for (int idx = 0; idx < (wide ? 8 : 4); idx++) prior[8*idx+:8] = model_byte(addr + idx, hc);
         operand = rnd64();
@@ -1198,8 +1366,9 @@ module tb
         if (err != ERR_NONE) fail("random atomic error");
         checks++;
         if (old != prior)
-          fail($sformatf("source %0d atomic %s at %h: old %h, expected %h", src, op.name(), addr,
-                         old, prior));
+          fail($sformatf(
+               "source %0d atomic %s at %h: old %h, expected %h", src, op.name(), addr, old, prior
+               ));
       end else begin
         xreq_flit_t tflit;
         xrsp_flit_t rsp;
@@ -1209,7 +1378,8 @@ module tb
         send(tflit);
         wait_rsp(key_of(tflit), 1, rsp, at);
         acq_at[src] = sent;
-        if (trace_line >= 0) $display("%0d token of source %0d sent at %0d answered", at, src, sent);
+        if (trace_line >= 0)
+          $display("%0d token of source %0d sent at %0d answered", at, src, sent);
       end
       rand_ops++;
     end
@@ -1217,9 +1387,9 @@ module tb
 
   task automatic host_agent();
     while (!rand_stop) begin
-      int     li;
-      longint word;
-      logic [63:0] value;
+      int            li;
+      longint        word;
+      logic   [63:0] value;
       settle(1 + rnd(40));
       li = rnd(RAND_LINES);
       if (!rand_hc[li]) continue;
@@ -1227,7 +1397,8 @@ module tb
       if (owner_of(word) != HOST_OWNER) continue;
       value = rnd64();
       u_host.host_write(word, 8, value);
-      if ((word >> LINE_OFF_W) == trace_line) $display("%0d host writes %h = %h", cycle, word, value);
+      if ((word >> LINE_OFF_W) == trace_line)
+        $display("%0d host writes %h = %h", cycle, word, value);
       host_hist_at[word].push_back(cycle);
       host_hist_val[word].push_back(value);
     end
@@ -1261,11 +1432,154 @@ module tb
       if (hc) begin
         checks++;
         if (u_host.peek(addr) != model[addr])
-          fail($sformatf("host byte %h holds %h, last written %h", addr, u_host.peek(addr),
-                         model[addr]));
+          fail($sformatf(
+               "host byte %h holds %h, last written %h", addr, u_host.peek(addr), model[addr]));
       end
     end
     $display("random operations: %0d, host writes: %0d words", rand_ops, host_hist_at.num());
+  endtask
+
+  // ===========================================================================
+  // Shared R channel: the slice takes every host R beat at once
+  // ===========================================================================
+  int dr23_r_waits = 0;
+  int dr23_r_pressed = 0;
+  int dr23_r_held = 0;
+
+  // Host R beats offered while memory fills hold the fill path, and while the
+  // slice's responses are held
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (sys_rvalid && !sys_rready) dr23_r_waits++;
+      if (sys_rvalid && ((u_slice.u_back.fill_space != '1) || (mem_rvalid && mem_rready)))
+        dr23_r_pressed++;
+      if (sys_rvalid && rsp_valid && !rsp_ready) dr23_r_held++;
+    end
+  end
+
+  // Memory fills saturate the fill path and the responses are held, while
+  // ReadOnce data and the data of AtomicLoad, AtomicSwap and AtomicCompare
+  // return from the host
+  task automatic test_dr23_r_ready();
+    amo_op_e                 ops   [3];
+    xreq_flit_t              flits [$];
+    logic       [      63:0] prior [$];
+    longint                  addrs [$];
+    xrsp_flit_t              rsp;
+    logic       [LINE_W-1:0] data;
+    longint                  at;
+    int                      beats;
+    ops = '{AMO_ADD, AMO_EXCH, AMO_CAS};
+    u_mem.read_lat_min = 20;
+    u_mem.read_lat_max = 40;
+    u_mem.valid_pct = 100;
+    u_mem.ready_pct = 100;
+    u_host.lat_min = 40;
+    u_host.lat_max = 200;
+    u_host.valid_pct = 100;
+    u_host.ready_pct = 100;
+    for (int round = 0; round < 4; round++) begin
+      flits.delete();
+      prior.delete();
+      addrs.delete();
+      rsp_stall_pct = 100;
+      beats = sys_r_beats;
+      for (int n = 0; n < 48; n++) begin
+        xreq_flit_t flit;
+        int         set;
+        set = (round * 48 + n) % SLICE_SETS;
+        case (n % 4)
+          0, 1: flit = load_flit(n % NSRC, dev_line(100 + round, set), 4'b1111, 1'b0);
+          2: flit = load_flit(n % NSRC, hc_line(100 + round, set), 4'(1 + rnd(15)), 1'b1);
+          default: begin
+            amo_op_e        op;
+            bit             wide;
+            int             offset;
+            longint         line;
+            logic    [63:0] operand;
+            logic    [63:0] compare;
+            op     = ops[(n/4)%3];
+            wide   = rnd(2);
+            offset = wide ? 8 * rnd(4) : 4 * rnd(8);
+            line   = hc_line(110 + round, set);
+            prior.push_back(u_host.peek_word(line * LINE_BYTES + 32 + offset, wide ? 8 : 4));
+            addrs.push_back(line * LINE_BYTES + 32 + offset);
+            operand = rnd64();
+            compare = rnd(2) ? prior[$] : rnd64();
+            flit = amo_flit(n % NSRC, line, 1, offset, op, wide, operand, compare, 1'b1, SCOPE_GPU);
+          end
+        endcase
+        flits.push_back(flit);
+        send(flit);
+      end
+
+      // Responses stay held while the host answers, for at most 3000 cycles
+      begin
+        int waited;
+        waited = 0;
+        settle(500);
+        while (!u_host.idle() && waited < 3000) begin
+          @(posedge clk);
+          waited++;
+        end
+        settle(50);
+      end
+      if (sys_r_beats == beats) fail("no host R beat while the responses were held");
+      rsp_stall_pct = 0;
+
+      // Every request is answered with the right data
+      foreach (flits[k]) begin
+        int key;
+        key = key_of(flits[k]);
+        if (flits[k].hdr.kind == XREQ_LOAD) begin
+          data = '0;
+          for (int m = 1; m <= $countones(flits[k].hdr.sector_mask); m++) begin
+            wait_rsp(key, m, rsp, at);
+            if (rsp.hdr.err != ERR_NONE) fail("load answered with an error");
+            data[SECTOR_W*rsp.hdr.sector+:SECTOR_W] = rsp.data;
+          end
+          if (flits[k].hdr.hc) begin
+            check_line(data, longint'(flits[k].hdr.line), flits[k].hdr.sector_mask,
+                       "ReadOnce load");
+          end else begin
+            for (int idx = 0; idx < LINE_BYTES; idx++)
+            expect_eq(data[8*idx+:8], u_mem.peek(longint'(flits[k].hdr.line) * LINE_BYTES + idx),
+                      "device line");
+          end
+        end else begin
+          logic [63:0] old;
+          logic [63:0] mask;
+          logic [63:0] want;
+          int          index;
+          index = 0;
+          for (int j = 0; j < k; j++) if (flits[j].hdr.kind == XREQ_ATOMIC) index++;
+          wait_rsp(key, 1, rsp, at);
+          if (rsp.hdr.kind != XRSP_ATOMIC) fail("atomic answered with another kind");
+          if (rsp.hdr.err != ERR_NONE) fail("atomic answered with an error");
+          mask = flits[k].hdr.amo_64 ? '1 : 64'hFFFF_FFFF;
+          old  = rsp.data[63:0];
+          expect_eq(old, prior[index], $sformatf("old value of %s", flits[k].hdr.amo_op.name()));
+          want = sm_amo(
+              flits[k].hdr.amo_op,
+              flits[k].hdr.amo_64,
+              prior[index],
+              flits[k].data[63:0],
+              flits[k].data[127:64]
+          );
+          expect_eq(u_host.peek_word(addrs[index], flits[k].hdr.amo_64 ? 8 : 4), want & mask,
+                    $sformatf("host word after %s", flits[k].hdr.amo_op.name()));
+        end
+      end
+      quiesce();
+    end
+    $display(
+        "host R beats: %0d offered while the fill path was full or busy, %0d while responses were held",
+        dr23_r_pressed, dr23_r_held);
+    $display("cycles with host R valid and not ready: %0d", dr23_r_waits);
+    if (dr23_r_pressed < 20) fail("too few R beats met a full or busy fill path");
+    if (dr23_r_held < 20) fail("too few R beats met held responses");
+    if (dr23_r_waits != 0)
+      fail($sformatf("the slice held the shared R channel in %0d cycles", dr23_r_waits));
   endtask
 
   // ===========================================================================
@@ -1305,6 +1619,8 @@ module tb
       "fill_err": test_fill_err();
       "sys_acq_race": test_sys_acq_race();
       "tag_err_hc": test_tag_err_hc();
+      "dr22_hc": test_dr22_hc();
+      "dr23_r_ready": test_dr23_r_ready();
       "rand_hc", "rand_hc_b": begin
         u_host.ready_pct = 40 + rnd(60);
         u_host.valid_pct = 40 + rnd(60);

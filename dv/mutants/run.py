@@ -13,10 +13,15 @@ the copy and must pass. Rows marked 'waived: <reason>' are reported and not
 counted. With --find, every test of the row's testbench is run and the first
 killer is reported, to fill in the test column; tests marked known to fail are
 left out, because they fail on the design as well. Rows run in parallel under
-the core and memory budget of dv/run.py, or under --cores on a shared machine."""
+the core and memory budget of dv/run.py, or under --cores on a shared machine.
+A copy is built with the flags of its bench in dv/run.py, with coverage when
+--coverage is given or when the bench's last build under build/test/ had it,
+so that after a test run ccache serves every generated file the mutant leaves
+unchanged. The CPU seconds of each row and their sum are printed."""
 
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import re
 import shutil
@@ -30,8 +35,6 @@ import run as runner  # noqa: E402
 
 DEFAULT_BENCH = {"l1": "l1", "xbar": "xbar@_4x4", "l2": "l2", "regs": "top/d1x1", "sys_i": "sysi",
                  "maint": "l2", "reconfig": "reconfig", "sys_d": "sysd", "l2_sys": "l2i"}
-# Unoptimised C++ builds faster, and the catching tests are short
-MUTANT_FLAGS = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
 
 # Each register (house style names them *_r; memories are split into words
 # first) is a partition of its own, proved by SAT induction. Everything else,
@@ -114,7 +117,7 @@ def rtl_files(base, module):
     return " ".join(words + [str(top_file)])
 
 
-def prove(row, work, budget):
+def prove(row, work, budget, usage):
     """Reruns the row's eqy proof of the original module against the copy."""
     module, _, params = row["test"][len("eqy:"):].partition(" ")
     config = work / f"{row['id']}.eqy"
@@ -123,12 +126,16 @@ def prove(row, work, budget):
                                           gate_files=rtl_files(work, module)))
     taken = budget.take(1, 4.0)
     try:
-        result = subprocess.run(["eqy", "-f", "-j", "1", config.name], cwd=work, capture_output=True,
-                                text=True, env=runner.build_env())
+        with open(work / "eqy.log", "w+") as log:
+            proc = subprocess.Popen(["eqy", "-f", "-j", "1", config.name], cwd=work, stdout=log,
+                                    stderr=subprocess.STDOUT, env=runner.build_env())
+            _, status, rusage = os.wait4(proc.pid, 0)
+            usage[0] += rusage.ru_utime + rusage.ru_stime
+            log.seek(0)
+            stdout = log.read()
     finally:
         budget.give(taken)
-    (work / "eqy.log").write_text(result.stdout + result.stderr)
-    if result.returncode == 0 and "DONE (PASS" in result.stdout:
+    if os.waitstatus_to_exitcode(status) == 0 and "DONE (PASS" in stdout:
         return "equivalent", "eqy proof passed"
     return "unproved", "see eqy.log"
 
@@ -136,7 +143,14 @@ def prove(row, work, budget):
 # =============================================================================
 # Build and run one row
 # =============================================================================
-def run_row(row, find, timeout, budget):
+def run_row(row, find, timeout, budget, coverage):
+    """Returns (id, state, detail, CPU seconds)."""
+    usage = [0.0]
+    result = run_row_steps(row, find, timeout, budget, coverage, usage)
+    return (*result, usage[0])
+
+
+def run_row_steps(row, find, timeout, budget, coverage, usage):
     if row["state"].startswith("waived") and row["test"] == "-":
         return row["id"], "waived", "no test or proof named"
     work = ROOT / "build" / "mutants" / row["id"]
@@ -144,10 +158,11 @@ def run_row(row, find, timeout, budget):
     if problem:
         return row["id"], "gone", problem
     if row["test"].startswith("eqy:"):
-        return (row["id"], *prove(row, work, budget))
+        return (row["id"], *prove(row, work, budget, usage))
     area, suffix, test = bench_of(row["test"], row["unit"])
     tb_file = work / "dv" / area / f"tb{suffix}.f"
-    tests = runner.parse_tests(tb_file.with_name(f"tests{suffix}.txt"), False)
+    # A row may name a test that only --long runs
+    tests = runner.parse_tests(tb_file.with_name(f"tests{suffix}.txt"), not find)
     if find:
         tests = [t for t in tests if t[2] is None]
     else:
@@ -157,11 +172,17 @@ def run_row(row, find, timeout, budget):
         if tests[0][2] is not None:
             return row["id"], "error", f"test {test} is known to fail on the design"
 
+    # Same flags as the bench's last test build, for ccache
+    test_log = ROOT / "build" / "test" / f"{area}{suffix}".replace("/", "_") / "build.log"
+    if test_log.exists():
+        coverage = coverage or "--coverage-line" in test_log.read_text().split("\n", 1)[0]
+
     jobs = runner.list_option(tb_file, "build-jobs", runner.BUILD_JOBS)
     taken = budget.take(jobs, runner.list_option(tb_file, "build-memory", 1.0))
     try:
-        built = runner.verilate(tb_file, work / "obj", MUTANT_FLAGS, min(jobs, taken[0]), work,
-                                work / "build.log")
+        built, cpu = runner.verilate(tb_file, work / "obj", runner.bench_flags(tb_file, coverage),
+                                     min(jobs, taken[0]), work, work / "build.log")
+        usage[0] += cpu
     finally:
         budget.give(taken)
     if not built:
@@ -172,8 +193,9 @@ def run_row(row, find, timeout, budget):
     for name, args, _known in tests:
         taken = budget.take(1, runner.list_option(tb_file, "run-memory", 0.5))
         try:
-            passed, _, timed_out = runner.run_test(work / "obj" / "sim", name, args, 1, timeout,
-                                                   work, work / f"{name}.log")
+            passed, _, timed_out, cpu = runner.run_test(work / "obj" / "sim", name, args, 1,
+                                                        timeout, work, work / f"{name}.log")
+            usage[0] += cpu
         finally:
             budget.give(taken)
         if timed_out:
@@ -196,6 +218,8 @@ def main():
     parser.add_argument("--all", action="store_true", help="run every row, not only state ci")
     parser.add_argument("--timeout", type=int, default=300)
     parser.add_argument("--cores", type=int, help="cores to use instead of the whole machine")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with coverage, as dv/run.py --coverage does")
     opts = parser.parse_args()
 
     rows = load_rows()
@@ -212,20 +236,23 @@ def main():
     budget = runner.Budget(opts.cores or cores, mem_gib)
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(rows)) as pool:
-        futures = {pool.submit(run_row, r, opts.find, opts.timeout, budget): r for r in rows}
+        futures = {pool.submit(run_row, r, opts.find, opts.timeout, budget, opts.coverage): r
+                   for r in rows}
         for future in concurrent.futures.as_completed(futures):
-            ident, state, detail = future.result()
-            results[ident] = (state, detail)
+            ident, state, detail, cpu = future.result()
+            results[ident] = (state, detail, cpu)
 
     passed = bad = 0
     for row in rows:
-        state, detail = results[row["id"]]
+        state, detail, cpu = results[row["id"]]
         waived = row["state"].startswith("waived")
-        print(f"{row['id']} {row['unit']:5} {state:10} {detail} {'(' + row['state'] + ')' if waived else ''}")
+        print(f"{row['id']} {row['unit']:5} {state:10} {cpu:6.0f} CPU s  {detail} "
+              f"{'(' + row['state'] + ')' if waived else ''}")
         if state in ("killed", "equivalent"):
             passed += 1
         elif not waived:
             bad += 1
+    print(f"CPU time {sum(result[2] for result in results.values()):.0f} s")
     print(f"{passed} passed, {bad} failed")
     return 0 if bad == 0 else 1
 

@@ -31,7 +31,10 @@ module pbl_rc_env
     output logic       [ NUM_SLICE-1:0]                 o_drain_seen,
     // L1s
     input  logic       [    NUM_SM-1:0]                 i_quiesce_req,
-    output logic       [    NUM_SM-1:0]                 o_quiesced
+    output logic       [    NUM_SM-1:0]                 o_quiesced,
+    // Host port
+    input  logic                                        i_host_hold,
+    output logic                                        o_host_idle
 );
 
   localparam int NUM_SRC = NUM_SM + (HOST_PORT ? 1 : 0);
@@ -67,28 +70,34 @@ module pbl_rc_env
     longint t_done;
   } wb_t;
 
-  flit_t                       inq           [  NUM_SRC] [         $];
-  flit_t                       holdq         [  NUM_SRC] [         $];
-  bit                          releasing     [  NUM_SRC];
-  longint                      last_arrive   [  NUM_SRC] [ NUM_SLICE];
-  flit_t                       transit       [NUM_SLICE] [         $];
-  flit_t                       partq         [NUM_SLICE] [  NUM_PART] [$];
-  flit_t                       active        [NUM_SLICE] [         $];
-  int                          busy_cnt      [NUM_SLICE] [NUM_BUCKET];
-  line_t                       lines         [NUM_SLICE] [longint];
-  wb_t                         wbs           [NUM_SLICE] [         $];
-  int                          rr_part       [NUM_SLICE];
-  bit                          walking       [NUM_SLICE];
-  longint                      walk_end      [NUM_SLICE];
-  maint_cmd_t                  walk_cmd      [NUM_SLICE];
-  longint                      walk_lines    [NUM_SLICE] [         $];
-  bit                          mbusy         [NUM_SLICE];
-  int                          seen_cnt      [NUM_SLICE];
-  int                          src_out       [  NUM_SRC];
-  int                          part_out      [ NUM_PART];
-  bit                          idle_req_r    [   NUM_SM];
-  bit                          idle_ack_r    [   NUM_SM];
-  bit                          quiesced_r    [   NUM_SM];
+  flit_t                       inq              [  NUM_SRC] [         $];
+  flit_t                       holdq            [  NUM_SRC] [         $];
+  bit                          releasing        [  NUM_SRC];
+  longint                      last_arrive      [  NUM_SRC] [ NUM_SLICE];
+  flit_t                       transit          [NUM_SLICE] [         $];
+  flit_t                       partq            [NUM_SLICE] [  NUM_PART] [$];
+  flit_t                       active           [NUM_SLICE] [         $];
+  int                          busy_cnt         [NUM_SLICE] [NUM_BUCKET];
+  line_t                       lines            [NUM_SLICE] [longint];
+  wb_t                         wbs              [NUM_SLICE] [         $];
+  int                          rr_part          [NUM_SLICE];
+  bit                          walking          [NUM_SLICE];
+  longint                      walk_end         [NUM_SLICE];
+  maint_cmd_t                  walk_cmd         [NUM_SLICE];
+  longint                      walk_lines       [NUM_SLICE] [         $];
+  bit                          mbusy            [NUM_SLICE];
+  int                          seen_cnt         [NUM_SLICE];
+  int                          src_out          [  NUM_SRC];
+  int                          part_out         [ NUM_PART];
+  int                          host_part_out    [ NUM_PART];
+  int                          host_idle_wait;
+  bit                          host_stuck_seen;
+  longint                      host_issued;
+  longint                      host_first_issue;
+  longint                      run_start;
+  bit                          idle_req_r       [   NUM_SM];
+  bit                          idle_ack_r       [   NUM_SM];
+  bit                          quiesced_r       [   NUM_SM];
   bit                          drain_active;
   int                          drain_dst;
   int                          tokens_left;
@@ -97,7 +106,7 @@ module pbl_rc_env
   cfg_t                        cfg_prev;
   logic       [NUM_BUCKET-1:0] hold_prev;
   logic       [    NUM_SM-1:0] quiesce_prev;
-  longint                      sm_apply_cycle[   NUM_SM];
+  longint                      sm_apply_cycle   [   NUM_SM];
 
   // Lines of the pool, spread over every bucket
   function automatic longint pool_line(int idx);
@@ -152,7 +161,15 @@ module pbl_rc_env
       walk_lines[slice].delete();
       seen_cnt[slice] = 0;
     end
-    for (int part = 0; part < NUM_PART; part++) part_out[part] = 0;
+    for (int part = 0; part < NUM_PART; part++) begin
+      part_out[part]      = 0;
+      host_part_out[part] = 0;
+    end
+    host_idle_wait   = -1;
+    host_stuck_seen  = 1'b0;
+    host_issued      = 0;
+    host_first_issue = -1;
+    run_start        = -1;
     for (int sm = 0; sm < NUM_SM; sm++) begin
       idle_req_r[sm]     = 1'b0;
       idle_ack_r[sm]     = 1'b0;
@@ -184,12 +201,14 @@ module pbl_rc_env
       o_bucket_busy <= '0;
       o_drain_seen  <= '0;
       o_quiesced    <= '0;
+      o_host_idle   <= 1'b0;
       cfg_prev = i_cfg;
       hold_prev = '0;
       quiesce_prev = '0;
     end else begin
       drain_sent_nxt = 1'b0;
       seen_nxt       = '0;
+      if (run_start < 0) run_start = cycle;
 
       check_config_changes();
       maintenance();
@@ -220,6 +239,7 @@ module pbl_rc_env
         o_hold_empty <= empty;
       end
       for (int sm = 0; sm < NUM_SM; sm++) o_quiesced[sm] <= quiesced_r[sm];
+      o_host_idle <= host_idle_now();
       cfg_prev = i_cfg;
       hold_prev = i_hold_mask;
       quiesce_prev = i_quiesce_req;
@@ -421,6 +441,7 @@ module pbl_rc_env
           busy_cnt[slice][flit.bucket]--;
           src_out[flit.src]--;
           if (flit.src < NUM_SM) part_out[flit.part]--;
+          else host_part_out[flit.part]--;
           if (commit_open) begin
             if (!(flit.src < NUM_SM && exp_sm_change[flit.src]) && !exp_move_buckets[flit.bucket])
               flow_done_during_commit++;
@@ -450,7 +471,13 @@ module pbl_rc_env
     flit.t_issue = cycle;
     inq[src].push_back(flit);
     src_out[src]++;
-    if (src < NUM_SM) part_out[part]++;
+    if (src < NUM_SM) begin
+      part_out[part]++;
+    end else begin
+      host_part_out[part]++;
+      host_issued++;
+      if (host_first_issue < 0) host_first_issue = cycle;
+    end
   endtask
 
   task automatic l1s();
@@ -465,12 +492,30 @@ module pbl_rc_env
         issue(sm, int'(i_cfg.sm_part[sm]));
       end
     end
-    if (HOST_PORT && host_traffic && src_out[NUM_SM] < sm_outstanding_max && $urandom_range(
+    // A held host port accepts no new burst
+    if (HOST_PORT && host_traffic && !i_host_hold && src_out[NUM_SM] < sm_outstanding_max &&
+        $urandom_range(
             99
         ) < traffic_pct) begin
       issue(NUM_SM, int'(i_cfg.host_part));
     end
   endtask
+
+  // The port reports idle a few cycles after its last response, as the
+  // real port does after the host has taken its R and B
+  function automatic bit host_idle_now();
+    if (!HOST_PORT || !i_host_hold) begin
+      host_idle_wait = -1;
+      return 1'b0;
+    end
+    if (src_out[NUM_SM] != 0) begin
+      host_idle_wait = -1;
+      return 1'b0;
+    end
+    if (host_idle_wait < 0) host_idle_wait = rand_range(0, host_idle_delay_max);
+    else if (host_idle_wait > 0) host_idle_wait--;
+    return (host_idle_wait == 0);
+  endfunction
 
   // ===========================================================================
   // Checks on the live configuration as it changes
@@ -552,11 +597,22 @@ module pbl_rc_env
   // Invariants
   // ===========================================================================
   task automatic checks();
-    // No SM request waits in a partition without ways
+    // No SM or host request waits in a partition without ways
     for (int part = 0; part < NUM_PART; part++) begin
       if (part_out[part] != 0 && i_cfg.way_mask[part] == '0)
         tb_error($sformatf("partition %0d has SM requests src_out and no ways", part));
+      if (host_part_out[part] != 0 && i_cfg.way_mask[part] == '0 && !host_stuck_seen) begin
+        tb_error(
+            $sformatf(
+            "partition %0d has %0d host requests outstanding and no ways", part, host_part_out[part]
+            ));
+        host_stuck_seen = 1'b1;
+      end
     end
+    // The host partition changes only with no host request in flight
+    if (HOST_PORT && i_cfg.host_part != cfg_prev.host_part && src_out[NUM_SM] != 0)
+      tb_error($sformatf("host partition changed with %0d host requests in flight", src_out[NUM_SM]
+               ));
     // Nothing waits forever
     for (int slice = 0; slice < NUM_SLICE; slice++) begin
       for (int part = 0; part < NUM_PART; part++) begin

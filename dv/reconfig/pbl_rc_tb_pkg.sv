@@ -26,6 +26,7 @@ package pbl_rc_tb_pkg;
   int b_lat_max = 60;
   int drain_sent_delay_max = 6;
   int sm_outstanding_max = 8;
+  int host_idle_delay_max = 4;
   longint hang_limit = 20000;
 
   // ---------------------------------------------------------------------------
@@ -39,6 +40,7 @@ package pbl_rc_tb_pkg;
   logic [MAX_SM-1:0] exp_sm_move;
   logic [MAX_SM-1:0] exp_sm_change;
   bit exp_quota_change;
+  bit exp_host_move;
 
   // ---------------------------------------------------------------------------
   // Event log of one commit, in the order the steps must run
@@ -46,21 +48,25 @@ package pbl_rc_tb_pkg;
   typedef enum int {
     EV_NONE       = 0,
     EV_QUIESCE    = 1,
-    EV_FREEZE     = 2,
-    EV_WAYS_MAINT = 3,
-    EV_INSTALL    = 4,
-    EV_HOLD       = 5,
-    EV_DRAIN      = 6,
-    EV_BKT_MAINT  = 7,
-    EV_FLIP       = 8,
-    EV_SM_APPLY   = 9,
-    EV_UNQUIESCE  = 10,
-    EV_DONE       = 11
+    EV_HOST_HOLD  = 2,
+    EV_HOST_PART  = 3,
+    EV_FREEZE     = 4,
+    EV_WAYS_MAINT = 5,
+    EV_INSTALL    = 6,
+    EV_HOLD       = 7,
+    EV_DRAIN      = 8,
+    EV_BKT_MAINT  = 9,
+    EV_FLIP       = 10,
+    EV_SM_APPLY   = 11,
+    EV_UNQUIESCE  = 12,
+    EV_DONE       = 13
   } event_e;
 
+  localparam int NUM_EVENT = 14;
+
   event_e last_event = EV_NONE;
-  bit seen_event[12];
-  longint event_cycle[12];
+  bit seen_event[NUM_EVENT];
+  longint event_cycle[NUM_EVENT];
 
   // Completions of untouched work while a commit ran
   longint flow_done_during_commit;
@@ -115,6 +121,7 @@ package pbl_rc_tb_pkg;
   localparam int E_CARVEOUT_CODE = 7;
   localparam int E_MAINT_BUSY = 8;
   localparam int E_MAINT_SEL = 9;
+  localparam int E_HOST_EMPTY = 10;
 
   // ===========================================================================
   // APB driver; outputs sampled at the falling edge of the access cycle
@@ -244,7 +251,6 @@ package pbl_rc_tb_pkg;
       bit owns[NUM_PART];
       for (int part = 0; part < NUM_PART; part++) owns[part] = 0;
       for (int sm = 0; sm < num_sm; sm++) owns[conf.sm_part[sm]] = 1;
-      if (host_port) owns[conf.host_part] = 1;
       for (int a = 0; a < NUM_PART; a++)
       for (int b = a + 1; b < NUM_PART; b++)
       if ((conf.way_mask[a] & conf.way_mask[b]) != 0) return E_WAY_OVERLAP;
@@ -256,6 +262,8 @@ package pbl_rc_tb_pkg;
       for (int bucket = 0; bucket < NUM_BUCKET; bucket++)
       if (conf.slice_of[bucket] >= num_slice) return E_BUCKET_SLICE;
       for (int sm = 0; sm < num_sm; sm++) if (conf.carve[sm] > 3) return E_CARVEOUT_CODE;
+      if (host_port && (conf.way_mask[conf.host_part] == 0 || conf.quota[conf.host_part] == 0))
+        return E_HOST_EMPTY;
       return E_OK;
     endfunction
 
@@ -323,6 +331,7 @@ package pbl_rc_tb_pkg;
       exp_sm_move      = '0;
       exp_sm_change    = '0;
       exp_quota_change = 0;
+      exp_host_move    = host_port && (from.host_part != to.host_part);
       for (int part = 0; part < NUM_PART; part++) begin
         exp_move_ways |= L2_WAYS'(from.way_mask[part] ^ to.way_mask[part]);
         if (from.quota[part] != to.quota[part]) exp_quota_change = 1;
@@ -337,7 +346,7 @@ package pbl_rc_tb_pkg;
         exp_sm_move[sm]   = (from.sm_part[sm] != to.sm_part[sm]);
         exp_sm_change[sm] = exp_sm_move[sm] || (from.carve[sm] != to.carve[sm]);
       end
-      for (int ev = 0; ev < 12; ev++) begin
+      for (int ev = 0; ev < NUM_EVENT; ev++) begin
         seen_event[ev]  = 0;
         event_cycle[ev] = -1;
       end

@@ -124,19 +124,16 @@ function automatic conf_t conf_break(conf_t conf, output int code);
   return conf;
 endfunction
 
-task automatic host_idle_if_moving(conf_t conf, output bit was_on);
-  was_on = host_traffic;
-  if (conf.host_part != ref_live.host_part) begin
-    host_traffic = 0;
-    while (u_env.host_outstanding() != 0) rc::wait_cycles(1);
-  end
-endtask
-
-task automatic drain_traffic();
-  int saved;
+task automatic drain_traffic(longint limit = 100000);
+  int     saved;
+  longint start;
   saved = traffic_pct;
   traffic_pct = 0;
-  while (u_env.total_outstanding() != 0) rc::wait_cycles(1);
+  start = cycle;
+  while (u_env.total_outstanding() != 0 && cycle - start < limit) rc::wait_cycles(1);
+  if (u_env.total_outstanding() != 0)
+    tb_error($sformatf(
+             "%0d requests still outstanding after %0d cycles", u_env.total_outstanding(), limit));
   traffic_pct = saved;
 endtask
 
@@ -607,7 +604,7 @@ task automatic reset_now();
   penable <= 1'b0;
   repeat (2) @(negedge clk);
   if (hold_mask != '0 || frozen_ways != '0 || quiesce_req != '0 || maint_start != '0 ||
-      drain_req || hold_release || pready)
+      drain_req || hold_release || pready || host_hold)
     tb_error("sequencer outputs not idle in reset");
   if (cfg != rc::cfg_of(rc::conf_default()))
     tb_error("live configuration not at its reset value in reset");
@@ -690,7 +687,6 @@ endtask
 task automatic test_random();
   conf_t conf;
   int    code;
-  bit    host_on;
   walk_min = 20;
   walk_max = 600;
   miss_lat_max = 150;
@@ -700,13 +696,256 @@ task automatic test_random();
     conf = conf_random(ref_live);
     if ($urandom_range(4) == 0) conf = conf_break(conf, code);
     if ($urandom_range(5) == 0) u_env.preload_dirty(int'($urandom_range(NUM_PART - 1)), 100);
-    host_idle_if_moving(conf, host_on);
     rc::commit(conf, 400000, k % 3 == 0);
-    host_traffic = host_on;
     if ($urandom_range(4) == 0)
       rc::maint(int'($urandom_range(2)), int'($urandom_range(1)), 0, 0, 64'hFFFF_FFFF);
   end
   $display("random: %0d commits done", commits_done);
+  drain_traffic();
+  host_traffic = 0;
+endtask
+
+// =============================================================================
+// Host port hold during commits that change HOST_PART (variant D)
+// =============================================================================
+localparam logic [31:0] STATUS_HOST_HOLD = 32'h4;
+localparam logic [31:0] STATUS_HOST_IDLE = 32'h8;
+
+// Commit and poll STATUS until the end: the hold bits must follow the rules
+// of a commit that does or does not move the host
+task automatic host_commit(conf_t conf, output int held_reads, output int idle_reads);
+  logic   [31:0] data;
+  longint        start;
+  bit            moves;
+  moves      = (conf.host_part != ref_live.host_part);
+  held_reads = 0;
+  idle_reads = 0;
+  rc::commit_start(conf);
+  start = cycle;
+  rc::rd(REG_STATUS, data);
+  while (data[1] && cycle - start < 200000) begin
+    if (data[2]) held_reads++;
+    if (data[3]) idle_reads++;
+    if (data[3] && !data[2]) tb_error("STATUS.HOST_IDLE without HOST_HOLD");
+    if (!moves && data[2]) tb_error("host port held by a commit that keeps HOST_PART");
+    if (moves && !data[2]) tb_error("STATUS.HOST_HOLD low during a commit that moves the host");
+    if (data[3] && u_env.host_outstanding() != 0)
+      tb_error("STATUS.HOST_IDLE with host requests outstanding");
+    rc::rd(REG_STATUS, data);
+  end
+  if (data[1]) tb_error("commit did not end");
+  if (data[3:2] != 0) tb_error($sformatf("STATUS host bits %0d after the commit", data[3:2]));
+  rc::commit_finish(conf);
+  rc::check_regs(conf, 0);
+  commits_done++;
+endtask
+
+task automatic test_host_idle();
+  conf_t  conf;
+  int     held_reads;
+  int     idle_reads;
+  longint busy_before;
+  longint issued;
+  traffic_pct = 50;
+  host_traffic = 1;
+  miss_lat_min = 60;
+  miss_lat_max = 300;
+  host_idle_delay_max = 12;
+  rc::commit(conf_split(ref_live));
+  for (int round = 0; round < 8; round++) begin
+    rc::wait_cycles(200 + int'($urandom_range(400)));
+    conf = ref_live;
+    conf.host_part = (ref_live.host_part == 0) ? 1 : 0;
+    if (round % 3 == 1) conf = conf_move_buckets(conf, 4);
+    if (round % 4 == 2) begin
+      conf.sm_part[0] = (ref_live.sm_part[0] == 0) ? 1 : 0;
+      conf.carve[1]   = int'($urandom_range(3));
+    end
+    busy_before = u_env.host_outstanding();
+    host_commit(conf, held_reads, idle_reads);
+    $display(
+        "host_idle round %0d: %0d host requests in flight at the commit, STATUS read %0d times held, %0d idle",
+        round, busy_before, held_reads, idle_reads);
+    if (held_reads == 0) tb_error("STATUS.HOST_HOLD never read as 1");
+  end
+
+  // Commits that keep HOST_PART never hold the port, and host traffic runs
+  for (int round = 0; round < 3; round++) begin
+    conf = conf_move_buckets(ref_live, 6);
+    if (round == 1) conf.way_mask[1] = 'hF000;
+    issued = u_env.host_issued;
+    host_commit(conf, held_reads, idle_reads);
+    if (u_env.host_issued == issued)
+      tb_error("no host request issued during a commit that keeps it");
+  end
+  drain_traffic();
+  host_traffic = 0;
+endtask
+
+// The commit of the review case: HOST_PART moves from partition 2 to 3 and
+// partition 2 loses every way, with host misses in flight in partition 2
+task automatic test_host_dr21();
+  conf_t  conf;
+  longint start;
+  longint issued;
+  traffic_pct  = 60;
+  host_traffic = 1;
+  miss_lat_min = 200;
+  miss_lat_max = 400;
+  conf = rc::conf_default();
+  conf.way_mask[0] = 'h00FF;
+  conf.way_mask[2] = 'h0F00;
+  conf.quota[0]    = 64;
+  conf.quota[2]    = 16;
+  conf.host_part   = 2;
+  rc::commit(conf);
+  for (int round = 0; round < 4; round++) begin
+    u_env.preload_dirty(int'(ref_live.host_part), 100);
+    rc::wait_cycles(300 + int'($urandom_range(300)));
+    if (u_env.host_outstanding() == 0) tb_error("no host request in flight before the commit");
+    $display("host_dr21 round %0d: %0d host requests in flight in partition %0d", round,
+             u_env.host_outstanding(), ref_live.host_part);
+    conf = ref_live;
+    conf.way_mask[conf.host_part == 2 ? 3 : 2] = conf.way_mask[conf.host_part];
+    conf.quota[conf.host_part == 2 ? 3 : 2]    = 16;
+    conf.way_mask[conf.host_part] = 0;
+    conf.quota[conf.host_part]    = 0;
+    conf.host_part = (conf.host_part == 2) ? 3 : 2;
+    start = cycle;
+    rc::commit(conf, 60000);
+    $display("host_dr21 round %0d: commit took %0d cycles", round, cycle - start);
+    issued = u_env.host_issued;
+    rc::wait_cycles(500);
+    if (u_env.host_issued == issued) tb_error("host traffic did not resume after the commit");
+  end
+  drain_traffic(20000);
+  host_traffic = 0;
+endtask
+
+// A commit that would leave the host partition without ways or MSHRs is
+// rejected with its own code and never holds the port
+task automatic test_host_reject();
+  conf_t  conf;
+  conf_t  bad;
+  longint issued;
+  traffic_pct = 50;
+  host_traffic = 1;
+  conf = conf_split(ref_live);
+  rc::commit(conf);
+  for (int round = 0; round < 6; round++) begin
+    bad = ref_live;
+    case (round)
+      0: begin
+        // HOST_PART names a partition with no ways
+        bad.host_part = 3;
+        bad.quota[3]  = 10;
+      end
+      1: begin
+        // The host partition keeps MSHRs and loses its ways
+        bad.way_mask[ref_live.host_part] = 0;
+        for (int sm = 0; sm < NUM_SM; sm++) bad.sm_part[sm] = (ref_live.host_part == 0) ? 1 : 0;
+      end
+      2: begin
+        // Ways but no MSHRs
+        bad.way_mask[1] = 'hF000;
+        bad.way_mask[2] = 'h0F00;
+        bad.quota[2]    = 0;
+        bad.host_part   = 2;
+      end
+      3: begin
+        // The host partition keeps its ways and loses its MSHRs
+        bad.quota[ref_live.host_part] = 0;
+        for (int sm = 0; sm < NUM_SM; sm++) bad.sm_part[sm] = (ref_live.host_part == 0) ? 1 : 0;
+      end
+      4: begin
+        // Shared with an SM: the lower code of the SM rule is shown
+        bad.host_part   = 1;
+        bad.way_mask[1] = 0;
+      end
+      default: begin
+        bad.host_part = 1;
+        bad.quota[1]  = 0;
+      end
+    endcase
+    issued = u_env.host_issued;
+    rc::commit(bad);
+    if (rc::ref_code(
+            bad
+        ) != ((round < 4) ? E_HOST_EMPTY : (round == 4) ? E_EMPTY_MASK : E_QUOTA_ZERO))
+      tb_error($sformatf("round %0d: reference code %0d", round, rc::ref_code(bad)));
+    rc::expect_rd(
+        REG_STATUS,
+        32'h1 | 32'((round < 4 ? E_HOST_EMPTY : round == 4 ? E_EMPTY_MASK : E_QUOTA_ZERO) << 8),
+        32'hF0F);
+    rc::wait_cycles(200);
+    if (u_env.host_issued == issued) tb_error("host traffic stopped by a rejected commit");
+  end
+  // The same change made legal is accepted and holds the port
+  bad = ref_live;
+  bad.way_mask[1] = 'hF000;
+  bad.way_mask[2] = 'h0F00;
+  bad.quota[2]    = 8;
+  bad.host_part   = 2;
+  rc::commit(bad);
+  drain_traffic();
+  host_traffic = 0;
+endtask
+
+// Reset while a commit holds the host port, before and after it is idle
+task automatic test_host_reset_mid();
+  conf_t  conf;
+  longint gap;
+  walk_min            = 300;
+  walk_max            = 600;
+  miss_lat_min        = 200;
+  miss_lat_max        = 500;
+  host_idle_delay_max = 20;
+  for (int round = 0; round < 4; round++) begin
+    traffic_pct  = 60;
+    host_traffic = 1;
+    rc::wait_cycles(300);
+    conf = conf_split(ref_live);
+    conf.host_part = 1;
+    if (round >= 2) conf = conf_move_buckets(conf, 4);
+    rc::commit_start(conf);
+    gap = 0;
+    while (!host_hold && gap < 50000) begin
+      @(negedge clk);
+      gap++;
+    end
+    if (!host_hold) tb_error("host hold never raised");
+    // Even rounds reset while the host drains, odd rounds after it is idle
+    if (round % 2 == 1) begin
+      gap = 0;
+      while (!(host_hold && host_idle) && gap < 50000) begin
+        @(negedge clk);
+        gap++;
+      end
+      if (!host_idle) tb_error("host port never reported idle");
+      rc::wait_cycles(int'($urandom_range(3)));
+    end else begin
+      if (u_env.host_outstanding() == 0) tb_error("no host request in flight at the reset");
+      rc::wait_cycles(int'($urandom_range(5)));
+    end
+    $display("host_reset_mid round %0d: reset at cycle %0d in step %0d, host idle %0d", round,
+             cycle, rc_step, host_idle);
+    traffic_pct = 100;
+    reset_now();
+    // The host is admitted from the first cycle after reset
+    if (u_env.host_first_issue != u_env.run_start)
+      tb_error($sformatf(
+               "first host request after reset at cycle %0d, reset ended at %0d",
+               u_env.host_first_issue,
+               u_env.run_start
+               ));
+    rc::expect_rd(REG_STATUS, 32'h1);
+    rc::check_regs(rc::conf_default(), LIVE);
+  end
+  // A full commit that moves the host works after the last reset
+  traffic_pct = 40;
+  conf = conf_split(ref_live);
+  conf.host_part = 1;
+  rc::commit(conf);
   drain_traffic();
   host_traffic = 0;
 endtask
@@ -904,19 +1143,23 @@ initial begin
   if (test_name.len() > 6 && test_name.substr(0, 6) == "random_") test_name_base = "random";
   else test_name_base = test_name;
   case (test_name_base)
-    "regs_reset": test_regs_reset();
-    "errors":     test_errors();
-    "busy":       test_busy();
-    "nothing":    test_nothing();
-    "ways":       test_ways();
-    "buckets":    test_buckets();
-    "sms":        test_sms();
-    "mixed":      test_mixed();
-    "maint":      test_maint();
-    "reset_mid":  test_reset_mid();
-    "random":     test_random();
-    "slice_events": test_slice_events();
-    default:      tb_error($sformatf("unknown test %s", test_name));
+    "regs_reset":     test_regs_reset();
+    "errors":         test_errors();
+    "busy":           test_busy();
+    "nothing":        test_nothing();
+    "ways":           test_ways();
+    "buckets":        test_buckets();
+    "sms":            test_sms();
+    "mixed":          test_mixed();
+    "maint":          test_maint();
+    "reset_mid":      test_reset_mid();
+    "random":         test_random();
+    "host_idle":      test_host_idle();
+    "host_dr21":      test_host_dr21();
+    "host_reject":    test_host_reject();
+    "host_reset_mid": test_host_reset_mid();
+    "slice_events":   test_slice_events();
+    default:          tb_error($sformatf("unknown test %s", test_name));
   endcase
   rc::wait_cycles(20);
   if (commit_open) tb_error("a commit was left open");

@@ -12,3 +12,4 @@ dv/reconfig/tb.sv
 -GNUM_SLICE=4
 -GVARIANT=0
 --top-module tb
+dv/coverage/pbl_reconfig_cover.sv

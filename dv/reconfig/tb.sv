@@ -61,6 +61,8 @@ module tb;
   logic       [   NUM_SLICE-1:0]                 drain_seen;
   logic       [      NUM_SM-1:0]                 quiesce_req;
   logic       [      NUM_SM-1:0]                 quiesced;
+  logic                                          host_hold;
+  logic                                          host_idle;
   l2_evt_t    [   NUM_SLICE-1:0]                 slice_evt;
 
   initial clk = 1'b0;
@@ -99,6 +101,8 @@ module tb;
       .i_commit_done(rc_commit_done),
       .i_maint_done (rc_maint_done),
       .i_reject     (rc_reject),
+      .i_host_hold  (host_hold),
+      .i_host_idle  (host_idle),
       .i_init_done  (1'b1),
       .i_slice_evt  (slice_evt),
       .o_irq        (irq)
@@ -136,7 +140,9 @@ module tb;
       .i_bucket_busy(bucket_busy),
       .i_drain_seen (drain_seen),
       .o_quiesce_req(quiesce_req),
-      .i_quiesced   (quiesced)
+      .i_quiesced   (quiesced),
+      .o_host_hold  (host_hold),
+      .i_host_idle  (host_idle)
   );
 
   pbl_rc_env #(
@@ -160,7 +166,9 @@ module tb;
       .o_bucket_busy(bucket_busy),
       .o_drain_seen (drain_seen),
       .i_quiesce_req(quiesce_req),
-      .o_quiesced   (quiesced)
+      .o_quiesced   (quiesced),
+      .i_host_hold  (host_hold),
+      .o_host_idle  (host_idle)
   );
 
   // ===========================================================================
@@ -216,8 +224,18 @@ module tb;
   logic   [NUM_BUCKET-1:0] hold_q;
   logic   [   L2_WAYS-1:0] frozen_q;
   logic   [    NUM_SM-1:0] quiesce_q;
+  logic                    host_hold_q;
+  logic                    commit_done_q;
   logic   [ NUM_SLICE-1:0] maint_busy_q;
   longint                  sm_apply_at;
+
+  // Clock edges since the access phase of the latest COMMIT write
+  int                      since_commit = 1000;
+
+  always @(posedge clk) begin
+    if (psel && penable && pready && pwrite && paddr == REG_COMMIT && pwdata[0]) since_commit <= 0;
+    else if (since_commit < 1000) since_commit <= since_commit + 1;
+  end
 
   function automatic void log_event(event_e ev);
     if (!commit_open) begin
@@ -241,14 +259,11 @@ module tb;
       frozen_q     = '0;
       quiesce_q    = '0;
       maint_busy_q = '0;
+      // The first cycle of a reset still shows the state before the edge
+      if (host_hold && !host_hold_q) tb_error("host port held in reset");
+      host_hold_q   = 1'b0;
+      commit_done_q = 1'b0;
     end else begin
-      // The host partition changes in the cycle the commit is accepted
-      if (cfg.host_part != cfg_q.host_part) begin
-        if (!commit_open || last_event != EV_NONE)
-          tb_error("host partition changed outside the start");
-        if (cfg.host_part != exp_cfg.host_part) tb_error("host partition differs from the shadow");
-      end
-
       // Quiesce requests
       if ((quiesce_req & ~quiesce_q) != '0) begin
         logic [NUM_SM-1:0] rise;
@@ -265,6 +280,31 @@ module tb;
         log_event(EV_UNQUIESCE);
         if (quiesce_q != NUM_SM'(exp_sm_change))
           tb_error("released SMs differ from the changed SMs");
+      end
+
+      // The host port is held from the start of a commit that moves it
+      if (host_hold && !host_hold_q) begin
+        log_event(EV_HOST_HOLD);
+        if (!HOST_PORT || !exp_host_move) tb_error("host port held by a commit that keeps it");
+        // The hold is first high in the second cycle after the access phase
+        if (since_commit != 1)
+          tb_error($sformatf("host hold raised %0d cycles after the COMMIT access", since_commit + 1
+                   ));
+        if (quiesce_req != NUM_SM'(exp_sm_move))
+          tb_error("host hold and the first quiesce are not raised together");
+      end
+      if (!host_hold && host_hold_q && !commit_done_q)
+        tb_error("host port reopened before the end of the commit");
+      if (host_hold && commit_done_q) tb_error("host port still held after the commit");
+
+      // The host partition changes at the end of the quiesce step, while a
+      // moved host port is idle
+      if (cfg.host_part != cfg_q.host_part) begin
+        log_event(EV_HOST_PART);
+        if (cfg.host_part != exp_cfg.host_part) tb_error("host partition differs from the shadow");
+        if (HOST_PORT && !(host_hold_q && u_env.o_host_idle))
+          tb_error("host partition changed while the host port was not idle");
+        if (!all_quiesced(exp_sm_move)) tb_error("host partition changed before the SM quiesce");
       end
 
       // Ways
@@ -366,14 +406,20 @@ module tb;
           tb_error("drained slices differ");
         if (seen_event[EV_SM_APPLY] != (exp_sm_change != '0)) tb_error("SM step missing or extra");
         if (quiesce_req != '0) tb_error("commit ended with SMs quiesced");
+        if (seen_event[EV_HOST_HOLD] != (HOST_PORT && exp_host_move))
+          tb_error("host hold missing or extra");
+        if (host_hold != (HOST_PORT && exp_host_move))
+          tb_error("host hold not kept to the last step");
         commit_open = 0;
       end
 
-      cfg_q        = cfg;
-      hold_q       = hold_mask;
-      frozen_q     = frozen_ways;
-      quiesce_q    = quiesce_req;
-      maint_busy_q = maint_busy;
+      cfg_q         = cfg;
+      hold_q        = hold_mask;
+      frozen_q      = frozen_ways;
+      quiesce_q     = quiesce_req;
+      maint_busy_q  = maint_busy;
+      host_hold_q   = host_hold;
+      commit_done_q = rc_commit_done;
     end
   end
 

@@ -66,6 +66,13 @@ module pbl_sysd_axi_bfm
     burst_c                owner;
   } w_beat_t;
 
+  typedef struct {
+    int     serial;
+    int     id;
+    bit     write;
+    longint when;
+  } done_t;
+
   // Run settings
   int      aw_gap_pct = 20;
   int      w_gap_pct = 20;
@@ -73,6 +80,9 @@ module pbl_sysd_axi_bfm
   int      rready_pct = 80;
   int      bready_pct = 80;
   int      junk_strobe_pct = 0;
+  // Set by a test to make issue calls that wait for a busy sector return
+  // without a burst
+  bit      cancel = 1'b0;
 
   ax_t     aw_q                [$];
   burst_c  aw_owner_q          [$];
@@ -90,6 +100,11 @@ module pbl_sysd_axi_bfm
   int      slverr_writes;
   int      outstanding;
   longint  r_beat_cycles       [$];
+  // Bursts completed ahead of an older burst of another ID, and the order
+  // in which bursts completed
+  int      r_overtakes;
+  int      b_overtakes;
+  done_t   done_log            [$];
 
   initial begin
     o_awvalid = 1'b0;
@@ -123,6 +138,30 @@ module pbl_sysd_axi_bfm
     return 1;
   endfunction
 
+  function automatic bit older_waiting(burst_c burst, bit is_write);
+    if (is_write) begin
+      foreach (wr_wait[id]) begin
+        if (id == burst.ax.id) continue;
+        foreach (wr_wait[id][k]) if (wr_wait[id][k].serial < burst.serial) return 1'b1;
+      end
+    end else begin
+      foreach (rd_wait[id]) begin
+        if (id == burst.ax.id) continue;
+        foreach (rd_wait[id][k]) if (rd_wait[id][k].serial < burst.serial) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void log_done(burst_c burst, bit is_write);
+    done_t entry;
+    entry.serial = burst.serial;
+    entry.id     = burst.ax.id;
+    entry.write  = is_write;
+    entry.when   = cycle;
+    done_log.push_back(entry);
+  endfunction
+
   function automatic void mark_sectors(burst_c burst, bit is_write, int delta);
     foreach (burst.sectors[i]) begin
       if (is_write) begin
@@ -150,7 +189,8 @@ module pbl_sysd_axi_bfm
     burst.ax     = ax;
     burst.serial = serial_next++;
     collect_sectors(burst);
-    while (!sectors_free(burst, 1'b1)) @(posedge i_clk);
+    while (!sectors_free(burst, 1'b1) && !cancel) @(posedge i_clk);
+    if (cancel) return;
     mark_sectors(burst, 1'b1, 1);
     burst.exp_bresp = AXI_RESP_OKAY;
     for (int n = 0; n <= ax.len; n++) begin
@@ -190,7 +230,8 @@ module pbl_sysd_axi_bfm
     burst.ax     = ax;
     burst.serial = serial_next++;
     collect_sectors(burst);
-    while (!sectors_free(burst, 1'b0)) @(posedge i_clk);
+    while (!sectors_free(burst, 1'b0) && !cancel) @(posedge i_clk);
+    if (cancel) return;
     mark_sectors(burst, 1'b0, 1);
     for (int n = 0; n <= ax.len; n++) begin
       address = axi_beat_addr(ax.addr, ax.size, ax.len, ax.burst, n);
@@ -299,6 +340,8 @@ module pbl_sysd_axi_bfm
         tb_error($sformatf("B for ID %0d with no write outstanding", id));
       end else begin
         burst = wr_wait[id].pop_front();
+        if (older_waiting(burst, 1'b1)) b_overtakes++;
+        log_done(burst, 1'b1);
         if (burst.w_sent != burst.ax.len + 1)
           tb_error($sformatf(
                    "B for write %0d after %0d of %0d W beats",
@@ -389,6 +432,8 @@ module pbl_sysd_axi_bfm
         burst.r_seen++;
         if (burst.r_seen == burst.ax.len + 1) begin
           void'(rd_wait[id].pop_front());
+          if (older_waiting(burst, 1'b0)) r_overtakes++;
+          log_done(burst, 1'b0);
           mark_sectors(burst, 1'b0, -1);
           reads_done++;
           outstanding--;

@@ -172,11 +172,213 @@ task automatic test_stream();
   if (rate < 0.98) tb_error($sformatf("read stream at %0.3f beats per cycle, below 1", rate));
 endtask
 
+// -----------------------------------------------------------------------------
+// Per-ID completion: a read that misses does not hold up a hit of another ID
+// -----------------------------------------------------------------------------
+// Two lines on different lanes of the model, one slow and one fast
+function automatic void pick_lines(output longint slow, output longint fast);
+  slow = WINDOW_BASE + 64'h4000;
+  fast = slow + 64'h80;
+  while (u_xbar.lane_of(
+      LINE_ADDR_W'(fast >> LINE_OFF_W)
+  ) == u_xbar.lane_of(
+      LINE_ADDR_W'(slow >> LINE_OFF_W)
+  ))
+  fast += 64'h80;
+  u_xbar.line_lat[slow>>LINE_OFF_W] = 400;
+  u_xbar.line_lat[fast>>LINE_OFF_W] = 4;
+endfunction
+
+// Serial numbers of the bursts in the order they completed
+function automatic void expect_first(int first, int second, string what);
+  int at_first;
+  int at_second;
+  at_first  = -1;
+  at_second = -1;
+  foreach (u_host.done_log[k]) begin
+    if (u_host.done_log[k].serial == first) at_first = k;
+    if (u_host.done_log[k].serial == second) at_second = k;
+  end
+  if (at_first < 0 || at_second < 0) tb_error($sformatf("%s: a burst did not complete", what));
+  else if (at_first > at_second)
+    tb_error($sformatf("%s: burst %0d completed after burst %0d", what, first, second));
+endfunction
+
+task automatic test_id_miss_hit();
+  longint slow;
+  longint fast;
+  int     miss;
+  int     hit;
+  int     same;
+  wait_open();
+  pick_lines(slow, fast);
+  u_host.ar_gap_pct = 0;
+  u_host.aw_gap_pct = 0;
+  u_host.w_gap_pct = 0;
+  u_host.rready_pct = 100;
+  u_host.bready_pct = 100;
+  u_xbar.take_pct = 100;
+
+  // One beat each: ID 1 hits behind the miss of ID 0
+  miss = u_host.serial_next;
+  u_host.read_burst(make_ax(0, slow, 0, 5, AXI_BURST_INCR));
+  hit = u_host.serial_next;
+  u_host.read_burst(make_ax(1, fast, 0, 5, AXI_BURST_INCR));
+  u_host.wait_idle(2000);
+  expect_first(hit, miss, "single-beat read of ID 1 behind a miss of ID 0");
+
+  // Four beats each, and a hit of the missing ID itself, which must wait
+  miss = u_host.serial_next;
+  u_host.read_burst(make_ax(0, slow, 3, 5, AXI_BURST_INCR));
+  same = u_host.serial_next;
+  u_host.read_burst(make_ax(0, fast + 64'h1000, 0, 5, AXI_BURST_INCR));
+  hit = u_host.serial_next;
+  u_host.read_burst(make_ax(1, fast, 3, 5, AXI_BURST_INCR));
+  u_host.wait_idle(2000);
+  expect_first(hit, miss, "four-beat read of ID 1 behind a miss of ID 0");
+  expect_first(miss, same, "reads of one ID");
+
+  // The same for B: the write of ID 1 is acknowledged first
+  miss = u_host.serial_next;
+  u_host.write_burst(make_ax(0, slow + 64'h20, 1, 4, AXI_BURST_INCR), 1);
+  hit = u_host.serial_next;
+  u_host.write_burst(make_ax(1, fast + 64'h20, 1, 4, AXI_BURST_INCR), 1);
+  u_host.wait_idle(2000);
+  expect_first(hit, miss, "write of ID 1 behind a slow write of ID 0");
+
+  miss = u_host.serial_next;
+  u_host.write_burst(make_ax(2, slow + 64'h40, 0, 5, AXI_BURST_INCR), 1);
+  same = u_host.serial_next;
+  u_host.write_burst(make_ax(2, fast + 64'h40, 0, 5, AXI_BURST_INCR), 1);
+  u_host.wait_idle(2000);
+  expect_first(miss, same, "writes of one ID");
+
+  // Reads of a missing ID beside a hit stream of another
+  miss = u_host.serial_next;
+  u_host.read_burst(make_ax(3, slow + 64'h60, 0, 5, AXI_BURST_INCR));
+  for (int n = 0; n < 8; n++) u_host.read_burst(make_ax(4, fast, 3, 5, AXI_BURST_INCR));
+  hit = u_host.serial_next - 1;
+  u_host.wait_idle(4000);
+  expect_first(hit, miss, "eight reads of ID 4 behind a miss of ID 3");
+  $display("completion order checked on %0d bursts", u_host.done_log.size());
+  check_memory();
+endtask
+
+// Random traffic on 16 IDs with misses, the read buffer or the write table full
+task automatic test_id_rand(int write_pct);
+  wait_open();
+  u_xbar.miss_pct     = 25;
+  u_xbar.miss_lat_min = 150;
+  u_xbar.miss_lat_max = 400;
+  u_xbar.lat_min      = 2;
+  u_xbar.lat_max      = 20;
+  u_xbar.take_pct     = 100;
+  u_host.rready_pct   = 90;
+  u_host.bready_pct   = 90;
+  u_host.ar_gap_pct   = 0;
+  u_host.aw_gap_pct   = 0;
+  u_host.w_gap_pct    = 0;
+  random_traffic(2500, 16, 65536, write_pct);
+  u_host.wait_idle(200000);
+  $display("%0d writes, %0d reads; %0d reads and %0d writes completed ahead of an older burst",
+           u_host.writes_done, u_host.reads_done, u_host.r_overtakes, u_host.b_overtakes);
+  $display("read buffer peak %0d of %0d slots, write bursts awaiting B peak %0d of %0d",
+           read_fill_max, RD_SLOTS_TB, write_fill_max, WR_BURSTS_TB);
+  if (write_pct < 100 && u_host.r_overtakes == 0)
+    tb_error("no read completed ahead of an older read of another ID");
+  if (write_pct > 0 && u_host.b_overtakes == 0)
+    tb_error("no B returned ahead of an older write of another ID");
+  if (write_pct < 50 && read_fill_max < RD_SLOTS_TB) tb_error("the read buffer never filled");
+  if (write_pct >= 50 && write_fill_max < WR_BURSTS_TB) tb_error("the write table never filled");
+  check_memory();
+endtask
+
+// -----------------------------------------------------------------------------
+// Idle handshake: hold the port under traffic, wait for idle, reopen
+// -----------------------------------------------------------------------------
+task automatic test_idle(int rounds);
+  longint start;
+  int     waiting;
+  wait_open();
+  stop_traffic = 0;
+  fork
+    random_traffic(100000, 16, 16384);
+  join_none
+  for (int round = 0; round < rounds; round++) begin
+    repeat (200 + $urandom % 600) @(posedge clk);
+    @(negedge clk) hold = 1'b1;
+    waiting = accepted_open;
+    start   = cycle;
+    while (!idle && cycle - start < 50000) @(posedge clk);
+    if (!idle) tb_error("port never reported idle");
+    $display("round %0d: %0d bursts open at the hold, idle after %0d cycles", round, waiting,
+             cycle - start);
+    if (waiting == 0) tb_error("nothing was open when the hold was raised");
+    repeat ($urandom % 200) @(posedge clk);
+    if (!idle) tb_error("idle dropped while held");
+    @(negedge clk) hold = 1'b0;
+  end
+  stop_traffic = 1;
+  wait fork;
+  u_host.wait_idle(100000);
+  $display("%0d cycles held, %0d idle; %0d writes, %0d reads", held_cycles, idle_cycles,
+           u_host.writes_done, u_host.reads_done);
+  check_memory();
+endtask
+
+// Reset while held, before or after idle, then AR and AW in the first open cycle
+task automatic test_idle_reset();
+  for (int round = 0; round < 4; round++) begin
+    wait_open();
+    stop_traffic = 0;
+    fork
+      random_traffic(100000, 8, 16384);
+    join_none
+    repeat (300 + $urandom % 500) @(posedge clk);
+    @(negedge clk) hold = 1'b1;
+    if (round % 2 == 1) begin
+      while (!idle) @(posedge clk);
+      repeat ($urandom % 20) @(posedge clk);
+    end else begin
+      repeat ($urandom % 4) @(posedge clk);
+      if (accepted_open == 0) tb_error("nothing open at the reset");
+    end
+    $display("round %0d: reset with the port held, idle %0d, %0d bursts open", round, idle,
+             accepted_open);
+    // Bursts that the hold kept out may keep the traffic thread waiting for
+    // a sector, so its waiting call is cancelled
+    stop_traffic  = 1;
+    u_host.cancel = 1;
+    wait fork;
+    u_host.cancel = 0;
+    init_delay    = 5 + $urandom % 60;
+    do_reset(2 + $urandom % 6);
+    resync_memory();
+
+    u_host.aw_gap_pct = 0;
+    u_host.ar_gap_pct = 0;
+    u_host.w_gap_pct  = 0;
+    u_host.write_burst(make_ax(1, WINDOW_BASE + 64'h3000, 1, 5, AXI_BURST_INCR), 1);
+    u_host.read_burst(make_ax(2, WINDOW_BASE + 64'h3800, 1, 5, AXI_BURST_INCR));
+    wait_open();
+    @(posedge clk);
+    @(posedge clk);
+    if (first_aw != first_open || first_ar != first_open)
+      tb_error($sformatf(
+               "first AW at %0d, AR at %0d, port open at %0d", first_aw, first_ar, first_open));
+    u_host.wait_idle(4000);
+    u_host.aw_gap_pct = 20;
+    u_host.ar_gap_pct = 20;
+    u_host.w_gap_pct  = 20;
+  end
+  test_rand(400, 8, 16384);
+endtask
+
 task automatic run_test(string name);
   case (name)
-    "directed":  test_directed();
-    "rand":      test_rand(3000, 4, 16384);
-    "rand_hot":  test_rand(3000, 8, 1024);
+    "directed":    test_directed();
+    "rand":        test_rand(3000, 4, 16384);
+    "rand_hot":    test_rand(3000, 8, 1024);
     "rand_bp": begin
       u_host.rready_pct = 35;
       u_host.bready_pct = 35;
@@ -190,9 +392,22 @@ task automatic run_test(string name);
       u_host.junk_strobe_pct = 50;
       test_rand(1000, 4, 8192);
     end
-    "errors":    test_errors();
-    "reset_mid": test_reset_mid();
-    "stream":    test_stream();
-    default:     tb_error($sformatf("unknown test %s", name));
+    "errors":      test_errors();
+    "reset_mid":   test_reset_mid();
+    "stream":      test_stream();
+    "id_miss_hit": test_id_miss_hit();
+    "id_rand":     test_id_rand(10);
+    "id_rand_b":   test_id_rand(90);
+    "idle":        test_idle(10);
+    "idle_bp": begin
+      u_host.rready_pct = 30;
+      u_host.bready_pct = 30;
+      u_host.w_gap_pct  = 50;
+      u_xbar.lat_max    = 200;
+      u_xbar.take_pct   = 40;
+      test_idle(6);
+    end
+    "idle_reset":  test_idle_reset();
+    default:       tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -29,13 +29,19 @@ module pbl_sysd_xbar_model
   int         lat_max = 40;
   int         take_pct = 80;
   int         occupancy_max;
+  // Misses: a share of the flits takes the miss latency instead
+  int         miss_pct = 0;
+  int         miss_lat_min = 150;
+  int         miss_lat_max = 400;
+  // Fixed latency of chosen lines, for directed order tests
+  int         line_lat           [longint];
 
-  xreq_flit_t in_q          [        $];
-  pending_t   lane_q        [NUM_LANES] [$];
-  longint     lane_due      [NUM_LANES];
-  xrsp_flit_t rsp_q         [        $];
-  longint     rsp_sector_q  [        $];
-  int         store_pending [longint];
+  xreq_flit_t in_q               [        $];
+  pending_t   lane_q             [NUM_LANES] [$];
+  longint     lane_due           [NUM_LANES];
+  xrsp_flit_t rsp_q              [        $];
+  longint     rsp_sector_q       [        $];
+  int         store_pending      [longint];
   longint     loads;
   longint     stores;
 
@@ -107,6 +113,13 @@ module pbl_sysd_xbar_model
     end
   endfunction
 
+  function automatic int latency_of(xreq_flit_t flit);
+    if (line_lat.exists(longint'(flit.hdr.line))) return line_lat[longint'(flit.hdr.line)];
+    if (($urandom % 100) < miss_pct)
+      return miss_lat_min + int'($urandom % (miss_lat_max - miss_lat_min + 1));
+    return lat_min + int'($urandom % (lat_max - lat_min + 1));
+  endfunction
+
   // Stores to a sector not yet acknowledged to the port
   function automatic int stores_in_flight(longint sector);
     return store_pending.exists(sector) ? store_pending[sector] : 0;
@@ -159,7 +172,7 @@ module pbl_sysd_xbar_model
       if (in_q.size() > 0 && ($urandom % 100) < take_pct) begin
         entry.flit = in_q.pop_front();
         lane = lane_of(entry.flit.hdr.line);
-        entry.due = cycle + lat_min + longint'($urandom % (lat_max - lat_min + 1));
+        entry.due = cycle + longint'(latency_of(entry.flit));
         if (entry.due < lane_due[lane]) entry.due = lane_due[lane];
         lane_due[lane] = entry.due;
         lane_q[lane].push_back(entry);

@@ -10,3 +10,4 @@ dv/sysd/pbl_sysd_axi_bfm.sv
 dv/sysd/tb.sv
 +incdir+dv/sysd
 --top-module tb
+dv/coverage/pbl_sys_d_cover.sv

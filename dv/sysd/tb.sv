@@ -8,6 +8,9 @@ module tb
   import pbl_sysd_tb_pkg::*;
 ;
 
+  localparam int RD_SLOTS_TB = pbl_sys_d_pkg::RD_SLOTS;
+  localparam int WR_BURSTS_TB = pbl_sys_d_pkg::WR_BURSTS;
+
   // ===========================================================================
   // Clock, reset and init
   // ===========================================================================
@@ -61,6 +64,8 @@ module tb
   logic                        rsp_valid;
   xrsp_flit_t                  rsp;
   logic                        rsp_ready;
+  logic                        hold = 1'b0;
+  logic                        idle;
 
   // ===========================================================================
   // Block under test and models
@@ -69,6 +74,8 @@ module tb
       .i_clk       (clk),
       .i_rst_n     (rst_n),
       .i_init_done (init_done),
+      .i_hold      (hold),
+      .o_idle      (idle),
       .i_awvalid   (awvalid),
       .o_awready   (awready),
       .i_awid      (awid),
@@ -189,6 +196,74 @@ module tb
   end
 
   // ===========================================================================
+  // Occupancy and the idle handshake, seen at the ports
+  // ===========================================================================
+  // Loads issued and not yet handed to R, write bursts accepted and not yet
+  // answered, and bursts accepted and not yet completed
+  longint loads_sent;
+  longint r_taken;
+  longint aw_taken;
+  longint ar_taken;
+  longint b_taken;
+  longint reads_at_reset;
+  longint writes_at_reset;
+  int     read_fill_max;
+  int     write_fill_max;
+  int     accepted_open;
+  longint complete_since;
+  longint held_cycles;
+  longint idle_cycles;
+
+  always @(posedge clk) begin
+    int read_fill;
+    int write_fill;
+    if (!rst_n) begin
+      loads_sent      = 0;
+      r_taken         = 0;
+      aw_taken        = 0;
+      ar_taken        = 0;
+      b_taken         = 0;
+      reads_at_reset  = u_host.reads_done;
+      writes_at_reset = u_host.writes_done;
+      complete_since  = -1;
+      if (idle) tb_error("idle reported in reset");
+    end else begin
+      if (req_valid && req.hdr.kind == XREQ_LOAD) loads_sent++;
+      if (rvalid && rready) r_taken++;
+      if (awvalid && awready) aw_taken++;
+      if (arvalid && arready) ar_taken++;
+      if (bvalid && bready) b_taken++;
+      read_fill  = int'(loads_sent - r_taken) - int'(rvalid);
+      write_fill = int'(aw_taken - b_taken);
+      if (read_fill > read_fill_max) read_fill_max = read_fill;
+      if (write_fill > write_fill_max) write_fill_max = write_fill;
+      if (read_fill > RD_SLOTS_TB) tb_error($sformatf("%0d loads in flight", read_fill));
+      if (write_fill > WR_BURSTS_TB) tb_error($sformatf("%0d write bursts awaiting B", write_fill));
+
+      // Bursts accepted and not completed; a burst completes at its last R
+      // beat or its B
+      accepted_open = int'(ar_taken + aw_taken) -
+          int'(u_host.reads_done - reads_at_reset + u_host.writes_done - writes_at_reset);
+      if (hold && (awready || arready)) tb_error("AR or AW ready while the port is held");
+      if (idle && !hold) tb_error("idle reported without the hold");
+      if (idle && accepted_open != 0)
+        tb_error($sformatf("idle reported with %0d accepted bursts open", accepted_open));
+      if (hold && accepted_open == 0) begin
+        if (complete_since < 0) complete_since = cycle;
+        if (!idle && cycle - complete_since > 4)
+          tb_error(
+              $sformatf(
+              "idle not reported %0d cycles after the last burst completed", cycle - complete_since
+              ));
+      end else begin
+        complete_since = -1;
+      end
+      if (hold) held_cycles++;
+      if (idle) idle_cycles++;
+    end
+  end
+
+  // ===========================================================================
   // Stimulus
   // ===========================================================================
   localparam longint WINDOW_BASE = 64'h12_3456_7000;
@@ -231,10 +306,12 @@ module tb
     end
   endtask
 
+  // The hold falls with the reset, as the sequencer's does
   task automatic do_reset(int cycles);
     @(negedge clk);
     rst_n     = 1'b0;
     init_done = 1'b0;
+    hold      = 1'b0;
     repeat (cycles) @(posedge clk);
     u_host.abandon();
     @(negedge clk) rst_n = 1'b1;

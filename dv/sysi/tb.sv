@@ -17,63 +17,63 @@ module tb
   logic clk = 1'b0;
   always #1 clk = ~clk;
 
-  logic                         rst_n;
-  logic    [NS-1:0]             slc_arvalid;
-  sys_ax_t [NS-1:0]             slc_ar;
-  logic    [NS-1:0]             slc_arready;
-  logic    [NS-1:0]             slc_awvalid;
-  sys_ax_t [NS-1:0]             slc_aw;
-  logic    [NS-1:0]             slc_awready;
-  logic    [NS-1:0]             slc_wvalid;
-  mem_w_t  [NS-1:0]             slc_w;
-  logic    [NS-1:0]             slc_wready;
-  logic    [NS-1:0]             slc_bvalid;
-  sys_b_t  [NS-1:0]             slc_b;
-  logic    [NS-1:0]             slc_bready;
-  logic    [NS-1:0]             slc_rvalid;
-  sys_r_t  [NS-1:0]             slc_r;
-  logic    [NS-1:0]             slc_rready;
+  logic                     rst_n;
+  logic    [        NS-1:0] slc_arvalid;
+  sys_ax_t [        NS-1:0] slc_ar;
+  logic    [        NS-1:0] slc_arready;
+  logic    [        NS-1:0] slc_awvalid;
+  sys_ax_t [        NS-1:0] slc_aw;
+  logic    [        NS-1:0] slc_awready;
+  logic    [        NS-1:0] slc_wvalid;
+  mem_w_t  [        NS-1:0] slc_w;
+  logic    [        NS-1:0] slc_wready;
+  logic    [        NS-1:0] slc_bvalid;
+  sys_b_t  [        NS-1:0] slc_b;
+  logic    [        NS-1:0] slc_bready;
+  logic    [        NS-1:0] slc_rvalid;
+  sys_r_t  [        NS-1:0] slc_r;
+  logic    [        NS-1:0] slc_rready;
 
-  logic                         awvalid;
-  logic                         awready;
-  logic    [  SYS_ID_W-1:0]     awid;
-  logic    [      PA_W-1:0]     awaddr;
-  logic    [           7:0]     awlen;
-  logic    [           2:0]     awsize;
-  logic    [           1:0]     awburst;
-  logic                         awlock;
-  logic    [           3:0]     awcache;
-  logic    [           2:0]     awprot;
-  logic    [           3:0]     awsnoop;
-  logic    [           1:0]     awdomain;
-  logic    [           5:0]     awatop;
-  logic                         wvalid;
-  logic                         wready;
-  logic    [AXI_DATA_W-1:0]     wdata;
-  logic    [AXI_STRB_W-1:0]     wstrb;
-  logic                         wlast;
-  logic                         bvalid;
-  logic                         bready;
-  logic    [  SYS_ID_W-1:0]     bid;
-  logic    [           1:0]     bresp;
-  logic                         arvalid;
-  logic                         arready;
-  logic    [  SYS_ID_W-1:0]     arid;
-  logic    [      PA_W-1:0]     araddr;
-  logic    [           7:0]     arlen;
-  logic    [           2:0]     arsize;
-  logic    [           1:0]     arburst;
-  logic                         arlock;
-  logic    [           3:0]     arcache;
-  logic    [           2:0]     arprot;
-  logic    [           3:0]     arsnoop;
-  logic    [           1:0]     ardomain;
-  logic                         rvalid;
-  logic                         rready;
-  logic    [  SYS_ID_W-1:0]     rid;
-  logic    [AXI_DATA_W-1:0]     rdata;
-  logic    [           1:0]     rresp;
-  logic                         rlast;
+  logic                     awvalid;
+  logic                     awready;
+  logic    [  SYS_ID_W-1:0] awid;
+  logic    [      PA_W-1:0] awaddr;
+  logic    [           7:0] awlen;
+  logic    [           2:0] awsize;
+  logic    [           1:0] awburst;
+  logic                     awlock;
+  logic    [           3:0] awcache;
+  logic    [           2:0] awprot;
+  logic    [           3:0] awsnoop;
+  logic    [           1:0] awdomain;
+  logic    [           5:0] awatop;
+  logic                     wvalid;
+  logic                     wready;
+  logic    [AXI_DATA_W-1:0] wdata;
+  logic    [AXI_STRB_W-1:0] wstrb;
+  logic                     wlast;
+  logic                     bvalid;
+  logic                     bready;
+  logic    [  SYS_ID_W-1:0] bid;
+  logic    [           1:0] bresp;
+  logic                     arvalid;
+  logic                     arready;
+  logic    [  SYS_ID_W-1:0] arid;
+  logic    [      PA_W-1:0] araddr;
+  logic    [           7:0] arlen;
+  logic    [           2:0] arsize;
+  logic    [           1:0] arburst;
+  logic                     arlock;
+  logic    [           3:0] arcache;
+  logic    [           2:0] arprot;
+  logic    [           3:0] arsnoop;
+  logic    [           1:0] ardomain;
+  logic                     rvalid;
+  logic                     rready;
+  logic    [  SYS_ID_W-1:0] rid;
+  logic    [AXI_DATA_W-1:0] rdata;
+  logic    [           1:0] rresp;
+  logic                     rlast;
 
   pbl_sys_i #(
       .NUM_SLICE(NS)
@@ -149,14 +149,14 @@ module tb
   int          slc_ready_rate = 100;
   int          ext_ready_rate = 100;
   int          rsp_delay_max = 20;
-  int          unsigned seed_state;
+  int unsigned seed_state;
 
-  int          ar_issued[NS];
-  int          aw_issued[NS];
-  int          r_done[NS];
-  int          b_done[NS];
-  int          ar_wait_others[NS];
-  int          aw_wait_others[NS];
+  int          ar_issued            [NS];
+  int          aw_issued            [NS];
+  int          r_done               [NS];
+  int          b_done               [NS];
+  int          ar_wait_others       [NS];
+  int          aw_wait_others       [NS];
   int          worst_ar_wait = 0;
   int          worst_aw_wait = 0;
 
@@ -180,8 +180,7 @@ module tb
     return {4'(slice), 1'(is_write), 23'(seq), 12'h0};
   endfunction
 
-  function automatic logic [AXI_DATA_W-1:0] beat_data(input logic [PA_W-1:0] addr,
-                                                      input int beat);
+  function automatic logic [AXI_DATA_W-1:0] beat_data(input logic [PA_W-1:0] addr, input int beat);
     return {8'(beat), addr, 8'(beat) ^ 8'hA5, 160'(addr) * 160'd2654435761};
   endfunction
 
@@ -193,13 +192,13 @@ module tb
     int              len;
   } burst_t;
 
-  bit     rd_busy[NS][LIDS];
-  burst_t rd_burst[NS][LIDS];
-  int     rd_beat[NS][LIDS];
-  bit     wr_busy[NS][LIDS];
-  burst_t wq[NS][$];
-  int     wq_beat[NS];
-  int     seq[NS];
+  bit     rd_busy [NS] [LIDS];
+  burst_t rd_burst[NS] [LIDS];
+  int     rd_beat [NS] [LIDS];
+  bit     wr_busy [NS] [LIDS];
+  burst_t wq      [NS] [   $];
+  int     wq_beat [NS];
+  int     seq     [NS];
 
   always @(posedge clk) begin
     cycle++;
@@ -259,9 +258,9 @@ module tb
 
         // Read address
         if (slc_arvalid[s] && slc_arready[s]) begin
-          rd_busy[s][slc_ar[s].id] = 1'b1;
+          rd_busy[s][slc_ar[s].id]  = 1'b1;
           rd_burst[s][slc_ar[s].id] = '{addr: slc_ar[s].addr, len: slc_ar[s].len};
-          rd_beat[s][slc_ar[s].id] = 0;
+          rd_beat[s][slc_ar[s].id]  = 0;
           ar_issued[s]++;
           slc_arvalid[s] <= 1'b0;
         end
@@ -289,8 +288,9 @@ module tb
           aw_issued[s]++;
           slc_awvalid[s] <= 1'b0;
         end
-        if ((!slc_awvalid[s] || slc_awready[s]) && traffic && (wq[s].size() < 4) &&
-            chance(aw_rate)) begin
+        if ((!slc_awvalid[s] || slc_awready[s]) && traffic && (wq[s].size() < 4) && chance(
+                aw_rate
+            )) begin
           int lid;
           lid = rnd(LIDS);
           if (!wr_busy[s][lid] && !(slc_awvalid[s] && (slc_aw[s].id == SYS_LID_W'(lid)))) begin
@@ -322,13 +322,14 @@ module tb
           slc_wvalid[s] <= 1'b0;
         end
         if ((!slc_wvalid[s] || slc_wready[s]) && (wq[s].size() > 0) && chance(80)) begin
-          slc_wvalid[s]     <= 1'b1;
+          slc_wvalid[s] <= 1'b1;
           slc_w[s].data <= beat_data(wq[s][0].addr, wq_beat[s]);
           slc_w[s].strb <= 32'(wq[s][0].addr >> 12) ^ 32'(wq_beat[s]);
           slc_w[s].last <= (wq_beat[s] == wq[s][0].len);
         end
 
-        slc_rready[s] <= chance(slc_ready_rate);
+        // A slice reserves its R space at issue, so only B waits
+        slc_rready[s] <= 1'b1;
         slc_bready[s] <= chance(slc_ready_rate);
       end
     end
@@ -344,18 +345,18 @@ module tb
     longint              due;
   } ext_burst_t;
 
-  ext_burst_t ext_aw[$];
-  ext_burst_t ext_rd[$];
-  ext_burst_t ext_b[$];
-  ext_burst_t r_cur;
-  bit         r_active;
-  int         r_beat;
-  int         w_beat;
-  int         ext_wq_beats[$];
-  logic [AXI_DATA_W-1:0] ext_wdata[$];
-  logic [AXI_STRB_W-1:0] ext_wstrb[$];
-  bit         ext_wlast[$];
-  int         aw_order_errors = 0;
+  ext_burst_t                  ext_aw              [$];
+  ext_burst_t                  ext_rd              [$];
+  ext_burst_t                  ext_b               [$];
+  ext_burst_t                  r_cur;
+  bit                          r_active;
+  int                          r_beat;
+  int                          w_beat;
+  int                          ext_wq_beats        [$];
+  logic       [AXI_DATA_W-1:0] ext_wdata           [$];
+  logic       [AXI_STRB_W-1:0] ext_wstrb           [$];
+  bit                          ext_wlast           [$];
+  int                          aw_order_errors = 0;
 
   function automatic int slice_of_addr(input logic [PA_W-1:0] addr);
     return int'(addr[39:36]);
@@ -384,7 +385,8 @@ module tb
             arlock || (arsnoop != ACE_ARSNOOP_READ_ONCE) || (arsize != AXI_SIZE_32B) ||
             (arburst != AXI_BURST_INCR))
           fail("AR attributes wrong");
-        ext_rd.push_back('{id: arid, addr: araddr, len: arlen, due: cycle + rnd(rsp_delay_max)});
+        ext_rd.push_back('{id: arid, addr: araddr, len: arlen, due: cycle + rnd(rsp_delay_max)
+                         });
       end
       if (awvalid && awready) begin
         if (awid[7:4] != 4'(slice_of_addr(awaddr))) fail("AWID slice field wrong");
@@ -402,8 +404,8 @@ module tb
       // Match W beats to bursts in AW order
       while ((ext_aw.size() > 0) && (ext_wdata.size() > 0)) begin
         if (ext_wdata[0] != beat_data(ext_aw[0].addr, w_beat)) begin
-          fail($sformatf("W beat %0d does not belong to the oldest burst %h", w_beat,
-                         ext_aw[0].addr));
+          fail($sformatf("W beat %0d does not belong to the oldest burst %h", w_beat, ext_aw[0].addr
+               ));
           aw_order_errors++;
         end
         if (ext_wstrb[0] != (32'(ext_aw[0].addr >> 12) ^ 32'(w_beat))) fail("WSTRB wrong");
@@ -440,7 +442,8 @@ module tb
         end
       end
 
-      // Read data, one burst at a time, bursts in any order
+      // Read data, one burst at a time, bursts in any order; R never waits
+      if (rvalid && !rready) fail("R valid and not ready");
       if (rvalid && rready) begin
         rvalid <= 1'b0;
         r_beat++;
@@ -519,13 +522,13 @@ module tb
 
   task automatic check_counts(input int min_each);
     for (int s = 0; s < NS; s++) begin
-      if (r_done[s] != ar_issued[s]) fail($sformatf("slice %0d reads %0d of %0d answered", s,
-                                                    r_done[s], ar_issued[s]));
-      if (b_done[s] != aw_issued[s]) fail($sformatf("slice %0d writes %0d of %0d answered", s,
-                                                    b_done[s], aw_issued[s]));
+      if (r_done[s] != ar_issued[s])
+        fail($sformatf("slice %0d reads %0d of %0d answered", s, r_done[s], ar_issued[s]));
+      if (b_done[s] != aw_issued[s])
+        fail($sformatf("slice %0d writes %0d of %0d answered", s, b_done[s], aw_issued[s]));
       if ((ar_issued[s] < min_each) || (aw_issued[s] < min_each))
-        fail($sformatf("slice %0d issued only %0d reads and %0d writes", s, ar_issued[s],
-                       aw_issued[s]));
+        fail($sformatf(
+             "slice %0d issued only %0d reads and %0d writes", s, ar_issued[s], aw_issued[s]));
       $display("slice %0d: %0d reads, %0d writes", s, ar_issued[s], aw_issued[s]);
     end
     if (worst_ar_wait > NS - 1) fail($sformatf("AR waited behind %0d grants", worst_ar_wait));

@@ -6,8 +6,8 @@
 // ===========================================================================
 // Host requests, variant D
 // ===========================================================================
-function automatic host_txn new_host_txn(bit write, int id, longint addr, int len,
-                                         logic [2:0] size, logic [1:0] burst);
+function automatic host_txn new_host_txn(bit write, int id, longint addr, int len, logic [2:0] size,
+                                         logic [1:0] burst);
   host_txn txn;
   txn        = new();
   txn.write  = write;
@@ -21,7 +21,9 @@ function automatic host_txn new_host_txn(bit write, int id, longint addr, int le
 endfunction
 
 function automatic logic [AXI_STRB_W-1:0] random_strobe(logic [AXI_STRB_W-1:0] lanes);
-  case ($urandom_range(5))
+  case ($urandom_range(
+      5
+  ))
     0: return lanes;
     1: return lanes & {$urandom()};
     2: return lanes & (AXI_STRB_W'(1) << $urandom_range(AXI_STRB_W - 1));
@@ -32,14 +34,16 @@ endfunction
 
 // A random burst of any type and size that stays inside [base, limit)
 function automatic host_txn random_host_txn(bit write, int id, longint base, longint limit);
-  host_txn    txn;
-  logic [1:0] burst;
-  logic [2:0] size;
-  int         len;
-  longint     bytes;
-  longint     addr;
+  host_txn       txn;
+  logic    [1:0] burst;
+  logic    [2:0] size;
+  int            len;
+  longint        bytes;
+  longint        addr;
   bytes = 0;
-  case ($urandom_range(3))
+  case ($urandom_range(
+      3
+  ))
     0: burst = AXI_BURST_WRAP;
     1: burst = AXI_BURST_FIXED;
     default: burst = AXI_BURST_INCR;
@@ -89,8 +93,8 @@ endtask
 
 // One byte written by a single-beat burst, waiting for its B
 task automatic host_write_byte(int thread, longint addr, byte unsigned value);
-  host_txn               txn;
-  logic [AXI_DATA_W-1:0] data;
+  host_txn                  txn;
+  logic    [AXI_DATA_W-1:0] data;
   txn = new_host_txn(1, thread, addr, 0, 3'd0, AXI_BURST_INCR);
   data = '0;
   data[(addr%AXI_STRB_W)*8+:8] = value;
@@ -151,7 +155,7 @@ endtask
 // own atomics are; returns the old value
 task automatic agent_rmw(int thread, longint addr, int bytes, bit fp, logic [63:0] operand,
                          output logic [63:0] old_value);
-  logic [63:0]           result;
+  logic [          63:0] result;
   logic [LINE_BYTES-1:0] mask;
   logic [    LINE_W-1:0] data;
   old_value = '0;
@@ -161,8 +165,8 @@ task automatic agent_rmw(int thread, longint addr, int bytes, bit fp, logic [63:
     old_value[i*8+:8] = value;
   end
   result = fp ? {32'd0, f32_add(old_value[31:0], operand[31:0])} : old_value + operand;
-  mask = '0;
-  data = '0;
+  mask   = '0;
+  data   = '0;
   for (int i = 0; i < bytes; i++) begin
     mask[(addr+i)%LINE_BYTES] = 1'b1;
     data[((addr+i)%LINE_BYTES)*8+:8] = result[i*8+:8];
@@ -248,8 +252,8 @@ endtask
 // ===========================================================================
 // Instance state lives here, because Verilator shares the locals of a task
 // that forks among its concurrent calls; the thread task does not fork
-longint       hmp_x   [6];
-longint       hmp_y   [6];
+longint hmp_x[6];
+longint hmp_y[6];
 byte unsigned hmp_flag[6];
 byte unsigned hmp_data[6];
 
@@ -329,11 +333,18 @@ task automatic test_host_mp(int rounds);
     wait fork;
     for (int inst = 0; inst < 6; inst++) begin
       string outcome;
-      outcome = $sformatf("%0d%0d", hmp_flag[inst] == new_value(hmp_y[inst]),
-                          hmp_data[inst] == new_value(hmp_x[inst]));
-      record($sformatf("%s mp %s", inst < 3 ? "host-to-sm" : "sm-to-host",
-                       scope_text(scope_e'(inst % 3))), outcome,
-             outcome == "10" && inst % 3 == int'(SCOPE_SYS));
+      outcome = $sformatf(
+          "%0d%0d",
+          hmp_flag[inst] == new_value(
+              hmp_y[inst]
+          ),
+          hmp_data[inst] == new_value(
+              hmp_x[inst]
+          )
+      );
+      record($sformatf(
+             "%s mp %s", inst < 3 ? "host-to-sm" : "sm-to-host", scope_text(scope_e'(inst % 3))),
+             outcome, outcome == "10" && inst % 3 == int'(SCOPE_SYS));
     end
   end
   quiesce();
@@ -345,11 +356,11 @@ endtask
 // ===========================================================================
 task automatic test_host_partial();
   for (int round = 0; round < 24; round++) begin
-    longint                line;
-    logic [LINE_BYTES-1:0] sm_mask;
-    logic [    LINE_W-1:0] sm_data;
-    logic [    LINE_W-1:0] rdata;
-    host_txn               txn;
+    longint                   line;
+    logic    [LINE_BYTES-1:0] sm_mask;
+    logic    [    LINE_W-1:0] sm_data;
+    logic    [    LINE_W-1:0] rdata;
+    host_txn                  txn;
     line    = alloc_lines(1);
     sm_mask = random_byte_mask();
     sm_data = random_line();
@@ -361,7 +372,8 @@ task automatic test_host_partial();
     txn = random_host_txn(1, round % 8, line, line + LINE_BYTES);
     if (round % 2 == 0) host_run(txn);
     else void'(u_host.issue(txn));
-    if (round % 3 == 0) store(round % NUM_SM, 0, line, random_byte_mask(), random_line(), SCOPE_GPU);
+    if (round % 3 == 0)
+      store(round % NUM_SM, 0, line, random_byte_mask(), random_line(), SCOPE_GPU);
     host_quiesce();
 
     // Both sides read the merged line
@@ -380,10 +392,10 @@ endtask
 // Loads 32 lines of the same set and slice from far memory, so the line
 // leaves its 16 ways
 task automatic test_evict_set(longint line);
-  int                ids[$];
-  longint            stride;
-  longint            other;
-  int                found;
+  int     ids    [$];
+  longint stride;
+  longint other;
+  int     found;
   stride = longint'(SLICE_SETS) * LINE_BYTES;
   other  = line + (longint'(1) << 34);
   found  = 0;
@@ -415,8 +427,11 @@ task automatic test_host_err();
       txn = new_host_txn(0, k, base + k * LINE_BYTES, 3, 3'd5, AXI_BURST_INCR);
       host_run(txn);
       if (txn.resp.size() == 0 || txn.resp[0] != AXI_RESP_SLVERR)
-        tb_error($sformatf("host read of a failing line 0x%010x answered %0d", txn.addr,
-                           txn.resp.size() ? txn.resp[0] : 2'bxx));
+        tb_error($sformatf(
+                 "host read of a failing line 0x%010x answered %0d",
+                 txn.addr,
+                 txn.resp.size() ? txn.resp[0] : 2'bxx
+                 ));
     end
 
     // Exclusive accesses answer OKAY, and good lines still work
@@ -432,8 +447,8 @@ task automatic test_host_err();
     load(0, 0, base + 4 * LINE_BYTES, 4'hf, SCOPE_GPU, rdata);
   end else begin
     for (int k = 0; k < 8; k++) hc_line[base+k*LINE_BYTES] = 1;
-    host_err_ranges.push_back('{base: base, limit: base + 2 * LINE_BYTES,
-                              resp: AXI_RESP_SLVERR});
+    host_err_ranges.push_back('{base: base, limit: base + 2 * LINE_BYTES, resp: AXI_RESP_SLVERR
+                              });
     host_err_ranges.push_back('{base: base + 2 * LINE_BYTES, limit: base + 4 * LINE_BYTES,
                               resp: AXI_RESP_DECERR});
 
@@ -443,8 +458,8 @@ task automatic test_host_err();
       run_op(0, load_req(0, base + k % 4 * LINE_BYTES, 4'hf, SCOPE_SYS), id);
       if (ops[id].rsp.err != ERR_DATA)
         tb_error($sformatf("hc load of a failing host line answered err %0d", ops[id].rsp.err));
-      run_op(1 % NUM_SM, atomic_req(1, base + k % 4 * LINE_BYTES + 8, AMO_ADD, 1, 1, 0,
-                                    SCOPE_SYS), id);
+      run_op(1 % NUM_SM, atomic_req(1, base + k % 4 * LINE_BYTES + 8, AMO_ADD, 1, 1, 0, SCOPE_SYS),
+             id);
       if (ops[id].rsp.err != ERR_DATA)
         tb_error($sformatf("hc atomic on a failing host line answered err %0d", ops[id].rsp.err));
     end
@@ -525,10 +540,12 @@ task automatic load_fp_vectors();
     tb_error("dv/tests/cases/amo_fp_vectors.txt not found");
     return;
   end
-  while (!$feof(file)) begin
-    string       name;
-    fp_vector_t  vector;
-    int          count;
+  while (!$feof(
+      file
+  )) begin
+    string      name;
+    fp_vector_t vector;
+    int         count;
     void'($fgets(line, file));
     if (line.len() < 4 || line.substr(0, 0) == "#") continue;
     name  = "";
@@ -551,12 +568,12 @@ task automatic agent_hammer(int thread, longint line);
 endtask
 
 task automatic test_sys_atomic();
-  longint      base;
-  int          id;
-  logic [63:0] expect_word;
-  logic [63:0] operand;
-  logic [63:0] compare;
-  int          vector_fails;
+  longint        base;
+  int            id;
+  logic   [63:0] expect_word;
+  logic   [63:0] operand;
+  logic   [63:0] compare;
+  int            vector_fails;
   base = alloc_lines(4);
   for (int k = 0; k < 4; k++) hc_line[base+k*LINE_BYTES] = 1;
   check_f32_add();
@@ -579,8 +596,13 @@ task automatic test_sys_atomic();
       compare = ($urandom_range(1) == 1) ? expect_word : {$urandom(), $urandom()};
       run_op(step % NUM_SM, atomic_req(0, addr, op, width == 1, operand, compare, SCOPE_SYS), id);
       if (ops[id].rsp.err == ERR_NONE && ops[id].rsp.data[63:0] != expect_word)
-        tb_error($sformatf("hc %s (%0d-bit) returned %016x, expected %016x", op.name(),
-                           width ? 64 : 32, ops[id].rsp.data[63:0], expect_word));
+        tb_error($sformatf(
+                 "hc %s (%0d-bit) returned %016x, expected %016x",
+                 op.name(),
+                 width ? 64 : 32,
+                 ops[id].rsp.data[63:0],
+                 expect_word
+                 ));
       expect_word = amo_apply(op, width == 1, expect_word, operand, compare);
     end
   end
@@ -593,18 +615,22 @@ task automatic test_sys_atomic();
     // The special cases lead the file; a sample of the random ones follows
     if (v >= 16 && v % 8 != 0) continue;
     addr = base + LINE_BYTES + 4 * (v % 16);
-    run_op(v % NUM_SM, atomic_req(1, addr, AMO_EXCH, 0, {32'd0, fp_vectors[v].old_value}, 0,
-                                  SCOPE_SYS), id);
-    run_op(v % NUM_SM, atomic_req(1, addr, fp_vectors[v].op, 0, {32'd0, fp_vectors[v].operand}, 0,
-                                  SCOPE_SYS), id);
+    run_op(v % NUM_SM, atomic_req(
+           1, addr, AMO_EXCH, 0, {32'd0, fp_vectors[v].old_value}, 0, SCOPE_SYS), id);
+    run_op(v % NUM_SM, atomic_req(
+           1, addr, fp_vectors[v].op, 0, {32'd0, fp_vectors[v].operand}, 0, SCOPE_SYS), id);
     if (ops[id].rsp.data[31:0] != fp_vectors[v].old_value) vector_fails++;
     run_op(v % NUM_SM, atomic_req(1, addr, AMO_OR, 0, 0, 0, SCOPE_SYS), id);
     if (ops[id].rsp.data[31:0] != fp_vectors[v].new_value) begin
       if (vector_fails++ == 0)
-        tb_error($sformatf("%s %08x + %08x left %08x, softfloat gives %08x",
-                           fp_vectors[v].op.name(), fp_vectors[v].old_value,
-                           fp_vectors[v].operand, ops[id].rsp.data[31:0],
-                           fp_vectors[v].new_value));
+        tb_error($sformatf(
+                 "%s %08x + %08x left %08x, softfloat gives %08x",
+                 fp_vectors[v].op.name(),
+                 fp_vectors[v].old_value,
+                 fp_vectors[v].operand,
+                 ops[id].rsp.data[31:0],
+                 fp_vectors[v].new_value
+                 ));
     end
   end
   $display("fp vectors: %0d run, %0d wrong", fp_vectors.size(), vector_fails);
@@ -615,7 +641,8 @@ task automatic test_sys_atomic();
   test_shared_chain(base + 2 * LINE_BYTES, 0);
   test_shared_chain(base + 3 * LINE_BYTES + 4, 1);
   quiesce();
-  foreach (sys_atomics_done[name]) $display("  system port %-20s %0d", name, sys_atomics_done[name]);
+  foreach (sys_atomics_done[name])
+    $display("  system port %-20s %0d", name, sys_atomics_done[name]);
 endtask
 
 // SM adds and host agent adds to one word; the old values must chain into
@@ -629,7 +656,7 @@ typedef struct {
 chain_link_t chain_links[$];
 
 task automatic test_shared_chain(longint addr, bit fp);
-  int          ids[$];
+  int          ids   [$];
   logic [63:0] start;
   logic [63:0] value;
   int          id;
@@ -665,17 +692,18 @@ task automatic test_shared_chain(longint addr, bit fp);
         logic [63:0] operand;
         operand = fp ? {32'd0, 1'b0, 8'(120 + $urandom_range(6)), 23'd0} :
             64'(ids.size() * 2 + 1) << 8;
-        ids.push_back(push_req(sm, atomic_req(8 + warp, addr, fp ? AMO_FADD32 : AMO_ADD, !fp,
-                                              operand, 0, SCOPE_SYS)));
+        ids.push_back(
+            push_req(
+            sm, atomic_req(8 + warp, addr, fp ? AMO_FADD32 : AMO_ADD, !fp, operand, 0, SCOPE_SYS)));
       end
     end
   end
   foreach (ids[k]) wait_done(ids[k]);
   wait fork;
   foreach (ids[k])
-    chain_links.push_back('{old_value: fp ? {32'd0, ops[ids[k]].rsp.data[31:0]} :
-                                            ops[ids[k]].rsp.data[63:0],
-                            operand: ops[ids[k]].req.amo_operand, from_host: 0});
+    chain_links.push_back(
+        '{old_value: fp ? {32'd0, ops[ids[k]].rsp.data[31:0]} : ops[ids[k]].rsp.data[63:0],
+        operand: ops[ids[k]].req.amo_operand, from_host: 0});
   value = start;
   while (chain_links.size() != 0) begin
     int found;
@@ -687,8 +715,12 @@ task automatic test_shared_chain(longint addr, bit fp);
       end
     end
     if (found < 0) begin
-      tb_error($sformatf("%s add chain with the host broken at %016x, %0d adds left",
-                         fp ? "fp32" : "integer", value, chain_links.size()));
+      tb_error($sformatf(
+               "%s add chain with the host broken at %016x, %0d adds left",
+               fp ? "fp32" : "integer",
+               value,
+               chain_links.size()
+               ));
       return;
     end
     value = fp ? {32'd0, f32_add(value[31:0], chain_links[found].operand[31:0])} :
@@ -697,8 +729,12 @@ task automatic test_shared_chain(longint addr, bit fp);
   end
   run_op(0, atomic_req(0, addr, AMO_OR, !fp, 0, 0, SCOPE_SYS), id);
   if ((fp ? {32'd0, ops[id].rsp.data[31:0]} : ops[id].rsp.data[63:0]) != value)
-    tb_error($sformatf("shared %s chain left %016x, expected %016x", fp ? "fp32" : "integer",
-                       ops[id].rsp.data[63:0], value));
+    tb_error($sformatf(
+             "shared %s chain left %016x, expected %016x",
+             fp ? "fp32" : "integer",
+             ops[id].rsp.data[63:0],
+             value
+             ));
   $display("%s add chain: %0d SM adds and the host's chained to %016x", fp ? "fp32" : "integer",
            ids.size(), value);
 endtask
@@ -710,20 +746,20 @@ task automatic check_f32_add();
   load_fp_vectors();
   foreach (fp_vectors[v]) begin
     if (fp_vectors[v].op != AMO_FADD32) continue;
-    if (f32_add(fp_vectors[v].old_value, fp_vectors[v].operand) != fp_vectors[v].new_value)
-      wrong++;
+    if (f32_add(fp_vectors[v].old_value, fp_vectors[v].operand) != fp_vectors[v].new_value) wrong++;
   end
-  if (wrong != 0) tb_error($sformatf("testbench fp32 add disagrees with %0d softfloat vectors", wrong));
+  if (wrong != 0)
+    tb_error($sformatf("testbench fp32 add disagrees with %0d softfloat vectors", wrong));
 endtask
 
 // ===========================================================================
 // Reset in mid host traffic, then host and SM accesses in the first cycle
 // ===========================================================================
 task automatic test_host_reset();
-  longint  base;
-  int      handle;
-  int      first_sm;
-  longint  reset_end;
+  longint base;
+  int     handle;
+  int     first_sm;
+  longint reset_end;
   base = alloc_lines(8);
   rand_lines.delete();
   for (int k = 0; k < 8; k++) begin
@@ -761,9 +797,9 @@ task automatic test_host_reset();
     if (VARIANT != 0) hc_line[base+k*LINE_BYTES] = 1;
   end
   first_sm = push_req(0, load_req(1, base, 4'hf, SCOPE_SYS));
-  handle = -1;
-  if (VARIANT == 0) handle = u_host.issue(new_host_txn(0, 3, base + LINE_BYTES, 3, 3'd5,
-                                                      AXI_BURST_INCR));
+  handle   = -1;
+  if (VARIANT == 0)
+    handle = u_host.issue(new_host_txn(0, 3, base + LINE_BYTES, 3, 3'd5, AXI_BURST_INCR));
   @(negedge clk);
   rst_n <= 1'b1;
   reset_end = cycle;

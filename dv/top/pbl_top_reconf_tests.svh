@@ -31,17 +31,18 @@ localparam int BUCKET_SLICE = 6;
 localparam int CARVEOUT_CODE = 7;
 localparam int MAINT_BUSY = 8;
 localparam int MAINT_SEL = 9;
+localparam int HOST_EMPTY = 10;
 
 // Shadow-set faults, each with the code a commit must answer
-localparam int NUM_ILLEGAL = 8;
+localparam int NUM_ILLEGAL = 9;
 
 function automatic logic [APB_DATA_W-1:0] maint_cmd_word(maint_sel_e sel, maint_act_e act,
                                                          int part);
   logic [APB_DATA_W-1:0] word;
-  word        = '0;
-  word[2:0]   = 3'(sel);
-  word[4]     = 1'(act);
-  word[10:8]  = 3'(part);
+  word       = '0;
+  word[2:0]  = 3'(sel);
+  word[4]    = 1'(act);
+  word[10:8] = 3'(part);
   return word;
 endfunction
 
@@ -54,6 +55,7 @@ function automatic string illegal_name(int kind);
     4: return "bucket to a missing slice";
     5: return "carveout code 4";
     6: return "empty mask of the host partition";
+    7: return "quota 0 of the host partition";
     default: return "overlap and quota of 97 together";
   endcase
 endfunction
@@ -81,7 +83,8 @@ function automatic int make_illegal(int kind);
       // Every slice exists in the full build, so a slice number past the
       // build needs a reduced one
       if (NUM_SLICE == MAX_SLICE) return COMMIT_OK;
-      cfg_bucket[$urandom_range(NUM_BUCKET-1)] = NUM_SLICE + $urandom_range(MAX_SLICE - 1 - NUM_SLICE);
+      cfg_bucket[$urandom_range(NUM_BUCKET-1)] = NUM_SLICE +
+          $urandom_range(MAX_SLICE - 1 - NUM_SLICE);
       return BUCKET_SLICE;
     end
     5: begin
@@ -91,7 +94,13 @@ function automatic int make_illegal(int kind);
     6: begin
       // Partition 7 owns no SM; only the host makes its empty mask illegal
       cfg_host_part = 7;
-      return VARIANT == 0 ? EMPTY_MASK : COMMIT_OK;
+      return VARIANT == 0 ? HOST_EMPTY : COMMIT_OK;
+    end
+    7: begin
+      cfg_host_part   = 7;
+      cfg_way_mask[7] = 'h8000;
+      cfg_way_mask[1] &= 'h7fff;
+      return VARIANT == 0 ? HOST_EMPTY : COMMIT_OK;
     end
     default: begin
       cfg_way_mask[0] |= 'h0100;
@@ -132,13 +141,13 @@ endtask
 // Configuration as written to the shadow registers and as committed
 // ===========================================================================
 int cfg_way_mask[NUM_PART];
-int cfg_quota   [NUM_PART];
-int cfg_sm_part [MAX_SM];
-int cfg_carve   [MAX_SM];
-int cfg_bucket  [NUM_BUCKET];
+int cfg_quota[NUM_PART];
+int cfg_sm_part[MAX_SM];
+int cfg_carve[MAX_SM];
+int cfg_bucket[NUM_BUCKET];
 int cfg_host_part;
 int live_way_mask[NUM_PART];
-int live_sm_part [MAX_SM];
+int live_sm_part[MAX_SM];
 
 function automatic void cfg_reset_values();
   foreach (cfg_way_mask[p]) begin
@@ -238,8 +247,8 @@ endtask
 // ===========================================================================
 task automatic maint_run(maint_sel_e sel, maint_act_e act, int part, longint lo, longint hi,
                          string what);
-  logic [APB_DATA_W-1:0] status;
-  longint                start;
+  logic   [APB_DATA_W-1:0] status;
+  longint                  start;
   u_apb.write(REG_MAINT_LO, APB_DATA_W'(lo & 64'hffff_ff80));
   u_apb.write(REG_MAINT_LO + 4, APB_DATA_W'((lo >> 32) & 64'hff));
   u_apb.write(REG_MAINT_HI, APB_DATA_W'(hi & 64'hffff_ff80));
@@ -248,8 +257,9 @@ task automatic maint_run(maint_sel_e sel, maint_act_e act, int part, longint lo,
   u_apb.write(REG_MAINT_CMD, maint_cmd_word(sel, act, part));
   u_apb.read(REG_STATUS, status);
   if (status[STATUS_CODE_LSB+:STATUS_CODE_W] != COMMIT_OK) begin
-    tb_error($sformatf("maintenance (%s) rejected with code %0d", what,
-                       status[STATUS_CODE_LSB+:STATUS_CODE_W]));
+    tb_error($sformatf(
+             "maintenance (%s) rejected with code %0d", what, status[STATUS_CODE_LSB+:STATUS_CODE_W]
+             ));
     return;
   end
   while (status[STATUS_BUSY_BIT] && cycle - start < 400000) u_apb.read(REG_STATUS, status);
@@ -263,7 +273,8 @@ task automatic clean_and_compare(longint lines[$], string what);
   int wrong;
   quiesce();
   for (int p = 0; p < NUM_PART; p++) begin
-    if (live_way_mask[p] != 0) maint_run(MSEL_PART, MACT_CLEAN, p, 0, 0, $sformatf("clean p%0d", p));
+    if (live_way_mask[p] != 0)
+      maint_run(MSEL_PART, MACT_CLEAN, p, 0, 0, $sformatf("clean p%0d", p));
   end
   wrong = 0;
   foreach (lines[k]) wrong += check_image(lines[k], LINE_BYTES, 0, what);
@@ -313,10 +324,12 @@ task automatic sweep(longint lines[$], int first_sm, int num_sms, bit write, bit
     mask = '1;
     if (sparse) begin
       mask = '0;
-      for (int s = 0; s < NUM_SECTOR; s++) mask[s*SECTOR_BYTES+$urandom_range(SECTOR_BYTES-1)] = 1'b1;
+      for (int s = 0; s < NUM_SECTOR; s++)
+      mask[s*SECTOR_BYTES+$urandom_range(SECTOR_BYTES-1)] = 1'b1;
     end
     while (outstanding(sm) >= 32) @(posedge clk);
-    if (write) ids.push_back(push_req(sm, store_req(k % 32, lines[k], mask, random_line(), SCOPE_GPU)));
+    if (write)
+      ids.push_back(push_req(sm, store_req(k % 32, lines[k], mask, random_line(), SCOPE_GPU)));
     else ids.push_back(push_req(sm, load_req(k % 32, lines[k], 4'hf, SCOPE_GPU)));
   end
   foreach (ids[k]) wait_done(ids[k]);
@@ -349,9 +362,9 @@ endfunction
 // Partition 0 holds 8 dirty lines in every set of every slice and shrinks
 // to 4 ways while partition 1 streams hits from its own 8 ways
 task automatic test_isolation();
-  longint p0_lines[$];
-  longint p1_lines[$];
-  longint fresh[$];
+  longint p0_lines     [$];
+  longint p1_lines     [$];
+  longint fresh        [$];
   int     half;
   int     code;
   longint took;
@@ -364,7 +377,7 @@ task automatic test_isolation();
   longint reads_before;
   half = (NUM_SM + 1) / 2;
   rsp_stall_pct = 0;
-  req_gap_pct   = 0;
+  req_gap_pct = 0;
   mem_stall_pct = 0;
   cfg_reset_values();
   wait_ports_open();
@@ -397,8 +410,8 @@ task automatic test_isolation();
   // Shrink partition 0 while the stream runs
   cfg_way_mask[0] = 'h000f;
   cfg_write_shadow();
-  beats_start  = total_mem_write_beats();
-  bytes_start  = bytes_of(half, NUM_SM - half);
+  beats_start = total_mem_write_beats();
+  bytes_start = bytes_of(half, NUM_SM - half);
   cfg_commit(code, took);
   bw_shrink = real'(bytes_of(half, NUM_SM - half) - bytes_start) / real'(took);
   beats = total_mem_write_beats() - beats_start;
@@ -412,15 +425,17 @@ task automatic test_isolation();
 
   $display("isolation: partition 1 hit bandwidth %0.2f B/clk alone, %0.2f B/clk during the shrink",
            bw_alone, bw_shrink);
-  $display("isolation: partition 1 kept %0.1f%% (target 90%%); shrink took %0d cycles (target 12000)",
-           100.0 * bw_shrink / bw_alone, took);
+  $display(
+      "isolation: partition 1 kept %0.1f%% (target 90%%); shrink took %0d cycles (target 12000)",
+      100.0 * bw_shrink / bw_alone, took);
   $display("isolation: %0d write-back beats during the shrink, %0d expected for 4 dirty ways",
            beats, NUM_SLICE * SLICE_SETS * 4 * NUM_SECTOR);
   if (beats < NUM_SLICE * SLICE_SETS * 4 * NUM_SECTOR * 9 / 10)
     tb_error($sformatf("only %0d write-back beats: the leaving ways were not all dirty", beats));
   if (bw_shrink < 0.9 * bw_alone)
-    tb_error($sformatf("partition 1 kept %0.1f%% of its bandwidth, target 90%%",
-                       100.0 * bw_shrink / bw_alone));
+    tb_error($sformatf(
+             "partition 1 kept %0.1f%% of its bandwidth, target 90%%", 100.0 * bw_shrink / bw_alone
+             ));
   if (took > 12000) tb_error($sformatf("shrink took %0d cycles, target 12000", took));
 
   // Partition 0 now thrashes its 4 ways; partition 1 must still hit in all
@@ -432,8 +447,10 @@ task automatic test_isolation();
   sweep(p1_lines, half, NUM_SM - half, 0);
   quiesce();
   if (total_mem_reads() != reads_before)
-    tb_error($sformatf("partition 1 missed %0d times after partition 0 thrashed its new ways",
-                       total_mem_reads() - reads_before));
+    tb_error($sformatf(
+             "partition 1 missed %0d times after partition 0 thrashed its new ways",
+             total_mem_reads() - reads_before
+             ));
 
   // Every dirty byte of partition 0 is still there
   sweep(p0_lines, 0, half, 0);
@@ -446,7 +463,7 @@ endtask
 // Atomics from every SM to one word, and stores and loads to other lines of
 // the bucket, while the bucket moves to another slice
 task automatic test_reconf_atomic_migrate();
-  longint lines[$];
+  longint lines  [$];
   int     bucket;
   int     code;
   longint took;
@@ -484,9 +501,9 @@ endtask
 // Misses in flight with 400-cycle memory latency when partition 0's ways
 // leave it
 task automatic test_reconf_way_mshr();
-  longint lines[$];
-  longint fresh[$];
-  int     ids  [$];
+  longint lines        [$];
+  longint fresh        [$];
+  int     ids          [$];
   int     half;
   longint reads_before;
   half = (NUM_SM + 1) / 2;
@@ -501,8 +518,9 @@ task automatic test_reconf_way_mshr();
 
     // Half the lines dirty, then misses on the rest while the ways move
     for (int k = 0; k < lines.size(); k += 2)
-      ids.push_back(push_req(k % half, store_req(k % 32, lines[k], random_byte_mask(),
-                                                 random_line(), SCOPE_GPU)));
+    ids.push_back(
+        push_req(k % half, store_req(k % 32, lines[k], random_byte_mask(), random_line(), SCOPE_GPU)
+        ));
     foreach (ids[k]) wait_done(ids[k]);
     ids.delete();
     for (int k = 1; k < lines.size(); k += 2) begin
@@ -535,13 +553,14 @@ task automatic test_reconf_way_mshr();
   reads_before = total_mem_reads();
   sweep(fresh[0:NUM_SLICE*SLICE_SETS*2-1], half, NUM_SM - half, 0);
   if (total_mem_reads() != reads_before)
-    tb_error($sformatf("partition 1 lost %0d lines to partition 0", total_mem_reads() - reads_before));
+    tb_error($sformatf("partition 1 lost %0d lines to partition 0", total_mem_reads() - reads_before
+             ));
 endtask
 
 // Every SM of partition 1 moves to partition 0 and partition 1's ways go
 // to partition 0 in one commit, while those SMs have traffic in flight
 task automatic test_reconf_empty_part();
-  longint lines[$];
+  longint lines     [$];
   int     idle_seen;
   cfg_reset_values();
   wait_ports_open();
@@ -578,7 +597,7 @@ endtask
 // Every SM streams requests to lines of one bucket while it moves and the
 // old slice's write responses are slow, so the hold queues fill
 task automatic test_reconf_hold_full();
-  longint lines[$];
+  longint lines     [$];
   int     bucket;
   int     old_slice;
   cfg_reset_values();
@@ -616,8 +635,10 @@ task automatic expect_code(int expected, string what);
   logic [APB_DATA_W-1:0] status;
   u_apb.read(REG_STATUS, status);
   if (int'(status[STATUS_CODE_LSB+:STATUS_CODE_W]) != expected)
-    tb_error($sformatf("%s: STATUS.ERROR %0d, expected %0d", what,
-                       status[STATUS_CODE_LSB+:STATUS_CODE_W], expected));
+    tb_error(
+        $sformatf(
+        "%s: STATUS.ERROR %0d, expected %0d", what, status[STATUS_CODE_LSB+:STATUS_CODE_W], expected
+        ));
   else $display("%s: code %0d", what, expected);
 endtask
 
@@ -651,8 +672,10 @@ task automatic test_reconf_illegal();
     cfg_write_shadow();
     cfg_commit(code, took);
     if (code != expected)
-      tb_error($sformatf("illegal commit (%s) answered code %0d, expected %0d", illegal_name(kind),
-                         code, expected));
+      tb_error(
+          $sformatf(
+          "illegal commit (%s) answered code %0d, expected %0d", illegal_name(kind), code, expected
+          ));
     else $display("illegal commit (%s): code %0d in %0d cycles", illegal_name(kind), code, took);
     expect_reg(REG_IRQ_STATUS, 32'h1 << IRQ_REJECT, 32'h1 << IRQ_REJECT);
     u_apb.write(REG_IRQ_STATUS, 32'h1 << IRQ_REJECT);
@@ -705,8 +728,8 @@ endtask
 // Reset while a shrink with dirty ways runs, then requests from the first
 // cycle after reset, and a commit after it
 task automatic test_reconf_reset();
-  longint dirty  [$];
-  int     first  [$];
+  longint dirty     [$];
+  int     first     [$];
   longint reset_end;
   longint base;
   int     code;
@@ -789,10 +812,10 @@ task automatic test_reconf_dr04();
   cfg_reset_values();
   wait_ports_open();
   for (int round = 0; round < 3; round++) begin
-    longint            lines[$];
-    int                bucket;
-    int                old_slice;
-    logic [LINE_W-1:0] rdata;
+    longint              lines     [$];
+    int                  bucket;
+    int                  old_slice;
+    logic   [LINE_W-1:0] rdata;
     bucket    = $urandom_range(NUM_BUCKET - 1);
     old_slice = cfg_bucket[bucket];
     lines_in_bucket(alloc_lines(16384), bucket, 4, lines);
@@ -817,7 +840,9 @@ endtask
 bit reconf_stop;
 
 task automatic random_commit();
-  case ($urandom_range(3))
+  case ($urandom_range(
+      3
+  ))
     0: begin
       int split;
       split = 4 * $urandom_range(3, 1);
@@ -825,8 +850,8 @@ task automatic random_commit();
       cfg_way_mask[1] = 'hffff & ~cfg_way_mask[0];
     end
     1: begin
-      repeat ($urandom_range(4, 1)) cfg_bucket[$urandom_range(NUM_BUCKET-1)] = $urandom_range(
-          NUM_SLICE - 1);
+      repeat ($urandom_range(4, 1))
+          cfg_bucket[$urandom_range(NUM_BUCKET-1)] = $urandom_range(NUM_SLICE - 1);
     end
     2: begin
       for (int sm = 0; sm < NUM_SM; sm++) cfg_carve[sm] = $urandom_range(3);
@@ -903,7 +928,7 @@ task automatic test_maint();
   sweep(range_lines, 0, half, 1);
   sweep(hc_lines, 0, half, 1);
 
-  rand_lines = busy_lines;
+  rand_lines  = busy_lines;
   reconf_stop = 0;
   for (int sm = 0; sm < NUM_SM; sm++) begin
     fork
@@ -932,7 +957,8 @@ task automatic test_maint();
         agent_write_byte(0, hc_lines[k] + 5, 8'(k + 1));
         load_byte(0, 0, hc_lines[k] + 5, SCOPE_GPU, value);
         if (value != 8'(k + 1))
-          tb_error($sformatf("hc line 0x%010x still cached after clean-invalidate by hc", hc_lines[k]));
+          tb_error($sformatf(
+                   "hc line 0x%010x still cached after clean-invalidate by hc", hc_lines[k]));
       end
     end
     $display("maintenance %s: %0d lines compared, %0d wrong bytes",

@@ -771,7 +771,7 @@ endtask
 // fresh lines
 task automatic test_litmus_reset(string name, int rounds);
   int     threads;
-  int     first[$];
+  int     first     [$];
   longint base;
   longint reset_end;
   threads     = litmus_threads(name);
@@ -1127,8 +1127,9 @@ task automatic test_hit_bw();
   feed_stop = 1;
   wait fork;
   quiesce();
-  $display("L2 hit bandwidth: %0.1f%% of %0d x 32 B/clk (target 85%%), %0d memory reads in the window",
-           fraction * 100.0, NUM_SM, reads_end - reads_start);
+  $display(
+      "L2 hit bandwidth: %0.1f%% of %0d x 32 B/clk (target 85%%), %0d memory reads in the window",
+      fraction * 100.0, NUM_SM, reads_end - reads_start);
   if (fraction < 0.85)
     tb_error($sformatf("L2 hit bandwidth %0.1f%% is below the 85%% target", fraction * 100.0));
 
@@ -1137,19 +1138,20 @@ task automatic test_hit_bw();
     tb_error($sformatf("%0d memory reads during the hit window", reads_end - reads_start));
 endtask
 
-// Streaming misses into slice 0 from up to four SMs at 300 cycles
-task automatic test_miss_bw();
-  longint lines        [$];
+// One miss-path measurement: feeders SMs stream whole-line loads of lines
+// of slice 0, each with up to 64 loads outstanding, and the memory model
+// answers after a fixed latency
+task automatic miss_bw_window(int feeders, int latency, output real fraction);
+  longint lines           [$];
   longint beats_start;
   longint window_start;
-  real    fraction;
-  int     feeders;
+  longint in_flight_sum;
+  longint outstanding_sum;
+  longint r_held;
+  longint ar_held;
+  int     in_flight_peak;
   mem_fixed_lat = 1;
-  mem_lat       = 300;
-  rsp_stall_pct = 0;
-  req_gap_pct   = 0;
-  mem_stall_pct = 0;
-  feeders       = NUM_SM < 4 ? NUM_SM : 4;
+  mem_lat       = latency;
   while (lines.size() < 6000) begin
     longint addr;
     addr = alloc_lines(1);
@@ -1167,17 +1169,62 @@ task automatic test_miss_bw();
     join_none
   end
   wait_cycles(2000);
-  beats_start  = mem_rd_beats[0];
-  window_start = cycle;
-  wait_cycles(6000);
+
+  // Window, with the state that bounds it sampled between clock edges
+  beats_start     = mem_rd_beats[0];
+  window_start    = cycle;
+  in_flight_sum   = 0;
+  in_flight_peak  = 0;
+  outstanding_sum = 0;
+  r_held          = 0;
+  ar_held         = 0;
+  repeat (6000) begin
+    int in_flight;
+    @(negedge clk);
+    in_flight = int'((4 * mem_rd_bursts[0] - mem_rd_beats[0]) / 4);
+    in_flight_sum += in_flight;
+    if (in_flight > in_flight_peak) in_flight_peak = in_flight;
+    for (int sm = 0; sm < feeders; sm++) outstanding_sum += outstanding(sm);
+    if (mem_rvalid[0] && !mem_rready[0]) r_held++;
+    if (mem_arvalid[0] && !mem_arready[0]) ar_held++;
+  end
+  @(posedge clk);
   fraction  = real'(mem_rd_beats[0] - beats_start) / real'(cycle - window_start);
   feed_stop = 1;
   wait fork;
   quiesce();
-  $display("miss path: %0.1f%% of one memory port's 32 B/clk from %0d SM(s) (target 80%%)",
-           fraction * 100.0, feeders);
-  if (fraction < 0.80)
-    tb_error($sformatf("miss path %0.1f%% is below the 80%% target", fraction * 100.0));
+  $display("miss path at %0d cycles from %0d SMs: %0.1f%% of one memory port's 32 B/clk", latency,
+           feeders, fraction * 100.0);
+  $display("  lines in flight at the port %0.1f on average and %0d at most",
+           real'(in_flight_sum) / 6000.0, in_flight_peak);
+  $display("  loads outstanding at the SMs %0.1f on average", real'(outstanding_sum) / 6000.0);
+  $display("  R held by the slice %0d and AR held by memory %0d of 6000 cycles", r_held, ar_held);
+endtask
+
+// Streaming misses into slice 0 from 4 SMs and, where there are 8 or more,
+// from 8 SMs, at 150, 300 and 400 cycles of memory latency. The target
+// holds at 300 cycles.
+task automatic test_miss_bw();
+  int latencies[3] = '{150, 300, 400};
+  int feeders  [$];
+  rsp_stall_pct = 0;
+  req_gap_pct   = 0;
+  mem_stall_pct = 0;
+  feeders.push_back(NUM_SM < 4 ? NUM_SM : 4);
+  if (NUM_SM >= 8) feeders.push_back(8);
+  foreach (feeders[f]) begin
+    foreach (latencies[l]) begin
+      real fraction;
+      miss_bw_window(feeders[f], latencies[l], fraction);
+      if (latencies[l] == 300 && fraction < 0.80)
+        tb_error(
+            $sformatf(
+            "miss path %0.1f%% from %0d SMs is below the 80%% target", fraction * 100.0, feeders[f]
+            ));
+    end
+  end
+  mem_fixed_lat = 0;
+  mem_lat       = 300;
 endtask
 
 // Acquire latency counts from the later of acceptance and the answer to
@@ -1321,7 +1368,7 @@ endtask
 task automatic test_smem();
   logic   [2*APB_DATA_W-1:0] codes;
   logic   [  APB_DATA_W-1:0] status;
-  longint                  base;
+  longint                    base;
   wait_ports_open();
   codes = '0;
   for (int sm = 0; sm < NUM_SM; sm++) begin
@@ -1332,7 +1379,8 @@ task automatic test_smem();
   if (NUM_SM > 8) u_apb.write(REG_CARVEOUT1, codes[63:32]);
   u_apb.write(REG_COMMIT, 32'h1);
   do u_apb.read(REG_STATUS, status); while (status[1]);
-  if (status[11:8] != 0) tb_error($sformatf("carveout commit rejected with code %0d", status[11:8]));
+  if (status[11:8] != 0)
+    tb_error($sformatf("carveout commit rejected with code %0d", status[11:8]));
   wait_cycles(4);
 
   rand_lines.delete();
@@ -1439,16 +1487,17 @@ initial begin
     test_family = family;
   end
 
-  if (test_family.len() > 7 && test_family.substr(0, 6) == "litmus_" &&
-      test_family != "litmus_reset") begin
+  if (test_family.len() > 7 && test_family.substr(
+          0, 6
+      ) == "litmus_" && test_family != "litmus_reset") begin
     litmus_kind = test_family.substr(7, test_family.len() - 1);
     test_family = "litmus";
   end
   case (test_family)
     "rand_small", "detect_stale", "detect_dup", "detect_drop": random_args = '{4, 0, 150, 4, 3};
-    "rand_large": random_args = '{48, 1, 150, 4, 3};
-    "rand_bp":    random_args = '{8, 0, 120, 4, 5};
-    default:      random_args = '{0, 0, 0, 0, 0};
+    "rand_large":                                              random_args = '{48, 1, 150, 4, 3};
+    "rand_bp":                                                 random_args = '{8, 0, 120, 4, 5};
+    default:                                                   random_args = '{0, 0, 0, 0, 0};
   endcase
   if (random_args[0] != 0) test_family = "random";
 

@@ -466,6 +466,17 @@ module tb
         .o_rresp  (sys_rresp),
         .o_rlast  (sys_rlast)
     );
+
+    // R channel never waits on one slice
+    always @(posedge clk) begin
+      if (rst_n && sys_rvalid) begin
+        sys_rvalid_cycles++;
+        if (!sys_rready) begin
+          sys_rwait_cycles++;
+          if (sys_rready_check) tb_error("system port R valid with R ready low");
+        end
+      end
+    end
   end
 
   // ===========================================================================
@@ -552,5 +563,7 @@ module tb
   `include "pbl_top_tests.svh"
   `include "pbl_top_host_tests.svh"
   `include "pbl_top_reconf_tests.svh"
+  `include "pbl_top_cover_tests.svh"
+  `include "pbl_top_order_tests.svh"
 
 endmodule

@@ -17,3 +17,11 @@ dv/top/tb.sv
 -GSLICE_SETS=64
 -GVARIANT=0
 --top-module tb
+dv/coverage/pbl_l1_cover.sv
+dv/coverage/pbl_core_cover.sv
+dv/coverage/pbl_l2_back_cover.sv
+dv/coverage/pbl_l2_atomic_cover.sv
+dv/coverage/pbl_l2_slice_cover.sv
+dv/coverage/pbl_sys_d_cover.sv
+dv/coverage/pbl_reconfig_cover.sv
+dv/coverage/pbl_core_host_cover.sv

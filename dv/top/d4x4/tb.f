@@ -1,7 +1,7 @@
 // Variant D, 4 SM x 4 slice, 64 sets per slice
 // build-cost: 1100
 // build-memory: 3
-// timeout-scale: 2
+// timeout-scale: 4
 -f rtl/pbl_rtl.f
 dv/top/waivers.vlt
 dv/common/pbl_tb_pkg.sv
@@ -18,3 +18,11 @@ dv/top/tb.sv
 -GSLICE_SETS=64
 -GVARIANT=0
 --top-module tb
+dv/coverage/pbl_l1_cover.sv
+dv/coverage/pbl_core_cover.sv
+dv/coverage/pbl_l2_back_cover.sv
+dv/coverage/pbl_l2_atomic_cover.sv
+dv/coverage/pbl_l2_slice_cover.sv
+dv/coverage/pbl_sys_d_cover.sv
+dv/coverage/pbl_reconfig_cover.sv
+dv/coverage/pbl_core_host_cover.sv

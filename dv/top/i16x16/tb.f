@@ -19,3 +19,10 @@ dv/top/tb.sv
 -GSLICE_SETS=256
 -GVARIANT=1
 --top-module tb
+dv/coverage/pbl_l1_cover.sv
+dv/coverage/pbl_core_cover.sv
+dv/coverage/pbl_l2_back_cover.sv
+dv/coverage/pbl_l2_atomic_cover.sv
+dv/coverage/pbl_l2_slice_cover.sv
+dv/coverage/pbl_reconfig_cover.sv
+dv/coverage/pbl_l2_sys_cover.sv

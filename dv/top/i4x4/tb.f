@@ -1,7 +1,7 @@
 // Variant I, 4 SM x 4 slice, 64 sets per slice
 // build-cost: 1150
 // build-memory: 3
-// timeout-scale: 2
+// timeout-scale: 4
 -f rtl/pbl_rtl.f
 dv/top/waivers.vlt
 dv/common/pbl_tb_pkg.sv
@@ -18,3 +18,10 @@ dv/top/tb.sv
 -GSLICE_SETS=64
 -GVARIANT=1
 --top-module tb
+dv/coverage/pbl_l1_cover.sv
+dv/coverage/pbl_core_cover.sv
+dv/coverage/pbl_l2_back_cover.sv
+dv/coverage/pbl_l2_atomic_cover.sv
+dv/coverage/pbl_l2_slice_cover.sv
+dv/coverage/pbl_reconfig_cover.sv
+dv/coverage/pbl_l2_sys_cover.sv

@@ -15,3 +15,11 @@ dv/sysd/pbl_sysd_axi_bfm.sv
 dv/sysd/top/tb.sv
 +incdir+dv/sysd/top
 --top-module tb
+dv/coverage/pbl_l1_cover.sv
+dv/coverage/pbl_core_cover.sv
+dv/coverage/pbl_l2_back_cover.sv
+dv/coverage/pbl_l2_atomic_cover.sv
+dv/coverage/pbl_l2_slice_cover.sv
+dv/coverage/pbl_sys_d_cover.sv
+dv/coverage/pbl_reconfig_cover.sv
+dv/coverage/pbl_core_host_cover.sv

@@ -41,12 +41,23 @@ the variant I system port (`sys_i`), the reconfiguration sequencer
 path (`l2_sys`, `pbl_l2_sys`).
 
 Rows removed because their line is gone: M04 and M18 (the L1 request-ready and
-outbound-queue push lines were rewritten in the L1 rework) and M25 (the
+outbound-queue push lines were rewritten in the L1 rework), M25 (the
 register block's memory-log clear now uses the write that passed the refusal
-checks).
+checks) and M35 (the host port's read buffer is now read out per AXI ID, so
+its in-order read line is gone).
 
 Rows that follow their line: M09 and M28 moved with the tag pipeline split
 (to `pbl_l2_tag_back.sv` and `pbl_l2_tag_front.sv`), and M10's line in
 `pbl_l2_mshr.sv` now indexes the error flags by `fill_idx`, the sized copy of
 the fill's MSHR number, so its old and new text name `fill_idx`; the fault
-(the flag cleared instead of set) is unchanged.
+(the flag cleared instead of set) is unchanged. M27's line lost the
+alignment spaces before its `=` when the RTL was formatted with Verible, and
+its old and new text follow it. M26's loop now counts to `NUM_MSHR`, the size parameter
+of `pbl_l1_mshr` that replaced the package constant `L1_MSHRS` there. M10's
+line moved, unchanged, to `pbl_l2_mshr_table.sv` when the slice MSHRs were
+split into an entry table, a line lookup and target lists.
+
+M39 was not drawn. It was placed by hand to remove the same-cycle allocation
+match of the L1 MSHR lookup (`lu_alloc_hit` tied to 0), because no test
+landed a last fill in the P1 cycle of a merging load; its fault, a constant,
+is not one of `draw.py`'s operators. The test `fill_p1` kills it.
