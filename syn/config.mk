@@ -40,6 +40,13 @@ export DESIGN_NAME        = pbl_l2_inq
 else ifeq ($(PBL_UNIT),l2_mshr)
 export DESIGN_NAME        = pbl_l2_mshr
 export VERILOG_TOP_PARAMS = SLICE_SETS 64
+else ifeq ($(PBL_UNIT),l2_mshr_table)
+export DESIGN_NAME        = pbl_l2_mshr_table
+else ifeq ($(PBL_UNIT),l2_mshr_lines)
+export DESIGN_NAME        = pbl_l2_mshr_lines
+export VERILOG_TOP_PARAMS = SLICE_SETS 64
+else ifeq ($(PBL_UNIT),l2_mshr_lists)
+export DESIGN_NAME        = pbl_l2_mshr_lists
 else ifeq ($(PBL_UNIT),l2_data_bank)
 export DESIGN_NAME        = pbl_l2_data_bank
 export VERILOG_TOP_PARAMS = SLICE_SETS 64
@@ -137,7 +144,14 @@ export ADDITIONAL_LEFS  = $(wildcard $(ASAP7)/lef/fakeram7_*.lef) \
                           $(wildcard $(ASAP7)/lef/fakeregfile_*.lef)
 export ADDITIONAL_LIBS  = $(wildcard $(ASAP7)/lib/NLDM/fakeram7_*.lib) \
                           $(wildcard $(ASAP7)/lib/NLDM/fakeregfile_*.lib)
+# The fakeram7 macros keep the platform's halo. A halo of 2 um let macro
+# placement stack them with row slivers in between, whose M2 rails the power
+# grid could not reach (PDN-0179).
+ifneq ($(filter l1 l1_data l2_slice l2_data_bank,$(PBL_UNIT)),)
+export MACRO_PLACE_HALO = 10 10
+else
 export MACRO_PLACE_HALO = 2 2
+endif
 export GDS_ALLOW_EMPTY  = fake.*
 
 # -----------------------------------------------------------------------------

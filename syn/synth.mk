@@ -91,7 +91,8 @@ $(SYN_DIR)/lib/%.lib: $(SYN_NLDM)/%.lib.gz
 # are laid out once, as variant D.
 PNR_BUILDS ?= regs-D regs-I reconfig-D reconfig-I sys_d-D sys_i-D \
               l1_pipe-D l1_lines-D l1_data-D l1_mshr-D l1_out-D l1_fence-D l1_fence-I l1_rsp-D \
-              l2_tag_front-D l2_tag_back-D l2_tag_back-I l2_inq-D l2_mshr-D l2_data_bank-D \
+              l2_tag_front-D l2_tag_back-D l2_tag_back-I l2_inq-D l2_mshr_table-D l2_mshr_lines-D l2_mshr_lists-D \
+              l2_data_bank-D \
               l2_wbb-D l2_mem_axi-D \
               l2_sys-D l2_maint-D l2_atomic-D \
               xbar_in-D xbar_out-D xbar_voq-D xbar_alloc-D xbar_dst-D
@@ -103,14 +104,29 @@ PNR_FLOW    = $(MAKE) --no-print-directory -C $(SYN_DIR)/pnr/$$build -f $(FLOW_H
                 PBL_VARIANT=$${build\#\#*-} WORK_HOME=$(CURDIR)/$(SYN_DIR)/pnr/$$build \
                 NUM_CORES=$(PNR_CORES)
 
-.PHONY: pnr pnr-place-resized pnr-place-timing
+.PHONY: pnr pnr-corners pnr-report pnr-place-resized pnr-place-timing
 
-# Builds run one after another, each in build/syn/pnr/<unit>-<variant>
+# Builds run one after another, each in build/syn/pnr/<unit>-<variant>. A
+# finished build is timed at every corner on its routed parasitics.
 pnr:
 	for build in $(PNR_BUILDS); do \
 	  mkdir -p $(SYN_DIR)/pnr/$$build; \
 	  $(PNR_FLOW) $(PNR_TARGET) || exit 1; \
+	  if [ "$(PNR_TARGET)" = finish ]; then $(PNR_CORNERS) || exit 1; fi; \
 	done
+
+# Routed timing at every corner of finished builds
+PNR_CORNERS = $(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/route_sta.tcl RUN_LOG_NAME_STEM=6_corners
+
+pnr-corners:
+	for build in $(PNR_BUILDS); do \
+	  $(PNR_CORNERS) || exit 1; \
+	done
+
+# One table of every build in PNR_BUILDS. A build that is missing, not clean
+# or not parsed fails the target.
+pnr-report:
+	python3 syn/pnr_report.py $(SYN_DIR)/pnr $(PNR_BUILDS)
 
 # Global placement and its repair only, for `make pnr-place-timing
 # PNR_PLACE_ODB=3_4_place_resized.odb`
