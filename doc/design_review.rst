@@ -62,7 +62,9 @@ The table lists the cases of the first review.
      - An acquire completes only after the warp's earlier loads and atomics are
        answered. The 4-cycle figure counts from the later of acceptance and
        that answer.
-     - ``dv/top`` tests ``litmus_mp`` and ``mp_interleave``. No litmus test runs during a migration or a paused partition yet.
+     - ``dv/top`` tests ``litmus_mp``, ``mp_interleave``,
+       ``migrate_litmus_mp``, ``migrate_litmus_corr``, ``pause_litmus_mp``
+       and ``pause_litmus_corr``
    * - DR-06
      - A load stalled in P2 on a full MSHR file blocks the install that would
        free an MSHR.
@@ -352,3 +354,76 @@ the cases and the tests that exercise them.
      - none, holds
      - None needed.
      - ``dv/l2`` test ``replay_burst_dr20``
+
+5. Review of the system-port and host-idle revisions
+=============================================   :header-rows: 1
+   :widths: 6 34 10 28 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-21
+     - A commit moves ``HOST_PART`` from partition 2 to 3 and empties
+       partition 2's ways, which is legal because no SM owns partition 2. If
+       the host port is idled only after the ways step, a host miss that
+       still carries partition 2 finds no way and parks for ever, the idle
+       never completes and the sequencer stays busy. A zero quota for the
+       host partition has the same effect.
+     - hang
+     - A commit that changes ``HOST_PART`` holds the host port idle from its
+       start, with the moving SMs and before the ways step, and reopens it
+       after the last step. ``LIVE_HOST_PART`` changes only while the port is
+       idle. The check rejects an empty mask or a zero quota for the host
+       partition with code 10.
+     - ``dv/reconfig`` tests ``host_idle``, ``host_dr21``, ``host_reject``
+       and ``host_reset_mid``; ``dv/sysd`` tests ``idle``, ``idle_bp`` and
+       ``idle_reset``; ``dv/top`` tests ``host_dr21``, ``host_reject``,
+       ``host_commit_rand`` and ``host_idle_reset``
+   * - DR-22
+     - An uncorrectable tag error wipes the entry of a way whose fill is
+       outstanding. A partial store to another line of the set takes the way
+       as an empty victim and is acknowledged, and the fill then rebuilds the
+       way as the first line, so the store's dirty bytes are lost or written
+       back to the first line's address. A maintenance walk that passes the
+       set meanwhile skips the way, and in variant I a target without the
+       host-coherent attribute rebuilds the line without it, so a later
+       system acquire keeps a stale copy.
+     - data corruption
+     - The reservation of a way with a fill outstanding is held by its MSHR
+       (set and way), outside the SECDED tag entry. Victim selection leaves
+       every such way out, and the maintenance walk waits at the set for
+       such a way whose entry is lost, whatever its selection. The MSHR keeps
+       the line's host-coherent attribute from allocation to release, and a
+       lost entry is rebuilt with it.
+     - ``dv/l2`` tests ``dr22_victim`` and ``dr22_maint``; ``dv/l2i`` test
+       ``dr22_hc``. The last two fail on the design before the fix, and
+       ``dr22_victim`` fails when MSHR-owned ways are not left out of
+       victim selection.
+   * - DR-23
+     - In variant I, AtomicLoad, AtomicSwap, AtomicCompare and ReadOnce data
+       return on the one R channel of the system port. A slice whose
+       responses are backed up cannot drain its fill path, so it cannot take
+       a ReadOnce beat, and the R data of every other slice waits behind
+       that beat.
+     - target miss
+     - Every slice reserves the return space of each transaction that
+       carries R data when it issues it: four return rows per slot for a
+       ReadOnce at AR, and the slot's result registers for an atomic at AW.
+       ``RREADY`` is high outside reset, and assertions in ``pbl_sys_i`` and
+       ``pbl_l2_sys`` check that R valid implies R ready.
+     - ``dv/l2i`` test ``dr23_r_ready`` and ``dv/sysi`` bench ``tb_slices``
+       test ``shared_r``, both of which fail on the RTL before the fix;
+       ``dv/top`` test ``sys_r_never_waits``
+   * - DR-24
+     - Per-ID completion does not hold while a host miss waits in a slice
+       for an MSHR of ``HOST_PART``'s quota: the partition queue fills, the
+       crossbar's host input stalls and a hit of another ID waits behind it.
+     - latency only
+     - None in the design. The specification states that only the port's
+       read buffer and B path are independent across IDs, and that a stalled
+       host source delays the issue of later requests of every ID.
+     - None needed beyond the per-ID completion tests: ``dv/sysd`` tests
+       ``id_miss_hit``, ``id_rand`` and ``id_rand_b``; ``dv/top`` tests
+       ``host_id_order`` and ``host_id_rand``

@@ -12,7 +12,11 @@ one expression each. SymbiYosys reads the RTL through ``read_slang`` with
 of the proof and the harness holds every assertion that is proved.
 
 ``make formal`` runs every task listed in section 2. A task that ends in
-FAIL, UNKNOWN, ERROR or TIMEOUT (240 s per task) fails the target.
+FAIL, UNKNOWN, ERROR or TIMEOUT (240 s per task) fails the target. Every
+property proved for the L1 MSHRs, the fence engine, the line epochs and the
+crossbar request input is also written as a concurrent assertion at the end of
+its RTL module (section 4), so that the unit and top-level testbenches check
+it in simulation.
 
 1. Method
 =========
@@ -30,16 +34,30 @@ number after the last one that left. The numbers wrap at a power of two
 larger than the number of entries that can be held, so a lost, repeated or
 reordered entry always shows a wrong number.
 
+Where a module's contract is set by a pipeline around it, the harness holds a
+model of that pipeline built from the same rules. The L1 MSHR harness carries
+operations through P1 to P3, looks up the MSHRs from P1, takes the allocation
+in P3 as already made in P2, and allocates, merges, closes and installs in P3
+as the L1 pipeline does, with admission against the free MSHR count at P0.
+The fence harness moves every store to P3 three cycles after acceptance and
+acknowledges it at any later time. The crossbar input harness plays the
+sequencer: it holds one bucket, sends a drain token to the bucket's slice,
+flips the bucket's table entry only after that token has left, clears the
+hold and releases in the next cycle, and begins a new hold only when the hold
+queue has emptied.
+
 Two engines are used. ``abc pdr`` finds its own inductive invariant. Where
 it does not converge, ``smtbmc`` with bitwuzla runs k-induction, and the
 harness states the invariant that closes the induction as further assertions
 (pointer rings, the partition of entries between free list and queues, the
 numbers held in each entry). These are proved together with the properties.
 Every proof below is unbounded. The depth given for k-induction is the
-induction length, not a bound on the result. The MSHR harness also keeps, for
+induction length, not a bound on the result. The L2 MSHR harness also keeps, for
 each target slot, the MSHR that owns it and its place in that MSHR's list,
 and asserts that every list is one chain from head to tail as long as its
-count.
+count. The harnesses that check answers or replays give each request an id
+that no live request holds and keep a reference list per MSHR, so a request
+that is lost, repeated or taken out of order shows a wrong id.
 
 2. Proofs
 =========
@@ -84,10 +102,25 @@ The table lists each task, the module it proves and the size used.
      - NUM_IN 2, NUM_OUT 3, OUT_CREDIT 8, LANES 2
      - smtbmc bitwuzla, k-induction
      - 18, unbounded
+   * - ``xbar_in:order``
+     - ``pbl_xbar_in``
+     - NUM_SLICE 2, IN_DEPTH 2, HOLD_DEPTH 2, 2 buckets
+     - smtbmc bitwuzla, k-induction
+     - 4, unbounded
    * - ``l2_mshr:prove``, ``l2_mshr:cover``
-     - ``pbl_l2_mshr``
+     - ``pbl_l2_mshr`` with its table, lines and lists
      - NUM_MSHR 4, NUM_TGT 4, SLICE_SETS 64
      - smtbmc bitwuzla, k-induction; cover to depth 12
+     - 4, unbounded
+   * - ``l1_mshr:prove``
+     - ``pbl_l1_mshr``
+     - NUM_MSHR 2, 8 targets per MSHR, 2 lines
+     - smtbmc bitwuzla, k-induction
+     - 3, unbounded
+   * - ``l1_fence:fence_d``, ``l1_fence:fence_i``
+     - ``pbl_l1_fence`` with ``pbl_l1_lines``
+     - WARP_COUNT 2, NUM_SLICE 2, 8 sets of 1 way, variant D and I
+     - smtbmc bitwuzla, k-induction
      - 4, unbounded
 
 The table gives the properties of each task. A bound holds at the size
@@ -128,6 +161,34 @@ proved and is not claimed for the full-size build.
      - With every destination draining each cycle, a slice queue that holds
        a flit for a destination waits at most 9 cycles without an accept.
        The bound is tight: 8 fails.
+   * - ``xbar_in``
+     - Flits of one bucket leave in the order they arrived, with their own
+       payload, none lost or repeated, and every flit not yet granted sits in
+       the hold queue, the route stage or the input FIFO, in arrival order. No
+       flit that arrived while its bucket was held leaves before the release,
+       and every flit goes to the slice of its bucket's table entry, so
+       released flits go to the new slice. Credits held by the source, the
+       FIFO, the route stage and the return register add up to IN_DEPTH, and
+       every payload slot is free or named by exactly one flit.
+   * - ``l1_mshr``
+     - At most one open, incomplete MSHR holds a line. No MSHR takes more
+       than 8 loads. An MSHR passed by an epoch bump after its allocation is
+       never open again, so its install writes no valid sector. Every load
+       taken by an MSHR is answered exactly once, after the last sector of its
+       MSHR arrived, and an answer names no other load. An allocation takes a
+       free MSHR, the free count matches the table, and both completion queues
+       hold each complete MSHR once until it is answered or installed.
+   * - ``l1_fence``
+     - A GPU or SYS release is answered only after every store accepted before
+       it, of any warp, has its acknowledge, and a CTA release only after the
+       warp's earlier stores have passed P3. A fence is answered only after
+       the warp's earlier loads. A GPU acquire (and a SYS acquire in variant
+       D) is answered after an epoch bump that followed its acceptance, and a
+       SYS acquire in variant I after a bump that followed its last token
+       answer. A line that is valid at the current epoch was opened after the
+       last bump, so no epoch value is current again before the scrub has
+       cleared every set of it. The phase and busy outputs match the fences
+       accepted.
    * - ``l2_mshr``
      - No two live MSHRs hold the same line, and a lookup matches at most
        one. Nothing is lost or duplicated: the free MSHR count plus the live
@@ -137,8 +198,19 @@ proved and is not claimed for the full-size build.
        to replay sits in exactly one of the two index queues, and every fetch
        not yet sent sits once in the read queue. An allocation takes a free
        MSHR and a free target slot, no index queue overflows, and a staged
-       target belongs to the streaming MSHR. The cover task reaches a full
-       table, a join to a streaming MSHR, a retry and a release.
+       target belongs to the streaming MSHR. Targets are staged for T0 in
+       arrival order with their own payload, and a pop removes the oldest
+       target of its MSHR, by a reference list per MSHR in the harness. An
+       MSHR is in the streaming state exactly when it is the stream's own or
+       released from it, a released MSHR has exactly its head target in
+       flight, and every target in flight is the next of its MSHR in list
+       order. The cover task reaches a full table, a join to a streaming
+       MSHR, a retry, a release, a poisoned MSHR and a poisoned replay that
+       installs nothing, the second target of a list replayed with its
+       payload, a pop from a list of two, a stream started behind a released
+       MSHR, a released MSHR queued again for a target that joined it, a stop
+       of a released target while the next stream runs, and the fill of a
+       fetch re-armed by a released target.
 
 3. Environment
 ==============
@@ -170,43 +242,168 @@ module. The table lists the constraints.
        An accepted flit reaches its destination buffer two cycles later, and
        the buffer returns a credit in the cycle it pops. The buffers pop at
        any rate in the safety task and every cycle in the progress task.
+   * - ``xbar_in``
+     - The source sends only with a credit, loads to line 0 or 1 (buckets 0
+       and 1). The sequencer follows the order of section 1. Grants name a
+       slice that the input requests. Table entries are below NUM_SLICE.
+   * - ``l1_mshr``
+     - Loads, stores and installs flow through the pipeline model of section
+       1, with a nonzero sector mask. A load carries an id that no load in the
+       pipeline or in an MSHR holds. A fill names a sector that its MSHR
+       requested and that has not yet arrived. Bumps, closes by stores,
+       fill errors and answer grants come at any time.
+   * - ``l1_fence``
+     - One request is accepted per cycle. A fence is accepted only when its
+       warp has none and, for a GPU or SYS release, when ``o_release_ok`` is
+       high. At most 3 loads per warp and phase and 2 stores are outstanding.
+       A store is acknowledged after P3, a load answer names an outstanding
+       load, and each token is answered once by each of NUM_SLICE slices.
+       Lines are opened at the current epoch in any set, and carveout clears
+       come at any time.
    * - ``l2_mshr``
      - Command, fill and query indices below NUM_MSHR and only the five
        command kinds. An allocation comes only when the counts of the cycle
        before, less what T4 took in it, leave a free MSHR and a free target,
        and only for a line that no live MSHR holds; a join only to a live
-       MSHR with a free target. Pops, retries and re-arms name the streaming
-       MSHR and come only for a target taken by T0 and not yet resolved
-       (a retry or re-arm squashes the targets behind it), and T0 takes no
-       target of an MSHR that T4 stops in the same cycle. Every allocate and
+       MSHR with a free target. Pops, retries and re-arms act on the oldest
+       target taken by T0 and not yet resolved, of whichever MSHR, and a
+       retry or re-arm squashes the later targets of its own MSHR only. T0
+       takes no target of an MSHR that T4 stops in the same cycle. Every allocate and
        re-arm names at least one sector to fetch. A fill returns each fetched
        sector once, and only after its read has left the read queue (or, for
-       a write-through or host atomic, after the command). Target payloads are
-       constant except the host-coherent bit.
+       a write-through or host atomic, after the command). Every target
+       carries an id, in its header and its payload, that no live target
+       holds, and its host-coherent bit is free. Other payload fields are
+       constant.
 
 With the constraint that every allocate and re-arm names a sector removed,
 the base case of ``l2_mshr:prove`` fails at step 3: an MSHR in the fetch
 state with no sector to wait for is never queued. The RTL assertion
 ``a_fetch_not_empty`` in ``pbl_l2_mshr`` rules this out in simulation.
 
-4. Limits
+4. Concurrent forms
+===================
+
+SymbiYosys reads the RTL with ``SYNTHESIS`` defined, so the concurrent
+assertions below are not part of the proofs. They state the proved
+properties in terms the module itself can see and run in every unit and
+top-level test, from the assertions section at the end of each module. The
+table lists them.
+
+.. list-table:: Concurrent forms of the proved properties
+   :header-rows: 1
+
+   * - Module
+     - Assertion
+     - Property
+   * - ``pbl_l1_mshr``
+     - ``a_open_lines``, ``a_merge_limit``
+     - No two open, incomplete MSHRs hold one line, and no MSHR holds more
+       than 8 loads.
+   * - ``pbl_l1_mshr``
+     - ``a_stale_closed``, ``a_stale_install``
+     - An MSHR that a bump passed after its allocation is not open, so an
+       install of it finds it closed.
+   * - ``pbl_l1_mshr``
+     - ``a_answer_once``, ``a_answer_all``
+     - The answer engine issues no more answers for an MSHR than it took
+       loads, and an MSHR is freed only once every load it took was issued.
+   * - ``pbl_l1_fence``
+     - ``a_fence_answers``
+     - A fence is answered only after the warp's earlier loads. A GPU or SYS
+       release is answered only after as many acknowledges of each generation
+       as that generation held stores at its acceptance. An acquire of GPU or
+       SYS scope is answered only after a bump that followed its acceptance
+       and its last token answer.
+   * - ``pbl_l1_fence``, ``pbl_l1_lines``
+     - ``a_epoch_free``, ``a_epoch_fresh``
+     - A bump moves only to an epoch value that every set group has scrubbed,
+       and a line read as valid at the current epoch was opened after the
+       last epoch change.
+   * - ``pbl_xbar_in``
+     - ``a_bucket_order``, ``a_release_after_flip``
+     - Flits of one bucket leave in arrival order, held flits included, and a
+       held flit is released only once its bucket is no longer held.
+
+5. Planted faults
+=================
+
+Each new proof was run on a scratch copy of the RTL with a one-line fault in
+the module proved. These are not mutant rows. The proof fails on a planted
+fault in every case. A k-induction proof that fails only its induction step
+ends in UNKNOWN, which fails the target, so a bounded run of greater depth was
+used to show a counterexample from reset. The table gives the results.
+
+.. list-table:: Proofs on planted faults
+   :header-rows: 1
+
+   * - Task
+     - Fault
+     - Result
+   * - ``l1_mshr:prove``
+     - ``lu_alloc_hit`` tied to 0, so a lookup in P1 misses the allocation
+       made in the same cycle
+     - UNKNOWN at depth 3 (``a_one_open_per_line``). Depth 8: FAIL at step 7,
+       two open MSHRs for one line.
+   * - ``l1_mshr:prove``
+     - An allocation opens its MSHR even in the cycle of a bump
+     - Depth 8: FAIL at step 5 (``a_bump_closes``).
+   * - ``xbar_in:order``
+     - ``load_held`` tied to 0, so no flit is held
+     - FAIL at step 3 (``a_before_held``), a flit that arrived during the
+       hold is routed without being held.
+   * - ``l1_fence:fence_d``
+     - The generation wait removed from the release condition
+     - UNKNOWN at depth 4. Depth 8: FAIL at step 4 (``a_release_acked``).
+   * - ``l1_fence:fence_d``, ``l1_fence:fence_i``
+     - An acquire requests its answer without waiting for the bump permission
+     - UNKNOWN at depth 4. Depth 8: FAIL at step 4 (``a_acquire_bumped``) in
+       both variants.
+   * - ``l1_fence:fence_d``
+     - The scrub in ``pbl_l1_lines`` clears lines of the current epoch in
+       place of the others
+     - UNKNOWN at depth 4. Depth 16: FAIL at step 4 (``a_epoch_scrubbed``), a
+       line of an old epoch survives the walk of its group.
+   * - ``l2_mshr:prove``
+     - A pop leaves the head pointer of its list in place
+     - UNKNOWN at depth 4 (``a_lists``). Depth 10: FAIL at step 6
+       (``a_lists``).
+   * - ``l2_mshr:prove``
+     - The stream pointer reloads the target just staged
+     - Depth 10: FAIL at step 5 (``a_stream``).
+
+The concurrent forms were run on two of these faults in simulation. With
+the generation wait removed from the release condition, ``a_fence_answers``
+fails in the L1 tests ``dr07`` and ``rand_ext``, and with ``lu_alloc_hit``
+tied to 0 (mutant M39), ``a_open_lines`` fails in ``fill_p1``.
+
+6. Limits
 =========
 
 The following are not proved by ``make formal``.
 
-* The L2 MSHR table at its full size (96 MSHRs, 128 targets). The proof runs
-  at 4 and 4 through the module's size parameters. The payload of the
-  targets, the host-coherent poison state and the memory read contents are
-  not part of it.
-* The L1 MSHRs and the fence engine.
-* The request network of the crossbar (``pbl_xbar_in``, ``pbl_xbar_out``)
-  and the destination buffers and multiplexers of ``pbl_xbar``.
+* The L2 MSHR table at its full size (96 MSHRs, 128 targets) and the L1 MSHRs
+  at their full size (32 MSHRs). The proofs run through the modules' size
+  parameters. The memory read contents and the fill data are not part of
+  either proof.
+* The L1 pipeline itself. The L1 MSHR proof checks that an MSHR closed by a
+  bump is closed when its install reaches P3, and the install rule of P3
+  (only an open MSHR installs) is part of the harness model, not of the
+  proof.
+* Tokens sent by the SM through the crossbar input, and the output side of
+  the request network (``pbl_xbar_out``) with the destination buffers and
+  multiplexers of ``pbl_xbar``.
+* Progress: that every load is answered, every fence completes and every
+  held flit is released. The proofs show that nothing is lost or repeated
+  and that order holds, not that it happens within a bound.
 * Any size other than those in section 2.
 
-5. Run time
+7. Run time
 ===========
 
-``make formal`` runs its tasks one after another, each in its own work
-folder. The eight tasks other than ``l2_mshr`` took 54 s together on a loaded
-machine, and ``l2_mshr:prove`` and ``l2_mshr:cover`` took 24 s and 10 s when
-run alone.
+``make formal`` runs its 16 tasks one after another, each in its own work
+folder. On a machine whose other jobs kept a load of about 19 on 8 cores, the
+whole target took 227 s of wall time and 191 CPU seconds. The longest tasks
+were ``l1_mshr:prove`` (86 s), ``l2_mshr:prove`` (38 s), ``l2_mshr:cover``
+(21 s), ``xbar_alloc:progress`` (19 s), ``xbar_voq:order`` (18 s) and
+``xbar_in:order`` (10 s). The two fence tasks took 5 s and 4 s.

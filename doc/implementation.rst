@@ -13,8 +13,9 @@ The reduced build (4 SMs, 4 slices of 128 KiB) is laid out in the OpenROAD
 flow from one config (``syn/config.mk``) and one SDC
 (``syn/constraint.sdc``). A unit of more than 40,000 cells at the reduced
 size is laid out by its sub-units, from the same config and SDC. This applies
-to the L1, the crossbar and the L2 slice. Timing is read after global
-placement and its repair, at the slow corner with placement parasitics.
+to the L1, the crossbar and the L2 slice. A routed build is timed at the
+slow and fast corners on its extracted parasitics, and a build that was only
+placed is timed after placement at the slow corner.
 ``make flops`` counts the flip-flops and macros of every sub-unit from
 elaboration alone.
 
@@ -93,9 +94,11 @@ laid out once, as variant D.
    * - ``l2_inq``
      - ``pbl_l2_inq``
      - none
-   * - ``l2_mshr``
-     - ``pbl_l2_mshr``
-     - ``SLICE_SETS`` = 64
+   * - ``l2_mshr_table``, ``l2_mshr_lines``, ``l2_mshr_lists``
+     - ``pbl_l2_mshr_table`` (entry states, queues, staging, memory reads),
+       ``pbl_l2_mshr_lines`` (line and way of each MSHR, lookups),
+       ``pbl_l2_mshr_lists`` (target pool, lists, stream pointer)
+     - none, ``SLICE_SETS`` = 64, none
    * - ``l2_data_bank``
      - ``pbl_l2_data_bank`` (with its atomic unit)
      - ``SLICE_SETS`` = 64
@@ -500,6 +503,8 @@ sub-unit layouts keep these budgets at their own ports.
      - 563 ps and 0 ps on every input except ``i_clk``
    * - Output delay, max and min
      - 563 ps and 0 ps on every output
+   * - Port delay reference (layout)
+     - Clock pin of one flip-flop of the unit
    * - Input drive
      - ``BUFx2_ASAP7_75t_R``
    * - Output load
@@ -512,6 +517,17 @@ sub-unit layouts keep these budgets at their own ports.
 In ``make synth``, paths from ``i_rst_n`` are not timed, because the reset
 net is unbuffered before layout. The layout SDC constrains the reset input
 like any other.
+
+In layout the port delays count from the clock pin of the first flip-flop
+that ``all_registers`` returns, so after clock tree synthesis they include
+the insertion delay of the tree at each corner. This models a neighbouring
+unit whose registers sit on the same tree. Counted from the ideal clock edge,
+an input-to-register hold check carried the whole insertion delay (up to
+254 ps), and hold repair stopped at its buffer limit in ``xbar_in-D``,
+``sys_d-D`` and ``reconfig-D``. Before clock tree synthesis the clock is
+ideal, so the placed figures of section 7 are unchanged by it. The
+reference flip-flop is one sink of the tree, and its skew against the other
+sinks (tens of picoseconds) is not budgeted.
 
 6. Synthesis results
 ====================
@@ -603,16 +619,22 @@ timing.
 7. Layout results
 =================
 
-Each build of the table was run with ``make pnr-place-resized
-PNR_BUILDS=<build>`` and timed with ``make pnr-place-timing
-PNR_BUILDS=<build> PNR_PLACE_ODB=3_4_place_resized.odb``, unless a note says
-``make pnr PNR_TARGET=place`` (detailed placement included, timed on
-``3_place.odb``). Instances are counted after placement, with the buffers of
-the repair step. WNS and TNS are the setup figures at the slow corner with
-placement parasitics and ideal clocks. A WNS of 0 means that no endpoint
-fails, and the worst slack is then given in parentheses. The worst path is
-named by its start and end point, and the commit is the one whose RTL was
-laid out.
+``make pnr PNR_BUILDS=<build>`` takes each build through the whole flow,
+from synthesis to detailed routing, fill and the final report. The flow
+fails a build whose detailed routing leaves a net unrouted. After the final
+step ``syn/route_sta.tcl`` reads the routed database with the parasitics
+that the flow extracted, propagates the clocks and writes the worst slack,
+TNS and failing endpoints of setup and hold at the slow (WC) and fast (BC)
+corners to ``6_corners.rpt``. ``make pnr-corners`` runs this step alone.
+``make pnr-report PNR_BUILDS="<builds>"`` prints one table of these reports
+with the router's violation count (``5_route_drc.rpt``, checked against the
+stage metrics). It fails on a missing build, a missing report or section,
+a line it cannot parse, and a build that is not clean.
+
+Placement alone is run by ``make pnr-place-resized PNR_BUILDS=<build>`` and
+timed by ``make pnr-place-timing PNR_BUILDS=<build>
+PNR_PLACE_ODB=3_4_place_resized.odb``, or on ``3_place.odb`` after ``make
+pnr PNR_TARGET=place``.
 
 The die of each build is sized by ``CORE_UTILIZATION``, which is 30% unless
 the unit sets ``PBL_UTILIZATION`` in the config. The edge of the die has
@@ -645,215 +667,397 @@ reduced size.
      - about 710 (estimated for the split pipeline)
      - 12 (did not converge at 20)
 
-The table gives every layout build that was placed and timed, one row per
-build.
+The table gives every layout build, one row per build. Step says how far
+the build went on the commit given. A routed build (``make pnr``) is timed by
+``syn/route_sta.tcl`` on its extracted parasitics with propagated clocks, and
+its figures are those of ``make pnr-report``. A placed build was timed by
+``make pnr-place-timing`` after global placement and its repair
+(``3_4_place_resized.odb``), or after detailed placement (``3_place.odb``)
+where the step says so, at the slow corner with ideal clocks. Cells are
+counted without fill and tap cells for a routed build and as all placed
+instances for a placed one. A worst slack is given with its sign, so a
+positive figure meets. TNS is the setup TNS at the slow corner. The worst
+path is the worst setup path at the slow corner.
 
-.. list-table:: Reduced layout builds, setup timing after global placement
+.. list-table:: Reduced layout builds
    :header-rows: 1
 
    * - Build
-     - Instances
-     - WNS (ps)
+     - Step
+     - Cells
+     - Setup WC (ps)
+     - Setup BC (ps)
+     - Hold WC (ps)
+     - Hold BC (ps)
      - TNS (ps)
-     - Failing endpoints
+     - DRC
      - Worst path
      - Commit
    * - ``xbar_in-D``
+     - placed
      - 12,032
-     - 0 (+498.6)
+     - +498.6
+     - not run
+     - not run
+     - not run
      - 0
-     - 0
+     - not run
      - ``i_part[1]`` to ``o_req_hdr[93]``
      - ``a676f35``
-   * - ``xbar_voq-D`` [#place]_
+   * - ``xbar_voq-D``
+     - placed (``3_place``)
      - 20,008
-     - 0 (+438.7)
+     - +438.7
+     - not run
+     - not run
+     - not run
      - 0
-     - 0
+     - not run
      - ``i_dst[1]`` to ``next_r[14]``
      - ``50542bd``
    * - ``xbar_alloc-D``
-     - 1,557
-     - 0 (+420.4)
+     - routed
+     - 1,482
+     - +389.1
+     - +885.5
+     - +107.7
+     - +53.8
      - 0
      - 0
      - ``grant_phase_r`` to ``o_accept_valid[1]``
-     - ``c9f5db1``
+     - ``2391951``
    * - ``xbar_dst-D``
+     - placed
      - 12,920
-     - 0 (+526.1)
+     - +526.1
+     - not run
+     - not run
+     - not run
      - 0
-     - 0
+     - not run
      - ``i_ready`` to ``o_credit``
      - ``c9f5db1``
    * - ``xbar_out-D``
+     - placed
      - 9,058
-     - 0 (+52.7)
+     - +52.7
+     - not run
+     - not run
+     - not run
      - 0
-     - 0
+     - not run
      - ``i_req_hdr[297]`` to ``o_grant[3]``
      - ``82ceeea``
-   * - ``l1_pipe-D``, before the boundary registers
+   * - ``l1_pipe-D``
+     - placed, before the boundary registers
      - 48,904
      - -711.6
+     - not run
+     - not run
+     - not run
      - -77,709.5
-     - 544
+     - not run
      - ``i_sm_req[1205]`` to ``o_slot_alloc``
      - ``6a4a5bb``
-   * - ``l1_mshr-D``, before the boundary registers
+   * - ``l1_lines-D``
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - 
+   * - ``l1_data-D``
+     - placed (``3_place``)
+     - 55,766
+     - +99.6
+     - not run
+     - not run
+     - not run
+     - 0
+     - not run
+     - ``rd_pair_r[0]`` to ``o_rdata[529]``
+     - ``74ac579``
+   * - ``l1_mshr-D``
+     - placed, before the boundary registers
      - 25,329
      - -451.0
+     - not run
+     - not run
+     - not run
      - -1,668.2
-     - 7
+     - not run
      - ``i_lu_line[4]`` to ``o_lu_subset``
      - ``c9f5db1``
    * - ``l1_out-D``
+     - placed, before the boundary registers
      - 17,619
-     - 0 (+145.1)
+     - +145.1
+     - not run
+     - not run
+     - not run
      - 0
-     - 0
+     - not run
      - ``i_xrsp[262]`` to ``o_store_acked``
      - ``c9f5db1``
-   * - ``l1_fence-D``, before the registered outputs
-     - 38,158
-     - -867.7
-     - -14,667.3
-     - 71
-     - ``gen_cnt_r[14]`` to ``o_rsp[1031]``
-     - ``c9f5db1``
    * - ``l1_fence-D``
+     - placed
      - 32,743
-     - 0 (+209.2)
+     - +209.2
+     - not run
+     - not run
+     - not run
      - 0
-     - 0
+     - not run
      - ``gen_busy_r[2]`` to ``fstate_r[76]``
      - ``f3df763``
+   * - ``l1_fence-I``
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - 
    * - ``l1_rsp-D``
+     - placed
      - 20,917
-     - 0 (+249.4)
+     - +249.4
+     - not run
+     - not run
+     - not run
      - 0
-     - 0
+     - not run
      - ``i_fence_valid`` to ``o_ans_grant``
      - ``c732113``
-   * - ``l2_tag-D`` [#place]_, whole, before the split
-     - 50,363
-     - -27.9
-     - -45.6
-     - 2
-     - ``i_head_hdr[455]`` to ``o_issue_part[0]``
-     - ``50542bd``
    * - ``l2_tag_front-D``
+     - placed
      - 38,091
-     - 0 (+39.9)
+     - +39.9
+     - not run
+     - not run
+     - not run
      - 0
-     - 0
+     - not run
      - ``i_squash_part[1]`` to ``o_look_line[25]``
      - ``1af9841``
    * - ``l2_tag_back-D``
+     - placed
      - 15,687
-     - 0 (+107.4)
+     - +107.4
+     - not run
+     - not run
+     - not run
      - 0
-     - 0
+     - not run
      - ``i_t3_op[1]`` to ``o_t4_code[558]``
      - ``1af9841``
    * - ``l2_tag_back-I``
+     - placed
      - 15,844
-     - 0 (+155.8)
+     - +155.8
+     - not run
+     - not run
+     - not run
      - 0
-     - 0
+     - not run
      - ``i_t3_op[1]`` to ``o_t4_code[327]``
      - ``1af9841``
+   * - ``l2_inq-D``
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - 
+   * - ``l2_mshr-D``
+     - stopped in macro placement (80,252 cells)
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - 
+   * - ``l2_data_bank-D``
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - 
    * - ``l2_wbb-D``
-     - 34,821
-     - -113.2
-     - -155.6
-     - 2
-     - ``i_pw_line[8]`` to ``o_pw_hit[0]``
-     - ``9dc44c6``
+     - placed
+     - 31,998
+     - +125.4
+     - not run
+     - not run
+     - not run
+     - 0
+     - not run
+     - ``u_arb.prio_r[4]`` to ``o_wr[39]``
+     - ``5a45cb5``
    * - ``l2_mem_axi-D``
+     - placed
      - 12,690
-     - 0 (+3.1)
+     - +3.1
+     - not run
+     - not run
+     - not run
      - 0
-     - 0
+     - not run
      - ``i_mem_r[259]`` to ``o_mem_rready``
      - ``75cd247``
+   * - ``l2_sys-D``
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - 
    * - ``l2_maint-D``
-     - 3,451
-     - 0 (+510.6)
+     - routed
+     - 3,182
+     - +516.4
+     - +643.0
+     - +26.0
+     - +13.0
      - 0
      - 0
      - ``i_again`` to ``o_set_want``
-     - ``0721cf3``
+     - ``15aee05``
    * - ``l2_atomic-D``
+     - placed
      - 7,109
-     - 0 (+60.2)
+     - +60.2
+     - not run
+     - not run
+     - not run
      - 0
-     - 0
+     - not run
      - ``i_amo_64`` to ``u_fadd16_hi.s1_small_r[0]``
      - ``86d396e``
    * - ``regs-D``
+     - placed
      - 12,313
-     - 0 (+107.2)
+     - +107.2
+     - not run
+     - not run
+     - not run
      - 0
-     - 0
+     - not run
      - ``i_apb_paddr[3]`` to ``o_maint_req``
      - ``a2ebf91``
-   * - ``regs-D``, before the read data fix
-     - 12,101
-     - -27.3
-     - -50.4
-     - 4
-     - ``i_apb_paddr[3]`` to ``o_apb_prdata[12]``
-     - ``834b772``
    * - ``regs-I``
+     - placed
      - 12,366
-     - 0 (+80.8)
+     - +80.8
+     - not run
+     - not run
+     - not run
      - 0
-     - 0
+     - not run
      - ``i_apb_paddr[8]`` to ``o_commit_req``
      - ``da1d9f9``
    * - ``reconfig-D``
-     - 7,249
-     - 0 (+491.3)
+     - routed
+     - 6,856
+     - +491.9
+     - +632.6
+     - +18.5
+     - +5.3
      - 0
      - 0
      - ``i_maint_busy[1]`` to ``o_maint_done``
-     - ``c9f5db1``
+     - ``2391951``
    * - ``reconfig-I``
+     - placed
      - 7,239
-     - 0 (+493.4)
+     - +493.4
+     - not run
+     - not run
+     - not run
      - 0
-     - 0
+     - not run
      - ``i_maint_busy[1]`` to ``o_maint_done``
      - ``ebf7b8a``
    * - ``sys_d-D``
+     - placed
      - 15,929
-     - 0 (+408.8)
+     - +408.8
+     - not run
+     - not run
+     - not run
      - 0
-     - 0
+     - not run
      - ``i_wstrb[6]`` to ``u_rd.id_r[164]``
      - ``3d72e3e``
    * - ``sys_i-D``
+     - placed
      - 9,659
-     - 0 (+246.4)
+     - +246.4
+     - not run
+     - not run
+     - not run
      - 0
-     - 0
+     - not run
      - ``i_slc_awvalid[0]`` to ``o_slc_awready[0]``
      - ``82ceeea``
 
-.. [#place] Run with ``make pnr PNR_TARGET=place`` and timed on ``3_place.odb``.
+Three builds are routed, and ``make pnr-report PNR_BUILDS="xbar_alloc-D
+reconfig-D l2_maint-D"`` finds each of them clean at both corners.
+``l2_maint-D`` ran through the whole flow at ``15aee05``.
+``xbar_alloc-D`` was routed at ``2391951`` with the port delays counted
+from the ideal clock edge, where it met with +276.6 ps of setup slack at the
+slow corner and +5.8 ps of hold slack at the fast corner. Its routed
+database was timed again with the current SDC (section 5) for the table.
+``reconfig-D`` was placed at ``2391951`` and taken from clock tree synthesis
+to the end with the current SDC (``74ac579``). The RTL of both units is the
+same at ``2391951`` and at the commits of this table.
 
-The following builds have not been placed and timed on the current RTL:
-``l1_pipe-D``, ``l1_lines-D``, ``l1_mshr-D`` and ``l1_out-D`` since the L1
-unit-boundary registers, ``l1_data-D``, ``l2_inq-D``, ``l2_mshr-D``,
-``l2_data_bank-D``, ``l2_sys-D`` and ``l1_fence-I``. The other units have no
-variant parameter and are laid out once. ``l2_mshr-D`` was stopped in macro
-placement, because its 80,252 cells after synthesis are twice the 40,000-cell
-limit and it must be split first. ``l1_data-D`` stopped in the power grid step
-(PDN-0179), which left a channel on M2 between its 16 data bank macros without
-a VSS strap. The split ``l1_pipe-D`` (9,521 cells after synthesis) did not
-converge in global placement at 20% utilization and was stopped after 45
-minutes, so its utilization is now 12%, which has not been run.
+A build without a variant parameter is laid out once, as variant D. Builds
+marked as placed before a change have not been placed again since. ``l2_mshr-D``
+was stopped in macro placement, because its 80,252 cells after synthesis are
+twice the 40,000-cell limit. The MSHR table is now split into three layout
+builds, ``l2_mshr_table-D``, ``l2_mshr_lines-D`` and ``l2_mshr_lists-D``
+(26,280, 24,251 and 19,970 cells after synthesis by ``syn/synth.tcl`` at 64
+sets, before the replay stream release added 97 flip-flops), which have not
+been laid out. The split adds paths between the parts that were inside one
+unit: the list length of the commanded MSHR to its release, the stream
+control to the target RAM address, and the memory read index to the line
+read. The split
+``l1_pipe-D`` (9,521 cells after synthesis) did not converge in global
+placement at 20% utilization and was stopped after 45 minutes, so its
+utilization is now 12%, which has not been run.
+
+``l1_data-D`` stopped in the power grid step (PDN-0179) while the fakeram7
+macros had a placement halo of 2 um. Macro placement then stacked the bank
+macros with slivers of standard-cell rows between them, and the grid could
+not reach their M2 rails. The units whose arrays become fakeram7 macros
+(``l1``, ``l1_data``, ``l2_slice`` and ``l2_data_bank``) now keep the
+platform's halo of 10 um, and the power grid, placement and detailed
+placement of ``l1_data-D`` complete. Its clock tree synthesis was started
+and stopped to free the machine for other builds.
 
 Two builds meet by less than 60 ps. In ``l2_mem_axi-D`` (+3.1 ps) the
 memory read ready is decoded from the ID of the beat on the R channel,
@@ -986,8 +1190,14 @@ was done.
        in the same cycle (three buffers and 9 logic cells). Both ports carry
        the 30% budget, so the path has 750 ps.
      - -113.2
-     - Open. The hit should be returned from a register, with the line
-       presented one stage earlier.
+     - Fixed. The tag pipeline does not stall between T1 and T3, so the
+       buffer compares the T1 line (port 0) and carries the 64 per-entry
+       matches to T3, applying the allocation and release of each cycle.
+       The T3 hit is the OR of 64 flip-flops. Assertions check that the T3
+       line is the T1 line of two cycles before and that the hit equals the
+       compare of the T3 line. The run at ``5a45cb5`` meets with +125.4 ps
+       (``make pnr-place-timing``), and the hit outputs are no longer among
+       its 30 worst endpoints.
    * - ``xbar-D`` (whole, earlier RTL)
      - ``i_rsp_valid`` through the VOQ push to the write mask of the VOQ
        payload macros (512 loads), and ``i_rst_n`` to the same pins through
@@ -1009,11 +1219,12 @@ was done.
 
 The following were not run in this state of the RTL:
 
-* The layout builds listed in section 7 as not run.
-* Detailed placement, except where section 7 says so, clock tree synthesis
-  and routing. No build has routed timing, a router DRC count or a hold
-  check. The hold figures that ``syn/place_sta.tcl`` prints are read with
-  ideal clocks before clock tree synthesis and are not a hold check.
-* The fast-corner setup and hold check.
+* The layout builds listed in section 7 as not run or as placed before a
+  change.
+* Clock tree synthesis and routing of every build that section 7 does not
+  list as routed. For those builds there is no routed timing, no hold check
+  with propagated clocks, no fast-corner figure and no router DRC count.
+  The hold figures that ``syn/place_sta.tcl`` prints are read with ideal
+  clocks and are not a hold check.
 * The gate-level test of the synthesized netlist from X in Icarus.
 * Layouts at full size. Only ``make synth`` (section 6) covers them.

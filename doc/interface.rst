@@ -422,13 +422,26 @@ acceptance order, each burst beat by beat. Read and write beats are
 interleaved, and the order between the read and write channels is not
 defined. The responses follow the rules below.
 
-* R beats of one ID return in ``AR`` order, and B responses of one ID in
-  ``AW`` order. The host must accept R bursts and B responses of different
-  IDs in any order, and R beats of different IDs interleaved.
+* R beats of one ID return in ``AR`` order, beat by beat, and B responses of
+  one ID in ``AW`` order. The host must accept R bursts and B responses of
+  different IDs in any order, and R beats of different IDs interleaved.
 * B is sent only after every W beat of the burst has been accepted and every
   store of the burst has been acknowledged by L2.
 * A read is issued to L2 only when its data has a reserved place in the read
   buffer, so responses never wait on requests.
+* Completion is per ID. An R beat is returned once its sector is in the read
+  buffer and every earlier beat of its ID has been returned, whatever the
+  bursts of other IDs are waiting for. A B is returned once the rule above
+  holds for its burst and every earlier B of its ID has been returned. When
+  beats or B responses of several IDs are ready in one cycle, the order
+  among them is free.
+
+Per-ID completion covers the port's own buffers only. Requests of every ID
+enter the crossbar through one host source in issue order, so a host request
+that waits at a slice (for example a miss that waits for an MSHR of
+``HOST_PART``'s quota) can fill the partition queue, stall the host source
+and delay the issue of later requests of every ID. Responses of requests
+already issued are not delayed by it.
 
 The table gives the outcome wherever host requests meet each other or SM
 requests on one address.
@@ -465,8 +478,9 @@ requests on one address.
 
 Host requests are of system scope and belong to partition ``HOST_PART``, so
 they use that partition's input queue, MSHR quota and way mask in every slice.
-The way mask of ``HOST_PART`` must not be empty, or a host read miss waits
-until it is given ways.
+A commit that would leave ``HOST_PART`` with an empty way mask or a zero
+quota is rejected (code 10, section 6.3), because a host miss would then wait
+forever.
 
 5.4 Errors and exclusive accesses
 ---------------------------------
@@ -517,8 +531,9 @@ The table gives the sizes that bound the traffic in flight.
      - 16, counted from ``AW`` acceptance to the B handshake
 
 ``AWREADY`` is low while 16 write bursts await their B or the write address
-queue is full, and ``ARREADY`` while the read address queue is full. A read
-burst longer than the buffer streams through it. When sectors hit in L2 and
+queue is full, and ``ARREADY`` while the read address queue is full. Both are
+also low while a commit holds the port idle (section 5.5.1). A read burst
+longer than the buffer streams through it. When sectors hit in L2 and
 ``RREADY`` is high, R beats stream at one per cycle. ``WREADY`` is high only
 while the burst that the next W beat belongs to has been accepted on AW, so a
 W beat sent ahead of its AW waits. One request enters the crossbar per cycle,
@@ -531,6 +546,39 @@ presented in that cycle is accepted and answered normally. ``o_host_bvalid``
 and ``o_host_rvalid`` are low during reset. A reset in the middle of traffic
 abandons every transfer in flight: no B or R follows for it, and the bytes of
 an unfinished write burst may or may not have been written.
+
+5.5.1 Idle during a commit
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A commit that changes ``HOST_PART`` holds the host port idle from its start
+until its end (section 6.4), so that no host request is in flight while the
+host partition and the way masks change. A commit that leaves ``HOST_PART``
+unchanged never closes the port, and a rejected commit never does. The host
+sees the following.
+
+* ``o_host_arready`` and ``o_host_awready`` are low from the second cycle
+  after the access phase of the accepted ``COMMIT`` write until the commit
+  ends. A burst accepted before that is performed normally.
+* Every accepted burst is completed while the port is held: the W beats of
+  accepted write bursts are taken (``o_host_wready`` as in section 5.5), and
+  every R beat and B response is returned under the rules of section 5.3. A
+  W beat whose ``AW`` was not accepted before the hold waits with
+  ``o_host_wready`` low until the port reopens.
+* ``STATUS.HOST_HOLD`` is 1 while the port is held. ``STATUS.HOST_IDLE`` is
+  1 only while the port is held and every accepted burst has completed,
+  meaning every W beat was taken and every R beat and B response was accepted
+  by the host, and it rises within 4 cycles once that holds. The commit does
+  not pass step ``QUIESCE`` until ``HOST_IDLE`` is 1, so the host must take
+  its responses and send the W beats of accepted bursts.
+* The port reopens in the cycle in which ``STATUS.BUSY`` falls at the end of
+  the commit: ``o_host_arready`` and ``o_host_awready`` can be high in the
+  first cycle in which ``BUSY`` reads 0, and a transfer presented in that
+  cycle is accepted.
+
+A reset during a commit that holds the port idle ends the commit and drops
+the hold with every other register. The port then behaves as after any reset
+(section 5.5): it opens when the tag init walks have ended, and a transfer
+presented in its first open cycle is accepted and answered normally.
 
 5.6 ACE5-Lite master (variant I)
 --------------------------------
@@ -661,10 +709,14 @@ AR and AW requests of the slices are arbitrated round-robin, each channel on
 its own, and leave through two-entry buffers, so a slice that keeps requesting
 waits behind at most ``NUM_SLICE - 1`` grants to other slices. W beats leave
 in the order of the AW handshakes at the slices, which is the order of
-``AWVALID`` on the port, and may precede their AW on the port. ``BREADY`` is
-high outside reset. ``RREADY`` is low while the slice addressed by ``RID``
-cannot take the beat into its fill buffer, which stalls R for every slice
-until that buffer drains on its own.
+``AWVALID`` on the port, and may precede their AW on the port.
+
+``BREADY`` and ``RREADY`` are high outside reset. A slice reserves the return
+space of every transaction that carries R data when it issues it (a ReadOnce
+at its AR, an AtomicLoad, AtomicSwap or AtomicCompare at its AW), so the port
+takes every R beat in the cycle it is offered, whatever the state of the
+slice's fill path or responses. R data of one slice never waits behind
+another slice.
 
 A slice has at most one transaction per line on the system port: a read, a
 write-through or an atomic. Later requests to the line wait in L2 behind the
@@ -727,7 +779,9 @@ A SYS-scope release behaves as a GPU-scope release, because every store to an
 ----------
 
 The APB4 slave has a 12-bit address and 32-bit data. ``o_apb_pready`` is high
-in every cycle after reset, so every access takes two cycles. ``PSTRB`` selects
+in every cycle after reset, so every access takes two cycles. A read returns
+the register's value in the setup phase, the cycle before the access phase.
+``PSTRB`` selects
 the bytes written. An access to an address not in the map, a write to a
 read-only register, and a write to a shadow register while a commit runs
 complete with ``PSLVERR`` and have no effect. A read of a write-only register
@@ -772,7 +826,10 @@ The register map is given below.
      - RO
      - 0
      - [0] ``INIT_DONE`` (every tag array cleared), [1] ``BUSY`` (a commit or
-       maintenance command runs), [7:4] ``STEP``, [11:8] ``ERROR`` (section 6.3)
+       maintenance command runs), [2] ``HOST_HOLD`` (a commit holds the host
+       port closed), [3] ``HOST_IDLE`` (held, and every accepted host burst
+       has completed), [7:4] ``STEP``, [11:8] ``ERROR`` (section 6.3).
+       Bits 2 and 3 read 0 in variant I.
    * - 0x00C
      - ``COMMIT``
      - WO
@@ -905,7 +962,8 @@ commit skips every step that it has nothing to do in.
      - Nothing runs
    * - 1
      - ``QUIESCE``
-     - The SMs that change partition are being idled and drained
+     - The SMs that change partition are being idled and drained, and in
+       variant D the host port, when ``HOST_PART`` changes
    * - 2
      - ``WAYS``
      - The moving ways are frozen and clean-invalidated in every slice; the
@@ -934,7 +992,8 @@ write: 0 when it was accepted, otherwise the code of the rule it broke. A
 rejected request changes nothing else: the live configuration, the shadow
 registers and a command already running are unaffected, and ``STATUS.BUSY``
 does not rise. When a shadow set breaks several rules, the lowest code is
-shown. The codes are listed below.
+shown, so a partition that owns both an SM and the host and has an empty
+mask gives code 3. The codes are listed below.
 
 .. list-table:: Error codes
    :header-rows: 1
@@ -955,15 +1014,13 @@ shown. The codes are listed below.
    * - 3
      - ``EMPTY_MASK``
      - ``COMMIT`` with an empty ``WAY_MASK`` for a partition that owns an SM in
-       the shadow ``SM_PART`` registers or, in variant D, the shadow
-       ``HOST_PART``
+       the shadow ``SM_PART`` registers
    * - 4
      - ``QUOTA_RANGE``
      - ``COMMIT`` with a ``QUOTA`` above 96
    * - 5
      - ``QUOTA_ZERO``
-     - ``COMMIT`` with a ``QUOTA`` of 0 for a partition that owns an SM or, in
-       variant D, the host
+     - ``COMMIT`` with a ``QUOTA`` of 0 for a partition that owns an SM
    * - 6
      - ``BUCKET_SLICE``
      - ``COMMIT`` with a bucket mapped to a slice at or above ``NUM_SLICE``
@@ -976,6 +1033,11 @@ shown. The codes are listed below.
    * - 9
      - ``MAINT_SEL``
      - ``MAINT_CMD`` with a ``SEL`` value above 2
+   * - 10
+     - ``HOST_EMPTY``
+     - ``COMMIT``, in variant D, with an empty ``WAY_MASK`` or a ``QUOTA`` of 0
+       for the partition named by the shadow ``HOST_PART``. Variant I never
+       returns it.
 
 A rejected request sets ``IRQ_STATUS.REJECT``. Software can read the outcome in
 any access after the write, because the check takes one cycle and ``BUSY`` or
@@ -1001,12 +1063,15 @@ keep running throughout.
      - Actions and end condition
    * - 1
      - Start
-     - ``LIVE_HOST_PART`` takes the shadow value. The quiesce request of every
-       SM that changes partition is raised.
+     - The quiesce request of every SM that changes partition is raised. In
+       variant D, when ``HOST_PART`` changes, the host port is held closed
+       (section 5.5.1).
    * - 2
      - ``QUIESCE``
      - Ends when every such SM has acknowledged idle and its L1 holds no
-       request, MSHR, unacknowledged store or unreturned credit.
+       request, MSHR, unacknowledged store or unreturned credit, and a held
+       host port reports ``HOST_IDLE``. ``LIVE_HOST_PART`` takes the shadow
+       value as the step ends.
    * - 3
      - ``WAYS``
      - The moving ways are frozen: no partition allocates a new line in them.
@@ -1040,7 +1105,7 @@ keep running throughout.
    * - 8
      - End
      - ``BUSY`` falls, ``STEP`` returns to 0 and ``IRQ_STATUS.COMMIT_DONE`` is
-       set.
+       set. A held host port reopens in the same cycle.
 
 Software sees the following during a commit.
 
@@ -1067,12 +1132,13 @@ Software sees the following during a commit.
 * A partition whose ways move may park its misses while it has no allocatable
   way in a set; they resume when the masks are installed.
 * A commit in which nothing differs runs no step and ends within a few cycles.
-
-The host port cannot be idled by the block. Host requests that are in flight
-when ``LIVE_HOST_PART`` changes keep the partition they were given. If the old
-host partition loses every way in the same commit, such a request can wait
-forever, so software must keep the host port idle during a commit that changes
-``HOST_PART``.
+* In variant D a commit that changes ``HOST_PART`` holds the host port from
+  step 1 to step 8 (section 5.5.1). No host request is in flight when
+  ``LIVE_HOST_PART`` changes, so none can be left in the old partition when
+  that partition loses its ways in step 3. Software need not idle the host
+  itself. A commit that leaves ``HOST_PART`` unchanged does not hold the
+  port, and host requests to moving buckets are held in the crossbar like
+  those of any source.
 
 The time a commit takes is set by the maintenance walks and the write-backs in
 steps 3 and 5, plus the drains of the SMs that change. With the block otherwise
@@ -1125,9 +1191,9 @@ first read that sees the status change.
 ---------
 
 A reset during a commit or a maintenance command ends it at once. Every
-register, shadow and live, returns to its reset value, the crossbar holds and
-the slice freezes are dropped, and every unit returns to its reset state, as
-in section 1. Dirty data that had not been written back is lost with the rest
+register, shadow and live, returns to its reset value, the crossbar holds,
+the slice freezes and a host port hold are dropped, and every unit returns to
+its reset state, as in section 1. Dirty data that had not been written back is lost with the rest
 of the L2 contents, and write-backs in flight on the memory ports are
 abandoned. An APB transfer whose setup phase is in the first cycle after reset
 completes normally in the next cycle.

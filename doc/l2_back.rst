@@ -340,8 +340,11 @@ the pins are these:
   the pending-write table (64, one per ID).
 
 The read path keeps no per-read state machine, only a beat counter per ID.
-With a memory latency of 300 cycles and reads of four sectors issued as
-MSHRs free, the port accepted 0.98 beats per cycle (31 bytes per clock).
+The slice testbench streams whole-line loads of distinct missing lines, one
+per MSHR, at a fixed memory latency. The port accepted 1.000 R beats per
+cycle (32 bytes per clock) at 300 cycles and 0.996 at 150 cycles. At 400
+cycles the 96 MSHRs bound it to 0.883, because one line per 4 cycles would
+need 100 reads outstanding (``stream_bw`` in ``dv/l2``, ``make test``).
 
 An R beat with SLVERR or DECERR completes its sector with ``o_fill.err``
 set and writes nothing into the bank.

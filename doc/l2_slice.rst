@@ -31,7 +31,11 @@ module                   contents
                          T3 registers
 ``pbl_l2_tag_back``      T3 decision, T4 registers, row coding, T4 actions
 ``pbl_l2_tag``           connections of the two halves only
-``pbl_l2_mshr``          MSHRs, target pool, replay source, memory reads
+``pbl_l2_mshr_table``    MSHR states, free slots and counts, replay queues
+                         and staging, memory read queue
+``pbl_l2_mshr_lines``    line and way of each MSHR, line and owned-way lookups
+``pbl_l2_mshr_lists``    target pool, target lists and stream pointer
+``pbl_l2_mshr``          connections of the three MSHR parts only
 ``pbl_l2_slice``         wrapper with the back end and the bucket counters
 ======================== =====================================================
 
@@ -213,8 +217,13 @@ first.
 =========================
 
 An MSHR holds a line address, the way it owns, the allocating partition, the
-sectors being fetched, the sectors arrived, the sectors that came back with
-an error, and an ordered list of the requests waiting on the line. The
+line's host-coherent attribute, the sectors being fetched, the sectors
+arrived, the sectors that came back with an error, and an ordered list of the
+requests waiting on the line. The attribute is that of the allocating request
+for a new line and that of the tag entry for an allocation on a present
+line. It does not change while the MSHR lives, whatever the attribute of a
+target that fetches again, and it decides whether the MSHR's reads go to
+memory or to the system port (variant I). The
 request that allocates an MSHR is the first entry of its list. Every later
 request to the line, whatever its kind, joins the end of the list while the
 MSHR is live, and the sectors of the line are not touched until the list
@@ -239,22 +248,35 @@ changes only the valid bits (from the sectors arrived without error), the
 computes the same valid bits and LRU touch from the row it read, so nothing
 is lost when it writes the row a cycle later. A load that stops the stream
 squashes the target behind it. The target in T3 counts a pop of its own
-MSHR in T4 when it asks whether it is the last. One MSHR streams at a time,
-and MSHRs whose fills are complete wait in arrival order. A request that
-matches the MSHR while the list replays joins the end of the list and is
-streamed in turn, so the MSHR stays visible to lookups until its last
-target has acted and no request overtakes a waiting target (DR-17). With no
-other traffic, 16 loads of one sector are answered within 40 cycles of the
-fill completion (DR-20). The slice testbench measures 28 cycles, 15 for the
+MSHR in T4 when it asks whether it is the last. MSHRs whose fills are
+complete wait in arrival order, and one MSHR at a time streams its list. A
+request that matches the MSHR while the list replays joins the end of the
+list and is streamed in turn, so the MSHR stays visible to lookups until its
+last target has acted and no request overtakes a waiting target (DR-17).
+With no other traffic, 16 loads of one sector are answered within 40 cycles
+of the fill completion (DR-20). The slice testbench measures 28 cycles, 15 for the
 replays, 4 from T0 to T4, 7 from the bank read to the response and 2 of
 staging (``replay_burst_dr20``, ``make test``).
+
+Once the stream has staged the one target left in its list, the MSHR is
+released and the next MSHR starts in the following slot, so MSHRs that hold
+one target replay one per T0 slot rather than one per pass of the tag
+pipeline. The released MSHR stays in the streaming state until T4 acts on
+that target. A request that joins it in the meantime makes the pop not the
+last, and the MSHR then waits again for replay, with the new target at the
+head of its list. A stop of the released target squashes nothing of the next
+stream, because the squash names the MSHR. The release flag of the table
+takes the target count of the streaming MSHR from a register kept by the
+lists one cycle ahead (``a_cur_one``), so no count lookup lies on the path to
+the stream start.
 
 A replayed target that cannot act stops the stream: a load that needs a
 sector that is still not valid and did not fail makes the same MSHR fetch
 again, and a load that answers one failed sector per pass or finds a tag
 error replays again. The later targets of that MSHR already in T0 to T3 are
 squashed, and the stream starts again from the stopped target, which stays
-at the head of the list. The MSHR is freed when its last target has acted,
+at the head of the list. A released MSHR whose target stops waits or
+fetches again in the same way. The MSHR is freed when its last target has acted,
 and the way is released for replacement in the same cycle.
 
 A partition holds at most ``i_quota[p]`` MSHRs, counted from allocation to
@@ -263,6 +285,8 @@ release, whichever partitions the waiting requests belong to.
 ``pbl_l2_mshr`` takes the table sizes as parameters ``NUM_MSHR`` (96) and
 ``NUM_TGT`` (128, the target pool). The slice uses the defaults; smaller
 values serve the formal proof, and the ports keep their full-size widths.
+The MSHRs are built in three parts (section 1), so that each stays below
+the cell limit of one layout build.
 
 9. Parking and replay
 =====================
@@ -341,17 +365,22 @@ the L2 copy unchanged and is logged as ``mem_wr_err``.
 A correctable tag entry error is written back corrected and the operation
 replays, so the hit path does not wait for correction. Every entry of the
 set with an uncorrectable error is invalidated (its dirty data is lost) and
-the operation replays. A way owned by an MSHR stays out of victim selection
-even when its entry is lost. Every target replay writes the whole owned
-entry: ``tag`` from the MSHR's line, ``lv`` set, ``pend`` set until the last
-target, ``valid`` from the row it read with the sectors arrived without
-error added (a host-coherent atomic clears its own sector), ``dirty`` from
-the row it read with its own store or atomic added, and ``hc`` from the row
-it read, or from its own request when the row has lost the entry. A lost
-entry is therefore rebuilt by the first replay, and a replay that read the
-lost entry before the one ahead of it wrote rebuilds it again with its own
-dirty bit. A rebuilt host-coherent line keeps ``hc``, so a later system
-acquire still drops it. The fields of ``o_evt`` driven by the front end are
+the operation replays. The reservation of a way owned by an MSHR is held
+outside the tag entry, in the MSHR's set and way, which T1 looks up for
+every operation. A way whose entry is lost therefore stays out of victim
+selection until its MSHR is freed, and it holds the set walker (section
+12.2). Every target replay writes the whole owned entry: ``tag`` from the
+MSHR's line, ``lv`` set, ``pend`` set until the last target, ``valid`` from
+the row it read with the sectors arrived without error added (a
+host-coherent atomic clears its own sector), ``dirty`` from the row it read
+with its own store or atomic added, and ``hc`` from the row it read, or from
+the attribute kept in the MSHR when the row has lost the entry. A lost entry
+is therefore rebuilt by the first replay, and a replay that read the lost
+entry before the one ahead of it wrote rebuilds it again with its own dirty
+bit. A rebuilt host-coherent line keeps ``hc`` even when the replaying
+request does not carry the attribute, so a later system acquire still drops
+it. The dirty bytes of the lost entry itself are lost, and the event is
+logged as such. The fields of ``o_evt`` driven by the front end are
 listed below. The others come from the back end.
 
 ==================== ===========================================================
@@ -450,10 +479,12 @@ no dirty byte is dropped and no other byte reaches memory.
                    line is invalidated without a write
 ================== ============================================================
 
-A chosen way whose fill is pending holds the walk at its set. The walk tries
-the set again every 16 cycles until the ways that were pending at its first
-visit have been released by their MSHRs (after the fill and the last target
-replay), and then cleans them. A way that becomes pending while the walk
+A chosen way whose fill is pending holds the walk at its set. A way owned by
+an MSHR whose entry was lost to an uncorrectable tag error holds it too,
+whatever the selection, because the line it will hold is not known from the
+row. The walk tries the set again every 16 cycles until the ways that were
+pending at its first visit have been released by their MSHRs (after the fill
+and the last target replay), and then cleans them. A way that becomes pending while the walk
 waits is not waited for, and its line is outside the command. This is how a
 way that leaves a partition with an MSHR outstanding is handled: the way is
 frozen, so no new line enters it, and the walk waits for the one in flight.

@@ -8,7 +8,8 @@ shadow set as a whole and, if it is legal, moves the block to it in a fixed
 order of steps while unaffected partitions, buckets and SMs keep running. It
 also runs software maintenance commands, and it is the only driver of the
 slices' maintenance ports, the crossbar's hold and drain ports, the slices'
-frozen-way input and the L1 quiesce requests. What software sees is specified
+frozen-way input, the L1 quiesce requests and, in variant D, the host port
+hold. What software sees is specified
 in :doc:`interface` section 6; this document describes the design.
 
 The table lists the modules.
@@ -62,6 +63,11 @@ The other ports are listed below.
    * - ``o_quiesce_req[m]``, ``i_quiesced[m]``
      - out, in
      - ``i_quiesce_req`` and ``o_quiesced`` of the L1 of SM m
+   * - ``o_host_hold``, ``i_host_idle``
+     - out, in
+     - ``i_hold`` and ``o_idle`` of ``pbl_sys_d`` through ``pbl_core`` and
+       ``pbl_top_d``; in variant I the hold is never raised and
+       ``pbl_core`` ties the idle input low
 
 ``i_drain_seen`` and the per-slice OR of ``i_bucket_busy`` over the moving
 buckets are registered at the boundary, since they come from every slice.
@@ -77,8 +83,10 @@ partition's mask), the moving buckets, the old slices of those buckets, the
 SMs that change partition and the SMs that change carveout. A commit spends one
 cycle in its check state and takes the registered results there. Shadow
 writes complete with ``PSLVERR`` from that cycle on, so the sets stay those of
-the accepted shadow set until the commit ends. The owner of the host
-partition is checked only in variant D, which has a host port.
+the accepted shadow set until the commit ends. In variant D the partition
+named by ``HOST_PART`` must have a way and an MSHR (code 10), and a change of
+``HOST_PART`` is registered as a host move. Variant I has no host port and
+checks neither.
 
 3. Step sequence
 ================
@@ -97,12 +105,13 @@ which the crossbar accepts one at a time.
      - Leaves when
    * - ``S_CHECK``
      - Take the check results. On an error, record the code and pulse
-       ``o_reject``. Otherwise apply the host partition and raise
-       ``o_quiesce_req`` for the SMs that change partition.
+       ``o_reject``. Otherwise raise ``o_quiesce_req`` for the SMs that
+       change partition and, on a host move, ``o_host_hold``.
      - next cycle
    * - ``S_QUIESCE``
-     - Wait
-     - every raised SM reports ``i_quiesced``
+     - Wait; in the last cycle apply the host partition
+     - every raised SM reports ``i_quiesced`` and a held host port reports
+       ``i_host_idle``
    * - ``S_WAY_FREEZE``
      - ``o_frozen_ways`` holds the moving ways for 4 cycles, so an operation
        that chose its victim before the freeze has acted before the walk
@@ -144,12 +153,24 @@ which the crossbar accepts one at a time.
      - 2 cycles with the new settings have passed
    * - ``S_SM_RELEASE``
      - Drop every quiesce request
-     - every released SM's ``i_quiesced`` is low; then ``o_commit_done``
+     - every released SM's ``i_quiesced`` is low; then ``o_commit_done``,
+       and ``o_host_hold`` falls with the state change
    * - ``S_MAINT_START``, ``S_MAINT_RUN``
      - Pulse ``o_maint_start`` in every slice with the software command once
        no slice is busy, then wait
      - every slice's ``i_maint_busy`` is low after the pulse; then
        ``o_maint_done``
+
+The host partition changes only while the host port is idle, so no host
+request is in flight in the old partition when the ways step empties it
+(DR-21 in :doc:`design_review`). The hold covers every step, because host
+requests take the host partition's way mask and quota, which change in the
+ways step. ``STATUS.HOST_HOLD`` shows ``o_host_hold`` and
+``STATUS.HOST_IDLE`` its AND with ``i_host_idle``. The register block takes
+read data in the APB setup phase, so a ``STATUS`` read returns the values of
+the cycle before its access phase. A read whose access phase is the first
+cycle after the commit ends still shows ``BUSY`` and ``HOST_HOLD``, while
+the host port may already accept a burst at the end of that cycle.
 
 A step with nothing to do passes in one or two cycles, so a commit that changes
 nothing ends within about 15 cycles. The sequencer waits for ``i_quiesced`` to
@@ -175,7 +196,7 @@ with its busy code, and the running command is unaffected.
 
 Every register of the sequencer and of ``pbl_regs`` is reset, the shadow and
 live configuration included. A reset during a commit therefore drops the
-holds, the freeze and the quiesce requests at once and leaves the block in the
+holds, the freeze, the quiesce requests and the host port hold at once and leaves the block in the
 reset configuration. The crossbar, the slices and the L1s are reset by the same
 signal, so no held flit, frozen way or drain is left behind.
 
@@ -195,12 +216,15 @@ The table lists the assertions at the end of each module.
        one drain at a time, with the hold in place and the slice in range; no
        release while a drain is pending; a table entry changes only for a held
        bucket, together with the release; masks installed only with the moving
-       SMs quiesced and no slice busy; the freeze in place during the way
-       clean; SM settings changed only while quiesced, with the request kept
-       high for two more cycles; drain counts bounded by the sources
+       SMs quiesced, a held host port idle and no slice busy; the freeze in
+       place during the way clean; SM settings changed only while quiesced,
+       with the request kept high for two more cycles; drain counts bounded
+       by the sources; the host held only during a commit and never in
+       variant I; the host partition changed only while the host is idle
    * - ``pbl_reconfig_check``
      - Moving buckets have an old slice; a legal set gives every owning
-       partition a way
+       partition a way, and in variant D the host partition a way and an
+       MSHR
    * - ``pbl_regs``
      - APB setup before access and stable address; ``PREADY`` after reset;
        shadow unchanged while a commit runs; requests only from accepted
@@ -213,11 +237,14 @@ The table lists the assertions at the end of each module.
 behavioural models of the crossbar hold queues and drain tokens, of each
 slice (partition queues, lines with their way and bucket, maintenance walks,
 write-backs with B latency, ``o_bucket_busy`` and ``o_drain_seen``) and of the
-L1 quiesce handshake, with SM and host traffic. The testbench computes the
+L1 quiesce handshake and of the host port, with SM and host traffic. The host
+model stops issuing while held and reports idle 0 to 20 cycles after its
+last request is answered. The testbench computes the
 expected error codes and moving sets from the register values it wrote, and
 checks the order of the events of each commit as they are seen at the ports.
 The checks that guard SR-4 and DR-04 in :doc:`design_review` are: no SM
-request is outstanding in a partition without ways, the masks change only
+or host request is outstanding in a partition without ways, the host
+partition changes only with no host request in flight, the masks change only
 with every moving SM quiesced and no line left in a moving way, and a bucket
 entry flips only when its old slice holds no request, queued or arriving
 flit, line or write-back of it. The tests are listed below; the three builds
@@ -262,4 +289,26 @@ slices (``tb_16.f``) and variant I with 4 SMs and 4 slices (``tb_i.f``).
        commit
    * - ``random``, ``random_2``
      - Random legal and illegal commits and maintenance commands under random
-       traffic
+       traffic, host traffic included across commits that move the host
+   * - ``host_idle``
+     - Eight commits that move ``HOST_PART``, some with buckets and SMs, under
+       host traffic with misses of up to 300 cycles; ``STATUS.HOST_HOLD`` and
+       ``HOST_IDLE`` polled; three commits that keep ``HOST_PART`` must
+       neither hold the host nor stop its traffic
+   * - ``host_dr21``
+     - The review case four times: ``HOST_PART`` moves between partitions 2
+       and 3 while the old partition's ways and quota are emptied, with host
+       misses of 200 to 400 cycles in flight and dirty lines in the moving
+       ways
+   * - ``host_reject``
+     - Empty mask or zero quota for the host partition (code 10), shared with
+       an SM (codes 3 and 5); no hold, host traffic keeps running
+   * - ``host_reset_mid``
+     - Reset while the host is held, before and after it is idle; the host
+       model must issue in the first cycle after reset, then a full commit
+
+The four ``host_*`` tests were also run on the sequencer and registers from
+before the host hold, with the hold port added as a stub that stays low.
+Each failed: the host partition changed with host requests in flight, a host
+request was left in partition 2 with no ways (``host_dr21``), and an empty
+host partition was answered with code 3 instead of 10 (``host_reject``).

@@ -184,7 +184,9 @@ The table gives the action for each error.
    * - Uncorrectable data error
      - The response carries ``ERR_DATA``; logged in ``ECC_*``; interrupt
    * - Uncorrectable tag error
-     - The way is invalidated, logged as possible data loss; interrupt
+     - The way is invalidated, logged as possible data loss; interrupt. A way
+       with a fill outstanding stays reserved by its MSHR and is rebuilt by
+       the fill, with the line's host-coherent attribute kept in the MSHR
    * - Memory SLVERR or DECERR on a read
      - The fill completes with the error flag, the sectors are not installed,
        the waiting requests are answered ``ERR_DATA``; logged; interrupt
@@ -213,10 +215,11 @@ model or fabric must be reset with it.
 
 A reset during a commit or a maintenance command ends it. Every register
 returns to its reset value, the shadow and the live configuration included,
-and every unit returns to its reset state: the crossbar holds, the frozen ways
-and the quiesce requests are dropped, and no drain is left pending. Dirty data
-that the command had not yet written back is lost with the rest of the L2
-contents.
+and every unit returns to its reset state: the crossbar holds, the frozen ways,
+the quiesce requests and a host port hold are dropped, and no drain is left
+pending. Dirty data that the command had not yet written back is lost with the
+rest of the L2 contents. A host port that a commit held idle when the reset
+came opens as after any reset, once the init walks have ended.
 
 9. RAMs
 =======
@@ -229,7 +232,32 @@ single-port model and for a read of the row written in the same cycle on the
 1R1W model, so a design that relied on either would fail in simulation. The
 layout build maps the wrappers onto the ASAP7 fakeram and fakeregfile macros.
 
-10. Protocol models
+10. Host port and commits
+=========================
+
+The variant D host port completes transfers per AXI ID. Its read buffer is
+reserved one beat at a time before each load is issued, as before, but a
+beat leaves it once its data is in and every earlier beat of its ID has
+left, and a B leaves once its burst is acknowledged and every earlier B of
+its ID has left. A read that misses in L2 therefore no longer holds up the
+reads of other IDs in the port. Only the port's buffers are independent
+across IDs. Every host request enters the crossbar through one source, so a
+host miss that waits in a slice for an MSHR of ``HOST_PART``'s quota can fill
+the partition queue, stall the host source and delay later requests of every
+ID (DR-24 in :doc:`design_review`).
+
+A commit that changes ``HOST_PART`` holds the host port idle from its start,
+together with the SMs that change partition and before any way moves, and
+reopens it when the commit ends. The port stops accepting AR and AW bursts,
+completes every burst it accepted, with every response returned, and then
+reports idle. ``LIVE_HOST_PART`` changes only while the port is idle, so no
+host request can be left in a partition that loses its ways (DR-21). The
+commit check also rejects an empty way mask or a zero MSHR quota for the
+partition named by ``HOST_PART``, with its own error code. What the host and
+software see is specified in :doc:`interface` sections 5.3, 5.5.1, 6.3 and
+6.4.
+
+11. Protocol models
 ===================
 
 The L1 epochs, the L2 slice pipeline, the fences and bucket migration were
@@ -245,8 +273,10 @@ were settled by those runs and are part of this specification.
    * - L2 MSHR lifetime
      - An MSHR is freed only after the T4 of its last replay, with its target
        list empty and no matching request in T3 or T4. Its way stays reserved,
-       and is never a victim, until then. An MSHR has one replay in flight at a
-       time.
+       and is never a victim, until then. The reservation is held by the MSHR,
+       outside the SECDED tag entry, so it survives an uncorrectable tag error,
+       and a maintenance walk waits for such a way. An MSHR has one replay in
+       flight at a time.
    * - L2 T3 decision
      - T3 decides on its repeated MSHR and pending-write lookups only, and
        forwards the tag write retired two cycles earlier.

@@ -22,10 +22,17 @@ flit per cycle.
 
 Read data returns into a buffer of 64 sector slots. A slot is taken when the
 load is issued and its index travels in the flit's ``txn`` field, so a load is
-never issued without room for its data. The slots are read out in issue
-order, which returns R beats in AR order. Writes are tracked per burst in a
-table of 16 entries that counts the stores in flight. B is sent when every W
-beat of the burst has been accepted and every store has been acknowledged.
+never issued without room for its data. The slots of one AXI ID are linked in
+issue order, and a slot leaves when its data is in and it heads its ID's
+list, so a read that misses holds up only later reads of its own ID. Writes
+are tracked per burst in a table of 16 entries that counts the stores in
+flight, with the entries of one ID linked the same way. B is sent when every
+W beat of the burst has been accepted, every store has been acknowledged and
+every earlier burst of the ID has had its B.
+
+During a commit that changes ``HOST_PART`` the sequencer holds the port
+(``i_hold``). The port then accepts no AR or AW, completes every burst it has,
+and reports ``o_idle``.
 
 The modules are listed below in compile order.
 
@@ -67,6 +74,8 @@ them. The other ports are listed below.
 port               dir    description
 ================== ====== ===================================================
 ``i_init_done``    in     every tag init walk has ended (``pbl_core``)
+``i_hold``         in     accept no new AR or AW (``pbl_reconfig``)
+``o_idle``         out    held, and every accepted burst has completed
 ``o_req_valid``    out    request flit to the host source, one per credit
 ``o_req``          out    request flit (``xreq_flit_t``)
 ``i_req_credit``   in     one credit returned by the crossbar input
@@ -112,12 +121,35 @@ address step is a 40-bit increment at bit ``AxSIZE``, so a burst carries
 across a 4 KiB boundary, which the specification allows.
 
 A read beat is offered while a slot is free and issued when the source
-arbiter picks it. The slot records the ID and whether the beat is the last of
-its burst. When the DATA flit returns, its payload is written into the slot
-RAM and the slot is marked filled. The head slot is read as soon as it is
-filled and the R output register is empty or being taken, and the RAM output
-is held under back-pressure, so R beats stream at one per cycle. A read
-burst longer than 64 beats streams through the buffer.
+arbiter picks it. The lowest free slot is taken. It records the ID and
+whether the beat is the last of its burst, and it is linked behind the tail
+of its ID's list, found by comparing the ID with every live tail slot, or
+heads a new list. When the DATA flit returns, its payload is written into the
+slot RAM and the slot is marked filled.
+
+A slot may be read when it heads its list and is filled. Two registers choose
+it. The current list is the one being read: after each beat its next slot
+becomes the current slot, so one ID streams at one beat per cycle. A
+candidate register holds a filled head of another ID, picked by a round-robin
+arbiter over the 64 slots. The arbiter sits between flops, and its pick is
+used in the following cycle, to keep the 64-wide choice off the RAM address
+path. The current slot is read when it is filled, unless the previous beat
+ended a burst and a candidate is waiting. Otherwise the candidate is read and
+its list becomes current. R bursts therefore leave whole where they can, and
+a burst whose next beat has not arrived gives way to other IDs, whose beats
+then interleave with it. The read slot's next slot becomes the head of its
+list. The RAM output is held under back-pressure, so R beats stream at one
+per cycle. A read burst longer than 64 beats streams through the buffer.
+
+The per-ID lists cost 9 flops per slot (list head, list tail and a 6-bit
+next index beside the live bit) and 80 flops of choice and status
+(candidate, current slot, burst-end flag, full flag and the arbiter's 64-bit
+pointer). The free slot's ID and last-beat fields and the tail's next index
+are written in every cycle whether or not a load issues, and the full flag
+is registered, so the issue decision drives few enables and no wide AND
+precedes it. ``make flops-sys_d``
+counts 1,944 flops in ``pbl_sys_d_rd``, against 1,307 with the buffer read
+out in issue order.
 
 The port adds 3 cycles from the AR handshake to the LOAD flit on the host
 source (queue, beat register, flit register) and 3 cycles from the DATA flit
@@ -127,16 +159,23 @@ to ``RVALID`` (response register, filled bit, RAM read).
 =============
 
 An AW is accepted while the AW queue has room and fewer than 16 bursts await
-their B. It takes the next burst table entry at once. ``WREADY`` is high
+their B, counted from the AW handshake to the B handshake. It takes the lowest
+free burst table entry at once and is linked behind the tail of its ID's
+list in the table. ``WREADY`` is high
 while the write beat generator holds a burst, a credit is free and the
 arbiter does not give the cycle to a read. A W beat sent ahead of its AW
 therefore waits, and the first W beat of a burst can be taken two cycles
 after its AW.
 
 Each burst table entry counts the stores issued and not yet acknowledged,
-notes that its last W beat was accepted, and collects the error flag. The
-oldest entry retires into the B register when its last W beat is in and its
-count is zero, so B responses leave in AW order.
+notes that its last W beat was accepted, and collects the error flag. An
+entry is done when it heads its ID's list, its last W beat is in and its
+count is zero. A 16-input round-robin arbiter retires one done entry into
+the B register, and the entry's next entry becomes the head of its list, so
+B responses of one ID leave in AW order and those of different IDs leave as
+they are done. The lists cost 6 flops per entry, and the arbiter 16. ``make
+flops-sys_d`` counts 983 flops in ``pbl_sys_d_wr``, against 879 with
+retirement in AW order, and 3,574 in the whole port against 2,832.
 
 7. Arbitration and credits
 ==========================
@@ -155,7 +194,19 @@ and the slice keep the order of one source on one line. Host writes to one
 byte are therefore performed in AW order, and a host read issued after the B
 of a write sees it.
 
-8. Reset and init
+8. Hold and idle
+================
+
+``i_hold`` comes from a register of the sequencer. It removes the AR and AW
+accept condition at once, so no burst is accepted in a cycle in which it is
+high. W beats of accepted bursts, issue to the crossbar, responses, R and B
+continue. ``o_idle`` is a register set while ``i_hold`` is high and the AR
+and AW queues, both beat generators, the read slots, the burst table, the R
+and B registers and the flit and response registers are all empty, ANDed
+with ``i_hold`` so that it falls with the hold. It rises two cycles after the
+last R or B handshake.
+
+9. Reset and init
 =================
 
 ``i_rst_n`` clears the address queues, beat generators, slot and table
@@ -165,8 +216,8 @@ only when live. The ready signals are the AND of ``i_rst_n`` with a register
 of ``i_init_done``, so they are low in every cycle of a reset, including the
 first, and rise in the cycle after ``i_init_done`` rises.
 
-9. Assertions
-=============
+10. Assertions
+==============
 
 Each module ends with concurrent assertions under ``ifndef SYNTHESIS``. The
 table lists what they check.
@@ -174,26 +225,31 @@ table lists what they check.
 =================== =========================================================
 module              checks
 =================== =========================================================
-``pbl_sys_d``       ports closed before init, one flit per cycle, credits in
-                    range, responses addressed to the host of kind DATA or
-                    ACK, ``txn`` in range
-``pbl_sys_d_rd``    closed AR before init, no issue without a slot, data only
-                    for an issued and unfilled slot, slot count in range, R
-                    held under back-pressure
-``pbl_sys_d_wr``    closed AW before init, W taken only with a beat, stores
-                    only for live bursts that have not seen their last beat,
+``pbl_sys_d``       ports closed before init and no AR or AW while held, idle
+                    only with nothing left and no burst open at the AXI
+                    handshakes, idle within 4 cycles of the last completion
+                    while held, one flit per cycle, credits in range,
+                    responses addressed to the host of kind DATA or ACK,
+                    ``txn`` in range
+``pbl_sys_d_rd``    closed AR, no issue without a free slot, data only for an
+                    issued and unfilled slot, reads only of filled list heads,
+                    one head and one tail per ID, current and candidate slots
+                    are heads of different IDs, R held under back-pressure
+``pbl_sys_d_wr``    closed AW, W taken only with a beat, stores only for live
+                    bursts that have not seen their last beat,
                     acknowledgements only for live entries with stores in
-                    flight, no counter wrap, no beat of a retired burst, B
-                    held under back-pressure
+                    flight, no counter wrap, no beat of a retired burst,
+                    retirement only of list heads, one head and one tail per
+                    ID, burst count in range, B held under back-pressure
 ``pbl_sys_d_beat``  advance only with a beat, beat size at most 32 B
 =================== =========================================================
 
-10. Verification
+11. Verification
 ================
 
 The unit testbench ``dv/sysd`` drives ``pbl_sys_d`` alone. An AXI4 master
 BFM sends random INCR, WRAP and FIXED bursts of every size and strobe pattern
-on up to eight IDs, with random gaps on AW, W and AR (so W beats often arrive
+on up to 16 IDs, with random gaps on AW, W and AR (so W beats often arrive
 before their AW) and random back-pressure on R and B. A model of the crossbar
 and L2 behind the host source holds a memory image, checks that the port
 never exceeds its credits, and performs flits after a random latency, in
@@ -218,7 +274,29 @@ test            content
                 a write and a read taken in the first open cycle
 ``stream``      256 full-width read beats on 8 IDs at a fixed latency of 20
                 cycles must return at one beat per cycle
+``id_miss_hit`` reads and writes of one ID to a line with a latency of 400
+                cycles, then of another ID to a line with a latency of 4: the
+                second must complete first, and two bursts of one ID in order
+``id_rand``     2,500 bursts on 16 IDs, 90% reads, 25% of flits at a latency
+                of 150 to 400 cycles; some reads must overtake older reads
+                of other IDs, and the read buffer must fill
+``id_rand_b``   the same with 90% writes; some B must overtake, and 16
+                bursts must await B
+``idle``        ten holds in random traffic on 16 IDs: no AR or AW accepted
+                while held, idle only with every accepted burst complete and
+                within 4 cycles of the last one, held for up to 200 cycles
+``idle_bp``     ``idle`` with heavy R, B and W back-pressure
+``idle_reset``  reset while held, before or after idle, then a write and a
+                read taken in the first open cycle
 =============== ==============================================================
+
+The testbench counts at the ports the loads in flight and the write bursts
+awaiting B, bursts accepted and not completed, and the completion order. The
+tests ``id_*`` and ``idle*`` were run on the RTL from before these changes,
+with the hold and idle ports added as stubs: every one failed, by completion
+order, by no overtaking, by AR or AW ready while held, and, in ``id_rand_b``,
+by a 17th write burst awaiting B (the B register held one retired burst
+beyond the 16 of the table).
 
 The bench ``dv/sysd/top/d1x1`` runs the port through ``pbl_top_d`` with one SM
 and one slice of 64 sets and the shared memory model. The port is driven by
@@ -249,8 +327,9 @@ test            content
                 lines and every line read back
 =============== ==============================================================
 
-Every unit test passed on seeds 1 to 4, and every ``d1x1`` test on seeds 1
-to 9. In the 4 x 4 top-level bench, ``host_rand``, ``host_partial``,
+Every unit test passed on seeds 1 to 3 with per-ID completion and the hold.
+Before them, every unit test passed on seeds 1 to 4, and every ``d1x1`` test
+on seeds 1 to 9. In the 4 x 4 top-level bench, ``host_rand``, ``host_partial``,
 ``host_mp``, ``host_err`` and ``host_reset`` passed on seed 1, and
 ``host_rand``, ``host_partial`` and ``host_reset`` on seeds 2 to 5. Before the write lanes were cut at an unaligned address, ``directed``,
 ``junk_strobe`` and ``unaligned`` failed on seed 1. Four faults were put into copies of the RTL by hand to see that the unit
@@ -259,15 +338,19 @@ lanes, the error flag dropped on R, and B sent before the stores were
 acknowledged. Each was caught. The arbitration bit stuck on the write side was
 not caught, since it only changes fairness.
 
-11. Limitations
+12. Limitations
 ===============
 
-R bursts are returned in AR order across all IDs, which is a legal AXI
-order but lets a slow read hold up later reads of other IDs. Each narrow read
+Completion is per ID in the port only. Every request leaves through the one
+host source in issue order, so a host request that waits at a slice, for
+example for an MSHR of ``HOST_PART``'s quota, can stall the source and delay
+the issue of later requests of every ID (DR-24). Each narrow read
 beat fetches its whole sector again, so narrow bursts use one crossbar flit
-per beat. There is no exclusive monitor. The unit has not been placed. The
-unbuffered netlist of ``syn/synth.tcl`` misses 1876 ps by 6.0 ns at the slow
-corner, all of it on paths from ``WVALID`` through one net of fanout 745 (the
-store decision, which also gates the read issue, to the flit, data and slot
-registers), with six cells of logic. Placement buffers that net, so the placed
-figure is the one that counts.
+per beat. There is no exclusive monitor. The unit has not been placed.
+``make synth-sys_d`` gives 17,677 cells, against 12,068 with the buffer read
+out in issue order. Its unbuffered netlist misses 1876 ps by 3.6 ns at the
+slow corner (5.0 ns before per-ID completion, measured the same way). The
+worst paths run from ``WVALID`` through eight cells to the read beat
+generator, and nearly all of their delay is in five unbuffered nets of
+fanout 44 to 182 (the store decision and the read issue). Placement buffers
+those nets, so the placed figure is the one that counts.

@@ -87,9 +87,11 @@ taken while the queue is full. W beats of a burst can reach the port before
 its AW, which AXI allows.
 
 R and B are not buffered. ``RID[7:4]`` and ``BID[7:4]`` select the slice, and
-the external ready is that slice's ready. The slice engines keep BREADY high
-outside reset and lower RREADY only for a fill beat whose bank has no fill
-buffer space, which clears without other traffic.
+the external ready is that slice's ready. The slice engines keep BREADY and
+RREADY high outside reset, because each reserves the return space of a
+transaction when it issues it (section 3.3). The assertion ``a_r_never_waits``
+checks that the external RREADY is high whenever RVALID is, so a slice that
+breaks the rule stops the test that meets it.
 
 The constant attributes are listed below.
 
@@ -112,7 +114,9 @@ Signal               Value     Reason
 ``pbl_l2_sys`` keeps 16 slots, one per local ID, so up to 16 transactions of
 a slice are in flight. A slot is taken at issue and freed when the
 transaction has completed, so a local ID is never reused while it is
-outstanding. Slot state is held in flops (about 3,600 bits).
+outstanding. A ReadOnce slot is freed when its last beat has left the return
+rows for the fill path. Slot state is held in flops (about 3,600 bits), and
+each slot owns four rows of the return RAM (section 3.3).
 
 Three sources compete for the issue stage, one per cycle:
 
@@ -150,12 +154,33 @@ fp32, fp16x2 add    ReadOnce of 4 bytes,    the add runs in the engine's own
 3.3 Responses
 -------------
 
-A ReadOnce beat is sent to the bank of its sector as a fill beat, with the
-MSHR, row and line kept in the slot, and the data bank then pulses the MSHR's
-fill input as for a memory fill. A memory-port beat has the fill path first:
-the engine takes a beat only in a cycle in which the memory port takes none,
-and only while the bank has room, which keeps the two streams one beat per
-cycle.
+The engine takes every R beat in the cycle it arrives. The return space of a
+transaction is reserved with its slot at issue: a ReadOnce owns the slot's
+four rows of the return RAM from its AR on, and an atomic owns the slot's
+result registers from its AW on. Nothing that the fill path, the memory port
+or the slice's responses do can therefore hold R, and the assertion
+``a_r_never_waits`` states it. The table lists the return storage.
+
+=====================  ===================================================
+Storage                Contents
+=====================  ===================================================
+Return RAM             64 x 256 bits (``pbl_sram_2p``), row = {slot,
+                       sector}, one ReadOnce beat per row
+Return order queue     64 entries of slot, sector, error and last beat,
+                       in R arrival order (flops)
+Result registers       per slot: old value, compare value, error
+=====================  ===================================================
+
+A ReadOnce beat of a requested sector is written into its row and queued.
+Beats of sectors between requested ones are dropped. The head of the order
+queue is sent to the bank of its sector as a fill beat, with the MSHR, row and
+line kept in the slot, and the data bank then pulses the MSHR's fill input as
+for a memory fill. A memory-port beat has the fill path first: the head leaves
+only in a cycle in which the memory port takes no beat, and only while the
+bank has room, which keeps the two streams one beat per cycle into the banks.
+When the slice's responses are backed up, the banks stop and ReadOnce beats
+wait in the return RAM, and new host-coherent reads wait for a free slot at
+issue, never on the R channel.
 
 A write-through completes on its B response. An atomic completes when both
 its R and B have arrived, in either order. A completion pulses the MSHR's
@@ -263,11 +288,17 @@ Two testbenches cover this unit. ``dv/sysi`` tests the block master alone with
 four slice models and a fabric model that answers in random order: round-robin
 fairness (no requester waits behind more than three grants), W order against
 AW order, ID prefix and routing with up to 112 transactions outstanding,
-backpressure on every channel, random mixes and a reset in mid-traffic
-(7 tests). ``dv/l2i`` tests one slice in variant I against an ACE5-Lite host
+backpressure on every channel except R, which the slice models take at once,
+random mixes and a reset in mid-traffic (7 tests), each checking that R never
+waits. The same folder holds the ``tb_slices`` bench: two variant I slices of
+64 sets with their memory models behind ``pbl_sys_i`` and a host model per
+slice. Its test ``shared_r`` fills one slice's fill path with memory fills and
+holds its responses while its ReadOnce loads and AtomicLoad, AtomicSwap and
+AtomicCompare data return, and requires the other slice's ReadOnce loads to
+be answered meanwhile, R never to wait, and every value to be right. ``dv/l2i`` tests one slice in variant I against an ACE5-Lite host
 model with its own memory, latency and backpressure, which executes ReadOnce,
 WriteUnique and the AXI5 atomics with its own arithmetic, and a host agent
-that writes host memory directly (9 tests): host-coherent reads with up to
+that writes host memory directly (12 tests): host-coherent reads with up to
 12 ReadOnce overlapped, write-through ordering (a load behind a store waits
 for its B; a second store is sent after the first B), every integer atomic at
 32 and 64 bits with its ``AWATOP``, every vector of
@@ -275,6 +306,10 @@ for its B; a second store is sent after the first B), every integer atomic at
 with the host changing the word up to three times between read and compare,
 each error response, the SYS acquire racing a ReadOnce in flight, and random
 traffic from four sources with the host agent and acquires, checked against
-per-source ownership of words and host-write history. The top-level tests of
+per-source ownership of words and host-write history. Its test
+``dr23_r_ready`` holds the slice's responses while memory fills, ReadOnce
+loads and host atomics return, and fails on any cycle with R valid and not
+ready. Both DR-23 tests fail on the engine that lowered RREADY for a full
+fill path. The top-level tests of
 ``pbl_top_i`` are written separately. Timing at 533 MHz has not been run for
 these modules.

@@ -52,6 +52,10 @@ The files below make up the testbench.
    * - ``dv/top/pbl_top_reconf_tests.svh``
      - Commit and maintenance register layer, isolation target,
        reconfiguration corner cases and random commits
+   * - ``dv/top/pbl_top_order_tests.svh``
+     - Litmus tests during bucket migration and with a paused partition,
+       host port idle on commit, per-ID completion at the host port and the
+       system-port R channel of variant I
    * - ``dv/top/waivers.vlt``
      - Lint waivers for testbench files, each with its reason
 
@@ -282,7 +286,9 @@ byte, empty or random across all 32 lanes. Each read beat is checked byte by
 byte against the reference model on the lanes of the transfer. The master
 checks ``BID`` and ``RID`` against outstanding bursts, per-ID order, ``RLAST``,
 that B follows the last W beat, and response hold under backpressure, and it
-times out a burst after 20,000 cycles. Assertions check that its own valid
+times out a burst after 20,000 cycles. It records the cycle of each burst's
+address handshake, first response and last response, and a test can hold
+``RREADY`` or ``BREADY`` low for as long as it needs. Assertions check that its own valid
 signals hold until accepted and that the block holds ``BVALID`` and
 ``RVALID`` with their payload until taken.
 
@@ -292,7 +298,9 @@ every strobe set, and every byte written must be a value that some agent
 wrote), and performs AtomicLoad (ADD, CLR, EOR, SET, SMAX, SMIN, UMAX, UMIN),
 AtomicSwap and AtomicCompare on host memory when their W beat arrives, checking
 size, alignment and endianness. R beats of different IDs may pass each other,
-and latency is random from 40 to 200 cycles. The host agent writes and reads
+and latency is random from 40 to 200 cycles. A monitor in the bench counts
+the cycles in which ``RVALID`` is high on the system port and fails a test that
+asks for it when ``RREADY`` is low in such a cycle. The host agent writes and reads
 host memory directly and performs read-modify-write adds in one step, as the
 host's own atomics would.
 
@@ -333,6 +341,9 @@ The settings below are plusargs, so one build serves every test.
    * - ``+litmus_rounds=<n>``
      - 50
      - Rounds of each CI litmus test
+   * - ``+reconf_litmus_rounds=<n>``
+     - 16
+     - Rounds of each litmus test during reconfiguration (section 5)
    * - ``+trace_line=<hex>``, ``+trace_byte=<n>``
      - off, 0
      - Print every request to one line, with byte ``n`` of each load and
@@ -441,6 +452,34 @@ tests below are listed in each build's ``tests.txt``.
        fp16x2 add against the softfloat vectors; integer and fp32 add chains
        on one word shared with host-agent adds, which force AtomicCompare
        retries
+   * - ``sys_r_never_waits`` (I)
+     - Slice 0 answers a stream of L2 hits from every SM and takes a stream
+       of memory fills, and the SMs hold their response ready low 30% of the
+       time, while 64-bit adds from every SM to one host-coherent word of
+       slice 0 (AtomicLoad, old values chained), every integer atomic step by
+       step on another word (AtomicLoad, AtomicSwap, AtomicCompare) and
+       ReadOnce loads of new host-coherent lines of every slice return. The
+       system port's ``RREADY`` must be high in every cycle in which
+       ``RVALID`` is high (DR-23); the count of R cycles is printed
+   * - ``host_id_order`` (D)
+     - Four rounds at 400 cycles of memory latency: an ID 0 read of a line
+       that misses in L2, then an ID 1 read of a line that hits, whose last
+       R beat must come before the first R beat of ID 0; an ID 2 write to a
+       line with an SM's fill outstanding, which must take over 200 cycles,
+       then an ID 3 write to another line, whose B must come first
+   * - ``host_id_rand`` (D)
+     - 16 IDs, 24 random bursts each, half on 32 L2-resident lines and half
+       on new lines at 300 cycles of memory latency, with writes also to
+       lines whose read miss may still be filling; ``RREADY`` is held low for
+       300 to 500 cycles at a time, so the read buffer fills and ``ARREADY``
+       must be seen low. Per-ID order, one response per burst and every value
+       are checked, and at least one read burst and one B response must
+       finish before an older burst of another ID begins to answer
+   * - ``host_commit_rand``, ``host_dr21``, ``host_reject``,
+       ``host_idle_reset`` (D)
+     - Section 7
+   * - ``migrate_litmus_*``, ``pause_litmus_*``
+     - Section 5
    * - ``isolation``
      - Section 6
    * - ``reconf_*``, ``maint``
@@ -502,7 +541,24 @@ never appear.
      - Always
 
 A scope covers a set of threads when it is GPU or SYS, or when it is CTA and
-all the threads run on one SM. Loads and stores of a thread use the scope of
+all the threads run on one SM.
+
+MP and CoRR also run during reconfiguration (DR-05), in both 4 x 4 builds,
+16 rounds per test, each round once per placement with a commit that starts
+up to 120 cycles after the threads, so every scope pair runs 32 times per
+test. ``migrate_litmus_mp`` and
+``migrate_litmus_corr`` move six random buckets per commit and place the
+lines of each instance so that the flag line, the data line or both sit in
+moving buckets, so a load can wait in a hold queue while a later load of the
+warp passes. ``pause_litmus_mp`` and ``pause_litmus_corr`` give partition 0
+(the lower half of the SMs) a quota of 2 MSHRs, so its partition queues
+pause on misses, and change the carveout of partition 1's SMs in every
+commit, so those SMs are idled in the middle of their threads. The forbidden
+outcomes and the histogram are those of the table above, printed per scope
+pair, placement and kind of commit. Each test also counts the test requests
+that met a commit (loads of moving lines accepted while it ran, or requests
+of idled SMs presented before its end and accepted after its start) and fails
+when there are none, and prints the cycles it simulated. Loads and stores of a thread use the scope of
 its fence. SB and IRIW are forbidden here because each release completes
 only after its stores reached L2 (or the L1 ordering point for CTA scope
 within one SM), and each acquire makes the following loads read from that
@@ -605,8 +661,9 @@ The table lists the corner cases and the tests that cover them.
        while it moves and the old slice's B responses take 1,500 extra cycles
    * - Every illegal commit code
      - ``reconf_illegal``
-     - Codes 2 to 7 (and 3 for the host partition in D, and two faults at
-       once, which must give the lower code), each followed by a check of
+     - Codes 2 to 7, code 10 in D for an empty mask and for a zero quota of
+       the host partition, and two faults at once, which must give the lower
+       code, each followed by a check of
        ``IRQ_STATUS.REJECT`` and the live registers; ``COMMIT`` while a commit
        runs (code 1), a shadow write while a commit runs (``PSLVERR``),
        ``MAINT_CMD`` while a commit runs (code 8), ``MAINT_CMD`` with ``SEL``
@@ -625,6 +682,50 @@ The table lists the corner cases and the tests that cover them.
      - ``reconf_rand`` (12 commits), ``reconf_rand_long`` (60)
      - Way splits, bucket moves, carveout codes and SM moves mixed, beside
        random traffic from three warps per SM on conflicting lines
+   * - Host traffic across commits (D)
+     - ``host_commit_rand``
+     - Partitions 2 and 3 own no SM and share ways 12 to 15 for the host.
+       Eight commits, each at random moving ``HOST_PART`` between 2 and 3,
+       emptying the other host partition, shrinking or growing partition 0
+       and moving buckets, while four host IDs run random bursts with 20%
+       backpressure and two warps per SM run random traffic on the same 16
+       lines. Every value, every burst answered exactly once, and memory
+       compared with the model after a final clean
+   * - Host port held by a commit (D)
+     - every test that commits through the watched commit task
+     - When ``HOST_PART`` changes: no ``AR`` or ``AW`` handshake from the
+       second cycle after the ``COMMIT`` access phase to the setup phase of
+       the last ``STATUS`` read with ``BUSY``, ``STATUS.HOST_HOLD`` 1 in every
+       such read, ``STATUS.HOST_IDLE`` 1 only once every accepted burst that
+       no reset abandoned has completed and
+       in every read past step 1. Otherwise both bits stay 0
+   * - DR-21
+     - ``host_dr21``
+     - Eight host IDs stream whole-line reads of new lines at 400 cycles of
+       memory latency, and a commit moves ``HOST_PART`` from 2 to 3 while
+       partition 2's ways and quota go to 0, then back. The commit must end,
+       every read must be answered, and afterwards only the new host
+       partition's ``MISS_COUNT`` may grow
+   * - Commit rejected for the host partition (D)
+     - ``host_reject``
+     - Under host and SM traffic: ``HOST_PART`` to a partition with an empty
+       mask or a zero quota, and the current host partition's mask or quota
+       set to 0, must answer code 10; ``HOST_PART`` to a partition that owns
+       an SM and has an empty mask must answer code 3. ``BUSY``,
+       ``HOST_HOLD`` and ``HOST_IDLE`` stay 0, ``REJECT`` is set, the live
+       registers are unchanged and host bursts are still accepted; then a
+       legal move of the host partition holds the port
+   * - Reset in a commit that holds the host port (D)
+     - ``host_idle_reset``
+     - A commit moves ``HOST_PART`` and shrinks four dirty ways of
+       partition 0 under host and SM traffic; once ``STATUS.HOST_HOLD`` reads
+       1, reset. A host read, a host write and an SM load presented from the
+       first cycle after reset must be accepted and answered, ``STATUS``,
+       ``LIVE_HOST_PART`` and ``LIVE_WAY_MASK`` read their reset values, and a
+       new commit that moves the host holds the port again
+   * - Litmus across a held bucket or a paused partition (DR-05)
+     - ``migrate_litmus_*``, ``pause_litmus_*``
+     - Section 5
    * - Maintenance under traffic
      - ``maint``
      - Clean, then clean-invalidate, by partition, by address range and by
@@ -635,56 +736,117 @@ The table lists the corner cases and the tests that cover them.
 8. Cover points
 ===============
 
-The cover points below are reached by the tests named. They are counted from
-the test logs and the reference model's statistics until coverage collection
-runs on the top level.
+Every cover point of the plan is written as cover properties or covergroup
+bins in a module under ``dv/coverage/``, bound into the RTL module named in
+the table. The same items are therefore counted in every unit and top-level
+bench that holds the module, and a point is reached when each of its
+properties and bins was hit in at least one test. The modules watch the ports
+of the module they are bound to, with two exceptions: ``pbl_core_cover`` reads
+the sequencer's ``o_step``, and ``pbl_l2_sys_cover`` reads the retry source of
+the fp add loop. ``dv/coverage/cover_points.txt`` lists the items of each
+point, and coverage is read from the merged coverage data (section 13), never
+from the testbench. The table lists the points, their items and a smallest
+set of tests that together hit every item in the run of section 13.
 
 .. list-table:: Cover points
    :header-rows: 1
 
    * - Cover point
-     - Test
+     - Items (bound into)
+     - Tests that together hit every item
    * - Load of own store at each scope, full and partial line
-     - ``directed``, ``rand_*``
+     - ``cg_own_load`` (``pbl_l1``)
+     - ``smem`` (i4x4)
    * - Partial-sector store, then a read miss merging with it
-     - ``directed``
+     - ``c_read_merges_dirty`` (``pbl_l2_back``)
+     - ``smem`` (i4x4)
    * - Release and acquire at each of nine scope pairs, one and two SMs
-     - ``directed``, ``litmus_*``
+     - ``cg_release_acquire`` (``pbl_core``)
+     - ``litmus_reset`` (i4x4)
    * - Stale L1 copy present when an acquire runs
-     - ``litmus_*``, ``mp_interleave``
+     - ``cg_stale_acquire`` (``pbl_l1``)
+     - ``reset_mid`` (i4x4)
    * - L2 eviction with dirty bytes and write-back
-     - ``rand_large``
+     - ``c_evict_\*``, ``c_writeback_\*`` (``pbl_l2_back``)
+     - ``reconf_way_mshr`` (i4x4)
    * - Every integer atomic at 32 and 64 bits, fp32 add
-     - ``atomic``
+     - ``cg_operation`` (``pbl_l2_data_bank``)
+     - ``atomic`` (i4x4), ``amo_fp_vectors`` (l2)
    * - Same-word atomics from every SM
-     - ``atomic``
+     - ``c_atomic_every_sm`` (``pbl_core``)
+     - ``sys_atomic`` (i4x4)
    * - Each malformed request kind
-     - ``malformed``
+     - ``c_malformed_\*`` (``pbl_l1``)
+     - ``rand_malformed`` (l1)
    * - Memory read error, SLVERR and DECERR
-     - ``mem_err``
+     - ``cg_read_error`` (``pbl_l2_slice``)
+     - ``mem_err`` (i4x4), ``host_err`` (i4x4)
    * - Response, request and memory backpressure together
-     - ``rand_bp``
+     - ``c_backpressure_together`` (``pbl_core``)
+     - ``cover_backpressure`` (d4x4)
    * - Reset in mid-traffic, request in the first cycle after reset
-     - ``reset_mid``, ``host_reset``, ``litmus_reset``, ``reconf_reset``
-       (mid-commit and mid-maintenance)
+     - ``c_re\*`` (``pbl_l1``); ``c_request_after_reset`` (``pbl_sys_d``); ``c_reset_\*`` (``pbl_reconfig``)
+     - ``reconf_reset`` (i4x4); ``host_reset`` (d4x4) for
+       ``c_request_after_reset``, which watches the first cycle in which AXI
+       lets a master drive a valid signal after reset (the cycle after the
+       first rising edge with ``ARESETn`` high)
    * - Every carveout code, shared memory beside cache traffic
-     - ``smem``
+     - ``cg_carveout`` (``pbl_l1``)
+     - ``carveout`` (l1), ``smem`` (i4x4)
    * - 16 acquires in consecutive cycles under a hit stream
-     - ``acq_storm``
-   * - Host bursts INCR, WRAP and FIXED, sizes 1 to 32 B, every strobe kind,
-       several IDs, R and B backpressure
-     - ``host_rand`` (D)
-   * - Host and SM writes to the same bytes; host write over partial dirty
-       bytes
-     - ``host_rand``, ``host_partial``
+     - ``c_acquire_storm`` (``pbl_l1``)
+     - ``acq_storm`` (i4x4)
+   * - Host bursts INCR, WRAP and FIXED, sizes 1 to 32 B, every strobe kind, R and B backpressure
+     - ``c_a?_fixed``, ``c_a?_incr``, ``c_a?_wrap``, ``c_size_\*``, ``c_strobe_\*``, ``c_?_stall`` (``pbl_sys_d``)
+     - ``host_rand`` (d4x4)
+   * - Host bursts with several IDs
+     - ``c_a?_several_ids`` (``pbl_sys_d``)
+     - ``host_reset`` (d4x4)
+   * - Host and SM writes to the same bytes, host write over partial dirty bytes
+     - ``c_host_over_sm``, ``c_sm_over_host`` (``pbl_core``); ``c_host_write_partial`` (``pbl_core``, ``pbl_core_host_cover``)
+     - ``host_reset`` (d4x4); ``c_host_write_partial`` not hit (see section 13)
    * - Every AXI5 atomic opcode, and AtomicCompare retries
-     - ``sys_atomic`` (I)
+     - ``cg_atop``, ``c_compare_retry`` (``pbl_l2_sys``)
+     - ``sys_atomic`` (i4x4)
    * - SYS acquire with a ReadOnce in flight
-     - ``sys_acq_fill`` (I)
+     - ``c_sys_acquire_read_once`` (``pbl_l2_slice``)
+     - ``sys_acq_fill`` (i4x4)
    * - Every commit step, every commit and maintenance error code
-     - ``reconf_*``
+     - ``c_step_\*``, ``c_err_\*`` (``pbl_reconfig``); ``cg_step_traffic`` (``pbl_core``)
+     - ``cover_step_traffic`` (i4x4), ``reconf_illegal`` (i4x4)
    * - Maintenance by partition, range and hc, clean and clean-invalidate
-     - ``maint``
+     - ``cg_maint`` (``pbl_l2_slice``)
+     - ``maint`` (i4x4)
+
+The items follow the definitions below where the point leaves a choice.
+
+* A load of an own store is a load of a line to which the same L1 accepted a
+  store since reset. A full line is all four sectors.
+* A release and acquire pair is an acquire of a warp that loaded a line whose
+  last store came from a warp whose last fence was a release. The pair is on
+  one SM when both warps are on the same SM.
+* A stale copy is present when a load fill reached the L1 after its previous
+  GPU or SYS acquire.
+* An acquire storm is 16 GPU or SYS acquires accepted within 32 cycles, with
+  at least 4 loads accepted in the same 32 cycles. The port admits one request
+  per cycle, so the acquires and the hit stream cannot both fill 16
+  consecutive cycles.
+* Backpressure together means that within 16 cycles an SM response was held
+  (valid with ready low), an SM request was held at the port and a memory
+  ``AR``, ``AW`` or ``W`` transfer was held.
+* A commit step meets a traffic kind when a load, store or atomic is accepted
+  at any SM port while the sequencer is in that step.
+* A read error is an ``R`` beat with SLVERR or DECERR at the memory port or
+  at the system port of a slice.
+
+Two points need traffic that no other test makes, so
+``dv/top/pbl_top_cover_tests.svh`` adds two top-level tests. ``cover_step_traffic`` (``d4x4``, ``i4x4``) runs
+four rounds of a way move, a bucket move, an SM move with new carveouts and a
+partition clean while four warps per SM issue loads, stores and 64-bit atomic
+adds, then reads every line back and compares memory with the model.
+``cover_backpressure`` (``d4x4``, with 30% response and memory stalls) has 48
+warps per SM keep one load miss each in flight, so the 32 MSHRs run out and
+loads wait at the port.
 
 9. Results
 ==========
@@ -810,38 +972,49 @@ module is one combinational partition proved by ABC. A non-equivalent fault
 12. Formal proofs
 =================
 
-``make formal`` runs the SymbiYosys proofs of section 2 of the formal
-verification document, 8 tasks, all unbounded. Every harness includes
+``make formal`` runs the SymbiYosys proofs listed in section 2 of the formal
+verification document, 16 tasks, all unbounded. Every harness includes
 ``dv/formal/pbl_formal_reset.svh`` for its reset assumption and check enable.
-All 8 passed in 54 s. Three proofs were also run on a copy of the RTL with a
-one-line fault in the module proved: ``fifo:depth4`` with the count register
-adding a pop, ``credit:max4`` with a take returned as a credit, and
-``xbar_voq:order`` with the head pointer moved on an idle lane. None passed.
-The credit proof ended in FAIL, and the two k-induction proofs in UNKNOWN,
-which fails the target; a bounded run of depth 12 of each of those two found
-a counterexample (``a_count`` and ``a_one_owner``).
+Each proof was also run on a copy of the RTL with a one-line fault in the
+module proved, and none passed; section 5 of the formal verification document
+lists the faults and how each proof ended. No fault was planted in the
+release of the L2 MSHR replay stream, which the ``l2_mshr`` tasks cover since
+they were last run on faults.
 
 13. Coverage
 ============
 
-``make coverage`` builds the unit testbenches (the ``tb.f`` list of
-``dv/l1``, ``dv/l2``, ``dv/l2i``, ``dv/xbar``, ``dv/reconfig``, ``dv/sysd``
-and ``dv/sysi``) with Verilator's ``--coverage-line`` and
-``--coverage-user``, one build at a time, runs every test of each list except
-the long ones at seed 1, and merges the data of the tests that passed with
-``verilator_coverage``. A line is a source line of a procedural block, and it
-counts as hit when the innermost block or branch arm that holds it ran.
-Continuous assignments carry no line point, but each arm of a ``?:`` in them
-is a branch. A branch is one arm of an ``if``, ``case`` or ``?:``. The target
-is 90% of the lines and 90% of the branches of the RTL. The target is not
-part of ``make ci``.
+Coverage is measured on the tests that ``make ci`` runs. Its test stage
+(``make test COVERAGE=1``, that is ``python3 dv/run.py --coverage``) builds
+every bench with Verilator's ``--coverage-line`` and ``--coverage-user`` and
+keeps the data of each passing test at ``build/test/<bench>/cov/<test>.dat``.
+The coverage stage, ``make coverage-report`` (``dv/coverage/report.py``),
+builds nothing. It merges those files with ``verilator_coverage`` and reports
+lines and branches per RTL file and per unit, and the cover points of
+section 8. ``make coverage`` runs both steps.
 
-The run fails when a total is below the target, when an RTL file is read by
-no testbench, when a cover property is never hit, and when a cover point of
-the test plan (section 8) has no cover properties. ``dv/coverage/cover_points.txt``
-pairs each of them with the file of its cover properties. Coverage points can
-be excluded in ``dv/coverage/exclusions.txt``, each with a reason; an
-excluded point that is hit fails the run. The table lists the exclusions.
+A line is a source line of a procedural block, and it counts as hit when the
+innermost block or branch arm that holds it ran. Continuous assignments carry
+no line point, but each arm of a ``?:`` in them is a branch. A branch is one
+arm of an ``if``, ``case`` or ``?:``. Points are summed over every instance
+and every bench. The target is 90% of the lines and 90% of the branches of
+all of ``rtl/``, as totals.
+
+The stage fails on any of the following:
+
+* a bench that ``dv/run.py`` runs without ``--long`` with no coverage build,
+  or a test of it whose data is missing or older than the build (tests marked
+  known failing excepted);
+* a total below 90% of lines or of branches;
+* an RTL file under ``rtl/`` that no bench read;
+* an exclusion that names no coverage point, or whose point was hit;
+* a cover property or covergroup bin never hit, or a cover point of
+  ``dv/coverage/cover_points.txt`` whose items have no data.
+
+Coverage points can be excluded in ``dv/coverage/exclusions.txt``, by file,
+line and optionally the arm, each with its reason. Only code that cannot run
+by design, serves an assertion alone, or runs only at elaboration is
+excluded. The table lists the exclusions.
 
 .. list-table:: Coverage exclusions
    :header-rows: 1
@@ -850,52 +1023,9 @@ excluded point that is hit fails the run. The table lists the exclusions.
      - Reason
    * - ``pbl_secded_enc.sv`` lines 17 and 19
      - ``check_mask`` is a constant function, run only at elaboration
-   * - ``pbl_l2_tag_back.sv`` line 422, ``if`` arm
+   * - ``pbl_l2_tag_back.sv`` line 424, ``if`` arm
      - The function serves only the assertion ``a_tags_unique``, and the arm
        marks its failure
-
-The table gives the files below 100% in either figure and the totals of one
-run at seed 1. It was measured before the tag pipeline was split into
-``pbl_l2_tag_front`` and ``pbl_l2_tag_back``, when ``pbl_l2_tag.sv`` held
-their logic (203 of 203 lines, 57 of 57 branches). The other 37 RTL files that hold coverage points are at 100%
-in both.
-
-.. list-table:: Coverage of the unit testbenches
-   :header-rows: 1
-
-   * - File
-     - Lines
-     - Branches
-   * - ``pbl_l1_fence.sv``
-     - 112 of 121 (92.6%)
-     - 50 of 62 (80.6%)
-   * - ``pbl_l1_pipe.sv``
-     - 251 of 251 (100.0%)
-     - 111 of 112 (99.1%)
-   * - ``pbl_l2_data_bank.sv``
-     - 261 of 264 (98.9%)
-     - 112 of 114 (98.2%)
-   * - ``pbl_l2_sys.sv``
-     - 221 of 231 (95.7%)
-     - 115 of 125 (92.0%)
-   * - ``pbl_l2_tag_decide.sv``
-     - 301 of 320 (94.1%)
-     - 87 of 93 (93.5%)
-   * - ``pbl_l2_tag_park.sv``
-     - 21 of 27 (77.8%)
-     - 8 of 14 (57.1%)
-   * - ``pbl_reconfig.sv``
-     - 214 of 215 (99.5%)
-     - 118 of 122 (96.7%)
-   * - ``pbl_reconfig_check.sv``
-     - 64 of 64 (100.0%)
-     - 10 of 11 (90.9%)
-   * - ``pbl_regs.sv``
-     - 284 of 286 (99.3%)
-     - 89 of 94 (94.7%)
-   * - Total, 46 files
-     - 3,548 of 3,598 (98.6%)
-     - 1,565 of 1,612 (97.1%)
 
 Verilator 5.052 counts no hit on a ``case`` arm that returns from a function,
 although the arm runs (checked on a small example). The six arms of
@@ -903,24 +1033,49 @@ although the arm runs (checked on a small example). The six arms of
 function in ``pbl_l2_sys.sv`` are of this kind. They are left in the figures
 as misses, not excluded.
 
-The following are not yet measured, so ``make coverage`` fails:
+The figures below were printed by the coverage stage of one ``.ci/run`` at
+seed 1 on 8 cores, on the RTL before the release of the L2 MSHR replay
+stream; they have not been measured on the RTL since. That stage failed
+only on two points that are fixed since: the exclusion of
+``pbl_l2_tag_back.sv`` still named line 422, and ``reconf_way_mshr`` in
+``d4x4`` ran past its wall-clock limit of 600 s with coverage on a machine
+also running other builds (the 4 x 4 lists now have 1,200 s). Every cover
+item of section 8 was hit.
 
-* ``pbl_core.sv``, ``pbl_top_d.sv`` and ``pbl_top_i.sv``, which only the
-  top-level testbenches read; no top-level build with coverage was run;
-* 17 of the 19 cover points of section 8, and the several IDs of the host
-  bursts, which have no cover properties.
+The table gives lines and branches per unit (folder of ``rtl/``), hit and
+total.
 
-Two cover points have cover properties, bound into the RTL in the unit
-builds, and all of them were hit: the commit steps and error codes (16,
-``pbl_reconfig`` in ``dv/reconfig``) and the host burst kinds, beat sizes,
-write strobes and R and B backpressure (17, ``pbl_sys_d`` in ``dv/sysd``).
+.. list-table:: Coverage per unit
+   :header-rows: 1
 
-The figures come from several invocations of ``dv/coverage/run.py`` on the
-same RTL (``dv/sysi``, then the other six, then ``dv/reconfig`` and
-``dv/sysd`` again once their cover properties were added), merged by
-``dv/coverage/run.py --report``. The times of the seven benches add up to
-3,229 s, almost all of it in the builds (``dv/l2`` 1,320 s, ``dv/l2i`` 509 s,
-``dv/xbar`` 407 s, ``dv/l1`` 363 s, ``dv/sysd`` 287 s, ``dv/reconfig``
-154 s, ``dv/sysi`` 83 s). The benches were built one after another at two
-compile jobs, at low priority on a machine with a load average near 20, and
-the tests ran on up to four cores.
+   * - Unit
+     - Lines
+     - Branches
+   * - ``rtl/common``
+     - 63 of 63 (100.0%)
+     - 46 of 46 (100.0%)
+   * - ``rtl/l1``
+     - 831 of 832 (99.9%)
+     - 394 of 396 (99.5%)
+   * - ``rtl/l2``
+     - 1,842 of 1,872 (98.4%)
+     - 823 of 845 (97.4%)
+   * - ``rtl/sys``
+     - 256 of 256 (100.0%)
+     - 106 of 106 (100.0%)
+   * - ``rtl/top``
+     - 573 of 576 (99.5%)
+     - 222 of 230 (96.5%)
+   * - ``rtl/xbar``
+     - 342 of 342 (100.0%)
+     - 128 of 128 (100.0%)
+   * - Total
+     - 3,907 of 3,941 (99.1%)
+     - 1,719 of 1,751 (98.2%)
+
+``pbl_core.sv``, ``pbl_top_d.sv``, ``pbl_top_i.sv`` and ``pbl_l2_tag.sv`` are
+read by the top-level benches but hold only instances and continuous
+assignments without ``?:``, so Verilator gives them no line or branch point.
+The report lists them, and fails on a file that holds ``always`` blocks but no
+point, which marks a module that no bench elaborated.
+

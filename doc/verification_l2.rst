@@ -408,6 +408,15 @@ test                   what it checks
                        store and a load, and source 3 a load. Source 15's
                        loads must return its own stores, and memory the
                        second store after the flush.
+``stream_bw``          Sixteen sources load 1,536 distinct missing lines,
+                       whole lines, at a fixed memory latency of 150, 300 and
+                       400 cycles, so every MSHR holds one target. From the
+                       256th to the 1,280th answered line the memory port
+                       must deliver at least 0.95 R beats per cycle at 150
+                       and 300 cycles. At 400 cycles the 96 MSHRs bound the
+                       rate, and at least 90% of them must wait for memory.
+                       The two bounds are the test's own, not requirement
+                       figures.
 =====================  ========================================================
 
 4.8 Bank payload RAM
@@ -438,7 +447,10 @@ test                   what it checks
 4.9 MSHR table assertions
 -------------------------
 
-``pbl_l2_mshr`` holds the concurrent assertions below, and every test of
+The parts of ``pbl_l2_mshr`` hold the concurrent assertions below
+(``a_lines_distinct`` in ``pbl_l2_mshr_lines``, the target counts and
+``a_busy_has_target`` in ``pbl_l2_mshr_lists``, the others in
+``pbl_l2_mshr_table``), and every test of
 ``dv/l2`` and ``dv/l2i`` runs them. The formal task ``l2_mshr:prove`` proves
 the others at 4 MSHRs and 4 targets, taking ``a_fetch_not_empty`` as an
 assumption about the commands from T4. The tasks ``l2_mshr:fetch_d`` and
@@ -460,6 +472,13 @@ assertion                what it checks
 ``a_wait_queued``        the MSHRs waiting to replay equal the entries of the
                          two index queues
 ``a_busy_has_target``    an MSHR is live exactly when its list is not empty
+``a_release_streams``    an MSHR streams exactly when it is the current
+                         stream's MSHR or one released with its last target
+                         staged
+``a_requeue_released``   a pop that is not an MSHR's last names the current
+                         stream's MSHR or a released one
+``a_cur_one``            the registered one-target flag of the streaming MSHR
+                         matches its list length
 ======================== =====================================================
 
 4.10 Host-coherent tag errors

@@ -69,6 +69,8 @@
 
 #define PBL_STATUS_INIT_DONE        (1u << 0)
 #define PBL_STATUS_BUSY             (1u << 1)
+#define PBL_STATUS_HOST_HOLD        (1u << 2)
+#define PBL_STATUS_HOST_IDLE        (1u << 3)
 #define PBL_STATUS_STEP(v)          (((v) >> 4) & 0xFu)
 #define PBL_STATUS_ERROR(v)         (((v) >> 8) & 0xFu)
 
@@ -91,6 +93,7 @@
 #define PBL_ERR_CARVEOUT_CODE       7u
 #define PBL_ERR_MAINT_BUSY          8u
 #define PBL_ERR_MAINT_SEL           9u
+#define PBL_ERR_HOST_EMPTY          10u
 
 #define PBL_COMMIT_GO               (1u << 0)
 

@@ -56,15 +56,19 @@ atomics. It is written in SystemVerilog for one 533 MHz clock on ASAP7.
 - Variant I system port: one ACE5-Lite master shared by the slices. Host-coherent
   lines are filled with ReadOnce, written through with WriteUniquePtl or
   WriteUniqueFull (the store is answered at B), and their atomics leave as
-  AXI5 atomics, with fp adds as a compare loop.
+  AXI5 atomics, with fp adds as a compare loop. Each slice reserves the
+  return space of its ReadOnce and atomic data at issue, so every R beat is
+  taken in the cycle it arrives.
 - Variant D host port: AXI4 256-bit slave with INCR, WRAP and FIXED bursts,
   narrow beats and any strobes, one sector request per beat through the
-  crossbar host source, 64-beat read buffer reserved before issue, 16 write
-  bursts in flight, SLVERR on uncorrectable data.
+  crossbar host source, 64-beat read buffer reserved before issue, R and B
+  completed per AXI ID, 16 write bursts in flight, held idle by a commit that
+  changes `HOST_PART`, SLVERR on uncorrectable data.
 - APB4 registers with shadow and live copies of the configuration, error
   logs, counters and interrupt; C header in `sw/pbl_regs.h`.
 - Reconfiguration sequencer: a commit is checked whole and rejected with an
-  error code, or performed step by step (idle the moving SMs, freeze and
+  error code, or performed step by step (idle the moving SMs and, when
+  `HOST_PART` changes, the host port, freeze and
   clean the moving ways, hold, drain and clean the moving buckets, flip the
   table, apply carveouts and the SM map) while other partitions run.
 
@@ -91,51 +95,77 @@ The test command is:
 make ci
 ```
 
-It runs `lint` (Verilator `-Wall` and slang on the four builds, waivers in
-`rtl/lint.vlt` and in the files, each with its reason), `elab` (Yosys reads the
-reduced build of each variant and must find no latch, combinational loop,
-undriven or multiply driven net), `test` (every testbench under `dv/` listed by
-its `tests*.txt`, on fixed seeds; `dv/run.py` sizes its parallelism from the
-core count and memory), `mutants` (the rows of `dv/mutants/mutants.tsv` in
-state `ci`) and `formal` (SymbiYosys proofs at small sizes of the common FIFO,
-credit counter and round-robin arbiter, of the crossbar response buffer and
-allocator, and of the L2 MSHR table at 4 MSHRs: order, nothing lost or
-repeated, one MSHR per line, credit limits and an accept bound, all unbounded;
-see `doc/formal.rst`). `make ci` prints the wall time of each stage. Verilator 5, slang, Yosys with
-`read_slang`, SymbiYosys with bitwuzla, eqy and Python 3 must be on the path.
+It runs five stages, and prints the wall time and the CPU seconds of each
+stage with every process under it (GNU `time`, Debian package `time`), and
+their total. Every stage runs, and `make ci` fails at the end if any failed.
 
-`make test` runs the 4 SM x 4 slice builds of both variants (`dv/top/d4x4`,
-`dv/top/i4x4`) and one 16 SM x 16 slice build of each variant
-(`dv/top/d16x16s`, `dv/top/i16x16s`), whose slices have 64 sets (128 KiB)
-in place of 256. `make test-long` adds the long runs, the full-size
-`d16x16` and `i16x16`, and the 1 SM x 1 slice bring-up builds
-(`dv/top/d1x1`, `i1x1`). `make coverage` measures line and branch coverage
-of the unit testbenches (`dv/coverage/run.py`, outside CI). `make model` runs the
-protocol models with rumur (Debian package `rumur`), `make flops` counts
-flip-flops and macros per sub-unit, and `make synth`, `make pnr`,
-`make pnr-place-resized` and `make pnr-place-timing` run the implementation
-flow. `make pnr` lays out the reduced build; the L1, the crossbar and the L2
-slice are past 40,000 cells there, so they are laid out by their sub-units
-from the one configuration and SDC in `syn/` (the tag pipeline as its front
-and back halves; every build is listed in `doc/implementation.rst`). None of
-these is part of CI.
+| Stage | Make target | Contents |
+|---|---|---|
+| `lint` | `lint elab` | Verilator `-Wall` and slang on the four builds (waivers in `rtl/lint.vlt` and in the files, each with its reason); Yosys reads the reduced build of each variant and must find no latch, combinational loop, undriven or multiply driven net |
+| `test` | `test COVERAGE=1` | The CI lines of every `tests*.txt` under `dv/`, on fixed seeds, built with line and cover-point coverage |
+| `coverage` | `coverage-report` | Merges the coverage data of the `test` stage and reports; it builds nothing |
+| `mutants` | `mutants` | The rows of `dv/mutants/mutants.tsv` in state `ci`, each against its one test, and the eqy proofs of the equivalent rows |
+| `formal` | `formal` | SymbiYosys proofs at small sizes of the common FIFO, credit counter and round-robin arbiter, of the crossbar request input, response buffer and allocator, of the L1 MSHRs, of the fence engine with the line epochs, and of the L2 MSHR table at 4 MSHRs, all unbounded (see `doc/formal.rst`) |
+
+Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with bitwuzla, eqy,
+ccache, GNU `time` and Python 3 must be on the path; `.ci/run` installs the
+Debian packages among them. CI has 120 minutes on as few as 2 cores, so
+`make ci` must stay within 9,000 CPU seconds, which it does not yet (see the
+known issues).
+
+`dv/run.py` builds each `dv/<area>/tb*.f` and runs the tests of the matching
+`tests*.txt`, sharing the cores (`nproc`, or the CPU affinity) and the memory
+between builds and runs. It prints the CPU seconds of every build and test and
+their sums per bench. With `--coverage` every bench is built with
+`--coverage-line --coverage-user`, and each passing test leaves its data at
+`build/test/<bench>/cov/<test>.dat`. A test runs only in `make test-long` when
+its name ends in `_long`, when its line ends in the comment `# long`, or when
+its list holds the line `# bench: long`. The mutant copies are built with the
+flags of their bench's test build, so ccache serves them every generated file
+that the mutant leaves unchanged.
+
+`make test` runs every unit testbench, the 4 SM x 4 slice builds of both
+variants (`dv/top/d4x4`, `dv/top/i4x4`, without litmus parts 2 to 7) and, of
+the 16 SM x 16 slice build with 64 sets (128 KiB) per slice of variant D
+(`dv/top/d16x16s`), the tests `hit_bw`, `rand_small` and `litmus_mp_part1`.
+Hierarchical verilation is not used; see the known issues. `make test-long`
+runs the following, in addition.
+
+| Bench | Tests in `make test-long` only | Last run |
+|---|---|---|
+| `dv/top/d4x4`, `dv/top/i4x4` | litmus parts 2 to 7 (30 each), and the `*_long` tests (317 each: 63 further parts of each litmus, `host_mp_long` and `reconf_rand_long`) | parts 2 to 7 passed in `make test` of the last 8-core `.ci/run`, on the RTL before the host port and sequencer changes of this landing; the `*_long` tests were not run on this RTL |
+| `dv/top/d16x16s` | `regs`, `directed`, `acq_storm` and litmus parts other than `litmus_mp_part1` (37) | passed in `make test` of the last 8-core `.ci/run`, on the same earlier RTL |
+| `dv/top/i16x16s` | all 40 | passed in `make test` of the last 8-core `.ci/run`, on the same earlier RTL |
+| `dv/top/d16x16`, `dv/top/i16x16` | full size, 324 each | run in part on older RTL, see the known issues |
+| `dv/top/d1x1`, `dv/top/i1x1` | bring-up builds, 26 and 27 | not run on this RTL |
+| `dv/l2` `tb_s256`, `dv/l1` `tb_i16`, `dv/reconfig` `tb_16`, `dv/xbar` `tb`, `dv/sysd/top/d1x1` | unit benches that repeat a unit at its full size or in the other variant (256-set slice, L1 with 16 slices in variant I, sequencer and crossbar at 16 x 16, host port through a 1 x 1 top), all their tests | passed in `make test` of the last 8-core `.ci/run`, on the earlier RTL |
+
+`make coverage` builds the CI benches with coverage and reports
+(`dv/coverage/`). `make model` runs the protocol models with rumur (Debian
+package `rumur`), `make flops` counts flip-flops and macros per sub-unit,
+and `make synth`, `make pnr`, `make pnr-place-resized` and
+`make pnr-place-timing` run the implementation flow. `make pnr` lays out the
+reduced build; the L1, the crossbar and the L2 slice are past 40,000 cells
+there, so they are laid out by their sub-units from the one configuration and
+SDC in `syn/` (the tag pipeline as its front and back halves; every build is
+listed in `doc/implementation.rst`). None of these is part of CI.
 
 ## Measured results
 
 The figures below were printed by the tests named, at seed 1, in the
-`make test` step of the last `.ci/run` on an 8-core machine, unless the row
-says otherwise.
+`make test` stage of the last full `.ci/run` (on the RTL before the MSHR
+replay stream release), unless the row says otherwise.
 
 | Target (requirement) | Measured | Test (make target) |
 |---|---|---|
-| L2 hit bandwidth, 85% of 16 x 32 B/clk with 16 SMs | 93.6% (D) and 93.7% (I) of 16 x 32 B/clk with 16 SMs and 64 sets per slice; 97.2% (D) and 97.4% (I) of 4 x 32 B/clk with 4 SMs | `hit_bw` in `dv/top/d16x16s`, `i16x16s`, `d4x4`, `i4x4` (`make test`) |
-| Crossbar response network alone, uniform traffic | 96.0% of 16 x 32 B/clk | `dv/xbar` `uniform` (`make test`) |
-| Miss path, 80% of one port at 300 cycles | 80.0% (both variants) with 4 SMs into one slice | `miss_bw` (`make test`) |
+| L2 hit bandwidth, 85% of 16 x 32 B/clk with 16 SMs | 93.4% (D) of 16 x 32 B/clk with 16 SMs and 64 sets per slice; 97.4% (D and I) of 4 x 32 B/clk with 4 SMs; 93.7% (I) with 16 SMs in an earlier run | `hit_bw` in `dv/top/d16x16s`, `d4x4`, `i4x4` (`make test`); `i16x16s` (`make test-long`, not run on this RTL) |
+| Crossbar response network alone, uniform traffic | 98.8% of 4 x 32 B/clk; 96.0% of 16 x 32 B/clk in an earlier run | `dv/xbar` `tb_4x4` `uniform` (`make test`); `dv/xbar` `uniform` at 16 x 16 (`make test-long`, not run on this RTL) |
+| Miss path, 80% of one port at 300 cycles | with 4 SMs into one slice, 100.0% at 150 cycles, 100.0% at 300 and 90.2% at 400 (the 96 MSHRs bound it there), measured in `dv/top/d4x4` after the MSHR replay stream release, which removed a limit of one line per 5 cycles (80.0% at every latency before); the slice alone delivers 0.996, 1.000 and 0.883 R beats per cycle; not measured after the release in variant I or with 8 feeding SMs | `miss_bw` in `dv/top/d4x4` (`make test`); `dv/l2` `stream_bw` (`make test`) |
 | GPU acquire, 4 cycles or fewer | worst 2; 4 under an acquire storm, also with 16 SMs; SYS acquire in variant I worst 106 cycles | `acq_latency`, `acq_storm` (`make test`); every `dv/l1` test checks it |
 | Release, 10 cycles or fewer after the last write ack | worst 1 at the top level; worst 5 in `dv/l1` `dr19` under a hit stream | `rel_latency`, `dv/l1` `dr19` (`make test`) |
 | Isolation: partition 1 keeps 90% while partition 0 shrinks from 8 to 4 ways, shrink within 12,000 cycles | 100.1% (D) and 100.3% (I) kept, shrink in 2,031 (D) and 2,001 (I) cycles, at 4 slices of 64 sets (1,024 dirty lines in all); full size not measured | `isolation` (`make test`); `isolation_long` in `dv/top/d16x16` (`make test-long`, not run on this RTL) |
 | Replay of 16 waiting loads after a fill, last answer within 40 cycles | 28 cycles | `dv/l2` `replay_burst_dr20` (`make test`) |
-| 533 MHz on ASAP7 | not met: `l2_wbb-D` misses by 113.2 ps; of the other reduced layout builds timed after global placement, every crossbar sub-unit, both system ports, the registers and the reconfiguration sequencer in both variants, the split tag pipeline, the L2 maintenance, atomic and memory-port units, `l1_rsp-D` and the registered fence engine meet (closest `l2_mem_axi-D`, +3.1 ps); the L1 pipeline and MSHRs missed by 711.6 and 451.0 ps before their boundary registers and were not placed since; several units were not placed | `make pnr-place-resized`, `make pnr-place-timing` (see `doc/implementation.rst` section 7) |
+| 533 MHz on ASAP7 | not signed off: routed clean at both corners, `xbar_alloc-D` (setup +389.1 ps slow, hold +53.8 ps fast), `reconfig-D` (+491.9, +5.3) and `l2_maint-D` (+516.4, +13.0); every other build that was placed meets after global placement (closest `l2_mem_axi-D`, +3.1 ps), including `l2_wbb-D` (+125.4) and `l1_data-D` (+99.6); the L1 pipeline and MSHRs missed by 711.6 and 451.0 ps before their boundary registers and were not placed since; several units were not placed | `make pnr`, `make pnr-report`; `make pnr-place-resized`, `make pnr-place-timing` (see `doc/implementation.rst` section 7) |
 
 Lists of `make test-long` were run in part, on the RTL before this run's L1,
 fence and tag pipeline changes; see the known issues.
@@ -144,22 +174,29 @@ fence and tag pipeline changes; see the known issues.
 
 Each line gives the issue and its reason. The design is not ready for release.
 
-- Timing: `l2_wbb-D` misses setup by 113.2 ps on the posted-write lookup
-  (`i_pw_line` to `o_pw_hit`, port to port). The L1 pipeline, MSHRs,
-  outbound unit and line state have not been placed since their boundary
-  registers (the pipeline and MSHRs missed by 711.6 and 451.0 ps before; the
-  split pipeline has 14,877 instances and meets before global placement, but
-  did not converge in global placement at 20% utilization). `l1_data-D` stops
-  in the power grid step (PDN-0179). `l2_mshr-D` has 80,252 cells, twice the
-  40,000-cell layout limit, and must be split. `l2_inq-D`, `l2_data_bank-D`
-  and `l2_sys-D` were not placed. No build has been taken through clock tree
-  synthesis and routing, so routed setup, hold, the fast corner, the router
-  DRC count and the gate-level test from X were not run. `make synth`
-  finishes for every unit at full size; its unbuffered slack figures are set
-  by fan-out, and the variant D host port misses there by 6.0 ns on one net
-  of 745 loads from `i_wvalid` (the placed `sys_d-D` meets). Stage T2 of the
-  tag pipeline meets with +250.6 ps at 64 sets (DR-12); 256 sets were not
-  laid out.
+- Timing and layout: three reduced layout builds are routed with no router
+  DRC violation and no negative setup or hold slack at the slow and fast
+  corners (`xbar_alloc-D`, `reconfig-D`, `l2_maint-D`; `make pnr-report`).
+  The other builds have placement timing only, and `l1_mshr`, `l1_out`,
+  `l1_lines` and `l1_pipe` (on the RTL since their boundary registers),
+  `l2_inq`, `l2_data_bank`, `l2_sys`, `l1_fence-I` and the three parts of
+  the split L2 MSHR table were not placed. The split pipeline did not
+  converge in global placement at 20% utilization before. `l2_wbb-D` meets
+  after placement (+125.4 ps) now that the posted-write hit leaves a
+  register, and `l1_data-D` gets through the power grid with the platform's
+  10 um macro halo and meets after placement (+99.6 ps), neither routed.
+  The port budgets count from the clock pin of one flip-flop of each unit,
+  because hold repair against the ideal clock edge ran out of buffers in
+  clock tree synthesis (`xbar_in-D`, `sys_d-D`, `reconfig-D`); the skew of
+  that flip-flop against the others is not budgeted. The macro libraries
+  have one corner, used at both. The gate-level test and the start from X
+  are not built. `make synth` finishes for every unit at full size; its
+  unbuffered slack figures are set by fan-out. Stage T2 of the tag pipeline
+  meets with +250.6 ps at 64 sets (DR-12); 256 sets were not laid out. The
+  L2 MSHR table split into an entry table, a line lookup and target lists
+  (26,280, 24,251 and 19,970 cells in the `make synth` script at 64 sets)
+  has combinational paths between its parts that were inside one unit
+  before.
 - Area: a full-size slice has 71,397 flip-flops (`make flops-l2_slice`),
   most of them in queue headers, result buffers and pipeline registers.
 - Fence latency: the GPU acquire under an acquire storm now takes 4 cycles,
@@ -176,64 +213,101 @@ Each line gives the issue and its reason. The design is not ready for release.
   and a reference model of 18.5 GB for whole-line dirty fills), which are
   fixed and not run again. So the full-size isolation figure is not measured.
   `i16x16` was not run. A 16 x 16 build with 64 sets takes about 2,900 CPU
-  seconds, because Verilator gives every L1 and slice instance its own code,
-  and the 40 tests of `dv/top/i16x16s` took about 5,100 CPU seconds in their
-  last run, five to seven times those of variant D; a profile of one litmus
-  part put half of its time in the testbench's associative-array lookups.
-- The litmus tests run 112 times per scope pair in CI, in seven parts of eight
-  rounds, in the 4 x 4 builds and both 16 x 16 builds with 64 sets.
-  `make test-long` runs 1,008 per scope pair as 63 further parts; 144 of the
-  315 parts of `d16x16` were run (no forbidden outcome, relaxed outcomes only
-  where a CTA scope does not cover threads on different SMs), the rest were
-  not. One-SM outcome counts barely vary between parts. No litmus test runs
-  during a migration or a paused partition yet.
-- Mutants: 35 rows in the table (M04, M18 and M25 left it with their lines).
-  31 rows are killed by their tests and run in CI, M09, M22 and M24 are
-  proved equivalent with eqy in `make mutants`, and M26 is waived (it differs
-  only while all 32 L1 MSHRs are valid, when P0 admission lets no load
-  allocate). `rtl/common` and the top-level wiring were not in the draw pool.
-- Coverage: `make coverage` (unit testbenches only, outside CI) measured
-  lines 98.6% (3,548 of 3,598) and branches 97.1% (1,565 of 1,612) before the
-  tag pipeline split; `pbl_l1_fence` has 80.6% of its branches and
-  `pbl_l2_tag_park` 77.8% of lines and 57.1% of branches (function case arms
-  that return, which Verilator 5.052 does not count). The target fails as it
-  stands: `pbl_core`, `pbl_top_d` and `pbl_top_i` are not measured, and 17 of
-  the 19 test-plan cover points have no cover properties yet.
-- Formal: the L1 MSHRs, the fence engine and the crossbar request network are
-  not proved. The L2 MSHR proof counts pops but does not check which target is
-  popped, and leaves out the hc poison state and the target payloads.
+  seconds, because Verilator gives every L1 and slice instance its own code
+  (see the hierarchical-verilation issue below), and the 40 tests of
+  `dv/top/i16x16s` took about 5,100 CPU seconds in their last run, five to
+  seven times those of variant D. The `miss_bw_long` figure above was
+  measured before the replay stream release.
+- Litmus: CI runs part 1 of each litmus test (16 runs per scope pair) in
+  both 4 x 4 builds and `litmus_mp_part1` in `dv/top/d16x16s`; parts 2 to 7
+  (112 runs per scope pair in all) and the 63 long parts (1,008) run in
+  `make test-long`. 144 of the 315 long parts of `d16x16` were run on older
+  RTL (no forbidden outcome, relaxed outcomes only where a CTA scope does not
+  cover threads on different SMs), the rest were not. MP and CoRR also run
+  at every scope pair during bucket migration and beside a paused partition
+  (`migrate_litmus_*`, `pause_litmus_*`, 16 runs per scope pair each, in
+  both 4 x 4 lists). One-SM outcome counts barely vary between parts.
+- Mutants: 35 rows in the table (M04, M18, M25 and M35 left it with their
+  lines; M39 was placed by hand). M09, M22 and M24 are proved equivalent with
+  eqy in `make mutants`, and M26 is waived (it differs only while all 32 L1
+  MSHRs are valid, when P0 admission lets no load allocate); every other row
+  is run in CI against its test. `rtl/common` and the top-level wiring were
+  not in the draw pool, and the units changed since their draw (host port
+  read buffer, MSHR table) got no new rows.
+- Coverage: the `coverage` stage of the last full `.ci/run` (on the RTL
+  before the MSHR replay stream release) counted 99.1% of lines (3,907 of
+  3,941) and 98.2% of branches (1,719 of 1,751) over the 51 files of `rtl/`
+  that have points, with every test-plan cover item hit; it failed that run
+  only on the exclusion line number and the `reconf_way_mshr` time-out that
+  are fixed since. `pbl_l2_tag_park` has 77.8% of lines and 57.1% of
+  branches, and `pbl_l2_sys` 95.9% and 92.2%, because Verilator 5.052 counts
+  no hit on `case` arms that return from a function. `pbl_core`, both tops,
+  `pbl_l2_tag` and the packages hold only instances, continuous assignments
+  or declarations, so Verilator gives them no points. The per-unit table is
+  in `doc/verification.rst` section 13.
+- Formal: the request network's output side (`pbl_xbar_out`), SM tokens
+  through the crossbar input and progress bounds are not proved, and every
+  proof is at a small size. The L1 MSHR proof models, and does not prove,
+  the rule that only an open MSHR installs, and checks no fill data; the
+  crossbar input proof holds one bucket at a time. The L2 MSHR pop order is
+  checked in the harness only, with no concurrent form in the RTL.
 - Run time: `reconf_way_mshr` takes 257 CPU seconds in `dv/top/d4x4`
-  against 131 before the tag pipeline split and the new MSHR assertions (372
-  while line uniqueness was checked by one property per pair); the cause of
-  the rest was not isolated. The 4 x 4 lists have twice the default
-  wall-clock budget.
-- L1: the MSHR lookup is compared in P1 and registered; the test `lu_spacing`
-  places a load or store 0 to 3 operations behind an allocating load, but no
-  directed test lands a last fill in the P1 cycle of a merging load, and
-  `lu_spacing` was not shown to fail without the same-cycle allocation match.
+  without coverage and 586 with it (against 131 before the tag pipeline
+  split and the new MSHR assertions); the cause was not isolated. It ran past
+  the 600 s wall-clock budget of the 4 x 4 lists in the last `.ci/run`, so
+  those lists now have four times the default budget.
 - Variant I: every atomic to a host-coherent line goes to the host, whatever
-  its scope, because an L2 atomic would leave a dirty host-coherent line. One
-  slice that cannot take an R beat stalls the R channel for every slice. The
+  its scope, because an L2 atomic would leave a dirty host-coherent line. The
   AtomicCompare data layout is shared by the design and the fabric model, so a
-  misreading of it would not be caught. A tag entry wiped by an uncorrectable
-  error is rebuilt with the hc bit of the replayed request, which assumes that
-  every request to a line carries the same attribute.
-- Variant D host port: R bursts and B responses return in AR and AW order
-  across IDs, so a slow read holds up later reads of other IDs; exclusive
-  accesses get OKAY; each narrow read beat fetches its whole sector.
-- Reconfiguration: the host cannot be idled, so software must keep the host
-  port idle during a commit that changes `HOST_PART`. A maintenance command
-  over sets with many fills pending took 1,200 to 3,800 cycles in `dv/l2`.
+  misreading of it would not be caught. The ReadOnce return RAM of each slice
+  (64 x 256 bits) has not been through synthesis or layout, and with the
+  memory port streaming at full rate, returned ReadOnce beats can wait long in
+  it for the fill path. Its order queue is first-in first-out.
+- Variant D host port: completion is per ID in the port only; a host miss
+  waiting for `HOST_PART`'s MSHR quota can stall the host source and delay
+  other IDs (DR-24). Exclusive accesses get OKAY. Each narrow read beat
+  fetches its whole sector, and a host read of a line missing in L2 fetches
+  it sector by sector, one memory round trip per beat (1,694 cycles for four
+  beats at 400 cycles of latency in `host_id_order`), which also makes a
+  `HOST_PART` hold take about 1,500 cycles in `host_dr21`.
+- Reconfiguration: a maintenance command over sets with many fills pending
+  took 1,200 to 3,800 cycles in `dv/l2`.
+- Miss path: one L2 MSHR with several waiting requests still holds the
+  replay stream until its earlier requests have replayed; only an MSHR with
+  one request left releases it.
 - The reference model lets an acquiring warp synchronise with releases it
   learnt of only through another warp's release, which may be stricter than
   the memory model requires. Its memory grows with every written byte (about
   4 KB each), which limits long tests that write much.
-- CI time: the last `.ci/run` took 49 minutes on 8 otherwise idle cores
-  (lint and elab 185 s, test 2,137 s, mutants about 8 minutes), against the
-  ten-minute aim, and stopped at the mutant step on M10, whose line had been
-  rewritten; the row now follows the line, and `make mutants` (34 passed,
-  689 s) and `make formal` (12 tasks, 66 s) were then run alone on clean
-  clones; the whole `.ci/run` was not repeated.
-  `make test` is bound by its total CPU time, about 18,000 CPU seconds with
-  both 16 x 16 builds, so a 4-core machine takes about twice as long and a
-  2-core machine does not finish within 120 minutes.
+- Hierarchical verilation is not used. Verilator 5.052 compiles a
+  hierarchical block whose module has parameters into the top model as well
+  as into the block's own library, so such a block only adds build time
+  (seen in `d16x16s`, and in a two-instance case whose block code appeared in
+  the top model's C++). `pbl_l1` (`VARIANT`, `NUM_SLICE`) and `pbl_l2_slice`
+  (`VARIANT`, `SLICE_SETS`, `SLICE_ID`) can therefore be no shared blocks;
+  `SLICE_ID` alone would give each slice a block of its own, and making it a
+  port would not help while the other parameters remain. Blocks of the nine
+  units without parameters (the L1 pipeline, MSHRs, outbound unit, response
+  unit and data array, and the slice's atomic unit, data response, memory
+  port and write-back buffer) were built into `d16x16s` with coverage
+  (2,361 CPU seconds at `-O0` on a loaded machine, 583 MB of C++), and both
+  tests run on that binary (`regs`, `litmus_mp_part1`) crashed in
+  Verilator's coverage write at the end (segmentation fault in
+  `VerilatedCoverItemSpec::count`), so they were dropped. Such a block's file must also follow the packages in the list,
+  because Verilator puts a block found by `-y` ahead of every package in the
+  block's own run.
+- CI time: `make ci` is not within its 9,000 CPU seconds, so CI does not
+  fit a 2-core machine. The last full `.ci/run` (clean clone, empty HOME,
+  8 cores shared with layout and test runs of other checkouts; the RTL before
+  the MSHR replay stream release) took `lint` 733 CPU seconds (220 s wall),
+  `test` 13,993 (2,872 s; builds 9,882, of which `dv/top/d16x16s` with
+  coverage 4,272 and each 4 x 4 build 1,840, tests 4,105), `coverage` 15,
+  `mutants` 2,134 (514 s) and `formal` 210 (197 s), 17,085 CPU seconds and
+  3,818 s in all. Meeting the figure needs
+  fewer or cheaper builds: the 16 x 16 build with coverage alone is about half
+  of the budget, because Verilator gives each of its slices a model of its own
+  (`SLICE_ID` differs) and every L1 instance its own code. The unit benches
+  that repeat a unit at another size or variant already run in
+  `make test-long` only. A 2-core `.ci/run` of an earlier CI set, on a
+  machine loaded by other jobs, had not finished its `test` stage after 80
+  minutes and was stopped.
