@@ -54,7 +54,6 @@ PARTQ_DEPTH          16         entries per partition queue
 SLICE_LANES          2          flits accepted per cycle
 L2_MSHRS             96         MSHRs per slice
 target pool          128        requests waiting on MSHRs, shared by all MSHRs
-SLICE_ID             0 to 15    written into every response flit
 ==================== ========== ================================================
 
 3. Ports
@@ -66,6 +65,9 @@ end and follow AXI4.
 ==================== ====== ====================================================
 port                 dir    description
 ==================== ====== ====================================================
+``i_slice_id``       in     slice number, written into every response flit;
+                            tied to a constant, so one slice netlist serves
+                            every instance
 ``i_req_valid[l]``   in     flit on lane ``l`` this cycle
 ``i_req_flit[l]``    in     request flit (``xreq_flit_t``)
 ``o_req_credit[p]``  out    one-cycle pulse per entry popped from queue ``p``

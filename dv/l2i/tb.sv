@@ -67,11 +67,11 @@ module tb
 
   pbl_l2_slice #(
       .VARIANT   (VARIANT_I),
-      .SLICE_SETS(SLICE_SETS),
-      .SLICE_ID  (SLICE_ID)
+      .SLICE_SETS(SLICE_SETS)
   ) u_slice (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
+      .i_slice_id   (SLICE_W'(SLICE_ID)),
       .i_req_valid  (req_valid),
       .i_req_flit   (req_flit),
       .o_req_credit (req_credit),

@@ -98,11 +98,11 @@ module tb_slices
   for (genvar s = 0; s < NS; s++) begin : g_slice
     pbl_l2_slice #(
         .VARIANT   (VARIANT_I),
-        .SLICE_SETS(SLICE_SETS),
-        .SLICE_ID  (s)
+        .SLICE_SETS(SLICE_SETS)
     ) u_slice (
         .i_clk        (clk),
         .i_rst_n      (rst_n),
+        .i_slice_id   (SLICE_W'(s)),
         .i_req_valid  (req_valid[s]),
         .i_req_flit   (req_flit[s]),
         .o_req_credit (req_credit[s]),

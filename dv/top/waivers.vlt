@@ -8,3 +8,5 @@ lint_off -rule BLKSEQ -file "*dv/*"
 lint_off -rule UNUSEDSIGNAL -file "*dv/*"
 // Testbench state starts at declared values and is then updated by processes
 lint_off -rule PROCASSINIT -file "*dv/*"
+// One model of each L1 and slice serves every instance
+no_inline -module "pbl_l1"

@@ -7,11 +7,11 @@ module pbl_l2_back
   import pbl_pkg::*;
 #(
     parameter variant_e VARIANT    = VARIANT_D,
-    parameter int       SLICE_SETS = 256,
-    parameter int       SLICE_ID   = 0
+    parameter int       SLICE_SETS = 256
 ) (
     input  logic                                         i_clk,
     input  logic                                         i_rst_n,
+    input  logic       [   SLICE_W-1:0]                  i_slice_id,
     // Bank commands from T4, one per sector bank
     input  logic       [NUM_SECTOR-1:0]                  i_bank_valid,
     input  bank_cmd_t  [NUM_SECTOR-1:0]                  i_bank_cmd,
@@ -246,11 +246,10 @@ module pbl_l2_back
   if (VARIANT == VARIANT_I) begin : g_sys
     assign mrd_to_sys = i_mrd_hc;
 
-    pbl_l2_sys #(
-        .SLICE_ID(SLICE_ID)
-    ) u_sys (
+    pbl_l2_sys u_sys (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
+        .i_slice_id   (i_slice_id),
         .i_rd_valid   (i_mrd_valid && i_mrd_hc),
         .i_rd         (i_mrd),
         .o_rd_ready   (sys_rd_ready),
@@ -355,11 +354,11 @@ module pbl_l2_back
   for (genvar bank = 0; bank < NUM_SECTOR; bank++) begin : g_cmd_check
     a_rsp_slice :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_bank_valid[bank] |-> (i_bank_cmd[bank].rsp.slice == SLICE_W'(SLICE_ID)));
+        i_bank_valid[bank] |-> (i_bank_cmd[bank].rsp.slice == i_slice_id));
   end
   a_drsp_slice :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_drsp_valid |-> (i_drsp.hdr.slice == SLICE_W'(SLICE_ID)));
+      i_drsp_valid |-> (i_drsp.hdr.slice == i_slice_id));
   a_fill_beats_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(mem_fill_valid && sys_fill_valid));
   a_fill_pulse_known :

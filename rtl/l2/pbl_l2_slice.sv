@@ -8,11 +8,11 @@ module pbl_l2_slice
   import pbl_l2_tag_pkg::*;
 #(
     parameter variant_e VARIANT    = VARIANT_D,
-    parameter int       SLICE_SETS = 256,
-    parameter int       SLICE_ID   = 0
+    parameter int       SLICE_SETS = 256
 ) (
     input  logic                                      i_clk,
     input  logic                                      i_rst_n,
+    input  logic       [    SLICE_W-1:0]              i_slice_id,
     // Requests from the crossbar, credits per partition queue
     input  logic       [SLICE_LANES-1:0]              i_req_valid,
     input  xreq_flit_t [SLICE_LANES-1:0]              i_req_flit,
@@ -176,11 +176,11 @@ module pbl_l2_slice
 
   pbl_l2_tag #(
       .VARIANT   (VARIANT),
-      .SLICE_SETS(SLICE_SETS),
-      .SLICE_ID  (SLICE_ID)
+      .SLICE_SETS(SLICE_SETS)
   ) u_tag (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
+      .i_slice_id      (i_slice_id),
       .i_head_valid    (head_valid),
       .i_head_hdr      (head_hdr),
       .i_head_clear    (head_clear),
@@ -277,11 +277,11 @@ module pbl_l2_slice
 
   pbl_l2_back #(
       .VARIANT   (VARIANT),
-      .SLICE_SETS(SLICE_SETS),
-      .SLICE_ID  (SLICE_ID)
+      .SLICE_SETS(SLICE_SETS)
   ) u_back (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
+      .i_slice_id       (i_slice_id),
       .i_bank_valid     (bank_valid),
       .i_bank_cmd       (bank_cmd),
       .o_bank_afull     (bank_afull),

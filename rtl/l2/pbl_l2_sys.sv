@@ -6,11 +6,10 @@
 module pbl_l2_sys
   import pbl_pkg::*;
   import pbl_l2_data_pkg::*;
-#(
-    parameter int SLICE_ID = 0
-) (
+(
     input  logic                        i_clk,
     input  logic                        i_rst_n,
+    input  logic       [   SLICE_W-1:0] i_slice_id,
     // Host-coherent reads from the MSHRs
     input  logic                        i_rd_valid,
     input  mem_rd_t                     i_rd,
@@ -109,8 +108,8 @@ module pbl_l2_sys
   function automatic logic [SECTOR_OFF_W-1:0] low_byte(input logic [SECTOR_BYTES-1:0] mask);
     logic [SECTOR_OFF_W-1:0] idx;
     idx = '0;
-    for (int b = SECTOR_BYTES - 1; b >= 0; b--) begin
-      if (mask[b]) idx = SECTOR_OFF_W'(b);
+    for (int position = SECTOR_BYTES - 1; position >= 0; position--) begin
+      if (mask[position]) idx = SECTOR_OFF_W'(position);
     end
     return idx;
   endfunction
@@ -646,7 +645,7 @@ module pbl_l2_sys
     o_rsp            = '0;
     o_rsp.hdr.kind   = XRSP_ATOMIC;
     o_rsp.hdr.dst    = dst_r[fin_slot];
-    o_rsp.hdr.slice  = SLICE_W'(SLICE_ID);
+    o_rsp.hdr.slice  = i_slice_id;
     o_rsp.hdr.txn    = txn_r[fin_slot];
     o_rsp.hdr.sector = sector_r[fin_slot];
     o_rsp.hdr.err    = err_r[fin_slot] ? ERR_DATA : ERR_NONE;

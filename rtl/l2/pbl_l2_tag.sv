@@ -8,11 +8,11 @@ module pbl_l2_tag
   import pbl_l2_tag_pkg::*;
 #(
     parameter variant_e VARIANT    = VARIANT_D,
-    parameter int SLICE_SETS = 256,
-    parameter int SLICE_ID   = 0
+    parameter int SLICE_SETS = 256
 ) (
     input  logic                                                 i_clk,
     input  logic                                                 i_rst_n,
+    input  logic       [           SLICE_W-1:0]                  i_slice_id,
     // Input queues
     input  logic       [          NUM_PART-1:0]                  i_head_valid,
     input  xreq_hdr_t  [          NUM_PART-1:0]                  i_head_hdr,
@@ -212,11 +212,11 @@ module pbl_l2_tag
   // ---------------------------------------------------------------------------
   pbl_l2_tag_back #(
       .VARIANT   (VARIANT),
-      .SLICE_SETS(SLICE_SETS),
-      .SLICE_ID  (SLICE_ID)
+      .SLICE_SETS(SLICE_SETS)
   ) u_back (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
+      .i_slice_id       (i_slice_id),
       .i_t3_valid       (t3_valid),
       .i_t3_op          (t3_op),
       .i_t3_match       (t3_match),

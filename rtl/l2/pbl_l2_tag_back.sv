@@ -8,11 +8,11 @@ module pbl_l2_tag_back
   import pbl_l2_tag_pkg::*;
 #(
     parameter variant_e VARIANT    = VARIANT_D,
-    parameter int       SLICE_SETS = 256,
-    parameter int       SLICE_ID   = 0
+    parameter int       SLICE_SETS = 256
 ) (
     input  logic                                        i_clk,
     input  logic                                        i_rst_n,
+    input  logic       [   SLICE_W-1:0]                 i_slice_id,
     // Stage T3 from the lookup
     input  logic                                        i_t3_valid,
     input  op_t                                         i_t3_op,
@@ -274,7 +274,7 @@ module pbl_l2_tag_back
   always_comb begin
     rsp_base       = '0;
     rsp_base.dst   = t4_op_r.hdr.src;
-    rsp_base.slice = SLICE_W'(SLICE_ID);
+    rsp_base.slice = i_slice_id;
     rsp_base.txn   = t4_op_r.hdr.txn;
     rsp_base.err   = ERR_NONE;
     rsp_base.token = t4_op_r.hdr.token;

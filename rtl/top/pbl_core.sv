@@ -315,11 +315,11 @@ module pbl_core
   for (genvar slice = 0; slice < NUM_SLICE; slice++) begin : g_slice
     pbl_l2_slice #(
         .VARIANT   (VARIANT),
-        .SLICE_SETS(SLICE_SETS),
-        .SLICE_ID  (slice)
+        .SLICE_SETS(SLICE_SETS)
     ) u_slice (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
+        .i_slice_id   (SLICE_W'(slice)),
         .i_req_valid  (slice_req_valid[slice]),
         .i_req_flit   (slice_req_flit[slice]),
         .o_req_credit (slice_req_credit[slice]),
