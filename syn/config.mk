@@ -161,6 +161,9 @@ export CORNER           = WC
 export CORNERS          = WC BC
 export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+# Hold is repaired with 10 ps to spare, because a repair to zero left
+# port-to-flop paths a fraction of a picosecond short at the fast corner
+export HOLD_SLACK_MARGIN = 10
 # A unit with more port bits than pin positions on the edge of a 30% die sets
 # its own lower utilization, which widens the die for its pins.
 export CORE_UTILIZATION = $(or $(PBL_UTILIZATION),30)
