@@ -3,14 +3,14 @@
 # run.py
 # Build and run every testbench listed under dv/
 # =============================================================================
-"""Builds each dv/<area>/tb<suffix>.f with Verilator and runs the tests listed
-in the matching tests<suffix>.txt. Tests named *_long or *_long<k>, tests
-whose line ends in the comment '# long', and every test of a list holding the
-line '# bench: long', run only with --long; a testbench with no other test is
-then not built. A test passes only on its own closing line
-'TEST PASSED <name>' with exit code 0. A build error, crash, time-out or a
-missing closing line is a failure. Lines marked '# known: <reason>' are run
-and reported, and do not fail the suite.
+"""Builds each dv/<area>/tb<suffix>.f with Verilator and runs the tests listed in
+the matching tests<suffix>.txt. Tests named *_long or *_long<k>, tests whose
+line ends in the comment '# long', and every test of a list holding the line
+'# bench: long', run only with --long; a testbench with no other test is then
+not built. A test passes only on its own closing line 'TEST PASSED <name>'
+with exit code 0. A build error, crash, time-out or a missing closing line is
+a failure. Lines marked '# known: <reason>' are run and reported, and do not
+fail the suite.
 
 Builds and runs share one budget of cores (nproc) and memory (MemTotal). A
 build takes the cores given by the line '// build-jobs: <n>' of its tb*.f (two
@@ -18,16 +18,17 @@ by default) for its C++ compile and one core for its verilation, and the
 memory given by '// build-memory: <GiB>' (1 GiB by default); a run takes one
 core and '// run-memory: <GiB>' (0.5 GiB by default), and its time-out is
 scaled by '// timeout-scale: <n>'. '// cxx-opt: <flag>' sets the optimisation
-of the generated C++ (-O1 by default). Cores go out in a fixed order, never
-to a later job while an earlier one waits: compiles of verilated builds, then
-builds, largest '// build-cost: <s>' (the CPU seconds of one build, roughly)
-first, then tests, those of the costliest builds first. Tests of a testbench
-start as soon as it is built. When PBL_TOP_LOCK names a file, top-level builds hold an flock
-on it while building, so that several checkouts on one machine build their
-top levels one at a time. Each build log ends with the verilation and C++
-compile times and the size of the generated C++. The CPU seconds of every
-build and test (with their child processes) are printed, summed per bench and
-in all.
+of the generated C++ (-O1 by default), and '// cxx-opt-tb: -O0' compiles the
+C++ of module tb, where the test sequences are, without optimisation. Cores go
+out in a fixed order, never to a later job while an earlier one waits:
+compiles of verilated builds, then builds, largest '// build-cost: <s>' (the
+CPU seconds of one build, roughly) first, then tests, those of the costliest
+builds first. Tests of a testbench start as soon as it is built. When
+PBL_TOP_LOCK names a file, top-level builds hold an flock on it while
+building, so that several checkouts on one machine build their top levels one
+at a time. Each build log ends with the verilation and C++ compile times and
+the size of the generated C++. The CPU seconds of every build and test (with
+their child processes) are printed, summed per bench and in all.
 
 With --coverage every bench is built with line and user (cover point)
 coverage, and each passing test leaves its data at
@@ -61,6 +62,19 @@ VERILATOR_FLAGS = [
 ]
 BUILD_JOBS = 2
 CXX_OPT = "-O1"
+
+# The test sequences of module tb, with every task inlined at each call, take
+# gcc about four times as long at -O1 as at -O0. PBL_TB_OPT=-O0 compiles the
+# files of module tb like Verilator's slow files, with their precompiled
+# header; 'private' keeps the setting off the shared prerequisites.
+TB_OPT_MAKEFILE = """include {makefile}
+ifneq ($(PBL_TB_OPT),)
+PBL_TB_OBJS := $(filter $(VM_PREFIX)_tb.o $(VM_PREFIX)_tb__%.o,$(VK_OBJS_FAST))
+$(PBL_TB_OBJS): $(VK_PCH_H).slow.gch
+$(PBL_TB_OBJS): private override OPT_FAST := $(PBL_TB_OPT)
+$(PBL_TB_OBJS): private override VK_PCH_I_FAST := $(VK_PCH_I_SLOW)
+endif
+"""
 
 
 # =============================================================================
@@ -185,10 +199,11 @@ def split_make_flags(flags):
     return verilator_flags, make_flags
 
 
-def verilate(tb_file, obj_dir, extra, jobs, cwd, log, compile_jobs=None):
+def verilate(tb_file, obj_dir, extra, jobs, cwd, log, compile_jobs=None, compile_flags=None):
     """Runs Verilator on one list, then make on the generated C++. When given,
     compile_jobs() is called between the two steps and returns the compile's
-    job count. Top-level lists hold PBL_TOP_LOCK for both steps."""
+    job count, and compile_flags() returns make flags that override the
+    others. Top-level lists hold PBL_TOP_LOCK for both steps."""
     flags, make_flags = split_make_flags([*VERILATOR_FLAGS, *extra])
     cmd = ["verilator", *flags, "--verilate-jobs", "1", "-Mdir", str(obj_dir),
            "-o", "sim", "-f", str(tb_file.relative_to(cwd))]
@@ -218,10 +233,14 @@ def verilate(tb_file, obj_dir, extra, jobs, cwd, log, compile_jobs=None):
             if ok:
                 if compile_jobs:
                     jobs = compile_jobs()
+                if compile_flags:
+                    make_flags += compile_flags()
                 compile_start = time.monotonic()
                 makefile = next(path.name for path in obj_dir.glob("V*.mk")
                                 if not path.name.endswith("_classes.mk"))
-                ok = step(["make", "-C", str(obj_dir), "-f", makefile, "-j", str(jobs), *make_flags])
+                (obj_dir / "pbl_build.mk").write_text(TB_OPT_MAKEFILE.format(makefile=makefile))
+                ok = step(["make", "-C", str(obj_dir), "-f", "pbl_build.mk", "-j", str(jobs),
+                           *make_flags])
                 end = time.monotonic()
             handle.write(f"verilation time {compile_start - start:.0f} s\n")
             handle.write(f"C++ compile time {end - compile_start:.0f} s\n")
@@ -244,6 +263,11 @@ def bench_flags(tb_file, coverage):
     generated file that a mutant leaves unchanged."""
     opt = list_option(tb_file, "cxx-opt", CXX_OPT)
     extra = ["--coverage-line", "--coverage-user"] if coverage else []
+    tb_opt = list_option(tb_file, "cxx-opt-tb", "")
+    if tb_opt not in ("", "-O0"):
+        raise ValueError(f"{tb_file}: cxx-opt-tb takes -O0 only, the level of the slow files")
+    if tb_opt:
+        extra += ["-MAKEFLAGS", f"PBL_TB_OPT={tb_opt}"]
     return [*extra, "-MAKEFLAGS", f"OPT_FAST={opt}"]
 
 

@@ -21,6 +21,7 @@ unchanged. The CPU seconds of each row and their sum are printed."""
 
 import argparse
 import concurrent.futures
+import filecmp
 import os
 import pathlib
 import re
@@ -173,15 +174,33 @@ def run_row_steps(row, find, timeout, budget, coverage, usage):
             return row["id"], "error", f"test {test} is known to fail on the design"
 
     # Same flags as the bench's last test build, for ccache
-    test_log = ROOT / "build" / "test" / f"{area}{suffix}".replace("/", "_") / "build.log"
+    test_build = ROOT / "build" / "test" / f"{area}{suffix}".replace("/", "_")
+    test_log = test_build / "build.log"
     if test_log.exists():
         coverage = coverage or "--coverage-line" in test_log.read_text().split("\n", 1)[0]
+
+    # Every generated file includes the precompiled header of all class
+    # headers, so when the mutant changes one of them ccache can serve no file,
+    # and the copy is compiled at -O0, which compiles faster than -O1
+    rebuilt = []
+
+    def compile_flags():
+        for header in (work / "obj").glob("*.h"):
+            original = test_build / "obj" / header.name
+            if not original.is_file():
+                rebuilt.append(f"no {original.relative_to(ROOT)}")
+                return ["OPT_FAST=-O0"]
+            if not filecmp.cmp(header, original, shallow=False):
+                rebuilt.append(f"{header.name} changed")
+                return ["OPT_FAST=-O0"]
+        return []
 
     jobs = runner.list_option(tb_file, "build-jobs", runner.BUILD_JOBS)
     taken = budget.take(jobs, runner.list_option(tb_file, "build-memory", 1.0))
     try:
         built, cpu = runner.verilate(tb_file, work / "obj", runner.bench_flags(tb_file, coverage),
-                                     min(jobs, taken[0]), work, work / "build.log")
+                                     min(jobs, taken[0]), work, work / "build.log",
+                                     compile_flags=compile_flags)
         usage[0] += cpu
     finally:
         budget.give(taken)
@@ -205,7 +224,7 @@ def run_row_steps(row, find, timeout, budget, coverage, usage):
             break
     if killers:
         spec = row["test"] if row["test"] != "-" else f"{DEFAULT_BENCH[row['unit']]}:{killers[0]}"
-        return row["id"], "killed", spec
+        return row["id"], "killed", spec + (f" (-O0, {rebuilt[0]})" if rebuilt else "")
     if timeouts:
         return row["id"], "time-out", " ".join(timeouts)
     return row["id"], "survived", ""
