@@ -4,6 +4,7 @@
 // build-jobs: 4
 // run-memory: 1
 // timeout-scale: 4
+// cxx-opt-tb: -O0
 -f rtl/pbl_rtl.f
 dv/top/waivers.vlt
 dv/common/pbl_tb_pkg.sv
