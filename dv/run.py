@@ -64,7 +64,7 @@ BUILD_JOBS = 2
 CXX_OPT = "-O1"
 
 # The test sequences of module tb, with every task inlined at each call, take
-# gcc about four times as long at -O1 as at -O0. PBL_TB_OPT=-O0 compiles the
+# gcc about twice as long at -O1 as at -O0. PBL_TB_OPT=-O0 compiles the
 # files of module tb like Verilator's slow files, with their precompiled
 # header; 'private' keeps the setting off the shared prerequisites.
 TB_OPT_MAKEFILE = """include {makefile}
