@@ -10,3 +10,6 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/*"
 lint_off -rule PROCASSINIT -file "*dv/*"
 // One model of each L1 and slice serves every instance
 no_inline -module "pbl_l1"
+// Coverage is counted on the RTL and the cover modules only
+coverage_off -file "*dv/top/*"
+coverage_off -file "*dv/common/*"
