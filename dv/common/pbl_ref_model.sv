@@ -28,15 +28,40 @@ package pbl_ref_model;
   write_t writes[$];
   int store_write[int];
 
-  // Per byte: every write, each agent's writes with the running maximum of
-  // their acknowledge times, each warp's writes, and each agent's
-  // acknowledgements in time order with the latest write acknowledged so far
-  int byte_hist[longint][$];
-  int agent_hist[longint][int][$];
-  longint agent_ack_max[longint][int][$];
-  int warp_hist[longint][int][$];
-  longint acked_time[longint][int][$];
-  int acked_last[longint][int][$];
+  // ---------------------------------------------------------------------------
+  // History of one byte
+  // ---------------------------------------------------------------------------
+  // Every lookup by address is one search of a large map, so the history
+  // is kept per line and reached with one search per line. Lists are
+  // write indices in their agent's order.
+  class warp_history;
+    int order[$];
+  endclass
+
+  // One agent's writes with the running maximum of their acknowledge
+  // times, its acknowledgements in time order with the latest write
+  // acknowledged so far, and its warps' writes by gid
+  class agent_history;
+    int          order     [$];
+    longint      ack_max   [$];
+    longint      acked_time[$];
+    int          acked_last[$];
+    warp_history warp[int];
+  endclass
+
+  // Every write, each agent's, and per reading warp and agent the latest
+  // write read
+  class byte_history;
+    int           order               [        $];
+    agent_history agent               [NUM_AGENT];
+    int           seen_last[int][int];
+  endclass
+
+  class line_history;
+    byte_history byte_at[LINE_BYTES];
+  endclass
+
+  line_history lines[longint];
 
   // Floor of a load for one byte: the latest accept time of any write the
   // load must not precede, and per agent the latest such write
@@ -57,9 +82,8 @@ package pbl_ref_model;
   longint warp_sys_acq[int];
   longint warp_rel_cover[int];
 
-  // Writes read by each warp: per byte and agent the latest one, and a log
-  // of the entries that raised it, in the order the warp learnt them
-  int seen_last[int][longint][int];
+  // Entries that raised a warp's latest seen write of a byte, in the order
+  // the warp learnt them
   int seen_log[int][$];
 
   // Releases behind the writes a warp has read, directly or through a
@@ -134,104 +158,133 @@ package pbl_ref_model;
   // ---------------------------------------------------------------------------
   // History index
   // ---------------------------------------------------------------------------
+  function automatic line_history find_line(longint addr);
+    longint key;
+    key = addr >> LINE_OFF_W;
+    if (!lines.exists(key)) return null;
+    return lines[key];
+  endfunction
+
+  function automatic byte_history find_byte(longint addr);
+    line_history line;
+    line = find_line(addr);
+    if (line == null) return null;
+    return line.byte_at[int'(addr&(LINE_BYTES-1))];
+  endfunction
+
+  function automatic line_history make_line(longint addr);
+    longint key;
+    key = addr >> LINE_OFF_W;
+    if (!lines.exists(key)) lines[key] = new();
+    return lines[key];
+  endfunction
+
   // Position of a write in its agent's list for one byte
-  function automatic int agent_pos(longint addr, int agent, int widx);
+  function automatic int agent_pos(agent_history history, int widx);
     int low;
     int high;
     low  = 0;
-    high = agent_hist[addr][agent].size();
+    high = history.order.size();
     while (low < high) begin
       int mid;
       mid = (low + high) / 2;
-      if (agent_hist[addr][agent][mid] < widx) low = mid + 1;
+      if (history.order[mid] < widx) low = mid + 1;
       else high = mid;
     end
     return low;
   endfunction
 
   // Running maximum of acknowledge times from one position on
-  function automatic void redo_ack_max(longint addr, int agent, int from);
+  function automatic void redo_ack_max(agent_history history, int from);
     longint prior;
-    prior = (from > 0) ? agent_ack_max[addr][agent][from-1] : -1;
-    for (int k = from; k < agent_hist[addr][agent].size(); k++) begin
+    prior = (from > 0) ? history.ack_max[from-1] : -1;
+    for (int k = from; k < history.order.size(); k++) begin
       longint value;
-      value = writes[agent_hist[addr][agent][k]].t_ack;
+      value = writes[history.order[k]].t_ack;
       if (value < prior) value = prior;
-      if (k > from && agent_ack_max[addr][agent][k] == value) break;
-      agent_ack_max[addr][agent][k] = value;
+      if (k > from && history.ack_max[k] == value) break;
+      history.ack_max[k] = value;
       prior = value;
     end
   endfunction
 
   function automatic void note_ack(int widx, longint t_ack);
+    line_history line;
+    int          agent;
     writes[widx].t_ack = t_ack;
+    line = find_line(writes[widx].base);
+    agent = writes[widx].sm;
     for (int i = 0; i < LINE_BYTES; i++) begin
-      longint addr;
-      int     agent;
-      int     pos;
+      agent_history history;
+      int           pos;
       if (!writes[widx].mask[i]) continue;
-      addr  = writes[widx].base + i;
-      agent = writes[widx].sm;
-      pos   = agent_pos(addr, agent, widx);
-      if (pos < agent_hist[addr][agent].size() && agent_hist[addr][agent][pos] == widx)
-        redo_ack_max(addr, agent, pos);
+      history = line.byte_at[i].agent[agent];
+      pos     = agent_pos(history, widx);
+      if (pos < history.order.size() && history.order[pos] == widx) redo_ack_max(history, pos);
 
       // Acknowledgements arrive in time order, so the insert is at the end
-      pos = acked_time[addr][agent].size();
-      while (pos > 0 && acked_time[addr][agent][pos-1] > t_ack) pos--;
-      acked_time[addr][agent].insert(pos, t_ack);
-      acked_last[addr][agent].insert(pos, widx);
-      for (int k = (pos > 0) ? pos : 1; k < acked_last[addr][agent].size(); k++) begin
-        if (acked_last[addr][agent][k] < acked_last[addr][agent][k-1])
-          acked_last[addr][agent][k] = acked_last[addr][agent][k-1];
+      pos = history.acked_time.size();
+      while (pos > 0 && history.acked_time[pos-1] > t_ack) pos--;
+      history.acked_time.insert(pos, t_ack);
+      history.acked_last.insert(pos, widx);
+      for (int k = (pos > 0) ? pos : 1; k < history.acked_last.size(); k++) begin
+        if (history.acked_last[k] < history.acked_last[k-1])
+          history.acked_last[k] = history.acked_last[k-1];
       end
     end
   endfunction
 
   // Latest write of one agent acknowledged before limit, or -1
-  function automatic int acked_before(longint addr, int agent, longint limit);
+  function automatic int acked_before(agent_history history, longint limit);
     int low;
     int high;
-    if (!acked_time.exists(addr) || !acked_time[addr].exists(agent)) return -1;
+    if (history == null) return -1;
     low  = 0;
-    high = acked_time[addr][agent].size();
+    high = history.acked_time.size();
     while (low < high) begin
       int mid;
       mid = (low + high) / 2;
-      if (acked_time[addr][agent][mid] < limit) low = mid + 1;
+      if (history.acked_time[mid] < limit) low = mid + 1;
       else high = mid;
     end
-    return (low == 0) ? -1 : acked_last[addr][agent][low-1];
+    return (low == 0) ? -1 : history.acked_last[low-1];
   endfunction
 
   // Number of writes of one warp to a byte accepted before limit
-  function automatic int warp_count_before(longint addr, int gid, longint limit);
+  function automatic int warp_count_before(warp_history history, longint limit);
     int low;
     int high;
-    if (!warp_hist.exists(addr) || !warp_hist[addr].exists(gid)) return 0;
+    if (history == null) return 0;
     low  = 0;
-    high = warp_hist[addr][gid].size();
+    high = history.order.size();
     while (low < high) begin
       int mid;
       mid = (low + high) / 2;
-      if (writes[warp_hist[addr][gid][mid]].t_accept < limit) low = mid + 1;
+      if (writes[history.order[mid]].t_accept < limit) low = mid + 1;
       else high = mid;
     end
     return low;
   endfunction
 
+  function automatic warp_history find_warp(byte_history history, int gid);
+    agent_history agent;
+    agent = history.agent[agent_of_gid(gid)];
+    if (agent == null || !agent.warp.exists(gid)) return null;
+    return agent.warp[gid];
+  endfunction
+
   // Latest write of one warp accepted before limit, or -1
-  function automatic int warp_last_before(longint addr, int gid, longint limit);
+  function automatic int warp_last_before(warp_history history, longint limit);
     int count;
-    count = warp_count_before(addr, gid, limit);
-    return (count == 0) ? -1 : warp_hist[addr][gid][count-1];
+    count = warp_count_before(history, limit);
+    return (count == 0) ? -1 : history.order[count-1];
   endfunction
 
   // Latest write of one warp accepted before limit and acknowledged
   // before now, or -1
-  function automatic int warp_last_acked(longint addr, int gid, longint limit, longint now);
-    for (int k = warp_count_before(addr, gid, limit) - 1; k >= 0; k--) begin
-      if (writes[warp_hist[addr][gid][k]].t_ack < now) return warp_hist[addr][gid][k];
+  function automatic int warp_last_acked(warp_history history, longint limit, longint now);
+    for (int k = warp_count_before(history, limit) - 1; k >= 0; k--) begin
+      if (writes[history.order[k]].t_ack < now) return history.order[k];
     end
     return -1;
   endfunction
@@ -248,49 +301,60 @@ package pbl_ref_model;
 
   // Each rule keeps only the latest write per agent that it makes visible,
   // because an earlier write of the same agent adds nothing to the floor
-  function automatic floor_t floor_of(int gid, int sm, scope_e scope, longint addr, longint now);
+  function automatic floor_t floor_of(int gid, int sm, scope_e scope, byte_history history,
+                                      longint now);
     floor_t floor;
+    bit     released;
+    bit     acquired;
+    longint sys_acq;
     floor.empty      = 1;
     floor.any_accept = -1;
     foreach (floor.agent_last[a]) floor.agent_last[a] = -1;
-    if (!byte_hist.exists(addr)) return floor;
+    if (history == null) return floor;
 
     // Own warp; AXI orders a host read after a host write only through the B
-    if (sm != HOST_SM) floor_add(floor, warp_last_before(addr, gid, now));
-
-    // Released to the warp
-    if (warp_vc.exists(gid) && warp_hist.exists(addr)) begin
-      foreach (warp_hist[addr][x]) begin
-        if (warp_vc[gid].exists(x))
-          floor_add(floor, warp_last_before(addr, x, min_time(warp_vc[gid][x], now)));
-      end
-    end
+    if (sm != HOST_SM) floor_add(floor, warp_last_before(find_warp(history, gid), now));
 
     // Read by the warp
-    if (seen_last.exists(gid) && seen_last[gid].exists(addr)) begin
-      foreach (seen_last[gid][addr][x]) begin
-        if (writes[seen_last[gid][addr][x]].t_accept < now)
-          floor_add(floor, seen_last[gid][addr][x]);
+    if (history.seen_last.exists(gid)) begin
+      foreach (history.seen_last[gid][x]) begin
+        if (writes[history.seen_last[gid][x]].t_accept < now)
+          floor_add(floor, history.seen_last[gid][x]);
       end
     end
 
-    // Acknowledged and visible to this load
-    if (acked_time.exists(addr)) begin
-      foreach (acked_time[addr][x]) begin
-        if (sm == HOST_SM && x != HOST_SM) continue;
-        if (variant_i && sm != HOST_SM && x == HOST_SM) begin
-          if (warp_sys_acq.exists(gid))
-            floor_add(floor, acked_before(addr, x, min_time(now, warp_sys_acq[gid])));
-          continue;
+    released = warp_vc.exists(gid);
+    acquired = warp_sys_acq.exists(gid);
+    sys_acq  = acquired ? warp_sys_acq[gid] : 0;
+    for (int x = 0; x < NUM_AGENT; x++) begin
+      agent_history agent;
+      agent = history.agent[x];
+      if (agent == null) continue;
+
+      // Released to the warp
+      if (released) begin
+        foreach (agent.warp[w]) begin
+          if (warp_vc[gid].exists(w))
+            floor_add(floor, warp_last_before(agent.warp[w], min_time(warp_vc[gid][w], now)));
         end
-        if (scope == SCOPE_CTA && x != sm) continue;
-        floor_add(floor, acked_before(addr, x, now));
       end
-    end
-    if (sm == HOST_SM && warp_hist.exists(addr)) begin
-      foreach (warp_hist[addr][x]) begin
-        if (agent_of_gid(x) == HOST_SM || !warp_rel_cover.exists(x)) continue;
-        floor_add(floor, warp_last_acked(addr, x, min_time(warp_rel_cover[x], now), now));
+
+      // Acknowledged and visible to this load
+      if (agent.acked_time.size() != 0) begin
+        if (sm == HOST_SM && x != HOST_SM) begin
+        end else if (variant_i && sm != HOST_SM && x == HOST_SM) begin
+          if (acquired) floor_add(floor, acked_before(agent, min_time(now, sys_acq)));
+        end else if (scope != SCOPE_CTA || x == sm) begin
+          floor_add(floor, acked_before(agent, now));
+        end
+      end
+
+      // Released by a GPU or SYS fence of the writing warp, for the host
+      if (sm == HOST_SM && x != HOST_SM) begin
+        foreach (agent.warp[w]) begin
+          if (!warp_rel_cover.exists(w)) continue;
+          floor_add(floor, warp_last_acked(agent.warp[w], min_time(warp_rel_cover[w], now), now));
+        end
       end
     end
     return floor;
@@ -302,18 +366,18 @@ package pbl_ref_model;
   // First position in an agent's list that the floor leaves legal: at or
   // after the agent's latest must-see write, and past the prefix that was
   // wholly acknowledged before the floor's latest accept
-  function automatic int first_candidate(longint addr, int agent, floor_t floor);
+  function automatic int first_candidate(agent_history history, int agent, floor_t floor);
     int low;
     int high;
     int first;
     if (floor.empty) return 0;
-    first = (floor.agent_last[agent] >= 0) ? agent_pos(addr, agent, floor.agent_last[agent]) : 0;
+    first = (floor.agent_last[agent] >= 0) ? agent_pos(history, floor.agent_last[agent]) : 0;
     low   = first;
-    high  = agent_hist[addr][agent].size();
+    high  = history.order.size();
     while (low < high) begin
       int mid;
       mid = (low + high) / 2;
-      if (agent_ack_max[addr][agent][mid] < floor.any_accept) low = mid + 1;
+      if (history.ack_max[mid] < floor.any_accept) low = mid + 1;
       else high = mid;
     end
     return low;
@@ -321,33 +385,31 @@ package pbl_ref_model;
 
   // Returns 1 when legal; the index of the only matching write goes to
   // match_idx, or -1 when none or several match
-  function automatic bit byte_legal(longint addr, byte unsigned value, floor_t floor,
-                                    longint t_resp, output int match_idx);
+  function automatic bit byte_legal(byte_history history, longint addr, byte unsigned value,
+                                    floor_t floor, longint t_resp, output int match_idx);
     int match_count;
     bit legal;
+    int offset;
     legal       = floor.empty && value == mem_default(addr);
     match_count = 0;
     match_idx   = -1;
-    if (agent_hist.exists(addr)) begin
-      foreach (agent_hist[addr][agent]) begin
-        int first;
-        int candidates[$];
-
-        // Candidates are copied once, because every index into the nested
-        // associative arrays is a map search. A slice that starts past the
-        // end returns the last entry in this simulator, hence the guard.
-        first = first_candidate(addr, agent, floor);
-        candidates.delete();
-        if (first < agent_hist[addr][agent].size()) candidates = agent_hist[addr][agent][first:$];
-        foreach (candidates[k]) begin
+    offset      = int'(addr & (LINE_BYTES - 1));
+    if (history != null) begin
+      for (int agent = 0; agent < NUM_AGENT; agent++) begin
+        agent_history candidates;
+        candidates = history.agent[agent];
+        if (candidates == null) continue;
+        for (
+            int k = first_candidate(candidates, agent, floor); k < candidates.order.size(); k++
+        ) begin
           int widx;
-          widx = candidates[k];
+          widx = candidates.order[k];
           if (writes[widx].t_accept >= t_resp || co_before_floor(widx, floor)) continue;
           if (writes[widx].value_open) begin
             legal = 1;
             continue;
           end
-          if (write_byte(widx, addr) == value) begin
+          if (writes[widx].data[offset*8+:8] == value) begin
             legal = 1;
             match_count++;
             match_idx = widx;
@@ -361,19 +423,20 @@ package pbl_ref_model;
 
   // The legal set as text, for a failure report
   function automatic string legal_set_text(longint addr, floor_t floor, longint t_resp);
-    string text;
-    text = floor.empty ? $sformatf("init %02x", mem_default(addr)) : "";
-    if (!byte_hist.exists(addr)) return text;
-    foreach (byte_hist[addr][k]) begin
+    byte_history history;
+    string       text;
+    text    = floor.empty ? $sformatf("init %02x", mem_default(addr)) : "";
+    history = find_byte(addr);
+    if (history == null) return text;
+    foreach (history.order[k]) begin
       int widx;
-      widx = byte_hist[addr][k];
+      widx = history.order[k];
       if (writes[widx].t_accept >= t_resp || co_before_floor(widx, floor)) continue;
       if (writes[widx].value_open) text = {text, " any(atomic)"};
       else text = {text, $sformatf(" w%0d:%02x", widx, write_byte(widx, addr))};
     end
     return text;
   endfunction
-
   // ---------------------------------------------------------------------------
   // Hooks called by the SM models
   // ---------------------------------------------------------------------------
@@ -389,18 +452,25 @@ package pbl_ref_model;
   function automatic int new_write(int gid, int sm, longint t_accept, longint base,
                                    logic [LINE_BYTES-1:0] mask, logic [LINE_W-1:0] data,
                                    bit value_open);
-    int widx;
-    int release_idx;
+    int          widx;
+    int          release_idx;
+    line_history line;
     release_idx = warp_last_rel.exists(gid) ? warp_last_rel[gid] : -1;
     writes.push_back('{gid: gid, sm: sm, base: base, t_accept: t_accept, t_ack: NEVER,
                      mask: mask, data: data, release_idx: release_idx, value_open: value_open});
     widx = writes.size() - 1;
+    line = make_line(base);
     for (int i = 0; i < LINE_BYTES; i++) begin
+      byte_history history;
       if (!mask[i]) continue;
-      byte_hist[base+i].push_back(widx);
-      agent_hist[base+i][sm].push_back(widx);
-      agent_ack_max[base+i][sm].push_back(NEVER);
-      warp_hist[base+i][gid].push_back(widx);
+      if (line.byte_at[i] == null) line.byte_at[i] = new();
+      history = line.byte_at[i];
+      if (history.agent[sm] == null) history.agent[sm] = new();
+      if (!history.agent[sm].warp.exists(gid)) history.agent[sm].warp[gid] = new();
+      history.order.push_back(widx);
+      history.agent[sm].order.push_back(widx);
+      history.agent[sm].ack_max.push_back(NEVER);
+      history.agent[sm].warp[gid].order.push_back(widx);
     end
     return widx;
   endfunction
@@ -448,20 +518,22 @@ package pbl_ref_model;
     return widx * LINE_BYTES + int'(addr & (LINE_BYTES - 1));
   endfunction
 
-  function automatic bit has_seen(int gid, longint addr, int agent, int widx);
-    return seen_last.exists(gid) && seen_last[gid].exists(addr) &&
-        seen_last[gid][addr].exists(agent) && seen_last[gid][addr][agent] >= widx;
+  function automatic bit has_seen(int gid, byte_history history, int agent, int widx);
+    return history.seen_last.exists(gid) && history.seen_last[gid].exists(agent) &&
+        history.seen_last[gid][agent] >= widx;
   endfunction
 
   // Only a write later than the latest seen of its agent raises the floor,
   // so only such a write enters the log
   function automatic void learn_write(int gid, int key);
-    int     widx;
-    longint addr;
-    widx = key / LINE_BYTES;
-    addr = writes[widx].base + longint'(key % LINE_BYTES);
-    if (has_seen(gid, addr, writes[widx].sm, widx)) return;
-    seen_last[gid][addr][writes[widx].sm] = widx;
+    int          widx;
+    line_history line;
+    byte_history history;
+    widx    = key / LINE_BYTES;
+    line    = find_line(writes[widx].base);
+    history = line.byte_at[key%LINE_BYTES];
+    if (has_seen(gid, history, writes[widx].sm, widx)) return;
+    history.seen_last[gid][writes[widx].sm] = widx;
     seen_log[gid].push_back(key);
   endfunction
 
@@ -495,14 +567,16 @@ package pbl_ref_model;
   // put each write in the load's floor as it stands now
   function automatic void dump_byte(longint addr, floor_t floor, int gid, int sm, scope_e scope,
                                     longint t_accept);
+    byte_history history;
     $display("  history of 0x%010x (init %02x), floor: last accept %0d overall", addr, mem_default(
              addr), floor.any_accept);
-    if (!byte_hist.exists(addr)) return;
-    foreach (byte_hist[addr][k]) begin
+    history = find_byte(addr);
+    if (history == null) return;
+    foreach (history.order[k]) begin
       int     widx;
       string  why;
       write_t wr;
-      widx = byte_hist[addr][k];
+      widx = history.order[k];
       wr   = writes[widx];
       why  = "";
       if (wr.t_accept < t_accept) begin
@@ -513,7 +587,7 @@ package pbl_ref_model;
                 wr.gid
             ) && wr.t_accept < warp_vc[gid][wr.gid])
           why = {why, " released-to-warp"};
-        if (has_seen(gid, addr, wr.sm, widx)) why = {why, " seen-by-warp"};
+        if (has_seen(gid, history, wr.sm, widx)) why = {why, " seen-by-warp"};
         if (ack_visible(wr, gid, sm, scope, t_accept)) why = {why, " acknowledged"};
       end
       $display("    w%0d sm%0d warp %0d value %02x accepted %0d acknowledged %0d%s%s", widx, wr.sm,
@@ -524,17 +598,28 @@ package pbl_ref_model;
 
   function automatic void check_bytes(int id, logic [LINE_BYTES-1:0] bytes, logic [LINE_W-1:0] data,
                                       string what);
-    sm_req_t req;
-    int      gid;
-    longint  base;
-    req  = ops[id].req;
-    gid  = gid_of(ops[id].sm, req.warp);
-    base = line_base(req.addr);
+    sm_req_t     req;
+    int          gid;
+    longint      base;
+    longint      t_resp;
+    line_history line;
+    req    = ops[id].req;
+    gid    = gid_of(ops[id].sm, req.warp);
+    base   = line_base(req.addr);
+    t_resp = ops[id].t_resp;
+    line   = find_line(base);
     for (int i = 0; i < LINE_BYTES; i++) begin
       int match_idx;
       if (!bytes[i]) continue;
       bytes_checked++;
-      if (!byte_legal(base + i, data[i*8+:8], load_floor[id][i], ops[id].t_resp, match_idx)) begin
+      if (!byte_legal(
+              (line == null) ? null : line.byte_at[i],
+              base + i,
+              data[i*8+:8],
+              load_floor[id][i],
+              t_resp,
+              match_idx
+          )) begin
         tb_error($sformatf(
                  "sm%0d warp %0d %s %s 0x%010x byte %0d returned %02x, legal {%s } (accepted %0d, answered %0d)",
                  ops[id].sm,
@@ -615,43 +700,50 @@ package pbl_ref_model;
   endfunction
 
   function automatic void drop_write(int widx);
+    line_history line;
+    int          agent;
+    int          gid;
+    line  = find_line(writes[widx].base);
+    agent = writes[widx].sm;
+    gid   = writes[widx].gid;
     for (int i = 0; i < LINE_BYTES; i++) begin
-      longint addr;
-      int     agent;
-      int     gid;
-      int     pos;
+      byte_history  history;
+      agent_history own;
+      warp_history  warp;
+      int           pos;
       if (!writes[widx].mask[i]) continue;
-      addr  = writes[widx].base + i;
-      agent = writes[widx].sm;
-      gid   = writes[widx].gid;
-      foreach (byte_hist[addr][k]) begin
-        if (byte_hist[addr][k] == widx) begin
-          byte_hist[addr].delete(k);
+      history = line.byte_at[i];
+      own     = history.agent[agent];
+      warp    = own.warp[gid];
+      foreach (history.order[k]) begin
+        if (history.order[k] == widx) begin
+          history.order.delete(k);
           break;
         end
       end
-      foreach (warp_hist[addr][gid][k]) begin
-        if (warp_hist[addr][gid][k] == widx) begin
-          warp_hist[addr][gid].delete(k);
+      foreach (warp.order[k]) begin
+        if (warp.order[k] == widx) begin
+          warp.order.delete(k);
           break;
         end
       end
-      pos = agent_pos(addr, agent, widx);
-      if (pos < agent_hist[addr][agent].size() && agent_hist[addr][agent][pos] == widx) begin
-        agent_hist[addr][agent].delete(pos);
-        agent_ack_max[addr][agent].delete(pos);
-        if (pos < agent_hist[addr][agent].size()) redo_ack_max(addr, agent, pos);
+      pos = agent_pos(own, widx);
+      if (pos < own.order.size() && own.order[pos] == widx) begin
+        own.order.delete(pos);
+        own.ack_max.delete(pos);
+        if (pos < own.order.size()) redo_ack_max(own, pos);
       end
     end
   endfunction
 
   function automatic void on_accept(int id);
-    sm_req_t                  req;
-    int                       sm;
-    int                       gid;
-    longint                   base;
-    logic    [LINE_BYTES-1:0] bytes;
-    scope_e                   scope;
+    sm_req_t                      req;
+    int                           sm;
+    int                           gid;
+    longint                       base;
+    logic        [LINE_BYTES-1:0] bytes;
+    scope_e                       scope;
+    line_history                  line;
     req  = ops[id].req;
     sm   = ops[id].sm;
     gid  = gid_of(sm, req.warp);
@@ -661,8 +753,12 @@ package pbl_ref_model;
       SM_LOAD, SM_ATOMIC: begin
         bytes = (req.op == SM_LOAD) ? sector_bytes(req.sector_mask) : atomic_bytes(req);
         scope = (req.op == SM_ATOMIC) ? SCOPE_GPU : req.scope;
+        line  = find_line(base);
         for (int i = 0; i < LINE_BYTES; i++) begin
-          if (bytes[i]) load_floor[id][i] = floor_of(gid, sm, scope, base + i, cycle);
+          if (bytes[i])
+            load_floor[id][i] = floor_of(
+                gid, sm, scope, (line == null) ? null : line.byte_at[i], cycle
+            );
         end
         if (req.op == SM_ATOMIC) store_write[id] = new_write(gid, sm, cycle, base, bytes, '0, 1);
       end
@@ -800,12 +896,14 @@ package pbl_ref_model;
   // value that some SM wrote to that byte
   // ---------------------------------------------------------------------------
   function automatic bit value_was_written(longint addr, byte unsigned value);
-    if (!byte_hist.exists(addr)) return 0;
+    byte_history history;
+    history = find_byte(addr);
+    if (history == null) return 0;
 
     // Newest first, because a written-back byte mostly holds a recent write
-    for (int k = byte_hist[addr].size() - 1; k >= 0; k--) begin
+    for (int k = history.order.size() - 1; k >= 0; k--) begin
       int widx;
-      widx = byte_hist[addr][k];
+      widx = history.order[k];
       if (writes[widx].value_open) return 1;
       if (write_byte(widx, addr) == value) return 1;
     end
@@ -839,7 +937,7 @@ package pbl_ref_model;
   endfunction
 
   function automatic floor_t host_floor(int thread, longint addr);
-    return floor_of(host_gid(thread), HOST_SM, SCOPE_SYS, addr, cycle);
+    return floor_of(host_gid(thread), HOST_SM, SCOPE_SYS, find_byte(addr), cycle);
   endfunction
 
   // Checks one byte a host read returned; 1 when legal
@@ -847,7 +945,7 @@ package pbl_ref_model;
                                     longint t_accept, string what);
     int match_idx;
     bytes_checked++;
-    if (!byte_legal(addr, value, floor, cycle, match_idx)) begin
+    if (!byte_legal(find_byte(addr), addr, value, floor, cycle, match_idx)) begin
       tb_error($sformatf(
                "host thread %0d %s 0x%010x returned %02x, legal {%s } (accepted %0d)",
                thread,
@@ -876,24 +974,25 @@ package pbl_ref_model;
   // Only the last write of each agent can be final, and only if it was
   // acknowledged no earlier than the latest accept of any write to the byte
   function automatic bit final_legal(longint addr, byte unsigned value, output string legal_text);
-    bit     legal;
-    longint last_accept;
-    int     history     [$];
+    bit          legal;
+    longint      last_accept;
+    byte_history history;
     legal_text = "";
-    if (!byte_hist.exists(addr) || byte_hist[addr].size() == 0) begin
+    history    = find_byte(addr);
+    if (history == null || history.order.size() == 0) begin
       legal_text = $sformatf("init %02x", mem_default(addr));
       return value == mem_default(addr);
     end
     last_accept = -1;
-    history = byte_hist[addr];
-    foreach (history[k]) begin
-      if (writes[history[k]].t_accept > last_accept) last_accept = writes[history[k]].t_accept;
+    foreach (history.order[k]) begin
+      if (writes[history.order[k]].t_accept > last_accept)
+        last_accept = writes[history.order[k]].t_accept;
     end
     legal = 0;
-    foreach (agent_hist[addr][agent]) begin
+    for (int agent = 0; agent < NUM_AGENT; agent++) begin
       int widx;
-      if (agent_hist[addr][agent].size() == 0) continue;
-      widx = agent_hist[addr][agent][$];
+      if (history.agent[agent] == null || history.agent[agent].order.size() == 0) continue;
+      widx = history.agent[agent].order[$];
       if (writes[widx].t_ack < last_accept) continue;
       if (writes[widx].value_open) return 1;
       legal_text = {legal_text, $sformatf(" w%0d:%02x", widx, write_byte(widx, addr))};
