@@ -70,13 +70,14 @@ module pbl_ace_slave_model
     logic [AXI_DATA_W-1:0] rdata;
   } txn_t;
 
-  txn_t aw_q           [$];
-  txn_t b_q            [$];
-  txn_t ar_q           [$];
-  int   w_beat;
-  int   r_index = -1;
-  int   r_beat;
-  logic rst_d_n = 1'b1;
+  txn_t   aw_q              [$];
+  txn_t   b_q               [$];
+  txn_t   ar_q              [$];
+  int     w_beat;
+  int     r_index = -1;
+  int     r_beat;
+  longint r_due_min = NEVER;
+  logic   rst_d_n = 1'b1;
 
   initial begin
     o_awready = 1'b0;
@@ -204,8 +205,9 @@ module pbl_ace_slave_model
       aw_q.delete();
       b_q.delete();
       ar_q.delete();
-      w_beat  = 0;
-      r_index = -1;
+      w_beat    = 0;
+      r_index   = -1;
+      r_due_min = NEVER;
       o_awready <= 1'b0;
       o_wready  <= 1'b0;
       o_arready <= 1'b0;
@@ -245,6 +247,7 @@ module pbl_ace_slave_model
                        size: i_arsize, burst: i_arburst, snoop: i_arsnoop, atop: 6'd0,
                        due: cycle + latency(), resp: host_resp_of(longint'(i_araddr)), rdata: '0
                        });
+        if (ar_q[$].due < r_due_min) r_due_min = ar_q[$].due;
         sys_reads_once++;
       end
 
@@ -271,7 +274,10 @@ module pbl_ace_slave_model
       b_q.push_back(txn);
 
       // Every atomic but AtomicStore returns the old value on R
-      if (txn.atop[5:4] != ATOP_STORE) ar_q.push_back(txn);
+      if (txn.atop[5:4] != ATOP_STORE) begin
+        ar_q.push_back(txn);
+        if (txn.due < r_due_min) r_due_min = txn.due;
+      end
       return;
     end
     addr = axi_beat_addr(aw_q[0].addr, aw_q[0].len, aw_q[0].size, aw_q[0].burst, w_beat);
@@ -308,20 +314,23 @@ module pbl_ace_slave_model
     if (o_rvalid && i_rready) begin
       if (r_beat == ar_q[r_index].len) begin
         ar_q.delete(r_index);
-        r_index = -1;
+        r_index   = -1;
+        r_due_min = NEVER;
+        foreach (ar_q[k]) if (ar_q[k].due < r_due_min) r_due_min = ar_q[k].due;
       end else begin
         r_beat++;
       end
     end
-    if (r_index < 0) begin
-      bit id_busy[int];
+    if (r_index < 0 && r_due_min <= cycle) begin
+      logic [(1<<SYS_ID_W)-1:0] id_busy;
+      id_busy = '0;
       foreach (ar_q[k]) begin
-        if (ar_q[k].due <= cycle && !id_busy.exists(int'(ar_q[k].id))) begin
+        if (ar_q[k].due <= cycle && !id_busy[ar_q[k].id]) begin
           r_index = k;
           r_beat  = 0;
           break;
         end
-        id_busy[int'(ar_q[k].id)] = 1;
+        id_busy[ar_q[k].id] = 1'b1;
       end
     end
     if (r_index >= 0 && $urandom_range(99) >= host_stall_pct) begin

@@ -61,19 +61,20 @@ module pbl_mem_model
     logic [1:0]      resp;
   } txn_t;
 
-  txn_t                           aw_q           [$];
-  txn_t                           b_q            [$];
-  txn_t                           ar_q           [$];
-  int                             w_beat;
-  int                             r_index = -1;
-  int                             r_beat;
-  logic                           rst_d_n = 1'b1;
-  logic                           aw_held;
-  logic                           w_held;
-  logic                           ar_held;
-  logic [         ID_W+PA_W+12:0] aw_last;
-  logic [AXI_DATA_W+AXI_STRB_W:0] w_last;
-  logic [         ID_W+PA_W+12:0] ar_last;
+  txn_t                             aw_q              [$];
+  txn_t                             b_q               [$];
+  txn_t                             ar_q              [$];
+  int                               w_beat;
+  int                               r_index = -1;
+  int                               r_beat;
+  longint                           r_due_min = NEVER;
+  logic                             rst_d_n = 1'b1;
+  logic                             aw_held;
+  logic                             w_held;
+  logic                             ar_held;
+  logic   [         ID_W+PA_W+12:0] aw_last;
+  logic   [AXI_DATA_W+AXI_STRB_W:0] w_last;
+  logic   [         ID_W+PA_W+12:0] ar_last;
 
   initial begin
     o_awready = 1'b0;
@@ -136,8 +137,9 @@ module pbl_mem_model
       aw_q.delete();
       b_q.delete();
       ar_q.delete();
-      w_beat  = 0;
-      r_index = -1;
+      w_beat    = 0;
+      r_index   = -1;
+      r_due_min = NEVER;
       o_awready <= 1'b0;
       o_wready  <= 1'b0;
       o_arready <= 1'b0;
@@ -189,6 +191,7 @@ module pbl_mem_model
         ar_q.push_back('{id: i_arid, addr: longint'(i_araddr), len: int'(i_arlen),
                        burst: i_arburst, due: cycle + latency(),
                        resp: mem_resp_of(longint'(i_araddr))});
+        if (ar_q[$].due < r_due_min) r_due_min = ar_q[$].due;
         mem_rd_bursts[PORT]++;
       end
 
@@ -254,20 +257,23 @@ module pbl_mem_model
       mem_rd_beats[PORT]++;
       if (r_beat == ar_q[r_index].len) begin
         ar_q.delete(r_index);
-        r_index = -1;
+        r_index   = -1;
+        r_due_min = NEVER;
+        foreach (ar_q[k]) if (ar_q[k].due < r_due_min) r_due_min = ar_q[k].due;
       end else begin
         r_beat++;
       end
     end
-    if (r_index < 0) begin
-      bit id_busy[int];
+    if (r_index < 0 && r_due_min <= cycle) begin
+      logic [(1<<ID_W)-1:0] id_busy;
+      id_busy = '0;
       foreach (ar_q[k]) begin
-        if (ar_q[k].due <= cycle && !id_busy.exists(int'(ar_q[k].id))) begin
+        if (ar_q[k].due <= cycle && !id_busy[ar_q[k].id]) begin
           r_index = k;
           r_beat  = 0;
           break;
         end
-        id_busy[int'(ar_q[k].id)] = 1;
+        id_busy[ar_q[k].id] = 1'b1;
       end
     end
     if (r_index >= 0 && $urandom_range(99) >= mem_stall_pct) begin
