@@ -53,6 +53,7 @@ module pbl_host_axi_bfm
   // Transaction queues
   // ---------------------------------------------------------------------------
   host_txn txns               [int];
+  bit      open_txns          [int];
   int      next_handle;
   int      aw_queue           [$];
   int      w_queue            [$];
@@ -94,13 +95,14 @@ module pbl_host_axi_bfm
 
   function automatic int issue(host_txn txn);
     int handle;
-    handle       = next_handle++;
-    txn.t_push   = cycle;
-    txn.t_accept = NEVER;
-    txn.t_first  = NEVER;
-    txn.t_wdone  = NEVER;
-    txn.t_done   = NEVER;
-    txns[handle] = txn;
+    handle            = next_handle++;
+    txn.t_push        = cycle;
+    txn.t_accept      = NEVER;
+    txn.t_first       = NEVER;
+    txn.t_wdone       = NEVER;
+    txn.t_done        = NEVER;
+    txns[handle]      = txn;
+    open_txns[handle] = 1;
     if (txn.write) begin
       aw_queue.push_back(handle);
       w_queue.push_back(handle);
@@ -115,20 +117,16 @@ module pbl_host_axi_bfm
   endtask
 
   function automatic int outstanding_txns();
-    int count;
-    count = 0;
-    foreach (txns[h]) if (!txns[h].done) count++;
-    return count;
+    return open_txns.num();
   endfunction
 
   // A reset abandons every transaction, answered or not
   function automatic void drop_all_txns();
-    foreach (txns[h]) begin
-      if (!txns[h].done) begin
-        txns[h].dropped = 1;
-        txns[h].done    = 1;
-      end
+    foreach (open_txns[h]) begin
+      txns[h].dropped = 1;
+      txns[h].done    = 1;
     end
+    open_txns.delete();
     aw_queue.delete();
     w_queue.delete();
     ar_queue.delete();
@@ -220,6 +218,7 @@ module pbl_host_axi_bfm
     host_txn                  txn;
     longint                   addr;
     logic    [AXI_STRB_W-1:0] lanes;
+    string                    what;
     txn   = txns[handle];
     addr  = axi_beat_addr(txn.addr, txn.len, txn.size, txn.burst, beat);
     lanes = axi_beat_lanes(txn.addr, txn.len, txn.size, txn.burst, beat);
@@ -248,6 +247,7 @@ module pbl_host_axi_bfm
                lanes[trace_byte%AXI_STRB_W] ? "read " : "-- ",
           data[(trace_byte%AXI_STRB_W)*8+:8]
       );
+    what = $sformatf("read id %0d beat %0d", txn.id, beat);
     for (int lane = 0; lane < AXI_STRB_W; lane++) begin
       if (!lanes[lane]) continue;
       host_bytes_read++;
@@ -257,8 +257,7 @@ module pbl_host_axi_bfm
               data[lane*8+:8],
               read_floor[handle][beat][lane],
               txn.t_accept,
-              $sformatf(
-                  "read id %0d beat %0d", txn.id, beat)
+              what
           ))
         return;
     end
@@ -380,6 +379,7 @@ module pbl_host_axi_bfm
       );
     txns[handle].t_done = cycle;
     txns[handle].done   = 1;
+    open_txns.delete(handle);
     host_txn_count++;
   endtask
 
@@ -405,6 +405,7 @@ module pbl_host_axi_bfm
       read_floor.delete(handle);
       txns[handle].t_done = cycle;
       txns[handle].done   = 1;
+      open_txns.delete(handle);
       host_txn_count++;
     end else begin
       r_beat[handle] = beat + 1;
@@ -416,8 +417,8 @@ module pbl_host_axi_bfm
   // ---------------------------------------------------------------------------
   always @(posedge i_clk) begin
     if (i_rst_n && cycle % 64 == 0) begin
-      foreach (txns[h]) begin
-        if (!txns[h].done && cycle - txns[h].t_push > host_timeout) begin
+      foreach (open_txns[h]) begin
+        if (cycle - txns[h].t_push > host_timeout) begin
           tb_error($sformatf(
                    "host %s id %0d addr 0x%010x issued at %0d: %s time-out",
                    txns[h].write ? "write" : "read",
