@@ -62,9 +62,9 @@ synth: $(addprefix synth-,$(SYN_UNITS))
 	done
 
 $(addprefix synth-,$(SYN_UNITS)): synth-%: $(SYN_LIBS)
-	mkdir -p $(SYN_DIR)/$*
+	mkdir -p $(SYN_DIR)/$* /tmp/pbl-syn-$*
 	SYN_TOP=$(syn_top_$*) SYN_FILE=$(syn_file_$*) SYN_PARAMS="$(syn_params_$*)" \
-	  SYN_OUT=$(SYN_DIR)/$* SYN_LIB_DIR=$(SYN_DIR)/lib SYN_PERIOD=$(SYN_PERIOD) TMPDIR=/tmp \
+	  SYN_OUT=$(SYN_DIR)/$* SYN_LIB_DIR=$(SYN_DIR)/lib SYN_PERIOD=$(SYN_PERIOD) TMPDIR=/tmp/pbl-syn-$* \
 	  yosys -q -l $(SYN_DIR)/$*/yosys.log -c syn/synth.tcl
 	SYN_TOP=$(syn_top_$*) SYN_OUT=$(SYN_DIR)/$* SYN_LIB_DIR=$(SYN_DIR)/lib \
 	  SYN_PERIOD=$(SYN_PERIOD) sta -no_init -exit syn/sta.tcl > $(SYN_DIR)/$*/sta.txt

@@ -11,9 +11,11 @@ set lib_dir   $::env(SYN_LIB_DIR)
 set macro_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 set period    $::env(SYN_PERIOD)
 
-set cell_libs [glob $lib_dir/asap7sc7p5t_*.lib]
+# Sorted, because Yosys merged the cell libraries for abc without the
+# inverters and buffers when INVBUF came first, and abc then mapped wrong logic
+set cell_libs [lsort [glob $lib_dir/asap7sc7p5t_*.lib]]
 set seq_lib   $macro_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-set macro_libs [concat [glob $macro_dir/fakeram7_*.lib] [glob $macro_dir/fakeregfile_*.lib]]
+set macro_libs [lsort [concat [glob $macro_dir/fakeram7_*.lib] [glob $macro_dir/fakeregfile_*.lib]]]
 
 set lib_args {}
 foreach lib [concat $cell_libs [list $seq_lib]] {
