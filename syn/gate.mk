@@ -73,14 +73,24 @@ gate_netlists = $(foreach unit,$(GATE_UNITS_$(1)),$(call gate_netlist,$(1),$(uni
 
 gate-synth: $(addprefix gate-synth-,$(GATE_VARIANTS))
 
-# Yosys is given the enumerator, and the netlist the value it stands for
+# Yosys is given the enumerator, and the netlist the value it stands for.
+#
+# Each run gets its own empty TMPDIR. Yosys keeps the merged Liberty that it
+# hands to ABC under TMPDIR (yosys-liberty-scl-cache-<uid>), shared by every run
+# on the machine, and its key does not change with the order of the libraries,
+# so a file merged in another order by another run would be used. The path
+# stays short because ABC hangs on a long TMPDIR.
+GATE_TMP := /tmp/pbl-gate
+
 define gate_unit_rule
 $(call gate_netlist,$(1),$(2)): $(SYN_LIBS) $(GATE_RTL) syn/synth.tcl syn/gate.tcl
 	mkdir -p $$(@D)
+	rm -rf $(GATE_TMP)/$(1)-$(2) && mkdir -p $(GATE_TMP)/$(1)-$(2)
 	SYN_TOP=$(gate_top_$(2)) SYN_FILE=$(gate_file_$(2)) \
 	  SYN_PARAMS="$$(addprefix -G ,$$(call gate_params_$(2),$(gate_enum_$(1)),$(gate_host_$(1))))" \
 	  GATE_PARAMS="$$(call gate_params_$(2),$(gate_code_$(1)),$(gate_host_$(1)))" \
-	  SYN_OUT=$$(@D) SYN_LIB_DIR=$(SYN_DIR)/lib SYN_PERIOD=$(SYN_PERIOD) TMPDIR=/tmp \
+	  SYN_OUT=$$(@D) SYN_LIB_DIR=$(SYN_DIR)/lib SYN_PERIOD=$(SYN_PERIOD) \
+	  TMPDIR=$(GATE_TMP)/$(1)-$(2) \
 	  /usr/bin/time -q -f "%e %U %S %M" -o $$(@D)/time.txt \
 	  yosys -q -l $$(@D)/yosys.log -c syn/gate.tcl
 endef

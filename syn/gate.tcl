@@ -3,6 +3,15 @@
 # Reduced unit netlist for gate-level simulation
 # =============================================================================
 
+# ABC merges the cell libraries in the order given, and with the directory
+# order of glob (INVBUF first) the merged library lost the INVBUF cells and the
+# mapped units did not match their RTL in simulation. The libraries go in
+# sorted order, which mapped correctly.
+rename glob glob_unsorted
+proc glob {args} {
+  return [lsort [glob_unsorted {*}$args]]
+}
+
 source syn/synth.tcl
 
 # -----------------------------------------------------------------------------
