@@ -135,9 +135,10 @@ $(addprefix gate-test-,$(GATE_VARIANTS)): gate-test-%: gate-synth-% $(GATE_MODEL
 # 1.9 million cells does not fit in the memory of a build machine. Each unit
 # netlist of the top is started from X on its own, with idle inputs.
 #
-# The specification states no minimum reset length, so the benches hold reset
-# for the 10 cycles that the top-level testbench applies.
-GATE_RESET_CYCLES ?= 10
+# The specification states no minimum reset length. A synchronous reset acts at
+# one clock edge, so the benches hold it for one cycle, the shortest reset the
+# specification allows.
+GATE_RESET_CYCLES ?= 1
 
 # Icarus runs without its nodangle functor, which did not end in 11 minutes on
 # the crossbar netlist, where it removes about a million cell-internal nets.
