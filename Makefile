@@ -121,3 +121,4 @@ clean:
 	rm -rf build
 
 include syn/synth.mk
+include syn/gate.mk
