@@ -185,6 +185,7 @@ module pbl_l1
       .o_store_p3_warp  (store_p3_warp),
       .o_store_p3_phase (store_p3_phase),
       .i_epoch          (epoch),
+      .i_bump           (bump),
       .i_cur_gen        (cur_gen),
       .o_slot_wr        (slot_wr),
       .o_slot_wr_idx    (slot_wr_idx),

@@ -29,6 +29,7 @@ module pbl_l1_pipe
     output logic       [      WARP_W-1:0] o_store_p3_warp,
     output logic                          o_store_p3_phase,
     input  logic       [     EPOCH_W-1:0] i_epoch,
+    input  logic                          i_bump,
     // Outbound side and tables
     input  logic       [       GEN_W-1:0] i_cur_gen,
     output logic                          o_slot_wr,
@@ -188,6 +189,10 @@ module pbl_l1_pipe
   logic                          req_scope_bad;
   logic                          req_malformed;
   logic                          req_resource_ok;
+  logic                          load_res_ok;
+  logic                          store_res_ok;
+  logic                          atomic_res_ok;
+  logic                          port_free;
   logic                          req_needs_outq;
   logic                          req_needs_rsp;
   logic       [             1:0] loads_inflight;
@@ -198,8 +203,12 @@ module pbl_l1_pipe
   logic                          store_ok;
   logic                          atomic_ok;
   logic                          fence_ok;
-  logic                          slot_take;
-  logic                          atomic_take;
+  logic                          p1_slot;
+  logic       [      SLOT_W-1:0] slot_next;
+  logic       [  SLOT_CNT_W-1:0] slot_used;
+  logic       [ STORE_USE_W-1:0] store_used;
+  logic       [ATOMIC_USE_W-1:0] atomic_used;
+  logic                          slot_write;
   logic                          accept;
   logic                          slot_free;
   logic                          sel_inst;
@@ -249,9 +258,9 @@ module pbl_l1_pipe
   assign mshr_ok = (i_mshr_free_cnt > (MSHR_IDX_W + 1)'(loads_inflight));
   assign outq_ok = (outq_resv_r != OUTQ_CNT_W'(OUTQ_DEPTH));
   assign rsp_ok = (rsp_resv_r != RSP_CNT_W'(RSP_DEPTH));
-  assign slot_ok = (slot_cnt_r != SLOT_CNT_W'(NUM_SLOT));
-  assign store_ok = (store_used_r != STORE_USE_W'(NUM_STORE));
-  assign atomic_ok = (atomic_used_r != ATOMIC_USE_W'(NUM_ATOMIC));
+  assign slot_ok = (slot_used != SLOT_CNT_W'(NUM_SLOT));
+  assign store_ok = (store_used != STORE_USE_W'(NUM_STORE));
+  assign atomic_ok = (atomic_used != ATOMIC_USE_W'(NUM_ATOMIC));
   assign fence_ok = !i_fence_busy[req.warp] &&
       ((req.fence == FENCE_ACQ) || (req.scope == SCOPE_CTA) || i_release_ok);
 
@@ -261,11 +270,15 @@ module pbl_l1_pipe
   // Ready does not wait for the malformed decode, whose byte-mask reduction is
   // too deep for the SM port. A load, store or atomic also holds what a
   // malformed one needs (a response entry), so only a fence checks the scope.
+  assign load_res_ok = mshr_ok && outq_ok && rsp_ok;
+  assign store_res_ok = outq_ok && slot_ok && store_ok && rsp_ok;
+  assign atomic_res_ok = outq_ok && slot_ok && atomic_ok && rsp_ok;
+
   always_comb begin
     case (req.op)
-      SM_LOAD:   req_resource_ok = mshr_ok && outq_ok && rsp_ok;
-      SM_STORE:  req_resource_ok = outq_ok && slot_ok && store_ok && rsp_ok;
-      SM_ATOMIC: req_resource_ok = outq_ok && slot_ok && atomic_ok && rsp_ok;
+      SM_LOAD:   req_resource_ok = load_res_ok;
+      SM_STORE:  req_resource_ok = store_res_ok;
+      SM_ATOMIC: req_resource_ok = atomic_res_ok;
       default:   req_resource_ok = req_scope_bad ? rsp_ok : fence_ok;
     endcase
   end
@@ -275,7 +288,8 @@ module pbl_l1_pipe
   assign slot_free      = init_done_r && !bubble_r && !i_quiesced;
   assign sel_inst       = slot_free && i_inst_valid;
   assign sel_tok        = slot_free && !i_inst_valid && i_tok_valid && outq_ok;
-  assign o_sm_req_ready = slot_free && !i_inst_valid && !i_tok_valid && req_resource_ok;
+  assign port_free      = slot_free && !i_inst_valid && !i_tok_valid;
+  assign o_sm_req_ready = port_free && req_resource_ok;
   assign accept         = i_sm_req_valid && o_sm_req_ready;
   assign o_inst_pop     = sel_inst;
   assign o_tok_ready    = sel_tok;
@@ -293,7 +307,7 @@ module pbl_l1_pipe
     req_op.line = req_line;
     req_op.sector_mask = (req.op == SM_STORE) ? req_store_sectors :
         (req.op == SM_ATOMIC) ? (NUM_SECTOR'(1) << req_amo_sector) : req.sector_mask;
-    req_op.slot = slot_wr_r;
+    req_op.slot = slot_next;
     req_op.amo_bytes = req_amo_bytes;
     req_op.amo_op = req.amo_op;
     req_op.amo_64 = req.amo_64;
@@ -313,11 +327,14 @@ module pbl_l1_pipe
 
   // Acceptance side effects
   // Fences wait for loads and atomics by op, so a malformed one still counts.
-  assign o_acc_load = accept && ((req.op == SM_LOAD) || (req.op == SM_ATOMIC));
-  assign o_acc_store = accept && (req.op == SM_STORE) && !req_scope_bad && (req.byte_mask != '0);
-  assign o_acc_fence = accept && (req.op == SM_FENCE) && !req_scope_bad;
-  assign atomic_take = accept && !req_malformed && (req.op == SM_ATOMIC);
-  assign slot_take = o_acc_store || atomic_take;
+  // Each output repeats the ready terms of its own ops, so that only the fence
+  // output waits for the fence-busy select of the warp.
+  assign o_acc_load = i_sm_req_valid && port_free &&
+      (((req.op == SM_LOAD) && load_res_ok) || ((req.op == SM_ATOMIC) && atomic_res_ok));
+  assign o_acc_store = i_sm_req_valid && port_free && (req.op == SM_STORE) && store_res_ok &&
+      !req_scope_bad && (req.byte_mask != '0);
+  assign o_acc_fence = i_sm_req_valid && port_free && (req.op == SM_FENCE) && !req_scope_bad &&
+      fence_ok;
 
   // Store and atomic table entries are taken in P1, from registers, and the
   // tables return the index for P2.
@@ -329,6 +346,15 @@ module pbl_l1_pipe
   assign o_alloc_warp = p1_op_r.warp;
   assign o_alloc_tag = p1_op_r.tag;
   assign o_alloc_phase = p1_op_r.phase;
+
+  // Slots and table entries are counted when their operation is in P1, to keep
+  // the counters off the SM request path. P0 adds the operation in P1 to every
+  // count it checks, so admission is the same as counting at acceptance.
+  assign p1_slot = o_store_alloc || o_atomic_alloc;
+  assign slot_next = slot_wr_r + SLOT_W'(p1_slot);
+  assign slot_used = slot_cnt_r + SLOT_CNT_W'(p1_slot);
+  assign store_used = store_used_r + STORE_USE_W'(o_store_alloc);
+  assign atomic_used = atomic_used_r + ATOMIC_USE_W'(o_atomic_alloc);
 
   // ---------------------------------------------------------------------------
   // Stage movement and reservations
@@ -372,10 +398,10 @@ module pbl_l1_pipe
           RSP_CNT_W'(i_rsp_release);
 
       // store data slots in allocation order, tables by count
-      if (slot_take) slot_wr_r <= slot_wr_r + 1'b1;
-      slot_cnt_r <= slot_cnt_r + SLOT_CNT_W'(slot_take) - SLOT_CNT_W'(i_slot_release);
-      store_used_r <= store_used_r + STORE_USE_W'(o_acc_store) - STORE_USE_W'(i_store_release);
-      atomic_used_r <= atomic_used_r + ATOMIC_USE_W'(atomic_take) - ATOMIC_USE_W'(i_atomic_release);
+      slot_wr_r <= slot_next;
+      slot_cnt_r <= slot_used - SLOT_CNT_W'(i_slot_release);
+      store_used_r <= store_used - STORE_USE_W'(i_store_release);
+      atomic_used_r <= atomic_used - ATOMIC_USE_W'(i_atomic_release);
     end
   end
 
@@ -462,6 +488,7 @@ module pbl_l1_pipe
 
   // P3 writes, visible to P2 in the same cycle
   logic                        p3_inst_open;
+  logic                        p3_inst_open_r;
   logic                        p3_tag_we;
   tag_entry_t                  p3_tag_entry;
   logic       [  L1_SET_W-1:0] p3_set;
@@ -524,6 +551,14 @@ module pbl_l1_pipe
     end
   end
 
+  // The open bit of an install's MSHR is read in P2 with the bump and closes of
+  // this cycle applied, which is its value in P3, so the P3 forward into the P2
+  // compare starts at a flop.
+  always_ff @(posedge i_clk) begin
+    p3_inst_open_r <= (p2_op_r.op == OP_INSTALL) && i_mshr_open[p2_op_r.mshr] && !i_bump &&
+        !o_close_mask[p2_op_r.mshr] && (p2_op_r.sector_mask != '0);
+  end
+
   always_ff @(posedge i_clk) begin
     p3_present_r    <= p2_present;
     p3_hit_r        <= p2_hit;
@@ -537,10 +572,14 @@ module pbl_l1_pipe
 
   // Store and atomic data for P3. The data is written here at acceptance and
   // copied to the outbound slot from this RAM in P3, so the SM request never
-  // reaches another unit without a register.
+  // reaches another unit without a register. A store or atomic on the port is
+  // written into the next free slot whether or not it is accepted, so the write
+  // enable does not wait for the ready decode. Only an accepted one takes the
+  // slot, and a refused one is written again in the cycle it is accepted.
   logic [SLOT_DATA_W-1:0] slot_rdata;
   logic [SLOT_DATA_W-1:0] slot_wdata;
 
+  assign slot_write = i_sm_req_valid && ((req.op == SM_STORE) || (req.op == SM_ATOMIC)) && slot_ok;
   assign slot_wdata = (req.op == SM_STORE) ? {req.byte_mask, req.data} :
       {{(SLOT_DATA_W - 2 * WORD_W) {1'b0}}, req.amo_compare, req.amo_operand};
 
@@ -552,8 +591,8 @@ module pbl_l1_pipe
       .i_ren  (p2_valid_r && ((p2_op_r.op == OP_STORE) || (p2_op_r.op == OP_ATOMIC))),
       .i_raddr(p2_op_r.slot),
       .o_rdata(slot_rdata),
-      .i_wen  (slot_take),
-      .i_waddr(slot_wr_r),
+      .i_wen  (slot_write),
+      .i_waddr(slot_next),
       .i_wdata(slot_wdata)
   );
 
@@ -575,8 +614,7 @@ module pbl_l1_pipe
   assign p3_merge     = (p3_op_r.op == OP_LOAD) && p3_cta && !p3_hit_r && p3_cand_valid_r &&
       i_mshr_open[p3_cand_idx_r] && !i_mshr_complete[p3_cand_idx_r] && !i_mshr_full[p3_cand_idx_r];
   assign p3_alloc = (p3_op_r.op == OP_LOAD) && !(p3_cta && p3_hit_r) && !p3_merge;
-  assign p3_inst_open = (p3_op_r.op == OP_INSTALL) && i_mshr_open[p3_op_r.mshr] &&
-      (p3_op_r.sector_mask != '0);
+  assign p3_inst_open = p3_inst_open_r;
   assign p3_sectors_cleared = p3_sectors_r & ~p3_op_r.sector_mask;
   assign p3_store_hit = (p3_op_r.op == OP_STORE) && p3_present_r;
   assign p3_store_sectors = p3_op_r.sector_mask & p3_sectors_r;
@@ -858,6 +896,20 @@ module pbl_l1_pipe
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (atomic_used_r <= ATOMIC_USE_W'(NUM_ATOMIC)) &&
       !(i_atomic_release && (atomic_used_r == '0)));
+  a_acc_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_acc_load == (accept && ((req.op == SM_LOAD) || (req.op == SM_ATOMIC)))) &&
+      (o_acc_store == (accept && (req.op == SM_STORE) && !req_scope_bad &&
+                       (req.byte_mask != '0))) &&
+      (o_acc_fence == (accept && (req.op == SM_FENCE) && !req_scope_bad)));
+  a_inst_open_flop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (p3_valid_r && (p3_op_r.op == OP_INSTALL)) |->
+      (p3_inst_open == (i_mshr_open[p3_op_r.mshr] && (p3_op_r.sector_mask != '0))));
+  a_slot_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (accept && !req_malformed && ((req.op == SM_STORE) || (req.op == SM_ATOMIC))) |->
+      slot_write);
   a_quiesced_closed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_quiesced |-> !o_sm_req_ready);
 `endif
