@@ -35,3 +35,7 @@ set_output_delay -max $io_budget -clock core_clk -reference_pin $reference [all_
 set_output_delay -min 0          -clock core_clk -reference_pin $reference [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 3.898 [all_outputs]
+
+# The slice number is tied to a constant at each slice instance and never
+# changes while the clock runs, so no path from it is timed
+set_false_path -from [get_ports -quiet {i_slice_id[*]}]

@@ -44,6 +44,10 @@ set_load 3.898 [all_outputs]
 set_input_delay  0 -clock core_clk [get_ports i_rst_n]
 set_false_path -from [get_ports i_rst_n]
 
+# The slice number is tied to a constant at each slice instance and never
+# changes while the clock runs, so no path from it is timed
+set_false_path -from [get_ports -quiet {i_slice_id[*]}]
+
 # -----------------------------------------------------------------------------
 # Reports
 # -----------------------------------------------------------------------------
