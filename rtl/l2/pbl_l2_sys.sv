@@ -60,6 +60,7 @@ module pbl_l2_sys
   localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int FLIT_W = $bits(xreq_flit_t);
   localparam int FP_LAT = 3;
+  localparam int FP_STAGES = FP_LAT + 1;
 
   localparam logic [5:0] ATOP_LOAD_ADD = 6'b100000;
   localparam logic [5:0] ATOP_LOAD_CLR = 6'b100001;
@@ -549,19 +550,22 @@ module pbl_l2_sys
   // ===========================================================================
   // Floating-point adds
   // ===========================================================================
-  logic                          fp_go;
-  logic [SLOT_W-1:0]             fp_slot;
-  logic [      31:0]             fp_single;
-  logic [      15:0]             fp_hi;
-  logic [      15:0]             fp_lo;
-  logic                          fp_done;
+  logic                             fp_go;
+  logic [   SLOT_W-1:0]             fp_slot;
+  logic [         31:0]             fp_single;
+  logic [         15:0]             fp_hi;
+  logic [         15:0]             fp_lo;
+  logic                             fp_done;
   // The binary16 lanes run in step with the binary32 adder
   // verilator lint_off UNUSEDSIGNAL
-  logic                          fp_hi_valid;
-  logic                          fp_lo_valid;
+  logic                             fp_hi_valid;
+  logic                             fp_lo_valid;
   // verilator lint_on UNUSEDSIGNAL
-  logic [FP_LAT-1:0][SLOT_W-1:0] fp_pipe_slot_r;
-  logic [FP_LAT-1:0]             fp_pipe_half_r;
+  logic                             fp_go_r;
+  logic [         31:0]             fp_a_r;
+  logic [         31:0]             fp_b_r;
+  logic [FP_STAGES-1:0][SLOT_W-1:0] fp_pipe_slot_r;
+  logic [FP_STAGES-1:0]             fp_pipe_half_r;
 
   always_comb begin
     fp_slot = '0;
@@ -572,15 +576,33 @@ module pbl_l2_sys
 
   assign fp_go = (fp_want_r != '0);
 
+  // The operands are registered ahead of the adders, because the slot pick and
+  // the 16-way operand select leave no time for the exponent compare of the
+  // first adder stage.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fp_go_r <= 1'b0;
+    end else begin
+      fp_go_r <= fp_go;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fp_go) begin
+      fp_a_r <= expect_r[fp_slot];
+      fp_b_r <= operand_r[fp_slot];
+    end
+  end
+
   pbl_l2_atomic_fadd #(
       .EXP_W(8),
       .MAN_W(23)
   ) u_fadd32 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(fp_go),
-      .i_a    (expect_r[fp_slot]),
-      .i_b    (operand_r[fp_slot]),
+      .i_valid(fp_go_r),
+      .i_a    (fp_a_r),
+      .i_b    (fp_b_r),
       .o_valid(fp_done),
       .o_sum  (fp_single)
   );
@@ -591,9 +613,9 @@ module pbl_l2_sys
   ) u_fadd16_hi (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(fp_go),
-      .i_a    (expect_r[fp_slot][31:16]),
-      .i_b    (operand_r[fp_slot][31:16]),
+      .i_valid(fp_go_r),
+      .i_a    (fp_a_r[31:16]),
+      .i_b    (fp_b_r[31:16]),
       .o_valid(fp_hi_valid),
       .o_sum  (fp_hi)
   );
@@ -604,16 +626,16 @@ module pbl_l2_sys
   ) u_fadd16_lo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(fp_go),
-      .i_a    (expect_r[fp_slot][15:0]),
-      .i_b    (operand_r[fp_slot][15:0]),
+      .i_valid(fp_go_r),
+      .i_a    (fp_a_r[15:0]),
+      .i_b    (fp_b_r[15:0]),
       .o_valid(fp_lo_valid),
       .o_sum  (fp_lo)
   );
 
   always_ff @(posedge i_clk) begin
-    fp_pipe_slot_r <= {fp_pipe_slot_r[FP_LAT-2:0], fp_slot};
-    fp_pipe_half_r <= {fp_pipe_half_r[FP_LAT-2:0], half_r[fp_slot]};
+    fp_pipe_slot_r <= {fp_pipe_slot_r[FP_STAGES-2:0], fp_slot};
+    fp_pipe_half_r <= {fp_pipe_half_r[FP_STAGES-2:0], half_r[fp_slot]};
   end
 
   // ===========================================================================
@@ -711,7 +733,7 @@ module pbl_l2_sys
 
       // Adds
       if (fp_go) fp_want_r[fp_slot] <= 1'b0;
-      if (fp_done) retry_r[fp_pipe_slot_r[FP_LAT-1]] <= 1'b1;
+      if (fp_done) retry_r[fp_pipe_slot_r[FP_STAGES-1]] <= 1'b1;
 
       // Completion
       if (fin_go) begin
@@ -766,7 +788,7 @@ module pbl_l2_sys
       end
     end
     if (fp_done) begin
-      sum_r[fp_pipe_slot_r[FP_LAT-1]] <= fp_pipe_half_r[FP_LAT-1] ? {fp_hi, fp_lo} : fp_single;
+      sum_r[fp_pipe_slot_r[FP_STAGES-1]] <= fp_pipe_half_r[FP_STAGES-1] ? {fp_hi, fp_lo} : fp_single;
     end
   end
 
