@@ -40,6 +40,22 @@ module pbl_l2_mshr_lists
 
   localparam int TCNT_W = TGT_IDX_W + 1;
   localparam int FLIT_W = $bits(xreq_flit_t);
+  localparam int TREE_N = 1 << TGT_IDX_W;
+
+  // Lowest set bit by a binary tree, zero for an empty vector
+  function automatic logic [TGT_IDX_W-1:0] first_set(input logic [NUM_TGT-1:0] vec);
+    logic [TREE_N-1:0]                valid;
+    logic [TREE_N-1:0][TGT_IDX_W-1:0] index;
+    valid = TREE_N'(vec);
+    index = '0;
+    for (int level = 0; level < TGT_IDX_W; level++) begin
+      for (int node = 0; node < (TREE_N >> (level + 1)); node++) begin
+        index[node] = valid[2*node] ? index[2*node] : (index[2*node+1] | (TGT_IDX_W'(1) << level));
+        valid[node] = valid[2*node] || valid[2*node+1];
+      end
+    end
+    return valid[0] ? index[0] : '0;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Lists and pool
@@ -51,6 +67,10 @@ module pbl_l2_mshr_lists
   logic [  NUM_TGT-1:0][TGT_IDX_W-1:0] next_r;
   logic [TGT_IDX_W-1:0]                tgt_free_idx;
   logic [TGT_IDX_W-1:0]                tgt_pick;
+  logic [TGT_IDX_W-1:0]                pick_any;
+  logic [TGT_IDX_W-1:0]                pick_other;
+  logic [ NUM_MSHR-1:0]                count_one;
+  logic [ NUM_MSHR-1:0]                count_two;
   logic                                tgt_take;
   logic [   TCNT_W-1:0]                tgt_free_cnt_r;
 
@@ -63,16 +83,14 @@ module pbl_l2_mshr_lists
   logic [   TCNT_W-1:0]                one_count;
   logic                                cur_one_r;
 
-  assign tgt_take = i_alloc || i_join;
+  assign tgt_take   = i_alloc || i_join;
 
   // A free slot is found one cycle ahead, skipping the slot taken now, so that
-  // T4 uses a registered index
-  always_comb begin
-    tgt_pick = '0;
-    for (int t = NUM_TGT - 1; t >= 0; t--) begin
-      if (tgt_free_r[t] && !(tgt_take && (int'(tgt_free_idx) == t))) tgt_pick = TGT_IDX_W'(t);
-    end
-  end
+  // T4 uses a registered index. Both candidates come from flops, and the take
+  // from T4 only selects between them.
+  assign pick_any   = first_set(tgt_free_r);
+  assign pick_other = first_set(tgt_free_r & ~(NUM_TGT'(1) << tgt_free_idx));
+  assign tgt_pick   = tgt_take ? pick_other : pick_any;
 
   always_ff @(posedge i_clk) begin
     tgt_free_idx <= tgt_pick;
@@ -107,13 +125,22 @@ module pbl_l2_mshr_lists
     end
   end
 
-  assign o_pop_last = (tcount_r[i_cmd_idx] == TCNT_W'(1));
+  // Counts are compared before the index select, so that the ports from T3
+  // and T4 pass only a one-bit select
+  always_comb begin
+    for (int m = 0; m < NUM_MSHR; m++) begin
+      count_one[m] = (tcount_r[m] == TCNT_W'(1));
+      count_two[m] = (tcount_r[m] == TCNT_W'(2));
+    end
+  end
+
+  assign o_pop_last = count_one[i_cmd_idx];
   assign o_tgt_free_cnt = tgt_free_cnt_r;
 
   // A replay in T3 can sit directly behind a target of its own MSHR that
   // pops in T4 now
-  assign o_query_last = (tcount_r[i_query_idx] == TCNT_W'(1)) ||
-      ((tcount_r[i_query_idx] == TCNT_W'(2)) && i_pop && (i_cmd_idx == i_query_idx));
+  assign o_query_last = count_one[i_query_idx] ||
+      (count_two[i_query_idx] && i_pop && (i_cmd_idx == i_query_idx));
 
   pbl_sram_2p #(
       .DEPTH(NUM_TGT),

@@ -62,6 +62,22 @@ module pbl_l2_mshr_table
 );
 
   localparam int QCNT_W = $clog2(NUM_MSHR + 1);
+  localparam int TREE_N = 1 << MSHR_W;
+
+  // Lowest set bit by a binary tree, zero for an empty vector
+  function automatic logic [MSHR_W-1:0] first_set(input logic [NUM_MSHR-1:0] vec);
+    logic [TREE_N-1:0]             valid;
+    logic [TREE_N-1:0][MSHR_W-1:0] index;
+    valid = TREE_N'(vec);
+    index = '0;
+    for (int level = 0; level < MSHR_W; level++) begin
+      for (int node = 0; node < (TREE_N >> (level + 1)); node++) begin
+        index[node] = valid[2*node] ? index[2*node] : (index[2*node+1] | (MSHR_W'(1) << level));
+        valid[node] = valid[2*node] || valid[2*node+1];
+      end
+    end
+    return valid[0] ? index[0] : '0;
+  endfunction
 
   typedef enum logic [1:0] {
     MS_IDLE   = 2'd0,
@@ -92,6 +108,8 @@ module pbl_l2_mshr_table
   // Free slots and counts
   logic        [    MSHR_W-1:0]                 free_idx_r;
   logic        [    MSHR_W-1:0]                 mshr_pick;
+  logic        [    MSHR_W-1:0]                 pick_any;
+  logic        [    MSHR_W-1:0]                 pick_other;
   logic        [      MSHR_W:0]                 free_cnt_r;
   logic        [  NUM_PART-1:0][      MSHR_W:0] part_cnt_r;
 
@@ -167,15 +185,11 @@ module pbl_l2_mshr_table
   // Free slots
   // ---------------------------------------------------------------------------
   // Free slots are found one cycle ahead, skipping the slot taken now, so
-  // that T4 uses a registered index
-  always_comb begin
-    mshr_pick = '0;
-    for (int m = NUM_MSHR - 1; m >= 0; m--) begin
-      if (!busy[m] && !(cmd_alloc && (int'(free_idx_r) == m))) begin
-        mshr_pick = MSHR_W'(m);
-      end
-    end
-  end
+  // that T4 uses a registered index. Both candidates come from flops, and the
+  // command decode only selects between them.
+  assign pick_any = first_set(~busy);
+  assign pick_other = first_set(~busy & ~(NUM_MSHR'(1) << free_idx_r));
+  assign mshr_pick = cmd_alloc ? pick_other : pick_any;
 
   always_ff @(posedge i_clk) begin
     free_idx_r <= mshr_pick;
@@ -212,7 +226,7 @@ module pbl_l2_mshr_table
   assign cmd_stop  = cmd_again || cmd_rearm;
   assign cmd_idx   = cmd_alloc ? free_idx_r : cmd_mshr;
   assign free_now  = cmd_pop && i_pop_last;
-  assign free_part = part_r[cmd_idx];
+  assign free_part = part_r[cmd_mshr];
   assign o_freed   = free_now;
   assign o_alloc   = cmd_alloc;
   assign o_join    = cmd_join;
@@ -365,7 +379,7 @@ module pbl_l2_mshr_table
   );
 
   // The stream ends when its MSHR frees, or stops on a target that must wait
-  assign cur_end = cur_valid_r && (cmd_pop || cmd_stop) && (cmd_idx == cur_idx_r) &&
+  assign cur_end = cur_valid_r && (cmd_pop || cmd_stop) && (cmd_mshr == cur_idx_r) &&
       (free_now || cmd_stop);
 
   // Stream release. Once the one target left in the list is staged, the next
@@ -374,11 +388,11 @@ module pbl_l2_mshr_table
   // MS_STREAM until T4 acts on that target. A target that joins it in the
   // meantime makes the pop not the last, and the MSHR queues again.
   assign cur_release = cur_valid_r && !cur_end && !i_cur_ptr_valid && i_cur_one &&
-      !(cmd_join && (cmd_idx == cur_idx_r));
-  assign requeue = cmd_pop && !i_pop_last && release_r[cmd_idx];
+      !(cmd_join && (cmd_mshr == cur_idx_r));
+  assign requeue = cmd_pop && !i_pop_last && release_r[cmd_mshr];
 
   // A staged target behind one that stops is dropped before T0 takes it
-  assign stage_drop = stage_valid_r && cmd_stop && (cmd_idx == stage_idx_r);
+  assign stage_drop = stage_valid_r && cmd_stop && (cmd_mshr == stage_idx_r);
   assign stage_free = !stage_valid_r || i_stage_accept || stage_drop;
 
   // The two queues take turns when both hold work. With both empty, an MSHR
