@@ -37,6 +37,7 @@ export DESIGN_NAME        = pbl_l2_tag_back
 export VERILOG_TOP_PARAMS = VARIANT VARIANT_$(PBL_VARIANT) SLICE_SETS 64
 else ifeq ($(PBL_UNIT),l2_inq)
 export DESIGN_NAME        = pbl_l2_inq
+export VERILOG_TOP_PARAMS = SLICE_SETS 64
 else ifeq ($(PBL_UNIT),l2_mshr)
 export DESIGN_NAME        = pbl_l2_mshr
 export VERILOG_TOP_PARAMS = SLICE_SETS 64
