@@ -32,26 +32,50 @@ The parameters not listed keep their defaults, which are the full build.
      - Top module
      - Parameters
    * - ``synth-l1``
-     - ``pbl_l1``
-     - ``VARIANT`` = ``VARIANT_D``, ``NUM_SLICE`` = 16
+     - 114,497
+     - 15,290
+     - 110
+     - 18,126
+     - -31,191
+     - not kept
    * - ``synth-l2_slice``
-     - ``pbl_l2_slice``
-     - ``SLICE_SETS`` = 256 (variant D)
+     - 412,527
+     - 70,159
+     - 175
+     - 68,029
+     - -34,738
+     - not kept
    * - ``synth-l2_sys``
-     - ``pbl_l2_sys``
-     - none (the variant I engine of a slice)
+     - 40,909
+     - 7,499
+     - 10
+     - 6,981
+     - -10,910
+     - not kept
    * - ``synth-xbar``
      - ``pbl_xbar``
      - ``NUM_SM`` = 16, ``NUM_SLICE`` = 16, ``HOST_PORT`` = 1
    * - ``synth-regs``
-     - ``pbl_regs``
-     - ``NUM_SM`` = 16, ``NUM_SLICE`` = 16, ``SLICE_SETS`` = 256
+     - 13,545
+     - 3,187
+     - 0
+     - 2,489
+     - -5,441
+     - not kept
    * - ``synth-reconfig``
-     - ``pbl_reconfig``
-     - ``VARIANT`` = ``VARIANT_D``, ``NUM_SM`` = 16, ``NUM_SLICE`` = 16
+     - 7,950
+     - 1,199
+     - 0
+     - 1,307
+     - -4,590
+     - not kept
    * - ``synth-sys_d``
-     - ``pbl_sys_d``
-     - none
+     - 17,677
+     - 3,539
+     - 4
+     - 3,058
+     - -3,635
+     - not kept
    * - ``synth-sys_i``
      - ``pbl_sys_i``
      - ``NUM_SLICE`` = 16
@@ -148,6 +172,14 @@ to the SS sequential library and maps the logic of each module with ABC
 against the SS combinational libraries, with a delay target of 1876 ps. The
 netlist is flattened after mapping. The dont-use list of the platform
 (``*x1p*``, ``*xp*``, ``SDF*``, ``ICG*``) applies.
+
+The cell libraries are given to ABC in sorted order. In directory order,
+with INVBUF first, Yosys merged them for ABC into a library without the
+inverters and buffers, and ABC then mapped logic that differs from the RTL.
+This was found by the start from X of section 9 (the mapped ``pbl_reconfig``
+left reset with ``o_err`` at 1) and is fixed in ``syn/synth.tcl``. Each unit
+also runs with a temporary folder of its own, because Yosys caches the merged
+library under one name there.
 
 The hierarchy is kept because two passes do not scale on a flattened
 crossbar. SHARE tried every pair of the 68 variable shifts of the input
@@ -518,6 +550,13 @@ In ``make synth``, paths from ``i_rst_n`` are not timed, because the reset
 net is unbuffered before layout. The layout SDC constrains the reset input
 like any other.
 
+Paths from ``i_slice_id`` are not timed in either. The slice number is tied
+to a constant at each slice instance and never changes while the clock runs,
+and one netlist serves every slice, so a case analysis would time only one of
+them. Hold is repaired in layout with 10 ps to spare (``HOLD_SLACK_MARGIN``),
+because a repair to zero left ``l2_atomic-D`` 0.4 ps short at the fast
+corner on an input-to-register path.
+
 In layout the port delays count from the clock pin of the first flip-flop
 that ``all_registers`` returns, so after clock tree synthesis they include
 the insertion delay of the tree at each corner. This models a neighbouring
@@ -532,10 +571,16 @@ sinks (tens of picoseconds) is not budgeted.
 6. Synthesis results
 ====================
 
-The table gives the results of ``make synth`` on the current RTL, one row per
-target. Cells include the macros. Standard-cell area is the Liberty area of
-the mapped cells without the macros. WNS and TNS are the setup figures at the
-slow corner on the unbuffered netlist.
+The table gives the results of ``make synth``, one row per target. Cells
+include the macros. Standard-cell area is the Liberty area of the mapped cells
+without the macros. WNS and TNS are the setup figures at the slow corner on
+the unbuffered netlist. Every row was run before the cell libraries were
+sorted for ABC (section 2), so the cell counts and areas are those of a
+mapping without inverters and buffers and will change when the runs are
+repeated. Flip-flops and macros are mapped before ABC and do not depend on it.
+The ``synth-xbar`` row is from earlier RTL. The other rows were run at
+``4263b4a``, where their TNS was not kept (``synth-sys_i`` gave the figures
+of the earlier run).
 
 .. list-table:: Synthesis results at full size
    :header-rows: 1
@@ -603,6 +648,27 @@ slow corner on the unbuffered netlist.
      - 1,559
      - -8,057
      - -6,112
+
+The whole design is counted from these rows, one unit count times its
+instances (16 L1s and 16 slices, and in variant I one ``pbl_l2_sys`` per
+slice). Variant I reuses the variant D rows of the L1, the sequencer and the
+crossbar, because ``make synth`` builds those units in variant D only.
+
+.. list-table:: Whole design at full size
+   :header-rows: 1
+
+   * - Variant
+     - Cells
+     - Flip-flops
+     - Macros
+   * - D
+     - 9,482,678
+     - 1,502,239
+     - 4,760
+   * - I
+     - 10,130,748
+     - 1,619,662
+     - 4,916
 
 With its way tag arrays in flip-flops (section 3) the L1 had 251,927 cells
 and 45,847 flip-flops. The crossbar row was run with the commands of
@@ -793,16 +859,16 @@ path is the worst setup path at the slow corner.
      - ``i_lu_line[4]`` to ``o_lu_subset``
      - ``c9f5db1``
    * - ``l1_out-D``
-     - placed, before the boundary registers
-     - 17,619
-     - +145.1
+     - placed
+     - 16,672
+     - +143.2
      - not run
      - not run
      - not run
      - 0
      - not run
-     - ``i_xrsp[262]`` to ``o_store_acked``
-     - ``c9f5db1``
+     - ``i_xrsp[261]`` to ``o_store_acked``
+     - ``4263b4a``
    * - ``l1_fence-D``
      - placed
      - 32,743
@@ -947,16 +1013,16 @@ path is the worst setup path at the slow corner.
      - ``i_again`` to ``o_set_want``
      - ``15aee05``
    * - ``l2_atomic-D``
-     - placed
-     - 7,109
-     - +60.2
-     - not run
-     - not run
-     - not run
+     - routed, hold fails at BC
+     - 6,612
+     - +47.1
+     - +738.0
+     - +4.5
+     - -0.4 (``i_old[1]`` to ``s1_old_r[1]``)
      - 0
-     - not run
-     - ``i_amo_64`` to ``u_fadd16_hi.s1_small_r[0]``
-     - ``86d396e``
+     - 0
+     - ``i_amo_64`` to ``u_fadd32.s1_small_r[0]``
+     - ``ade318b``
    * - ``regs-D``
      - placed
      - 12,313
@@ -969,16 +1035,16 @@ path is the worst setup path at the slow corner.
      - ``i_apb_paddr[3]`` to ``o_maint_req``
      - ``a2ebf91``
    * - ``regs-I``
-     - placed
-     - 12,366
-     - +80.8
-     - not run
-     - not run
-     - not run
+     - routed
+     - 11,837
+     - +98.0
+     - +446.0
+     - +15.4
+     - +4.8
      - 0
-     - not run
-     - ``i_apb_paddr[8]`` to ``o_commit_req``
-     - ``da1d9f9``
+     - 0
+     - ``i_apb_paddr[5]`` to ``o_maint_req``
+     - ``4263b4a``
    * - ``reconfig-D``
      - routed
      - 6,856
@@ -991,16 +1057,16 @@ path is the worst setup path at the slow corner.
      - ``i_maint_busy[1]`` to ``o_maint_done``
      - ``2391951``
    * - ``reconfig-I``
-     - placed
-     - 7,239
-     - +493.4
-     - not run
-     - not run
-     - not run
+     - routed
+     - 6,915
+     - +444.9
+     - +617.6
+     - +26.7
+     - +3.5
      - 0
-     - not run
-     - ``i_maint_busy[1]`` to ``o_maint_done``
-     - ``ebf7b8a``
+     - 0
+     - ``i_quiesced[1]`` to ``o_maint_cmd[21]``
+     - ``4263b4a``
    * - ``sys_d-D``
      - placed
      - 15,929
@@ -1078,6 +1144,95 @@ because it had 298,830 cells, 45,628 flip-flops and 102 macros, most of them
 in the way tag arrays. The crossbar was laid out whole on the earlier RTL at
 171,573 cells, and its placement took 81 minutes in global placement alone
 with a WNS of -2,772.5 ps after resizing. Both are now laid out by sub-units.
+
+The builds that were not placed on the current RTL were timed after the
+flow's synthesis, at the slow corner with no wires. The L1 builds were timed
+with a driver of BUFx16f on every input, because placement buffers the ports,
+and once more with every delay raised by 43%, so that the logic fits in 70% of
+the cycle. The L2 builds were buffered with ``repair_design -pre_placement``
+(fan-out 16, no parasitics) and then timed. The scripts of these runs are not
+project targets. The table gives the worst slack of each build.
+
+.. list-table:: Timing before placement
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Worst slack (ps)
+     - With 30% for wires (ps)
+     - Worst path
+   * - ``l1_pipe-D``
+     - 9,634
+     - +271.7
+     - +65.8
+     - ``o_close_mask``, 479 ps of logic between the port budgets
+   * - ``l1_mshr-D``
+     - 16,195
+     - +403.9
+     - +21.3
+     - the fill-completion check
+   * - ``l1_lines-D``
+     - 29,189
+     - +702.5
+     - +448.3
+     - register to register
+   * - ``l1_fence-D``
+     - 32,218
+     - +507.7
+     - +59.1
+     - ``fstate_r[62]`` to ``fstate_r[63]`` (bump eligibility over 64 warps)
+   * - ``l1_fence-I``
+     - 33,314
+     - +452.9
+     - +83.0
+     - ``gen_busy_r[1]`` to ``o_bump``
+   * - ``l1_rsp-D``
+     - 11,794
+     - +482.9
+     - +267.8
+     - grants to the SM port
+   * - ``l1_data-D``
+     - 27,292
+     - +873.9
+     - +706.5
+     - register to register
+   * - ``l2_inq-D``
+     - 36,393
+     - +400.9
+     - not run
+     - ``i_pop_part[2]`` to the header RAM read enable
+   * - ``l2_data_bank-D``
+     - 45,578
+     - +530.9
+     - not run
+     - ``q_rd_r[0]`` to ``o_cmd_issue``
+   * - ``l2_sys-D``
+     - 41,020
+     - +489.1
+     - not run
+     - the system engine after its fp adder operands were registered
+   * - ``l2_mshr_table-D``
+     - 28,181
+     - -0.9
+     - not run
+     - the stream start to ``o_load_idx``
+   * - ``l2_mshr_lists-D``
+     - 23,850
+     - +306.8
+     - not run
+     - the free-target search, now a tree from flip-flops
+   * - ``l2_mshr_lines-D``
+     - 24,251
+     - -773.8
+     - not run
+     - ``i_read_idx[0]`` to ``o_read_line``, through a chain of 36 buffers
+       that the pre-placement repair built on its 1,800 loads
+
+The ``l2_mshr_lines-D`` figure comes from the buffer chain, which a placed
+buffer tree would not build. Its logic alone is about 560 ps in the 750 ps
+between the port budgets. ``l2_data_bank-D`` and ``l2_sys-D`` are past the
+40,000-cell limit of a whole-unit layout, and the flow's own synthesis gives
+``l2_inq-D`` 48,513 cells.
 
 8. Failing paths and open points
 ================================
@@ -1214,7 +1369,22 @@ was done.
        address is already stable, and the access phase drives it with no
        wait state. The second run meets with +107.2 ps.
 
-8.3 Not run
+8.3 Paths across sub-unit boundaries
+------------------------------------
+
+Each sub-unit build gives every port 30% of the cycle, so a path is budgeted
+for one boundary. Two paths cross more than one in the same cycle and are
+timed by no layout build. In the L1, ``i_sm_rsp_ready`` runs through the
+answer grant of ``pbl_l1_rsp`` into the answer issue of ``pbl_l1_mshr``. A
+flow synthesis of the whole L1 (125,863 cells) meets on it by 26.4 ps with no
+wires, and misses by 518.8 ps with 30% for them. In the slice, the T4 command
+runs from ``pbl_l2_mshr_table`` into ``pbl_l2_mshr_lists``, back into the
+table as the pop result and into the lists again as the stream start, four
+boundaries in one cycle. Registering the L1 answer grant, and the stream
+start at the cost of one cycle more before the first replay, would cut
+them. Neither is built.
+
+8.4 Not run
 -----------
 
 The following were not run in this state of the RTL:
@@ -1226,5 +1396,91 @@ The following were not run in this state of the RTL:
   with propagated clocks, no fast-corner figure and no router DRC count.
   The hold figures that ``syn/place_sta.tcl`` prints are read with ideal
   clocks and are not a hold check.
-* The gate-level test of the synthesized netlist from X in Icarus.
+* The gate-level ``rand_small`` (``make gate-test``) in both variants, and
+  every gate-level run of variant I.
+* The slice netlist started from X (section 9).
 * Layouts at full size. Only ``make synth`` (section 6) covers them.
+
+9. Gate-level netlist
+=====================
+
+``make gate-synth`` maps each unit once at the reduced size with the commands
+of ``syn/synth.tcl``: ``pbl_l1``, ``pbl_l2_slice``, ``pbl_xbar``,
+``pbl_regs``, ``pbl_reconfig`` and ``pbl_sys_d`` or ``pbl_sys_i``. The slice
+takes its number from ``i_slice_id`` and the L1 has no per-instance
+parameter, so one netlist serves every instance. ``pbl_top_d``, ``pbl_top_i``
+and ``pbl_core`` hold no flip-flop and stay in RTL around the netlists, which
+is why the gate-level build is made of unit netlists. The whole reduced top
+is about 2.3 million cells. Each netlist declares the parameters of its RTL
+module with the values it was built for and stops the simulation if an
+instance asks for others.
+
+The standard-cell models are written from the Liberty functions at build
+time. The fakeram7 and fakeregfile macros have models of their own in
+``dv/gate``, which follow the behavioural branch of the SRAM wrappers and
+make the array unknown on an unknown enable or address.
+
+``make gate-test`` builds ``dv/top/tb.sv`` on the netlists of a variant in
+Verilator and runs ``rand_small``. ``make gate-xstart`` starts each unit
+netlist from X in Icarus Verilog, holds reset for one cycle with every input
+idle (readies high, everything else low) and then checks for 400 cycles that
+every valid, ready, credit, busy, done, request, acknowledge, interrupt and
+error output of the unit is 0 or 1. The top is not started from X as one
+netlist, because Icarus needs 15 to 20 kB of memory per cell to compile it
+(3.7 GB for the crossbar). A unit alone with idle inputs differs from the unit
+in the top, where a payload can be X while its valid is low, so an output
+that depends on such a payload is not covered.
+
+The table gives the variant D runs at ``4263b4a``, with the libraries sorted
+(section 2). With no reset, ``pbl_reconfig`` and ``pbl_sys_d`` leave
+``o_busy`` and ``o_err`` unknown, so the check can fail.
+
+.. list-table:: Gate-level start from X, variant D
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flip-flops
+     - Macros
+     - Outputs checked
+     - Result
+   * - ``regs``
+     - 8,448
+     - 1,725
+     - 0
+     - ``o_apb_pready``, ``o_apb_pslverr``, ``o_commit_req``, ``o_maint_req``,
+       ``o_irq``
+     - pass
+   * - ``reconfig``
+     - 5,245
+     - 937
+     - 0
+     - ``o_busy``, ``o_commit_busy``, ``o_err``, ``o_commit_done``,
+       ``o_maint_done``, ``o_drain_req``, ``o_quiesce_req``
+     - pass
+   * - ``sys_d``
+     - 19,616
+     - 3,539
+     - 4
+     - ``o_awready``, ``o_wready``, ``o_bvalid``, ``o_arready``, ``o_rvalid``,
+       ``o_req_valid``, ``o_rsp_ready``
+     - pass
+   * - ``xbar``
+     - 202,136
+     - 33,374
+     - 52
+     - ``o_src_credit``, ``o_slice_valid``, ``o_rsp_ready``, ``o_dst_valid``
+     - pass
+   * - ``l1``
+     - 126,763
+     - 15,290
+     - 110
+     - ``o_sm_req_ready``, ``o_sm_rsp_valid``, ``o_xreq_valid``,
+       ``o_xrsp_ready``, ``o_sm_idle_req``, ``o_init_done``
+     - pass
+   * - ``l2_slice``
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
