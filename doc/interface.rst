@@ -12,8 +12,10 @@ package structure with the same name.
 
 The block has one clock ``i_clk`` (533 MHz target) and one synchronous
 active-low reset ``i_rst_n``. There is no second clock domain inside the block,
-so a reset of ``i_rst_n`` resets everything. The host port is synchronous to
-``i_clk``; the clock crossing to the host fabric lives outside the block.
+so a reset of ``i_rst_n`` resets everything. A reset takes effect at the first
+rising edge of ``i_clk`` with ``i_rst_n`` low, so one cycle of reset is enough.
+The host port is synchronous to ``i_clk``; the clock crossing to the host fabric
+lives outside the block.
 
 While ``i_rst_n`` is low no port accepts a transfer, and memory-port and
 system-port outputs are idle (every valid low). After reset each L1 and each L2
