@@ -120,9 +120,15 @@ their sums per bench. With `--coverage` every bench is built with
 `--coverage-line --coverage-user`, and each passing test leaves its data at
 `build/test/<bench>/cov/<test>.dat`. A test runs only in `make test-long` when
 its name ends in `_long`, when its line ends in the comment `# long`, or when
-its list holds the line `# bench: long`. The mutant copies are built with the
-flags of their bench's test build, so ccache serves them every generated file
-that the mutant leaves unchanged.
+its list holds the line `# bench: long`. The mutant copies are
+built with the flags of their bench's test build, so ccache serves them every
+generated file that the mutant leaves unchanged. A copy whose generated headers
+differ from the test build's is compiled at `-O0`, because every generated file
+includes them through one precompiled header and ccache can then serve none.
+The 16 x 16 CI build `dv/top/d16x16s` compiles module `tb`, which holds the
+test sequences, at `-O0` (`// cxx-opt-tb: -O0` in its `tb.f`); the other
+benches keep `-O1` there, because in a 4 x 4 top the slower testbench costs
+about as much run time as the compile saves.
 
 `make test` runs every unit testbench, the 4 SM x 4 slice builds of both
 variants (`dv/top/d4x4`, `dv/top/i4x4`, without litmus parts 2 to 7) and, of
@@ -134,7 +140,7 @@ runs the following, in addition.
 | Bench | Tests in `make test-long` only | Last run |
 |---|---|---|
 | `dv/top/d4x4`, `dv/top/i4x4` | litmus parts 2 to 7 (30 each), and the `*_long` tests (317 each: 63 further parts of each litmus, `host_mp_long` and `reconf_rand_long`) | parts 2 to 7 passed in `make test` of the last 8-core `.ci/run`, on the RTL before the host port and sequencer changes of this landing; the `*_long` tests were not run on this RTL |
-| `dv/top/d16x16s` | `regs`, `directed`, `acq_storm` and litmus parts other than `litmus_mp_part1` (37) | passed in `make test` of the last 8-core `.ci/run`, on the same earlier RTL |
+| `dv/top/d16x16s` | `regs`, `directed`, `acq_storm`, `isolation`, `miss_bw` and litmus parts other than `litmus_mp_part1` (39) | `miss_bw`, `isolation` and 15 litmus parts (MP 2, 3, 5; SB, WRC, IRIW, CoRR 1 to 3) passed at `4263b4a`; the rest passed in `make test` of an earlier 8-core `.ci/run`, on earlier RTL |
 | `dv/top/i16x16s` | all 40 | passed in `make test` of the last 8-core `.ci/run`, on the same earlier RTL |
 | `dv/top/d16x16`, `dv/top/i16x16` | full size, 324 each | run in part on older RTL, see the known issues |
 | `dv/top/d1x1`, `dv/top/i1x1` | bring-up builds, 26 and 27 | not run on this RTL |
@@ -148,7 +154,11 @@ and `make synth`, `make pnr`, `make pnr-place-resized` and
 reduced build; the L1, the crossbar and the L2 slice are past 40,000 cells
 there, so they are laid out by their sub-units from the one configuration and
 SDC in `syn/` (the tag pipeline as its front and back halves; every build is
-listed in `doc/implementation.rst`). None of these is part of CI.
+listed in `doc/implementation.rst`). `make gate-synth` maps the units of the
+reduced build to unit netlists, `make gate-xstart` starts each of them from X
+in Icarus Verilog and checks its control outputs after reset, and
+`make gate-test` runs `rand_small` on the netlists in Verilator
+(`doc/implementation.rst` section 9). None of these is part of CI.
 
 ## Measured results
 
@@ -160,12 +170,12 @@ replay stream release), unless the row says otherwise.
 |---|---|---|
 | L2 hit bandwidth, 85% of 16 x 32 B/clk with 16 SMs | 93.4% (D) of 16 x 32 B/clk with 16 SMs and 64 sets per slice; 97.4% (D and I) of 4 x 32 B/clk with 4 SMs; 93.7% (I) with 16 SMs in an earlier run | `hit_bw` in `dv/top/d16x16s`, `d4x4`, `i4x4` (`make test`); `i16x16s` (`make test-long`, not run on this RTL) |
 | Crossbar response network alone, uniform traffic | 98.8% of 4 x 32 B/clk; 96.0% of 16 x 32 B/clk in an earlier run | `dv/xbar` `tb_4x4` `uniform` (`make test`); `dv/xbar` `uniform` at 16 x 16 (`make test-long`, not run on this RTL) |
-| Miss path, 80% of one port at 300 cycles | with 4 SMs into one slice, 100.0% at 150 cycles, 100.0% at 300 and 90.2% at 400 (the 96 MSHRs bound it there), measured in `dv/top/d4x4` after the MSHR replay stream release, which removed a limit of one line per 5 cycles (80.0% at every latency before); the slice alone delivers 0.996, 1.000 and 0.883 R beats per cycle; not measured after the release in variant I or with 8 feeding SMs | `miss_bw` in `dv/top/d4x4` (`make test`); `dv/l2` `stream_bw` (`make test`) |
+| Miss path, 80% of one port at 300 cycles | into one slice at 150, 300 and 400 cycles: 100.0%, 100.0% and 90.2% from 4 SMs in `dv/top/d4x4`, and the same from 4 and from 8 SMs in `dv/top/d16x16s` (the 96 MSHRs bound it at 400 cycles, with 90.7 lines in flight on average); the slice alone delivers 0.996, 1.000 and 0.883 R beats per cycle; variant I: see `miss_bw` of `dv/top/i4x4` below | `miss_bw` in `dv/top/d4x4` (`make test`) and `dv/top/d16x16s` (`make test-long`, run at `4263b4a`); `dv/l2` `stream_bw` (`make test`) |
 | GPU acquire, 4 cycles or fewer | worst 2; 4 under an acquire storm, also with 16 SMs; SYS acquire in variant I worst 106 cycles | `acq_latency`, `acq_storm` (`make test`); every `dv/l1` test checks it |
 | Release, 10 cycles or fewer after the last write ack | worst 1 at the top level; worst 5 in `dv/l1` `dr19` under a hit stream | `rel_latency`, `dv/l1` `dr19` (`make test`) |
-| Isolation: partition 1 keeps 90% while partition 0 shrinks from 8 to 4 ways, shrink within 12,000 cycles | 100.1% (D) and 100.3% (I) kept, shrink in 2,031 (D) and 2,001 (I) cycles, at 4 slices of 64 sets (1,024 dirty lines in all); full size not measured | `isolation` (`make test`); `isolation_long` in `dv/top/d16x16` (`make test-long`, not run on this RTL) |
+| Isolation: partition 1 keeps 90% while partition 0 shrinks from 8 to 4 ways, shrink within 12,000 cycles | 100.1% (D) and 100.3% (I) kept, shrink in 2,031 (D) and 2,001 (I) cycles, at 4 slices of 64 sets (1,024 dirty lines in all); 99.8% kept and shrink in 2,223 cycles at 16 slices of 64 sets (4,096 dirty lines, 16,384 write-back beats); full size (16 slices of 256 sets) not measured | `isolation` in `dv/top/d4x4`, `i4x4` (`make test`) and `dv/top/d16x16s` (`make test-long`, run at `4263b4a`); `isolation_long` in `dv/top/d16x16` (`make test-long`, not run on this RTL) |
 | Replay of 16 waiting loads after a fill, last answer within 40 cycles | 28 cycles | `dv/l2` `replay_burst_dr20` (`make test`) |
-| 533 MHz on ASAP7 | not signed off: routed clean at both corners, `xbar_alloc-D` (setup +389.1 ps slow, hold +53.8 ps fast), `reconfig-D` (+491.9, +5.3) and `l2_maint-D` (+516.4, +13.0); every other build that was placed meets after global placement (closest `l2_mem_axi-D`, +3.1 ps), including `l2_wbb-D` (+125.4) and `l1_data-D` (+99.6); the L1 pipeline and MSHRs missed by 711.6 and 451.0 ps before their boundary registers and were not placed since; several units were not placed | `make pnr`, `make pnr-report`; `make pnr-place-resized`, `make pnr-place-timing` (see `doc/implementation.rst` section 7) |
+| 533 MHz on ASAP7 | not signed off: routed with no router DRC violation and no negative setup or hold slack at the slow and fast corners, `xbar_alloc-D` (setup +389.1 ps slow, hold +53.8 ps fast), `reconfig-D` (+491.9, +5.3), `reconfig-I` (+444.9, +3.5), `regs-I` (+98.0, +4.8) and `l2_maint-D` (+516.4, +13.0); `l2_atomic-D` routed with setup +47.1 ps and fast-corner hold -0.4 ps on one input; every other build that was placed meets after placement (closest `l2_mem_axi-D`, +3.1 ps); several builds were timed only before placement | `make pnr`, `make pnr-report`; `make pnr-place-resized`, `make pnr-place-timing` (see `doc/implementation.rst` section 7) |
 
 Lists of `make test-long` were run in part, on the RTL before this run's L1,
 fence and tag pipeline changes; see the known issues.
@@ -174,31 +184,49 @@ fence and tag pipeline changes; see the known issues.
 
 Each line gives the issue and its reason. The design is not ready for release.
 
-- Timing and layout: three reduced layout builds are routed with no router
-  DRC violation and no negative setup or hold slack at the slow and fast
-  corners (`xbar_alloc-D`, `reconfig-D`, `l2_maint-D`; `make pnr-report`).
-  The other builds have placement timing only, and `l1_mshr`, `l1_out`,
-  `l1_lines` and `l1_pipe` (on the RTL since their boundary registers),
-  `l2_inq`, `l2_data_bank`, `l2_sys`, `l1_fence-I` and the three parts of
-  the split L2 MSHR table were not placed. The split pipeline did not
-  converge in global placement at 20% utilization before. `l2_wbb-D` meets
-  after placement (+125.4 ps) now that the posted-write hit leaves a
-  register, and `l1_data-D` gets through the power grid with the platform's
-  10 um macro halo and meets after placement (+99.6 ps), neither routed.
-  The port budgets count from the clock pin of one flip-flop of each unit,
-  because hold repair against the ideal clock edge ran out of buffers in
-  clock tree synthesis (`xbar_in-D`, `sys_d-D`, `reconfig-D`); the skew of
-  that flip-flop against the others is not budgeted. The macro libraries
-  have one corner, used at both. The gate-level test and the start from X
-  are not built. `make synth` finishes for every unit at full size; its
-  unbuffered slack figures are set by fan-out. Stage T2 of the tag pipeline
-  meets with +250.6 ps at 64 sets (DR-12); 256 sets were not laid out. The
-  L2 MSHR table split into an entry table, a line lookup and target lists
-  (26,280, 24,251 and 19,970 cells in the `make synth` script at 64 sets)
-  has combinational paths between its parts that were inside one unit
-  before.
-- Area: a full-size slice has 71,397 flip-flops (`make flops-l2_slice`),
-  most of them in queue headers, result buffers and pipeline registers.
+- Timing and layout: five reduced layout builds are routed with no router DRC
+  violation and no negative setup or hold slack at the slow and fast corners
+  (`xbar_alloc-D`, `reconfig-D`, `reconfig-I`, `regs-I`, `l2_maint-D`;
+  `make pnr-report`), and `l2_atomic-D` is routed with a fast-corner hold
+  slack of -0.4 ps on one input, which the 10 ps hold repair margin now in
+  the flow has not yet been run against. The other builds have placement
+  timing or timing before placement only (`doc/implementation.rst` section
+  7): `l1_out-D` meets after placement (+143.2 ps) and did not finish global
+  routing, `l1_lines`, `l1_mshr`, `l1_pipe`, `l2_inq`, `l2_data_bank`,
+  `l2_sys` and the three parts of the L2 MSHR table were not placed on the
+  current RTL, `l1_fence`, `l1_rsp` and `l1_data` were placed on earlier RTL
+  only, and before placement `l2_mshr_table-D` misses
+  by 0.9 ps and `l2_mshr_lines-D` by 773.8 ps (a buffer chain of the
+  pre-placement repair on a net of 1,800 loads, about 190 ps of margin
+  without it, not shown by a run). `l2_data_bank-D`, `l2_sys-D` and
+  `l2_inq-D` are past the 40,000-cell limit of a whole-unit layout. Two
+  paths cross several sub-unit boundaries in one cycle and are timed by no
+  build: the L1 answer grant into the MSHR answer issue (misses by 518.8 ps
+  with 30% for wires in a whole-L1 synthesis) and the slice's T4 command
+  through the MSHR table and target lists and back (section 8.3). The port
+  budgets count from the clock pin of one flip-flop of each unit, and the
+  skew of that flip-flop against the others is not budgeted. The macro
+  libraries have one corner, used at both. Stage T2 of the tag pipeline
+  meets with +250.6 ps at 64 sets (DR-12); 256 sets were not laid out.
+- Area: a full-size slice has 70,159 flip-flops (`make synth-l2_slice` at
+  `4263b4a`), most of them in queue headers, result buffers and pipeline
+  registers. At full size the whole design has 1,502,239 flip-flops and
+  4,760 macros in variant D and 1,619,662 and 4,916 in variant I, and about
+  9.5 and 10.1 million cells (`doc/implementation.rst` section 6). The cell
+  counts were taken before the cell libraries were sorted for ABC and will
+  change when `make synth` is run again.
+- Gate level: `make gate-xstart` passes for the variant D netlists of the
+  registers, the sequencer, the host port, the crossbar and the L1, each
+  started from X on its own with idle inputs and one cycle of reset. The
+  slice netlist, every variant I netlist and `make gate-test` (`rand_small`
+  on the netlists) were not run. The whole top does not fit Icarus on a
+  24 GiB machine (15 to 20 kB per cell to compile), so the units are started
+  alone, which misses a control output that depends on an X payload under a
+  low valid. Unit synthesis gave ABC the cell libraries in directory order
+  until this was found, which mapped logic that differs from the RTL
+  (`pbl_reconfig` left reset with `o_err` at 1); `syn/synth.tcl` now sorts
+  them. Whether the layout flow's own synthesis, which merges the libraries
+  itself, was ever affected has not been checked.
 - Fence latency: the GPU acquire under an acquire storm now takes 4 cycles,
   the limit, because fence responses leave from a register (the fence engine
   missed timing by 867.7 ps without it); a waiting fence could pass an
@@ -281,21 +309,19 @@ Each line gives the issue and its reason. The design is not ready for release.
   4 KB each), which limits long tests that write much.
 - Hierarchical verilation is not used. Verilator 5.052 compiles a
   hierarchical block whose module has parameters into the top model as well
-  as into the block's own library, so such a block only adds build time
-  (seen in `d16x16s`, and in a two-instance case whose block code appeared in
-  the top model's C++). `pbl_l1` (`VARIANT`, `NUM_SLICE`) and `pbl_l2_slice`
-  (`VARIANT`, `SLICE_SETS`, `SLICE_ID`) can therefore be no shared blocks;
-  `SLICE_ID` alone would give each slice a block of its own, and making it a
-  port would not help while the other parameters remain. Blocks of the nine
-  units without parameters (the L1 pipeline, MSHRs, outbound unit, response
-  unit and data array, and the slice's atomic unit, data response, memory
-  port and write-back buffer) were built into `d16x16s` with coverage
-  (2,361 CPU seconds at `-O0` on a loaded machine, 583 MB of C++), and both
-  tests run on that binary (`regs`, `litmus_mp_part1`) crashed in
-  Verilator's coverage write at the end (segmentation fault in
-  `VerilatedCoverItemSpec::count`), so they were dropped. Such a block's file must also follow the packages in the list,
-  because Verilator puts a block found by `-y` ahead of every package in the
-  block's own run.
+  as into the block's own library, and blocks of units without parameters
+  crashed in Verilator's coverage write (segmentation fault in
+  `VerilatedCoverItemSpec::count`). In its place the slice takes its number
+  from the port `i_slice_id` in place of a parameter, and `pbl_l1` is kept
+  out of inlining (`dv/top/waivers.vlt`), so each top build has one slice
+  model and one L1 model. Verilator still emits most of the slice's and
+  the L1's sequential code once per instance (per-scope functions that it
+  does not merge), so in `dv/top/d16x16s` the slice model is 318 MB of C++
+  against 90 MB in `dv/top/d4x4`, and the L1 model 89 MB against 23 MB. The
+  test sequences of module `tb` are tasks, which Verilator inlines at every
+  call: 47 MB of the 4 x 4 build's C++ (870 of its 1,607 CPU seconds at
+  `-O1`) and 84 MB of the 16 x 16 build's. Verilator keeps no task of module
+  `tb` as a function, because every one reads the module's variables.
 - CI time: `make ci` is not within its 9,000 CPU seconds, so CI does not
   fit a 2-core machine. The last full `.ci/run` (clean clone, empty HOME,
   8 cores shared with layout and test runs of other checkouts; the RTL before
