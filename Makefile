@@ -87,7 +87,7 @@ mutants:
 # Formal: SymbiYosys proofs at small sizes, one run per task
 # -----------------------------------------------------------------------------
 FORMAL_TASKS := fifo:depth4 fifo:depth6 credit:max4 rr_arb:n4 rr_arb:n5 \
-                xbar_voq:order xbar_alloc:safety xbar_alloc:progress xbar_in:order \
+                xbar_voq:order xbar_alloc:safety xbar_alloc:progress xbar_in:order xbar_out:order xbar_out:cover \
                 l2_mshr:prove l2_mshr:cover l2_mshr:fetch_d l2_mshr:fetch_i \
                 l1_mshr:prove l1_fence:fence_d l1_fence:fence_i
 

@@ -16,7 +16,9 @@ FAIL, UNKNOWN, ERROR or TIMEOUT (240 s per task) fails the target. Every
 property proved for the L1 MSHRs, the fence engine, the line epochs and the
 crossbar request input is also written as a concurrent assertion at the end of
 its RTL module (section 4), so that the unit and top-level testbenches check
-it in simulation.
+it in simulation. The properties of the crossbar slice output are written as
+concurrent assertions in the checker ``pbl_xbar_out_check``, which the
+crossbar testbench binds into every ``pbl_xbar_out``.
 
 1. Method
 =========
@@ -45,6 +47,17 @@ sequencer: it holds one bucket, sends a drain token to the bucket's slice,
 flips the bucket's table entry only after that token has left, clears the
 hold and releases in the next cycle, and begins a new hold only when the hold
 queue has emptied.
+
+The slice output harness plays the route stages of three sources and the
+partition queues of one slice. Each source holds at most one flit for the
+slice and keeps its request and header until the grant. Its payload is defined
+only in the cycle after the grant, when the input RAM reads it, and is free in
+every other cycle, so a lane that takes its payload in any other cycle or from
+another source shows a wrong payload. Every flit on a lane enters the queue of
+its partition in that cycle, and every pop returns its credit in any later
+cycle. Because each source has at most one flit granted per cycle and the
+flit must leave in the next cycle, order within a source follows from the
+sequence numbers, with no queue in the unit to hold flits back.
 
 Two engines are used. ``abc pdr`` finds its own inductive invariant. Where
 it does not converge, ``smtbmc`` with bitwuzla runs k-induction, and the
@@ -106,6 +119,11 @@ The table lists each task, the module it proves and the size used.
      - ``pbl_xbar_in``
      - NUM_SLICE 2, IN_DEPTH 2, HOLD_DEPTH 2, 2 buckets
      - smtbmc bitwuzla, k-induction
+     - 4, unbounded
+   * - ``xbar_out:order``, ``xbar_out:cover``
+     - ``pbl_xbar_out`` with its two ``pbl_rr_arb``
+     - NUM_SRC 3, NUM_PART 8, PARTQ_DEPTH 16, SLICE_LANES 2
+     - smtbmc bitwuzla, k-induction; cover to depth 20
      - 4, unbounded
    * - ``l2_mshr:prove``, ``l2_mshr:cover``
      - ``pbl_l2_mshr`` with its table, lines and lists
@@ -170,6 +188,23 @@ proved and is not claimed for the full-size build.
        released flits go to the new slice. Credits held by the source, the
        FIFO, the route stage and the return register add up to IN_DEPTH, and
        every payload slot is free or named by exactly one flit.
+   * - ``xbar_out``
+     - A grant goes only to a requesting source, to at most two sources per
+       cycle, and every granted flit is on a lane in the next cycle with the
+       header it had at the grant and the payload its source read in that
+       cycle. No flit is on a lane without a grant, none is lost or repeated,
+       flits of one source leave in the order they were granted, lane 1
+       carries a flit only with lane 0, and the two lanes carry different
+       sources. A grant takes a credit of its partition that is not yet spent,
+       the count of every partition stays at or below PARTQ_DEPTH, and the
+       count plus the flits on the lanes, in the partition queue and with
+       credits owed always equals PARTQ_DEPTH, so no partition queue
+       overflows. A source that requests with a credit for its partition
+       waits fewer than NUM_SRC cycles for its grant. The cover task reaches
+       two lanes in one cycle, both lanes on one partition, both arbiters on
+       one source with lane 1 idle, two requesters of one partition with a
+       single credit, requests that wait with no credit, a full partition
+       queue, and a wait of NUM_SRC - 1 cycles.
    * - ``l1_mshr``
      - At most one open, incomplete MSHR holds a line. No MSHR takes more
        than 8 loads. An MSHR passed by an epoch bump after its allocation is
@@ -246,6 +281,12 @@ module. The table lists the constraints.
      - The source sends only with a credit, loads to line 0 or 1 (buckets 0
        and 1). The sequencer follows the order of section 1. Grants name a
        slice that the input requests. Table entries are below NUM_SLICE.
+   * - ``xbar_out``
+     - Sources follow the route stage model of section 1, with any header
+       and any partition (the harness sets ``src`` and ``txn``), and headers and payloads are free while a source
+       does not request. The slice pops a partition queue only when it holds
+       a flit and returns a credit only for a pop that has not yet returned
+       one, at most one per partition per cycle.
    * - ``l1_mshr``
      - Loads, stores and installs flow through the pipeline model of section
        1, with a nonzero sector mask. A load carries an id that no load in the
@@ -324,6 +365,26 @@ table lists them.
      - ``a_bucket_order``, ``a_release_after_flip``
      - Flits of one bucket leave in arrival order, held flits included, and a
        held flit is released only once its bucket is no longer held.
+   * - ``pbl_xbar_out`` (checker ``pbl_xbar_out_check``)
+     - ``a_grant_requested``, ``a_grant_count``, ``a_lane_order``
+     - Grants go only to requesters, at most two per cycle, and lane 1
+       carries a flit only with lane 0.
+   * - ``pbl_xbar_out`` (checker ``pbl_xbar_out_check``)
+     - ``a_lane_granted``, ``a_delivered``, ``a_lane_count``
+     - Every lane carries the header of a source granted in the cycle before
+       and the payload that source reads, every such grant appears on a
+       lane, and the lanes carry exactly as many flits as there were grants,
+       so none is lost or repeated and two lanes never carry one source.
+   * - ``pbl_xbar_out`` (checker ``pbl_xbar_out_check``)
+     - ``a_credit_held``, ``a_credit_bound``, ``a_progress``
+     - The checker counts credits per partition from the grants and the
+       returns. Grants never take more than the count, the count stays at or
+       below PARTQ_DEPTH, and a request whose partition has a credit waits
+       fewer than NUM_SRC cycles.
+
+The checker sees only the ports of ``pbl_xbar_out``, so it counts credits
+itself instead of reading the module's counters. Both crossbar testbench
+builds (4 x 4 and 16 x 16 with the host port) list it.
 
 5. Planted faults
 =================
@@ -371,11 +432,45 @@ used to show a counterexample from reset. The table gives the results.
    * - ``l2_mshr:prove``
      - The stream pointer reloads the target just staged
      - Depth 10: FAIL at step 5 (``a_stream``).
+   * - ``xbar_out:order``
+     - Lane 1 never marked valid, so its flit is lost
+     - FAIL at step 3 (``a_delivered``, ``a_credit_sum``).
+   * - ``xbar_out:order``
+     - Lane 1 sent even when both arbiters pick one source
+     - FAIL at step 3 (``a_lanes_distinct``, ``a_delivered``).
+   * - ``xbar_out:order``
+     - Lane 1 takes the header of the lane 0 source
+     - FAIL at step 3 (``a_lane_payload``, ``a_lane_src_reg``,
+       ``a_delivered``).
+   * - ``xbar_out:order``
+     - Lane 1 takes its payload from the lane 0 source
+     - FAIL at step 3 (``a_lane_payload``).
+   * - ``xbar_out:order``
+     - Lane 0 stays valid after its flit has left, so the flit is repeated
+     - UNKNOWN at depth 4. Depth 8: FAIL at step 4 (``a_lane_source``,
+       ``a_credit_sum``).
+   * - ``xbar_out:order``
+     - Lane 1 serves partitions with a single credit
+     - UNKNOWN at depth 4. Depth 14: FAIL at step 10 (``a_credit_held``).
+   * - ``xbar_out:order``
+     - Credit counters reset to PARTQ_DEPTH + 1
+     - FAIL at step 1 (``a_credit_bound``, ``a_credit_sum``).
+   * - ``xbar_out:order``
+     - Lane 0 eligibility ignores ``i_req``
+     - FAIL at step 1 (``a_grant_requested``).
+   * - ``xbar_out:order``
+     - The lane 0 arbiter never advances its pointer
+     - UNKNOWN at depth 4. Depth 8: FAIL at step 6 (``a_progress``).
 
 The concurrent forms were run on two of these faults in simulation. With
 the generation wait removed from the release condition, ``a_fence_answers``
 fails in the L1 tests ``dr07`` and ``rand_ext``, and with ``lu_alloc_hit``
-tied to 0 (mutant M39), ``a_open_lines`` fails in ``fill_p1``.
+tied to 0 (mutant M39), ``a_open_lines`` fails in ``fill_p1``. In the 4 x 4
+crossbar testbench, with lane 1 never marked valid, ``a_lane_count`` of
+``pbl_xbar_out_check`` fails in 13 of the 14 tests. With lane 1 serving
+partitions that hold a single credit, and the module's own credit assertions
+removed from the copy, ``a_credit_held`` fails in ``rand_slow`` and
+``tokens``.
 
 6. Limits
 =========
@@ -390,9 +485,12 @@ The following are not proved by ``make formal``.
   bump is closed when its install reaches P3, and the install rule of P3
   (only an open MSHR installs) is part of the harness model, not of the
   proof.
-* Tokens sent by the SM through the crossbar input, and the output side of
-  the request network (``pbl_xbar_out``) with the destination buffers and
-  multiplexers of ``pbl_xbar``.
+* Tokens sent by the SM through the crossbar input, the destination buffers
+  (``pbl_xbar_dst``) and the destination multiplexers of ``pbl_xbar``.
+* The slice output at its full size (17 sources). Its proof runs through
+  ``NUM_SRC``, with the package sizes of the partitions and their queues.
+  The partition queues of the slice and the credit return path are a model
+  in the harness, not part of the proof.
 * Progress: that every load is answered, every fence completes and every
   held flit is released. The proofs show that nothing is lost or repeated
   and that order holds, not that it happens within a bound.
@@ -401,9 +499,13 @@ The following are not proved by ``make formal``.
 7. Run time
 ===========
 
-``make formal`` runs its 16 tasks one after another, each in its own work
+``make formal`` runs its 18 tasks one after another, each in its own work
 folder. On a machine whose other jobs kept a load of about 19 on 8 cores, the
-whole target took 227 s of wall time and 191 CPU seconds. The longest tasks
+16 tasks other than the slice output took 227 s of wall time and 191 CPU
+seconds. The longest tasks
 were ``l1_mshr:prove`` (86 s), ``l2_mshr:prove`` (38 s), ``l2_mshr:cover``
 (21 s), ``xbar_alloc:progress`` (19 s), ``xbar_voq:order`` (18 s) and
 ``xbar_in:order`` (10 s). The two fence tasks took 5 s and 4 s.
+The slice output tasks were timed alone under a similar load, with
+``make formal-xbar_out.order`` (12 s of wall time, 11 CPU seconds) and
+``make formal-xbar_out.cover`` (17 s, 14 CPU seconds).

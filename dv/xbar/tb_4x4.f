@@ -7,6 +7,7 @@ dv/xbar/waivers.vlt
 -y rtl/xbar
 +libext+.sv
 dv/xbar/tb.sv
+dv/xbar/pbl_xbar_out_check.sv
 --top-module tb
 -GNUM_SM=4
 -GNUM_SLICE=4
