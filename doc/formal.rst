@@ -283,10 +283,11 @@ module. The table lists the constraints.
        slice that the input requests. Table entries are below NUM_SLICE.
    * - ``xbar_out``
      - Sources follow the route stage model of section 1, with any header
-       and any partition (the harness sets ``src`` and ``txn``), and headers and payloads are free while a source
-       does not request. The slice pops a partition queue only when it holds
-       a flit and returns a credit only for a pop that has not yet returned
-       one, at most one per partition per cycle.
+       and any partition (the harness sets ``src`` and ``txn``). Headers and
+       payloads are free while a source does not request. The slice pops a
+       partition queue only when it holds a flit and returns a credit only
+       for a pop that has not yet returned one, at most one per partition
+       per cycle.
    * - ``l1_mshr``
      - Loads, stores and installs flow through the pipeline model of section
        1, with a nonzero sector mask. A load carries an id that no load in the
@@ -440,7 +441,7 @@ used to show a counterexample from reset. The table gives the results.
      - FAIL at step 3 (``a_lanes_distinct``, ``a_delivered``).
    * - ``xbar_out:order``
      - Lane 1 takes the header of the lane 0 source
-     - FAIL at step 3 (``a_lane_payload``, ``a_lane_src_reg``,
+     - FAIL at step 3 (``a_lanes_distinct``, ``a_lane_payload``,
        ``a_delivered``).
    * - ``xbar_out:order``
      - Lane 1 takes its payload from the lane 0 source
@@ -462,7 +463,7 @@ used to show a counterexample from reset. The table gives the results.
      - The lane 0 arbiter never advances its pointer
      - UNKNOWN at depth 4. Depth 8: FAIL at step 6 (``a_progress``).
 
-The concurrent forms were run on two of these faults in simulation. With
+The concurrent forms were run on four of these faults in simulation. With
 the generation wait removed from the release condition, ``a_fence_answers``
 fails in the L1 tests ``dr07`` and ``rand_ext``, and with ``lu_alloc_hit``
 tied to 0 (mutant M39), ``a_open_lines`` fails in ``fill_p1``. In the 4 x 4
