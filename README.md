@@ -105,7 +105,7 @@ their total. Every stage runs, and `make ci` fails at the end if any failed.
 | `test` | `test COVERAGE=1` | The CI lines of every `tests*.txt` under `dv/`, on fixed seeds, built with line and cover-point coverage |
 | `coverage` | `coverage-report` | Merges the coverage data of the `test` stage and reports; it builds nothing |
 | `mutants` | `mutants` | The rows of `dv/mutants/mutants.tsv` in state `ci`, each against its one test, and the eqy proofs of the equivalent rows |
-| `formal` | `formal` | SymbiYosys proofs at small sizes of the common FIFO, credit counter and round-robin arbiter, of the crossbar request input, response buffer and allocator, of the L1 MSHRs, of the fence engine with the line epochs, and of the L2 MSHR table at 4 MSHRs, all unbounded (see `doc/formal.rst`) |
+| `formal` | `formal` | SymbiYosys proofs at small sizes of the common FIFO, credit counter and round-robin arbiter, of the crossbar request input, slice output, response buffer and allocator, of the L1 MSHRs, of the fence engine with the line epochs, and of the L2 MSHR table at 4 MSHRs, all unbounded (see `doc/formal.rst`) |
 
 Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with bitwuzla, eqy,
 ccache, GNU `time` and Python 3 must be on the path; `.ci/run` installs the
@@ -273,9 +273,10 @@ Each line gives the issue and its reason. The design is not ready for release.
   `pbl_l2_tag` and the packages hold only instances, continuous assignments
   or declarations, so Verilator gives them no points. The per-unit table is
   in `doc/verification.rst` section 13.
-- Formal: the request network's output side (`pbl_xbar_out`), SM tokens
-  through the crossbar input and progress bounds are not proved, and every
-  proof is at a small size. The L1 MSHR proof models, and does not prove,
+- Formal: the destination buffers and multiplexers of the crossbar, SM
+  tokens through the crossbar input and progress bounds other than the grant
+  wait of the slice output are not proved, and every proof is at a small
+  size. The L1 MSHR proof models, and does not prove,
   the rule that only an open MSHR installs, and checks no fill data; the
   crossbar input proof holds one bucket at a time. The L2 MSHR pop order is
   checked in the harness only, with no concurrent form in the RTL.
