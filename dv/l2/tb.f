@@ -9,6 +9,7 @@ dv/l2/pbl_l2_ecc_tb_pkg.sv
 dv/l2/pbl_l2_ecc_inject.sv
 dv/l2/pbl_l2_tag_inject.sv
 dv/l2/pbl_l2_axi_mem.sv
+dv/l2/pbl_l2_mshr_order_check.sv
 dv/l2/tb.sv
 --top-module tb
 dv/coverage/pbl_l2_back_cover.sv

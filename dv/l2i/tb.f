@@ -8,6 +8,7 @@ dv/l2i/tb.vlt
 dv/l2/pbl_l2_ecc_tb_pkg.sv
 dv/l2/pbl_l2_tag_inject.sv
 dv/l2/pbl_l2_axi_mem.sv
+dv/l2/pbl_l2_mshr_order_check.sv
 dv/l2i/pbl_l2i_ace_slave.sv
 dv/l2i/tb.sv
 --top-module tb
