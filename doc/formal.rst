@@ -235,7 +235,8 @@ proved and is not claimed for the full-size build.
        MSHR and a free target slot, no index queue overflows, and a staged
        target belongs to the streaming MSHR. Targets are staged for T0 in
        arrival order with their own payload, and a pop removes the oldest
-       target of its MSHR, by a reference list per MSHR in the harness. An
+       target of its MSHR, by a reference list per MSHR in the harness and
+       in simulation by the checker of section 4. An
        MSHR is in the streaming state exactly when it is the stream's own or
        released from it, a released MSHR has exactly its head target in
        flight, and every target in flight is the next of its MSHR in list
@@ -382,10 +383,23 @@ table lists them.
        returns. Grants never take more than the count, the count stays at or
        below PARTQ_DEPTH, and a request whose partition has a credit waits
        fewer than NUM_SRC cycles.
+   * - ``pbl_l2_mshr``
+     - ``a_stage_next``, ``a_stream_oldest``, ``a_pop_oldest``,
+       ``a_list_length``
+     - Targets are staged for T0 in arrival order with their own header and
+       payload, every pop, retry and re-arm acts on the oldest target in
+       flight, a pop removes the oldest target of its MSHR, and every list is
+       as long as the unit's own count.
 
 The checker sees only the ports of ``pbl_xbar_out``, so it counts credits
 itself instead of reading the module's counters. Both crossbar testbench
 builds (4 x 4 and 16 x 16 with the host port) list it.
+
+The target order of the L2 MSHRs needs a reference list per MSHR, which the
+RTL does not hold. Its concurrent form is therefore the testbench module
+``pbl_l2_mshr_order_check`` in ``dv/l2``, which the slice testbenches of both
+variants bind into every ``pbl_l2_mshr``. It is described in L2 Slice
+Verification, section 4.9.
 
 5. Planted faults
 =================
@@ -463,7 +477,7 @@ used to show a counterexample from reset. The table gives the results.
      - The lane 0 arbiter never advances its pointer
      - UNKNOWN at depth 4. Depth 8: FAIL at step 6 (``a_progress``).
 
-The concurrent forms were run on four of these faults in simulation. With
+The concurrent forms were run on five of these faults in simulation. With
 the generation wait removed from the release condition, ``a_fence_answers``
 fails in the L1 tests ``dr07`` and ``rand_ext``, and with ``lu_alloc_hit``
 tied to 0 (mutant M39), ``a_open_lines`` fails in ``fill_p1``. In the 4 x 4
@@ -471,7 +485,11 @@ crossbar testbench, with lane 1 never marked valid, ``a_lane_count`` of
 ``pbl_xbar_out_check`` fails in 13 of the 14 tests. With lane 1 serving
 partitions that hold a single credit, and the module's own credit assertions
 removed from the copy, ``a_credit_held`` fails in ``rand_slow`` and
-``tokens``.
+``tokens``. With the stream pointer reloading the target just staged,
+``a_stage_next`` of the L2 MSHR checker fails in each slice test run on it
+(``merge_miss``, ``partial_merge``, ``replay_dr17``, ``replay_mix``,
+``rand_mix`` and ``rand_hot``, seed 1). The fault that leaves the head
+pointer in place was not run in simulation.
 
 6. Limits
 =========

@@ -481,6 +481,37 @@ assertion                what it checks
                          matches its list length
 ======================== =====================================================
 
+The order of the targets is checked by ``pbl_l2_mshr_order_check``
+(``dv/l2``), which both slice testbenches and the variant I bench bind into
+``pbl_l2_mshr``. It keeps a reference list per MSHR of the flits that
+allocate and join commands bring, each with a sequence number of its own,
+since two live targets can carry equal flits. It also keeps the targets that
+T0 has taken and T4 has not yet resolved, oldest first. A pop, retry or
+re-arm resolves the oldest of them, and a retry or re-arm drops the later
+ones of its MSHR, as the T4 squash does. The lists' count
+(``u_lists.tcount_r``) is read through the bind. The assertions restate
+``a_stage_next``, ``a_stage_payload``, ``a_pop_oldest`` and the order of the
+targets in flight from ``a_stream`` of ``l2_mshr:prove``. The table lists
+them.
+
+======================== =====================================================
+assertion                what it checks
+======================== =====================================================
+``a_stage_next``         a target taken by T0 carries the header and payload
+                         of the first target of its MSHR's list that is not
+                         already in flight
+``a_stage_listed``       that target is held in the list
+``a_stream_oldest``      every pop, retry and re-arm names the MSHR of the
+                         oldest target in flight
+``a_pop_oldest``         a pop removes the head of its MSHR's list, and that
+                         head is the oldest target in flight
+``a_pop_payload``        the flit of a pop at T4 equals the head of the list
+``a_list_length``        the list of a live MSHR is as long as its count, and
+                         the list of a free MSHR is empty
+``a_list_room``,         the checker's own bounds, NUM_TGT targets per list
+``a_flight_room``        and 8 targets in flight, are never exceeded
+======================== =====================================================
+
 4.10 Host-coherent tag errors
 -----------------------------
 
@@ -513,13 +544,41 @@ overflow, exact cancellation and 80 random pairs of each format.
 6. Results
 ==========
 
-The last run was ``python3 dv/run.py l2 l2i --cores 2`` (seed 1) on the RTL
-with the split tag pipeline, the MSHR assertions and the rebuilt ``hc`` bit:
+The last run before the target order checker was ``python3 dv/run.py l2
+l2i --cores 2`` (seed 1) on the RTL with the split tag pipeline, the MSHR
+assertions and the rebuilt ``hc`` bit:
 59 of 59 pass (47 of ``tests.txt``, 1 of ``tests_s256.txt`` and 11 of
 ``dv/l2i/tests.txt``). ``replay_burst_dr20`` measured 28 cycles from the fill
 completion to the last answer. ``tag_err_hc`` fails on the RTL before the
 ``hc`` fix ("rebuilt without its hc bit"). Seeds other than 1 were not run on
 this RTL.
+
+With ``pbl_l2_mshr_order_check`` bound in, ``python3 dv/run.py l2 l2i
+--cores 2`` (seed 1) passes 63 of 63 (50 of ``tests.txt`` and 13 of
+``dv/l2i/tests.txt``), with 423 CPU seconds of builds and 1,265 of tests.
+``tests_s256.txt`` is a long list and was not run with the checker.
+
+The checker was run against one-line faults in a copy of
+``pbl_l2_mshr_lists``, on ``merge_miss``, ``partial_merge``,
+``replay_dr17``, ``replay_mix``, ``rand_mix`` and ``rand_hot`` (seed 1).
+Every test fails on every fault. The table gives the first assertion that
+fails.
+
+============================================= ================================
+fault                                         first failing assertion
+============================================= ================================
+the stream pointer reloads the target just    ``a_stage_next`` in all six
+staged (``cur_ptr_r <= load_ptr``)
+a pop frees the tail slot of its list in      ``a_tgt_free_count`` of
+place of the head slot                        ``pbl_l2_mshr_lists`` in all six
+a pop moves the head pointer two targets on   ``a_stage_next`` in
+                                              ``replay_mix``,
+                                              ``a_tgt_free_count`` in the
+                                              other five
+============================================= ================================
+
+Where ``a_tgt_free_count`` fails first, it fails again in every later cycle,
+so it was not determined whether the checker alone would catch those faults.
 
 An earlier run by hand, with Verilator 5.052, the flags of ``dv/run.py``, the
 generated C++ compiled at ``-O0``, four simulations at a time and
