@@ -556,7 +556,10 @@ this RTL.
 With ``pbl_l2_mshr_order_check`` bound in, ``python3 dv/run.py l2 l2i
 --cores 2`` (seed 1) passes 63 of 63 (50 of ``tests.txt`` and 13 of
 ``dv/l2i/tests.txt``), with 423 CPU seconds of builds and 1,265 of tests.
-``tests_s256.txt`` is a long list and was not run with the checker.
+``tests_s256.txt`` is a long list. Its one test, ``rand_s256``, was run
+alone with the checker (``python3 dv/run.py l2 --long`` in a copy of the
+repository whose ``tests.txt`` was emptied) and passes, with 194 CPU seconds
+of build and 37 of test.
 
 The checker was run against one-line faults in a copy of
 ``pbl_l2_mshr_lists``, on ``merge_miss``, ``partial_merge``,
