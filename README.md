@@ -278,8 +278,9 @@ Each line gives the issue and its reason. The design is not ready for release.
   wait of the slice output are not proved, and every proof is at a small
   size. The L1 MSHR proof models, and does not prove,
   the rule that only an open MSHR installs, and checks no fill data; the
-  crossbar input proof holds one bucket at a time. The L2 MSHR pop order is
-  checked in the harness only, with no concurrent form in the RTL.
+  crossbar input proof holds one bucket at a time. The L2 MSHR pop order
+  has its concurrent form in a testbench checker with reference lists
+  (`dv/l2`), bound in the slice benches only.
 - Run time: `reconf_way_mshr` takes 257 CPU seconds in `dv/top/d4x4`
   without coverage and 586 with it (against 131 before the tag pipeline
   split and the new MSHR assertions); the cause was not isolated. It ran past
