@@ -46,7 +46,7 @@ set_false_path -from [get_ports i_rst_n]
 
 # The slice number is tied to a constant at each slice instance and never
 # changes while the clock runs, so no path from it is timed
-set strap [get_ports -quiet {i_slice_id[*]}]
+set strap [get_ports -quiet i_slice_id*]
 if {[llength $strap] > 0} {
   set_false_path -from $strap
 }
