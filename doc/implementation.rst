@@ -804,16 +804,16 @@ path is the worst setup path at the slow corner.
      - ``i_ready`` to ``o_credit``
      - ``c9f5db1``
    * - ``xbar_out-D``
-     - placed
-     - 9,058
-     - +52.7
-     - not run
-     - not run
-     - not run
+     - routed
+     - 8,404
+     - +37.6
+     - +425.3
+     - +33.3
+     - +13.1
      - 0
-     - not run
-     - ``i_req_hdr[297]`` to ``o_grant[3]``
-     - ``82ceeea``
+     - 0
+     - ``i_req_hdr[297]`` to ``o_grant[2]``
+     - ``c10a94f``
    * - ``l1_pipe-D``
      - placed, before the boundary registers
      - 48,904
@@ -1128,8 +1128,9 @@ and stopped to free the machine for other builds.
 Two builds meet by less than 60 ps. In ``l2_mem_axi-D`` (+3.1 ps) the
 memory read ready is decoded from the ID of the beat on the R channel,
 through the fill-space check of its sector, and leaves the unit in the same
-cycle. In ``xbar_out-D`` (+52.7 ps) the grant to an input stage follows from
-the header of its request in the same cycle.
+cycle. In ``xbar_out-D`` (+52.7 ps after placement, +37.6 ps routed) the
+grant to an input stage follows from the header of its request in the same
+cycle.
 
 The tag pipeline was laid out whole (``l2_tag-D``, 50,363 placed instances)
 until it was split into ``l2_tag_front`` and ``l2_tag_back``. The cut lies on
