@@ -1399,7 +1399,6 @@ The following were not run in this state of the RTL:
   clocks and are not a hold check.
 * The gate-level ``rand_small`` (``make gate-test``) in both variants, and
   every gate-level run of variant I.
-* The slice netlist started from X (section 9).
 * Layouts at full size. Only ``make synth`` (section 6) covers them.
 
 9. Gate-level netlist
@@ -1432,8 +1431,9 @@ netlist, because Icarus needs 15 to 20 kB of memory per cell to compile it
 in the top, where a payload can be X while its valid is low, so an output
 that depends on such a payload is not covered.
 
-The table gives the variant D runs at ``4263b4a``, with the libraries sorted
-(section 2). With no reset, ``pbl_reconfig`` and ``pbl_sys_d`` leave
+The table gives the variant D runs on the RTL of ``4263b4a``, with the
+libraries sorted (section 2). The slice netlist took 17 minutes to map and
+Icarus 7.8 GB to compile it. With no reset, ``pbl_reconfig`` and ``pbl_sys_d`` leave
 ``o_busy`` and ``o_err`` unknown, so the check can fail.
 
 .. list-table:: Gate-level start from X, variant D
@@ -1480,8 +1480,12 @@ The table gives the variant D runs at ``4263b4a``, with the libraries sorted
        ``o_xrsp_ready``, ``o_sm_idle_req``, ``o_init_done``
      - pass
    * - ``l2_slice``
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - 423,841
+     - 67,256
+     - 115
+     - ``o_req_credit``, ``o_rsp_valid``, ``o_mem_awvalid``,
+       ``o_mem_wvalid``, ``o_mem_bready``, ``o_mem_arvalid``,
+       ``o_mem_rready``, ``o_sys_arvalid``, ``o_sys_awvalid``,
+       ``o_sys_wvalid``, ``o_sys_bready``, ``o_sys_rready``,
+       ``o_maint_busy``, ``o_init_done``, ``o_bucket_busy``
+     - pass

@@ -216,11 +216,12 @@ Each line gives the issue and its reason. The design is not ready for release.
   9.5 and 10.1 million cells (`doc/implementation.rst` section 6). The cell
   counts were taken before the cell libraries were sorted for ABC and will
   change when `make synth` is run again.
-- Gate level: `make gate-xstart` passes for the variant D netlists of the
-  registers, the sequencer, the host port, the crossbar and the L1, each
-  started from X on its own with idle inputs and one cycle of reset. The
-  slice netlist, every variant I netlist and `make gate-test` (`rand_small`
-  on the netlists) were not run. The whole top does not fit Icarus on a
+- Gate level: `make gate-xstart-d` passes for every variant D unit netlist
+  (registers, sequencer, host port, crossbar, L1 and slice), each started
+  from X on its own with idle inputs and one cycle of reset, on the RTL
+  before the last L1 pipeline, L2 MSHR search and fp operand changes. Every
+  variant I netlist and `make gate-test` (`rand_small` on the netlists) were
+  not run. The whole top does not fit Icarus on a
   24 GiB machine (15 to 20 kB per cell to compile), so the units are started
   alone, which misses a control output that depends on an X payload under a
   low valid. Unit synthesis gave ABC the cell libraries in directory order
