@@ -64,6 +64,13 @@ of `pbl_l1_mshr` that replaced the package constant `L1_MSHRS` there. M10's
 line moved, unchanged, to `pbl_l2_mshr_table.sv` when the slice MSHRs were
 split into an entry table, a line lookup and target lists.
 
+M32 (the maintenance drain ends while a posted write is still pending) is
+run against `maint_slow_b`, because `maint_rand`, its test before, passed on
+it in `make ci` on the current RTL; which change of the RTL caused that was
+not isolated, and `maint_rand` itself is unchanged. `maint_slow_b` fails
+on it with the maintenance busy flag falling 824 cycles after the last write
+response, and the watchdogs of `maint_race` and `maint_reset` stop it too.
+
 M39 was not drawn. It was placed by hand to remove the same-cycle allocation
 match of the L1 MSHR lookup (`lu_alloc_hit` tied to 0), because no test
 landed a last fill in the P1 cycle of a merging load; its fault, a constant,
