@@ -1033,14 +1033,10 @@ although the arm runs (checked on a small example). The six arms of
 function in ``pbl_l2_sys.sv`` are of this kind. They are left in the figures
 as misses, not excluded.
 
-The figures below were printed by the coverage stage of one ``.ci/run`` at
-seed 1 on 8 cores, on the RTL before the release of the L2 MSHR replay
-stream; they have not been measured on the RTL since. That stage failed
-only on two points that are fixed since: the exclusion of
-``pbl_l2_tag_back.sv`` still named line 422, and ``reconf_way_mshr`` in
-``d4x4`` ran past its wall-clock limit of 600 s with coverage on a machine
-also running other builds (the 4 x 4 lists now have 1,200 s). Every cover
-item of section 8 was hit.
+The figures below were printed by the coverage stage of the last
+``.ci/run`` at seed 1 on 8 cores, at ``9f2554d``. Every cover item of
+section 8 was hit. The checkers added to the slice and crossbar testbenches
+after it are testbench code and count no RTL point.
 
 The table gives lines and branches per unit (folder of ``rtl/``), hit and
 total.
@@ -1055,14 +1051,14 @@ total.
      - 63 of 63 (100.0%)
      - 46 of 46 (100.0%)
    * - ``rtl/l1``
-     - 831 of 832 (99.9%)
-     - 394 of 396 (99.5%)
+     - 834 of 835 (99.9%)
+     - 392 of 394 (99.5%)
    * - ``rtl/l2``
-     - 1,842 of 1,872 (98.4%)
-     - 823 of 845 (97.4%)
+     - 1,886 of 1,916 (98.4%)
+     - 853 of 874 (97.6%)
    * - ``rtl/sys``
-     - 256 of 256 (100.0%)
-     - 106 of 106 (100.0%)
+     - 264 of 264 (100.0%)
+     - 110 of 110 (100.0%)
    * - ``rtl/top``
      - 573 of 576 (99.5%)
      - 222 of 230 (96.5%)
@@ -1070,8 +1066,8 @@ total.
      - 342 of 342 (100.0%)
      - 128 of 128 (100.0%)
    * - Total
-     - 3,907 of 3,941 (99.1%)
-     - 1,719 of 1,751 (98.2%)
+     - 3,962 of 3,996 (99.1%)
+     - 1,751 of 1,782 (98.3%)
 
 ``pbl_core.sv``, ``pbl_top_d.sv``, ``pbl_top_i.sv`` and ``pbl_l2_tag.sv`` are
 read by the top-level benches but hold only instances and continuous

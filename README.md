@@ -163,14 +163,14 @@ in Icarus Verilog and checks its control outputs after reset, and
 ## Measured results
 
 The figures below were printed by the tests named, at seed 1, in the
-`make test` stage of the last full `.ci/run` (on the RTL before the MSHR
-replay stream release), unless the row says otherwise.
+`make test` stage of the last full `.ci/run` (at `9f2554d`), unless the row
+says otherwise.
 
 | Target (requirement) | Measured | Test (make target) |
 |---|---|---|
-| L2 hit bandwidth, 85% of 16 x 32 B/clk with 16 SMs | 93.4% (D) of 16 x 32 B/clk with 16 SMs and 64 sets per slice; 97.4% (D and I) of 4 x 32 B/clk with 4 SMs; 93.7% (I) with 16 SMs in an earlier run | `hit_bw` in `dv/top/d16x16s`, `d4x4`, `i4x4` (`make test`); `i16x16s` (`make test-long`, not run on this RTL) |
+| L2 hit bandwidth, 85% of 16 x 32 B/clk with 16 SMs | 93.4% (D) of 16 x 32 B/clk with 16 SMs and 64 sets per slice; 97.2% (D and I) of 4 x 32 B/clk with 4 SMs; 93.7% (I) with 16 SMs in an earlier run | `hit_bw` in `dv/top/d16x16s`, `d4x4`, `i4x4` (`make test`); `i16x16s` (`make test-long`, not run on this RTL) |
 | Crossbar response network alone, uniform traffic | 98.8% of 4 x 32 B/clk; 96.0% of 16 x 32 B/clk in an earlier run | `dv/xbar` `tb_4x4` `uniform` (`make test`); `dv/xbar` `uniform` at 16 x 16 (`make test-long`, not run on this RTL) |
-| Miss path, 80% of one port at 300 cycles | into one slice at 150, 300 and 400 cycles: 100.0%, 100.0% and 90.2% from 4 SMs in `dv/top/d4x4`, and the same from 4 and from 8 SMs in `dv/top/d16x16s` (the 96 MSHRs bound it at 400 cycles, with 90.7 lines in flight on average); the slice alone delivers 0.996, 1.000 and 0.883 R beats per cycle; variant I: see `miss_bw` of `dv/top/i4x4` below | `miss_bw` in `dv/top/d4x4` (`make test`) and `dv/top/d16x16s` (`make test-long`, run at `4263b4a`); `dv/l2` `stream_bw` (`make test`) |
+| Miss path, 80% of one port at 300 cycles | into one slice at 150, 300 and 400 cycles: 100.0%, 100.0% and 90.2% from 4 SMs in `dv/top/d4x4`, and the same from 4 and from 8 SMs in `dv/top/d16x16s` (the 96 MSHRs bound it at 400 cycles, with 90.7 lines in flight on average); the slice alone delivers 0.996, 1.000 and 0.883 R beats per cycle; variant I 100.0%, 100.0% and 90.2% from 4 SMs in `dv/top/i4x4` | `miss_bw` in `dv/top/d4x4`, `i4x4` (`make test`) and `dv/top/d16x16s` (`make test-long`, run at `4263b4a`); `dv/l2` `stream_bw` (`make test`) |
 | GPU acquire, 4 cycles or fewer | worst 2; 4 under an acquire storm, also with 16 SMs; SYS acquire in variant I worst 106 cycles | `acq_latency`, `acq_storm` (`make test`); every `dv/l1` test checks it |
 | Release, 10 cycles or fewer after the last write ack | worst 1 at the top level; worst 5 in `dv/l1` `dr19` under a hit stream | `rel_latency`, `dv/l1` `dr19` (`make test`) |
 | Isolation: partition 1 keeps 90% while partition 0 shrinks from 8 to 4 ways, shrink within 12,000 cycles | 100.1% (D) and 100.3% (I) kept, shrink in 2,031 (D) and 2,001 (I) cycles, at 4 slices of 64 sets (1,024 dirty lines in all); 99.8% kept and shrink in 2,223 cycles at 16 slices of 64 sets (4,096 dirty lines, 16,384 write-back beats); full size (16 slices of 256 sets) not measured | `isolation` in `dv/top/d4x4`, `i4x4` (`make test`) and `dv/top/d16x16s` (`make test-long`, run at `4263b4a`); `isolation_long` in `dv/top/d16x16` (`make test-long`, not run on this RTL) |
@@ -264,14 +264,12 @@ Each line gives the issue and its reason. The design is not ready for release.
   is run in CI against its test. `rtl/common` and the top-level wiring were
   not in the draw pool, and the units changed since their draw (host port
   read buffer, MSHR table) got no new rows.
-- Coverage: the `coverage` stage of the last full `.ci/run` (on the RTL
-  before the MSHR replay stream release) counted 99.1% of lines (3,907 of
-  3,941) and 98.2% of branches (1,719 of 1,751) over the 51 files of `rtl/`
-  that have points, with every test-plan cover item hit; it failed that run
-  only on the exclusion line number and the `reconf_way_mshr` time-out that
-  are fixed since. `pbl_l2_tag_park` has 77.8% of lines and 57.1% of
-  branches, and `pbl_l2_sys` 95.9% and 92.2%, because Verilator 5.052 counts
-  no hit on `case` arms that return from a function. `pbl_core`, both tops,
+- Coverage: the `coverage` stage of the last full `.ci/run` counted 99.1% of
+  lines (3,962 of 3,996) and 98.3% of branches (1,751 of 1,782) over the 51
+  files of `rtl/` that have points, with every test-plan cover item hit.
+  `pbl_l2_tag_park` has 77.8% of lines and 57.1% of branches, and
+  `pbl_l2_sys` about 96% and 92%, because Verilator 5.052 counts no hit on
+  `case` arms that return from a function. `pbl_core`, both tops,
   `pbl_l2_tag` and the packages hold only instances, continuous assignments
   or declarations, so Verilator gives them no points. The per-unit table is
   in `doc/verification.rst` section 13.
@@ -283,11 +281,10 @@ Each line gives the issue and its reason. The design is not ready for release.
   crossbar input proof holds one bucket at a time. The L2 MSHR pop order
   has its concurrent form in a testbench checker with reference lists
   (`dv/l2`), bound in the slice benches only.
-- Run time: `reconf_way_mshr` takes 257 CPU seconds in `dv/top/d4x4`
-  without coverage and 586 with it (against 131 before the tag pipeline
-  split and the new MSHR assertions); the cause was not isolated. It ran past
-  the 600 s wall-clock budget of the 4 x 4 lists in the last `.ci/run`, so
-  those lists now have four times the default budget.
+- Run time: `reconf_way_mshr` took 562 CPU seconds in `dv/top/d4x4` and 603
+  in `dv/top/i4x4` with coverage in the last `.ci/run` (131 before the tag
+  pipeline split and the MSHR assertions); the cause was not isolated. The
+  4 x 4 lists have four times the default wall-clock budget for it.
 - Variant I: every atomic to a host-coherent line goes to the host, whatever
   its scope, because an L2 atomic would leave a dirty host-coherent line. The
   AtomicCompare data layout is shared by the design and the fabric model, so a
@@ -327,17 +324,20 @@ Each line gives the issue and its reason. The design is not ready for release.
   `-O1`) and 84 MB of the 16 x 16 build's. Verilator keeps no task of module
   `tb` as a function, because every one reads the module's variables.
 - CI time: `make ci` is not within its 9,000 CPU seconds, so CI does not
-  fit a 2-core machine. The last full `.ci/run` (clean clone, empty HOME,
-  8 cores shared with layout and test runs of other checkouts; the RTL before
-  the MSHR replay stream release) took `lint` 733 CPU seconds (220 s wall),
-  `test` 13,993 (2,872 s; builds 9,882, of which `dv/top/d16x16s` with
-  coverage 4,272 and each 4 x 4 build 1,840, tests 4,105), `coverage` 15,
-  `mutants` 2,134 (514 s) and `formal` 210 (197 s), 17,085 CPU seconds and
-  3,818 s in all. Meeting the figure needs
-  fewer or cheaper builds: the 16 x 16 build with coverage alone is about half
-  of the budget, because Verilator gives each of its slices a model of its own
-  (`SLICE_ID` differs) and every L1 instance its own code. The unit benches
-  that repeat a unit at another size or variant already run in
-  `make test-long` only. A 2-core `.ci/run` of an earlier CI set, on a
-  machine loaded by other jobs, had not finished its `test` stage after 80
-  minutes and was stopped.
+  fit a 2-core machine, and no 2-core `.ci/run` was made. The last full
+  `.ci/run` (clean clone at `9f2554d`, empty HOME, 8 cores shared with two
+  layout runs, a gate-level synthesis and a 16 x 16 build) took `lint` 882
+  CPU seconds (279 s wall), `test` 14,304 (4,126 s; builds 9,397, of which
+  `dv/top/d16x16s` 3,486, `dv/top/d4x4` 1,886 and `dv/top/i4x4` 2,037, and
+  tests 4,899), `coverage` 11, `mutants` 1,414 (311 s) and `formal` 206
+  (188 s), 16,817 CPU seconds and 4,915 s in all. Its `mutants` stage failed
+  because `maint_rand` no longer kills M32; the row now names
+  `maint_slow_b`, which does, and the stages changed after that run
+  (`test` of `dv/l2`, `dv/l2i` and `dv/xbar`, `coverage`, `mutants`, and the
+  two new formal tasks) were run again alone. The three top-level builds
+  are most of the budget, and two things in them do not shrink with one
+  model per module (see the hierarchical-verilation issue): the per-instance
+  code that Verilator emits for the slice and the L1, and the test sequences
+  of module `tb`, which Verilator inlines at every call. Moving the test
+  sequences into a class, whose methods are compiled once, is the largest
+  saving in sight and is not built.
