@@ -32,7 +32,9 @@ their child processes) are printed, summed per bench and in all.
 
 With --coverage every bench is built with line and user (cover point)
 coverage, and each passing test leaves its data at
-build/test/<bench>/cov/<test>.dat; the data of a failing test is removed."""
+build/test/<bench>/cov/<test>.dat; the data of a failing test is removed. A
+bench whose list holds the line '// coverage: off, <reason>' is built and run
+without coverage, and dv/coverage/report.py expects no data from it."""
 
 import argparse
 import concurrent.futures
@@ -257,11 +259,23 @@ def verilate(tb_file, obj_dir, extra, jobs, cwd, log, compile_jobs=None, compile
     return ok, cpu
 
 
+def coverage_off(tb_file):
+    """True when the list opts out of coverage with '// coverage: off, <reason>'."""
+    match = re.search(r"^//\s*coverage:\s*(.*?)\s*$", tb_file.read_text(), re.M)
+    if not match:
+        return False
+    value, _, reason = match.group(1).partition(",")
+    if value.strip() != "off" or not reason.strip():
+        raise ValueError(f"{tb_file}: the coverage option takes 'off, <reason>'")
+    return True
+
+
 def bench_flags(tb_file, coverage):
     """The flags of a bench's build beyond VERILATOR_FLAGS. dv/mutants/run.py
     builds its copies with the same flags, so that ccache serves every
     generated file that a mutant leaves unchanged."""
     opt = list_option(tb_file, "cxx-opt", CXX_OPT)
+    coverage = coverage and not coverage_off(tb_file)
     extra = ["--coverage-line", "--coverage-user"] if coverage else []
     tb_opt = list_option(tb_file, "cxx-opt-tb", "")
     if tb_opt not in ("", "-O0"):
@@ -361,7 +375,9 @@ def main():
         taken = budget.take(1, list_option(list_of[bench], "run-memory", 0.5), (1, -cost))
         try:
             log = binary.parent.parent / f"{name}.s{opts.seed}.log"
-            coverage = binary.parent.parent / "cov" / f"{name}.dat" if opts.coverage else None
+            coverage = None
+            if opts.coverage and not coverage_off(list_of[bench]):
+                coverage = binary.parent.parent / "cov" / f"{name}.dat"
             ok, reason, _, cpu = run_test(binary, name, args, opts.seed, timeout, ROOT, log,
                                           coverage)
         finally:

@@ -7,7 +7,8 @@
 build/test/<bench>/cov/<test>.dat with verilator_coverage and reports lines
 and branches per RTL file and per unit, and the cover points of the test plan.
 It builds and runs nothing. The benches and tests expected are those that
-dv/run.py runs without --long for the areas given (all by default).
+dv/run.py runs without --long for the areas given (all by default), less the
+benches whose list holds '// coverage: off, <reason>'.
 
 A line is a source line of a block that Verilator instruments, hit when the
 innermost block or branch arm holding it ran. A branch is one arm of an if,
@@ -48,6 +49,10 @@ def collect(areas, only):
             continue
         tests = runner.parse_tests(tests_file, False)
         if not tests:
+            continue
+        if runner.coverage_off(tb_file):
+            print(f"{bench}: no coverage data expected (coverage: off in "
+                  f"{tb_file.relative_to(ROOT)})")
             continue
         benches.append(bench)
         work = ROOT / "build" / "test" / bench

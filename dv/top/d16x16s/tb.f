@@ -5,6 +5,7 @@
 // run-memory: 1
 // timeout-scale: 4
 // cxx-opt-tb: -O0
+// coverage: off, the 4 x 4 and unit benches hit every line, branch and cover point that it hits
 -f rtl/pbl_rtl.f
 dv/top/waivers.vlt
 dv/common/pbl_tb_pkg.sv
