@@ -65,6 +65,17 @@ VERILATOR_FLAGS = [
 BUILD_JOBS = 2
 CXX_OPT = "-O1"
 
+# Every generated file is compiled with the precompiled header of all class
+# headers (133 MB in a 4 x 4 top), which takes about 0.9 CPU s to load even
+# for an empty file, and a top-level bench has 500 to 950 files. The files of
+# each class list are therefore compiled in units of about UNIT_MB, a
+# generated .cpp that includes its members. At 4 MB the header costs a few
+# per cent of a unit (the RTL compiles at about 5 CPU s per MB at -O1), the
+# units of a top-level bench still outnumber its build jobs, and a mutant that
+# changes one file recompiles a few MB.
+UNIT_MB = 4.0
+UNIT_LISTS = ("VM_CLASSES_FAST", "VM_CLASSES_SLOW", "VM_SUPPORT_FAST", "VM_SUPPORT_SLOW")
+
 # The test sequences of module tb, with every task inlined at each call, take
 # gcc about twice as long at -O1 as at -O0. PBL_TB_OPT=-O0 compiles the
 # files of module tb like Verilator's slow files, with their precompiled
@@ -77,6 +88,123 @@ $(PBL_TB_OBJS): private override OPT_FAST := $(PBL_TB_OPT)
 $(PBL_TB_OBJS): private override VK_PCH_I_FAST := $(VK_PCH_I_SLOW)
 endif
 """
+
+
+class BuildError(Exception):
+    pass
+
+
+# =============================================================================
+# Compile units
+# =============================================================================
+def class_lists(text):
+    """The file lists of a generated V*_classes.mk: name -> (span, files)."""
+    lists = {}
+    for name in UNIT_LISTS:
+        match = re.search(rf"^{name} \+= \\\n((?:[ \t]+\S+ \\\n)*)", text, re.M)
+        if not match:
+            raise BuildError(f"no list {name} in the generated class makefile")
+        lists[name] = (match.span(1), [line.strip(" \t\\") for line in match.group(1).splitlines()])
+    return lists
+
+
+UNIT_HEADER = "// Compile unit of dv/run.py\n"
+
+
+def is_unit(path):
+    with open(path, "rb") as handle:
+        return handle.read(len(UNIT_HEADER)) == UNIT_HEADER.encode()
+
+
+def unit_members(obj_dir, name):
+    """Members of a compile unit written by compile_units, or [name] for a file."""
+    path = obj_dir / f"{name}.cpp"
+    if not path.is_file() or not is_unit(path):
+        return [name]
+    return re.findall(r'^#include "(\S+)\.cpp"$', path.read_text(), re.M)
+
+
+def group_files(obj_dir, members, of_tb):
+    """Splits a list into groups of about UNIT_MB in list order, the files of
+    module tb apart. A file past the unit size is compiled alone."""
+    groups = []
+    for tb_part in (True, False):
+        group, size = [], 0
+        for member in (member for member in members if of_tb(member) == tb_part):
+            member_size = (obj_dir / f"{member}.cpp").stat().st_size
+            if member_size >= UNIT_MB * 1e6:
+                groups.append([member])
+                continue
+            if group and size + member_size > UNIT_MB * 1e6:
+                groups.append(group)
+                group, size = [], 0
+            group.append(member)
+            size += member_size
+        if group:
+            groups.append(group)
+    return groups
+
+
+def compile_units(obj_dir, units_from=None):
+    """Replaces the file lists of the generated V*_classes.mk by compile units
+    of about UNIT_MB. The files of module tb get units of their own, named
+    <prefix>_tb__unit*, so that the PBL_TB_OPT filter still finds them. With
+    units_from, a list whose files are those of the same list in that build
+    keeps its units, so that ccache serves every unit whose members are
+    unchanged. Returns (files, units, reused lists); raises BuildError when a
+    listed file is missing."""
+    makefile = next(obj_dir.glob("V*_classes.mk"), None)
+    if not makefile:
+        raise BuildError(f"no V*_classes.mk in {obj_dir}")
+    prefix = makefile.name[:-len("_classes.mk")]
+
+    def of_tb(member):
+        return member == f"{prefix}_tb" or member.startswith(f"{prefix}_tb__")
+
+    text = makefile.read_text()
+    lists = class_lists(text)
+    reference = {}
+    if units_from and (units_from / makefile.name).is_file():
+        for name, (_, units) in class_lists((units_from / makefile.name).read_text()).items():
+            reference[name] = [unit_members(units_from, unit) for unit in units]
+
+    files = units_total = 0
+    reused = []
+    # Last list first, so that the spans of the others stay valid
+    for name in sorted(lists, key=lambda name: -lists[name][0][0]):
+        span, listed = lists[name]
+        # Verilator leaves the makefile as it is when it skips an identical run
+        members = [member for unit in listed for member in unit_members(obj_dir, unit)]
+        for member in members:
+            if not (obj_dir / f"{member}.cpp").is_file():
+                raise BuildError(f"{member}.cpp, listed in {makefile.name}, is missing")
+        files += len(members)
+
+        if name in reference and sorted(sum(reference[name], [])) == sorted(members):
+            groups = reference[name]
+            reused.append(name)
+        else:
+            groups = group_files(obj_dir, members, of_tb)
+
+        # Unit files
+        tag = name[len("VM_"):].lower()
+        units = []
+        for group in groups:
+            if len(group) == 1:
+                units.append(group[0])
+                continue
+            unit = f"{prefix}{'_tb' if of_tb(group[0]) else ''}__unit_{tag}{len(units)}"
+            if unit in members:
+                raise BuildError(f"compile unit {unit} has the name of a generated file")
+            body = UNIT_HEADER + "".join(f'#include "{member}.cpp"\n' for member in group)
+            path = obj_dir / f"{unit}.cpp"
+            if not path.is_file() or path.read_text() != body:
+                path.write_text(body)
+            units.append(unit)
+        units_total += len(units)
+        text = text[:span[0]] + "".join(f"  {unit} \\\n" for unit in units) + text[span[1]:]
+    makefile.write_text(text)
+    return files, units_total, reused
 
 
 # =============================================================================
@@ -201,11 +329,13 @@ def split_make_flags(flags):
     return verilator_flags, make_flags
 
 
-def verilate(tb_file, obj_dir, extra, jobs, cwd, log, compile_jobs=None, compile_flags=None):
-    """Runs Verilator on one list, then make on the generated C++. When given,
-    compile_jobs() is called between the two steps and returns the compile's
-    job count, and compile_flags() returns make flags that override the
-    others. Top-level lists hold PBL_TOP_LOCK for both steps."""
+def verilate(tb_file, obj_dir, extra, jobs, cwd, log, compile_jobs=None, compile_flags=None,
+             units_from=None):
+    """Runs Verilator on one list, then make on the generated C++ in compile
+    units (units_from as for compile_units). When given, compile_jobs() is
+    called between the two steps and returns the compile's job count, and
+    compile_flags() returns make flags that override the others. Top-level
+    lists hold PBL_TOP_LOCK for both steps."""
     flags, make_flags = split_make_flags([*VERILATOR_FLAGS, *extra])
     cmd = ["verilator", *flags, "--verilate-jobs", "1", "-Mdir", str(obj_dir),
            "-o", "sim", "-f", str(tb_file.relative_to(cwd))]
@@ -233,6 +363,17 @@ def verilate(tb_file, obj_dir, extra, jobs, cwd, log, compile_jobs=None, compile
             ok = step(cmd)
             compile_start = end = time.monotonic()
             if ok:
+                try:
+                    files, units, reused = compile_units(obj_dir, units_from)
+                    handle.write(f"compile units: {files} files in {units} units of up to "
+                                 f"{UNIT_MB:.0f} MB\n")
+                    if units_from:
+                        handle.write(f"units of {len(reused)} of {len(UNIT_LISTS)} lists as in "
+                                     f"{units_from}\n")
+                except BuildError as error:
+                    handle.write(f"%Error: compile units: {error}\n")
+                    ok = False
+            if ok:
                 if compile_jobs:
                     jobs = compile_jobs()
                 if compile_flags:
@@ -247,7 +388,8 @@ def verilate(tb_file, obj_dir, extra, jobs, cwd, log, compile_jobs=None, compile
             handle.write(f"verilation time {compile_start - start:.0f} s\n")
             handle.write(f"C++ compile time {end - compile_start:.0f} s\n")
             handle.write(f"build CPU time {cpu:.0f} s\n")
-            sources = sorted(obj_dir.glob("*.cpp"), key=lambda path: path.stat().st_size)
+            sources = sorted((path for path in obj_dir.glob("*.cpp") if not is_unit(path)),
+                             key=lambda path: path.stat().st_size)
             if sources:
                 total = sum(path.stat().st_size for path in sources) / 1e6
                 handle.write(f"generated C++ {total:.1f} MB in {len(sources)} files, largest "

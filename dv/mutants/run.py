@@ -16,8 +16,9 @@ left out, because they fail on the design as well. Rows run in parallel under
 the core and memory budget of dv/run.py, or under --cores on a shared machine.
 A copy is built with the flags of its bench in dv/run.py, with coverage when
 --coverage is given or when the bench's last build under build/test/ had it,
-so that after a test run ccache serves every generated file the mutant leaves
-unchanged. The CPU seconds of each row and their sum are printed."""
+and in the compile units of that build, so that after a test run ccache serves
+every unit whose generated files the mutant leaves unchanged. The CPU seconds
+of each row and their sum are printed."""
 
 import argparse
 import concurrent.futures
@@ -200,7 +201,7 @@ def run_row_steps(row, find, timeout, budget, coverage, usage):
     try:
         built, cpu = runner.verilate(tb_file, work / "obj", runner.bench_flags(tb_file, coverage),
                                      min(jobs, taken[0]), work, work / "build.log",
-                                     compile_flags=compile_flags)
+                                     compile_flags=compile_flags, units_from=test_build / "obj")
         usage[0] += cpu
     finally:
         budget.give(taken)

@@ -15,8 +15,9 @@ testbench except those marked known to fail, and reports the first that fails.
 A build error or a wall-clock time-out is no kill; the testbench's cycle
 watchdog is, and so is a failed assertion of the design.
 
-A copy is built with the flags of its bench's last test build, so that ccache
-serves every generated file that the mutant leaves unchanged. Every generated
+A copy is built with the flags and the compile units of its bench's last test
+build, so that ccache serves every unit whose generated files the mutant
+leaves unchanged. Every generated
 file includes one precompiled header of all the class headers, so a mutant
 that changes a header (by removing a signal, for example) leaves ccache
 nothing to serve; such a copy is compiled at `-O0`, which builds faster than
