@@ -539,8 +539,10 @@ task automatic test_reconf_way_mshr();
     ids.delete();
     wait fork;
     quiesce();
-    rand_lines = lines;
-    read_back();
+
+    // Read back every line from all SMs at once. One blocking load at a
+    // time took about 100,000 cycles a round at this memory latency.
+    sweep(lines, 0, NUM_SM, 0);
     quiesce();
   end
   mem_fixed_lat = 0;
