@@ -1356,6 +1356,12 @@ module tb
       if (u_mem.reads_in_flight_peak > 2)
         fail($sformatf("%0d reads in flight with a quota of 2", u_mem.reads_in_flight_peak));
     end
+
+    // Flush at the default quota and latency. With two MSHRs and 400-cycle
+    // reads the flush alone took about 50,000 cycles.
+    default_config();
+    u_mem.read_lat_min = 150;
+    u_mem.read_lat_max = 400;
     flush_by_eviction();
     check_memory();
   endtask
