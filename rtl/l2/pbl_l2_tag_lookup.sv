@@ -24,14 +24,14 @@ module pbl_l2_tag_lookup
     output logic     [L2_WAY_W-1:0] o_victim
 );
 
-  tag_row_t                           raw_row;
-  tag_row_t                           fixed_row;
-  tag_row_t                           use_row;
-  logic     [L2_WAYS-1:0]             corr;
-  logic     [L2_WAYS-1:0]             uncorr;
-  logic     [L2_WAYS-1:0][SYND_W-1:0] syndrome;
-  logic     [L2_WAYS-1:0]             allowed;
-  logic     [L2_WAYS-1:0]             empty;
+  tag_row_t               raw_row;
+  tag_row_t               fixed_row;
+  tag_row_t               use_row;
+  logic     [L2_WAYS-1:0] corr;
+  logic     [L2_WAYS-1:0] uncorr;
+  logic     [ SYND_W-1:0] syndrome  [L2_WAYS];
+  logic     [L2_WAYS-1:0] allowed;
+  logic     [L2_WAYS-1:0] empty;
 
   // ---------------------------------------------------------------------------
   // Syndrome per way
