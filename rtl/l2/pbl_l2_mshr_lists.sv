@@ -42,21 +42,6 @@ module pbl_l2_mshr_lists
   localparam int FLIT_W = $bits(xreq_flit_t);
   localparam int TREE_N = 1 << TGT_IDX_W;
 
-  // Lowest set bit by a binary tree, zero for an empty vector
-  function automatic logic [TGT_IDX_W-1:0] first_set(input logic [NUM_TGT-1:0] vec);
-    logic [TREE_N-1:0]                valid;
-    logic [TREE_N-1:0][TGT_IDX_W-1:0] index;
-    valid = TREE_N'(vec);
-    index = '0;
-    for (int level = 0; level < TGT_IDX_W; level++) begin
-      for (int node = 0; node < (TREE_N >> (level + 1)); node++) begin
-        index[node] = valid[2*node] ? index[2*node] : (index[2*node+1] | (TGT_IDX_W'(1) << level));
-        valid[node] = valid[2*node] || valid[2*node+1];
-      end
-    end
-    return valid[0] ? index[0] : '0;
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Lists and pool
   // ---------------------------------------------------------------------------
@@ -69,6 +54,8 @@ module pbl_l2_mshr_lists
   logic [TGT_IDX_W-1:0]                tgt_pick;
   logic [TGT_IDX_W-1:0]                pick_any;
   logic [TGT_IDX_W-1:0]                pick_other;
+  logic [  NUM_TGT-1:0]                pick_vec        [2];
+  logic [TGT_IDX_W-1:0]                pick_idx        [2];
   logic [ NUM_MSHR-1:0]                count_one;
   logic [ NUM_MSHR-1:0]                count_two;
   logic                                tgt_take;
@@ -83,13 +70,47 @@ module pbl_l2_mshr_lists
   logic [   TCNT_W-1:0]                one_count;
   logic                                cur_one_r;
 
-  assign tgt_take   = i_alloc || i_join;
+  assign tgt_take = i_alloc || i_join;
 
   // A free slot is found one cycle ahead, skipping the slot taken now, so that
   // T4 uses a registered index. Both candidates come from flops, and the take
   // from T4 only selects between them.
-  assign pick_any   = first_set(tgt_free_r);
-  assign pick_other = first_set(tgt_free_r & ~(NUM_TGT'(1) << tgt_free_idx));
+
+  // Lowest set bit, zero for an empty vector, by a binary tree. The tree is
+  // built level by level with one short expression per node, which keeps the
+  // simulation model small.
+  assign pick_vec[0] = tgt_free_r;
+  assign pick_vec[1] = tgt_free_r & ~(NUM_TGT'(1) << tgt_free_idx);
+
+  for (genvar tree = 0; tree < 2; tree++) begin : g_pick
+    logic [TREE_N-1:0] leaf;
+
+    assign leaf = TREE_N'(pick_vec[tree]);
+
+    for (genvar level = 1; level <= TGT_IDX_W; level++) begin : g_level
+      localparam int NODES = TREE_N >> level;
+
+      logic                 valid[NODES];
+      logic [TGT_IDX_W-1:0] index[NODES];
+
+      for (genvar node = 0; node < NODES; node++) begin : g_node
+        if (level == 1) begin : g_pair
+          assign valid[node] = leaf[2*node] || leaf[2*node+1];
+          assign index[node] = leaf[2*node] ? '0 : TGT_IDX_W'(1);
+        end else begin : g_join
+          assign valid[node] = g_level[level-1].valid[2*node] || g_level[level-1].valid[2*node+1];
+          assign index[node] = g_level[level-1].valid[2*node] ? g_level[level-1].index[2*node] :
+              (g_level[level-1].index[2*node+1] | (TGT_IDX_W'(1) << (level - 1)));
+        end
+      end
+    end
+
+    assign pick_idx[tree] = g_level[TGT_IDX_W].valid[0] ? g_level[TGT_IDX_W].index[0] : '0;
+  end
+
+  assign pick_any   = pick_idx[0];
+  assign pick_other = pick_idx[1];
+
   assign tgt_pick   = tgt_take ? pick_other : pick_any;
 
   always_ff @(posedge i_clk) begin

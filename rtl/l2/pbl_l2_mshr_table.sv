@@ -64,21 +64,6 @@ module pbl_l2_mshr_table
   localparam int QCNT_W = $clog2(NUM_MSHR + 1);
   localparam int TREE_N = 1 << MSHR_W;
 
-  // Lowest set bit by a binary tree, zero for an empty vector
-  function automatic logic [MSHR_W-1:0] first_set(input logic [NUM_MSHR-1:0] vec);
-    logic [TREE_N-1:0]             valid;
-    logic [TREE_N-1:0][MSHR_W-1:0] index;
-    valid = TREE_N'(vec);
-    index = '0;
-    for (int level = 0; level < MSHR_W; level++) begin
-      for (int node = 0; node < (TREE_N >> (level + 1)); node++) begin
-        index[node] = valid[2*node] ? index[2*node] : (index[2*node+1] | (MSHR_W'(1) << level));
-        valid[node] = valid[2*node] || valid[2*node+1];
-      end
-    end
-    return valid[0] ? index[0] : '0;
-  endfunction
-
   typedef enum logic [1:0] {
     MS_IDLE   = 2'd0,
     MS_FETCH  = 2'd1,
@@ -110,6 +95,8 @@ module pbl_l2_mshr_table
   logic        [    MSHR_W-1:0]                 mshr_pick;
   logic        [    MSHR_W-1:0]                 pick_any;
   logic        [    MSHR_W-1:0]                 pick_other;
+  logic        [  NUM_MSHR-1:0]                 pick_vec       [2];
+  logic        [    MSHR_W-1:0]                 pick_idx       [2];
   logic        [      MSHR_W:0]                 free_cnt_r;
   logic        [  NUM_PART-1:0][      MSHR_W:0] part_cnt_r;
 
@@ -187,9 +174,43 @@ module pbl_l2_mshr_table
   // Free slots are found one cycle ahead, skipping the slot taken now, so
   // that T4 uses a registered index. Both candidates come from flops, and the
   // command decode only selects between them.
-  assign pick_any = first_set(~busy);
-  assign pick_other = first_set(~busy & ~(NUM_MSHR'(1) << free_idx_r));
-  assign mshr_pick = cmd_alloc ? pick_other : pick_any;
+
+  // Lowest set bit, zero for an empty vector, by a binary tree. The tree is
+  // built level by level with one short expression per node, which keeps the
+  // simulation model small.
+  assign pick_vec[0] = ~busy;
+  assign pick_vec[1] = ~busy & ~(NUM_MSHR'(1) << free_idx_r);
+
+  for (genvar tree = 0; tree < 2; tree++) begin : g_pick
+    logic [TREE_N-1:0] leaf;
+
+    assign leaf = TREE_N'(pick_vec[tree]);
+
+    for (genvar level = 1; level <= MSHR_W; level++) begin : g_level
+      localparam int NODES = TREE_N >> level;
+
+      logic              valid[NODES];
+      logic [MSHR_W-1:0] index[NODES];
+
+      for (genvar node = 0; node < NODES; node++) begin : g_node
+        if (level == 1) begin : g_pair
+          assign valid[node] = leaf[2*node] || leaf[2*node+1];
+          assign index[node] = leaf[2*node] ? '0 : MSHR_W'(1);
+        end else begin : g_join
+          assign valid[node] = g_level[level-1].valid[2*node] || g_level[level-1].valid[2*node+1];
+          assign index[node] = g_level[level-1].valid[2*node] ? g_level[level-1].index[2*node] :
+              (g_level[level-1].index[2*node+1] | (MSHR_W'(1) << (level - 1)));
+        end
+      end
+    end
+
+    assign pick_idx[tree] = g_level[MSHR_W].valid[0] ? g_level[MSHR_W].index[0] : '0;
+  end
+
+  assign pick_any   = pick_idx[0];
+  assign pick_other = pick_idx[1];
+
+  assign mshr_pick  = cmd_alloc ? pick_other : pick_any;
 
   always_ff @(posedge i_clk) begin
     free_idx_r <= mshr_pick;
