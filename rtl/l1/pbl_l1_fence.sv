@@ -100,6 +100,7 @@ module pbl_l1_fence
   logic    [    NUM_EPOCH-1:0][SCRUB_GROUPS-1:0]                  visited_r;
   logic    [SCRUB_GROUP_W-1:0]                                    scrub_group_r;
   logic    [   WARP_COUNT-1:0][       AGE_W-1:0]                  age_r;
+  logic    [   WARP_COUNT-1:0]                                    age_plane      [AGE_W];
   logic    [      NUM_ARB-1:0][  WARP_COUNT-1:0]                  mask_r;
   logic                                                           rsp_valid_r;
   logic    [   WARP_COUNT-1:0]                                    rsp_warp_r;
@@ -151,17 +152,27 @@ module pbl_l1_fence
     return idx;
   endfunction
 
+  // Warps whose age is at least level, from the age bit planes. The compare
+  // runs from the low bit up: a set bit of level needs the age bit and the
+  // lower result, a clear bit takes either.
+  function automatic logic [WARP_COUNT-1:0] at_least(input logic [WARP_COUNT-1:0] plane[AGE_W],
+                                                     input int level);
+    logic [WARP_COUNT-1:0] result;
+    result = '1;
+    for (int age_bit = 0; age_bit < AGE_W; age_bit++) begin
+      if (((level >> age_bit) & 1) != 0) result = plane[age_bit] & result;
+      else result = plane[age_bit] | result;
+    end
+    return result;
+  endfunction
+
   // Among the requests, those whose age equals the largest requesting age
   function automatic logic [WARP_COUNT-1:0] oldest(input logic [WARP_COUNT-1:0] req,
-                                                   input logic [WARP_COUNT-1:0][AGE_W-1:0] age);
-    logic [WARP_COUNT-1:0] at_least;
+                                                   input logic [WARP_COUNT-1:0] plane[AGE_W]);
     logic [WARP_COUNT-1:0] keep;
     keep = req;
     for (int level = 1; level < NUM_AGE; level++) begin
-      for (int warp = 0; warp < WARP_COUNT; warp++) begin
-        at_least[warp] = (age[warp] >= AGE_W'(level));
-      end
-      if ((req & at_least) != '0) keep = keep & at_least;
+      if ((req & at_least(plane, level)) != '0) keep = keep & at_least(plane, level);
     end
     return keep;
   endfunction
@@ -201,8 +212,8 @@ module pbl_l1_fence
   // The next epoch value must have been scrubbed in every group, and bumps are
   // at least two cycles apart. The permission is registered because it gates
   // the request of every warp.
-  assign next_epoch         = epoch_r + 1'b1;
-  assign bump               = (bump_eligible != '0) && bump_allowed_r;
+  assign next_epoch = epoch_r + 1'b1;
+  assign bump       = (bump_eligible != '0) && bump_allowed_r;
 
   // ---------------------------------------------------------------------------
   // Arbiters
@@ -212,8 +223,15 @@ module pbl_l1_fence
   // class the fence whose condition was met first goes ahead, and round robin
   // breaks ties. The mask of an arbiter covers the warps at or above its
   // pointer, and the prefix of the chosen request vector is the next mask.
-  assign arb_req[ARB_ACQ]   = oldest(done_req & fast, age_r);
-  assign arb_req[ARB_OTHER] = oldest(done_req & ~fast, age_r);
+  // Age bit planes
+  for (genvar age_bit = 0; age_bit < AGE_W; age_bit++) begin : g_age_plane
+    for (genvar warp = 0; warp < WARP_COUNT; warp++) begin : g_warp
+      assign age_plane[age_bit][warp] = age_r[warp][age_bit];
+    end
+  end
+
+  assign arb_req[ARB_ACQ]   = oldest(done_req & fast, age_plane);
+  assign arb_req[ARB_OTHER] = oldest(done_req & ~fast, age_plane);
   assign arb_req[ARB_TOKEN] = token_req;
 
   always_comb begin
