@@ -69,21 +69,33 @@ module pbl_apb_bfm
     o_penable <= 1'b0;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Request server
+  // ---------------------------------------------------------------------------
+  // Tests queue their transfers through pbl_tb_seq, and this one process
+  // runs them, so the pin sequence is compiled once
+  initial begin
+    forever begin
+      apb_req_t              request;
+      logic [APB_DATA_W-1:0] rdata;
+      bit                    slverr;
+      wait (apb_served != apb_issued);
+      request = apb_queue.pop_front();
+      transfer(request.write, request.addr, request.wdata, rdata, slverr);
+      apb_rdata[apb_served]  = rdata;
+      apb_slverr[apb_served] = slverr;
+      apb_served++;
+    end
+  end
+
   task automatic write(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] data,
                        input bit expect_err = 0);
-    logic [APB_DATA_W-1:0] unused;
-    bit                    slverr;
-    transfer(1, addr, data, unused, slverr);
-    if (slverr != expect_err)
-      tb_error($sformatf("APB write 0x%03x: PSLVERR %0d, expected %0d", addr, slverr, expect_err));
+    pbl_tb_seq::apb_write(addr, data, expect_err);
   endtask
 
   task automatic read(input logic [APB_ADDR_W-1:0] addr, output logic [APB_DATA_W-1:0] data,
                       input bit expect_err = 0);
-    bit slverr;
-    transfer(0, addr, '0, data, slverr);
-    if (slverr != expect_err)
-      tb_error($sformatf("APB read 0x%03x: PSLVERR %0d, expected %0d", addr, slverr, expect_err));
+    pbl_tb_seq::apb_read(addr, data, expect_err);
   endtask
 
 endmodule

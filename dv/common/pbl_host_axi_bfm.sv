@@ -3,6 +3,67 @@
 // Host AXI4 256-bit master for the variant D system port
 // =============================================================================
 
+// Host agent of variant I, with direct accesses to host memory. The
+// simulator inlines a module task at every call, so these are class methods.
+package pbl_host_agent_pkg;
+  import pbl_pkg::*;
+  import pbl_tb_pkg::*;
+  import pbl_ref_model::*;
+
+  class pbl_host_agent;
+    static task write(int thread, longint addr, logic [LINE_BYTES-1:0] mask,
+                      logic [LINE_W-1:0] data);
+      int     widx;
+      longint base;
+      base = line_base(PA_W'(addr));
+      widx = host_write(thread, cycle, base, mask, data);
+      host_write_done(widx, cycle);
+      for (int i = 0; i < LINE_BYTES; i++) if (mask[i]) host_image[base+i] = data[i*8+:8];
+    endtask
+
+    static task write_byte(int thread, longint addr, byte unsigned value);
+      logic [LINE_BYTES-1:0] mask;
+      logic [    LINE_W-1:0] data;
+      mask = '0;
+      data = '0;
+      mask[addr%LINE_BYTES] = 1'b1;
+      data[(addr%LINE_BYTES)*8+:8] = value;
+      write(thread, addr, mask, data);
+    endtask
+
+    static task read_byte(int thread, longint addr, output byte unsigned value);
+      floor_t floor;
+      floor = host_floor(thread, addr);
+      value = host_read_byte(addr);
+      void'(host_check(thread, addr, value, floor, cycle, "agent read"));
+    endtask
+
+    // Read-modify-write of one word of host memory in one step, as the host's
+    // own atomics are; returns the old value
+    static task rmw(int thread, longint addr, int bytes, bit fp, logic [63:0] operand,
+                    output logic [63:0] old_value);
+      logic [          63:0] result;
+      logic [LINE_BYTES-1:0] mask;
+      logic [    LINE_W-1:0] data;
+      old_value = '0;
+      for (int i = 0; i < bytes; i++) begin
+        byte unsigned value;
+        read_byte(thread, addr + i, value);
+        old_value[i*8+:8] = value;
+      end
+      result = fp ? {32'd0, f32_add(old_value[31:0], operand[31:0])} : old_value + operand;
+      mask   = '0;
+      data   = '0;
+      for (int i = 0; i < bytes; i++) begin
+        mask[(addr+i)%LINE_BYTES] = 1'b1;
+        data[((addr+i)%LINE_BYTES)*8+:8] = result[i*8+:8];
+      end
+      write(thread, addr, mask, data);
+    endtask
+  endclass
+
+endpackage
+
 module pbl_host_axi_bfm
   import pbl_pkg::*;
   import pbl_tb_pkg::*;

@@ -3,6 +3,19 @@
 // SM request driver, response scoreboard and shared-memory unit
 // =============================================================================
 
+// Reference model hooks of every SM model. The class holds the one compiled
+// copy of the model's checks, which would otherwise be inlined into each
+// instance.
+class pbl_sm_hooks;
+  static function void accepted(int id);
+    pbl_ref_model::on_accept(id);
+  endfunction
+
+  static function void answered(int id);
+    pbl_ref_model::on_response(id);
+  endfunction
+endclass
+
 module pbl_sm_bfm
   import pbl_pkg::*;
   import pbl_tb_pkg::*;
@@ -62,7 +75,7 @@ module pbl_sm_bfm
         ops[current_id].accepted = 1;
         ops[current_id].t_accept = cycle;
         trace(current_id, "accepted");
-        on_accept(current_id);
+        pbl_sm_hooks::accepted(current_id);
       end
       current_id = -1;
     end
@@ -188,7 +201,7 @@ module pbl_sm_bfm
     sm_rsp_count[SM_ID]++;
     if (rsp.op == SM_LOAD)
       sm_rsp_bytes[SM_ID] += SECTOR_BYTES * longint'($countones(ops[id].req.sector_mask));
-    on_response(id);
+    pbl_sm_hooks::answered(id);
   endtask
 
   // ---------------------------------------------------------------------------

@@ -15,10 +15,18 @@ package pbl_tb_pkg;
   int error_count;
   string first_error = "";
 
+  // The body of tb_error is placed in a class, because the simulator inlines
+  // a package or module function at every call but never a class method.
+  class pbl_tb_report;
+    static function void error(string msg);
+      if (error_count == 0) first_error = msg;
+      error_count++;
+      if (error_count <= 10) $display("[%0d] ERROR %s", cycle, msg);
+    endfunction
+  endclass
+
   function automatic void tb_error(string msg);
-    if (error_count == 0) first_error = msg;
-    error_count++;
-    if (error_count <= 10) $display("[%0d] ERROR %s", cycle, msg);
+    pbl_tb_report::error(msg);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -400,5 +408,380 @@ package pbl_tb_pkg;
     if (!bucket_table_set) return bucket % num_slice;
     return bucket_slice[bucket];
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Request builders
+  // ---------------------------------------------------------------------------
+  // Lines that carry the host-coherent attribute in every request
+  bit hc_line[longint];
+
+  function automatic sm_req_t make_req(sm_op_e op, int warp, longint addr, scope_e scope);
+    sm_req_t req;
+    req       = '0;
+    req.op    = op;
+    req.warp  = WARP_W'(warp);
+    req.scope = scope;
+    req.addr  = PA_W'(addr);
+    req.hc    = op != SM_FENCE && hc_line.exists(line_base(PA_W'(addr)));
+    return req;
+  endfunction
+
+  function automatic sm_req_t load_req(int warp, longint addr, logic [NUM_SECTOR-1:0] sectors,
+                                       scope_e scope);
+    sm_req_t req;
+    req             = make_req(SM_LOAD, warp, addr & ~longint'(LINE_BYTES - 1), scope);
+    req.sector_mask = sectors;
+    return req;
+  endfunction
+
+  function automatic sm_req_t store_req(int warp, longint addr, logic [LINE_BYTES-1:0] bytes,
+                                        logic [LINE_W-1:0] data, scope_e scope);
+    sm_req_t req;
+    req           = make_req(SM_STORE, warp, addr & ~longint'(LINE_BYTES - 1), scope);
+    req.byte_mask = bytes;
+    req.data      = data;
+    return req;
+  endfunction
+
+  function automatic sm_req_t atomic_req(int warp, longint addr, amo_op_e op, bit is64,
+                                         logic [63:0] operand, logic [63:0] compare,
+                                         scope_e scope);
+    sm_req_t req;
+    req             = make_req(SM_ATOMIC, warp, addr, scope);
+    req.amo_op      = op;
+    req.amo_64      = is64;
+    req.amo_operand = operand;
+    req.amo_compare = compare;
+    return req;
+  endfunction
+
+  function automatic sm_req_t fence_req(int warp, scope_e scope, fence_e kind);
+    sm_req_t req;
+    req       = make_req(SM_FENCE, warp, 0, scope);
+    req.fence = kind;
+    return req;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Random data and traffic lines
+  // ---------------------------------------------------------------------------
+  longint rand_lines[$];
+
+  function automatic logic [LINE_W-1:0] random_line();
+    logic [LINE_W-1:0] data;
+    for (int i = 0; i < LINE_W / 32; i++) data[i*32+:32] = $urandom();
+    return data;
+  endfunction
+
+  function automatic scope_e random_scope();
+    return scope_e'($urandom_range(2));
+  endfunction
+
+  function automatic logic [LINE_BYTES-1:0] random_byte_mask();
+    logic [LINE_BYTES-1:0] bytes;
+    int                    sector;
+    case ($urandom_range(3))
+      0: bytes = '1;
+      1: begin
+        sector = $urandom_range(NUM_SECTOR - 1);
+        bytes = '0;
+        bytes[sector*SECTOR_BYTES+:SECTOR_BYTES] = '1;
+      end
+      2: begin
+        bytes = '0;
+        for (int i = 0; i < 4; i++) bytes[$urandom_range(LINE_BYTES-1)] = 1'b1;
+      end
+      default: begin
+        for (int i = 0; i < 4; i++) bytes[i*32+:32] = $urandom();
+      end
+    endcase
+    if (bytes == '0) bytes[0] = 1'b1;
+    return bytes;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Litmus instances
+  // ---------------------------------------------------------------------------
+  // Litmus instances run side by side, one per scope pair, and keep their
+  // state here by instance number. Thread tasks hold no fork of their own
+  // because Verilator shares the locals of a task that forks among its
+  // concurrent calls.
+  longint       litmus_x     [int];
+  longint       litmus_y     [int];
+  int           litmus_sm    [int] [4];
+  byte unsigned litmus_result[int] [4];
+
+  function automatic byte unsigned new_value(longint addr);
+    return ~mem_default(addr);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // APB request queue
+  // ---------------------------------------------------------------------------
+  // The one APB requester of a testbench serves these in order
+  typedef struct {
+    bit                    write;
+    logic [APB_ADDR_W-1:0] addr;
+    logic [APB_DATA_W-1:0] wdata;
+  } apb_req_t;
+
+  apb_req_t              apb_queue     [$];
+  logic [APB_DATA_W-1:0] apb_rdata     [int];
+  bit                    apb_slverr    [int];
+  int                    apb_issued;
+  int                    apb_served;
+
+  // ---------------------------------------------------------------------------
+  // Blocking test steps
+  // ---------------------------------------------------------------------------
+  // Copy of the testbench clock, toggled in the same statement group
+  bit seq_clk;
+
+  // Every task that tests call at many places has its body here. A module
+  // task is inlined at each call with every task it calls, and a class
+  // method never is.
+  class pbl_tb_seq;
+    static task wait_cycles(int count);
+      repeat (count) @(posedge seq_clk);
+    endtask
+
+    static task wait_done(int id);
+      while (id >= 0 && !ops[id].done) @(posedge seq_clk);
+    endtask
+
+    static task run_op(int sm, sm_req_t req, output int id);
+      id = push_req(sm, req);
+      wait_done(id);
+    endtask
+
+    static task load(int sm, int warp, longint addr, logic [NUM_SECTOR-1:0] sectors,
+                     scope_e scope, output logic [LINE_W-1:0] data);
+      int id;
+      run_op(sm, load_req(warp, addr, sectors, scope), id);
+      data = ops[id].rsp.data;
+    endtask
+
+    static task store(int sm, int warp, longint addr, logic [LINE_BYTES-1:0] bytes,
+                      logic [LINE_W-1:0] data, scope_e scope);
+      int id;
+      run_op(sm, store_req(warp, addr, bytes, data, scope), id);
+    endtask
+
+    static task fence(int sm, int warp, scope_e scope, fence_e kind);
+      int id;
+      run_op(sm, fence_req(warp, scope, kind), id);
+    endtask
+
+    // Byte store: the byte lands at its line offset
+    static task store_byte(int sm, int warp, longint addr, byte unsigned value, scope_e scope);
+      logic [LINE_BYTES-1:0] bytes;
+      logic [    LINE_W-1:0] data;
+      int                    offset;
+      offset            = int'(addr & (LINE_BYTES - 1));
+      bytes             = '0;
+      data              = '0;
+      bytes[offset]     = 1'b1;
+      data[offset*8+:8] = value;
+      store(sm, warp, addr, bytes, data, scope);
+    endtask
+
+    static task load_byte(int sm, int warp, longint addr, scope_e scope,
+                          output byte unsigned value);
+      logic [LINE_W-1:0] data;
+      int                offset;
+      offset = int'(addr & (LINE_BYTES - 1));
+      load(sm, warp, addr, 4'b1 << (offset / SECTOR_BYTES), scope, data);
+      value = data[offset*8+:8];
+    endtask
+
+    // A load that brings the line into the L1 of the SM half of the time
+    static task warm(int sm, int warp, longint addr);
+      byte unsigned value;
+      if ($urandom_range(1) == 1) load_byte(sm, warp, addr, SCOPE_CTA, value);
+    endtask
+
+    // One thread of one instance; scope_a and scope_b are the pair under test
+    static task litmus_thread(string name, int inst, int thread, scope_e scope_a,
+                              scope_e scope_b, int warp);
+      longint x;
+      longint y;
+      int     sm;
+      x  = litmus_x[inst];
+      y  = litmus_y[inst];
+      sm = litmus_sm[inst][thread];
+      case (name)
+        // MP: st x; rel; st y  ||  ld y; acq; ld x
+        "mp": begin
+          if (thread == 0) begin
+            warm(sm, warp, x);
+            wait_cycles($urandom_range(20));
+            store_byte(sm, warp, x, new_value(x), scope_a);
+            fence(sm, warp, scope_a, FENCE_REL);
+            store_byte(sm, warp, y, new_value(y), scope_a);
+          end else begin
+            warm(sm, warp, x);
+            warm(sm, warp, y);
+            wait_cycles($urandom_range(60));
+            load_byte(sm, warp, y, scope_b, litmus_result[inst][0]);
+            fence(sm, warp, scope_b, FENCE_ACQ);
+            load_byte(sm, warp, x, scope_b, litmus_result[inst][1]);
+          end
+        end
+
+        // SB: st x; rel; acq; ld y  ||  st y; rel; acq; ld x
+        "sb": begin
+          scope_e scope;
+          longint mine;
+          longint other;
+          scope = (thread == 0) ? scope_a : scope_b;
+          mine  = (thread == 0) ? x : y;
+          other = (thread == 0) ? y : x;
+          warm(sm, warp, other);
+          wait_cycles($urandom_range(20));
+          store_byte(sm, warp, mine, new_value(mine), scope);
+          fence(sm, warp, scope, FENCE_REL);
+          fence(sm, warp, scope, FENCE_ACQ);
+          load_byte(sm, warp, other, scope, litmus_result[inst][thread]);
+        end
+
+        // WRC: st x  ||  ld x; rel; st y  ||  ld y; acq; ld x
+        "wrc": begin
+          if (thread == 0) begin
+            wait_cycles($urandom_range(20));
+            store_byte(sm, warp, x, new_value(x), SCOPE_GPU);
+          end else if (thread == 1) begin
+            warm(sm, warp, x);
+            wait_cycles($urandom_range(40));
+            load_byte(sm, warp, x, scope_a, litmus_result[inst][0]);
+            fence(sm, warp, scope_a, FENCE_REL);
+            store_byte(sm, warp, y, new_value(y), scope_a);
+          end else begin
+            warm(sm, warp, x);
+            wait_cycles($urandom_range(80));
+            load_byte(sm, warp, y, scope_b, litmus_result[inst][1]);
+            fence(sm, warp, scope_b, FENCE_ACQ);
+            load_byte(sm, warp, x, scope_b, litmus_result[inst][2]);
+          end
+        end
+
+        // IRIW: st x  ||  st y  ||  ld x; acq; ld y  ||  ld y; acq; ld x
+        "iriw": begin
+          if (thread < 2) begin
+            wait_cycles($urandom_range(30));
+            store_byte(sm, warp, thread == 0 ? x : y, new_value(thread == 0 ? x : y), SCOPE_GPU);
+          end else begin
+            scope_e scope;
+            longint first;
+            longint second;
+            scope  = (thread == 2) ? scope_a : scope_b;
+            first  = (thread == 2) ? x : y;
+            second = (thread == 2) ? y : x;
+            warm(sm, warp, second);
+            wait_cycles($urandom_range(30));
+            load_byte(sm, warp, first, scope, litmus_result[inst][2*(thread-2)]);
+            fence(sm, warp, scope, FENCE_ACQ);
+            load_byte(sm, warp, second, scope, litmus_result[inst][2*(thread-2)+1]);
+          end
+        end
+
+        // CoRR: st x  ||  ld x; ld x
+        default: begin
+          if (thread == 0) begin
+            wait_cycles($urandom_range(30));
+            store_byte(sm, warp, x, new_value(x), SCOPE_GPU);
+          end else begin
+            warm(sm, warp, x);
+            wait_cycles($urandom_range(30));
+            load_byte(sm, warp, x, scope_a, litmus_result[inst][0]);
+            load_byte(sm, warp, x, scope_b, litmus_result[inst][1]);
+          end
+        end
+      endcase
+    endtask
+
+    static task random_worker(int sm, int warp, int count, int depth, int fence_pct);
+      int live[$];
+      for (int k = 0; k < count; k++) begin
+        longint addr;
+        int     pick;
+        addr = rand_lines[$urandom_range(rand_lines.size()-1)];
+        pick = $urandom_range(99);
+        if (pick < fence_pct) begin
+          int id;
+          foreach (live[j]) wait_done(live[j]);
+          live.delete();
+          run_op(sm, fence_req(warp, random_scope(), fence_e'($urandom_range(1))), id);
+          continue;
+        end
+        while (live.size() >= depth) begin
+          wait_done(live[0]);
+          void'(live.pop_front());
+        end
+        if (pick < 55)
+          live.push_back(push_req(
+                         sm, load_req(warp, addr, NUM_SECTOR'($urandom_range(15, 1)),
+                                      random_scope())));
+        else
+          live.push_back(push_req(
+                         sm, store_req(warp, addr, random_byte_mask(), random_line(),
+                                       random_scope())));
+        if ($urandom_range(3) == 0) wait_cycles($urandom_range(4));
+      end
+      foreach (live[j]) wait_done(live[j]);
+    endtask
+
+    static task quiesce(int num_sm);
+      bit busy;
+      do begin
+        @(posedge seq_clk);
+        busy = 0;
+        for (int sm = 0; sm < num_sm; sm++) busy |= outstanding(sm) != 0;
+      end while (busy);
+    endtask
+
+    // The requester takes the transfer at its next clock edge, as a call of
+    // its own transfer task would
+    static task apb_transfer(bit write, logic [APB_ADDR_W-1:0] addr,
+                             logic [APB_DATA_W-1:0] wdata, output logic [APB_DATA_W-1:0] rdata,
+                             output bit slverr);
+      int ticket;
+      ticket = apb_issued;
+      apb_queue.push_back('{write: write, addr: addr, wdata: wdata});
+      apb_issued++;
+      wait (apb_served > ticket);
+      rdata  = apb_rdata[ticket];
+      slverr = apb_slverr[ticket];
+      apb_rdata.delete(ticket);
+      apb_slverr.delete(ticket);
+    endtask
+
+    static task apb_write(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data,
+                          bit expect_err);
+      logic [APB_DATA_W-1:0] unused;
+      bit                    slverr;
+      apb_transfer(1, addr, data, unused, slverr);
+      if (slverr != expect_err)
+        tb_error($sformatf("APB write 0x%03x: PSLVERR %0d, expected %0d", addr, slverr,
+                           expect_err));
+    endtask
+
+    static task apb_read(logic [APB_ADDR_W-1:0] addr, output logic [APB_DATA_W-1:0] data,
+                         input bit expect_err);
+      bit slverr;
+      apb_transfer(0, addr, '0, data, slverr);
+      if (slverr != expect_err)
+        tb_error($sformatf("APB read 0x%03x: PSLVERR %0d, expected %0d", addr, slverr,
+                           expect_err));
+    endtask
+
+    static task expect_reg(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] value,
+                           logic [APB_DATA_W-1:0] mask);
+      logic [APB_DATA_W-1:0] data;
+      apb_read(addr, data, 0);
+      if ((data & mask) != (value & mask))
+        tb_error($sformatf("register 0x%03x reads %08x, expected %08x under mask %08x", addr,
+                           data, value, mask));
+    endtask
+  endclass
 
 endpackage

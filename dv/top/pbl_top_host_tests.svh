@@ -126,52 +126,20 @@ endtask
 // ===========================================================================
 task automatic agent_write(int thread, longint addr, logic [LINE_BYTES-1:0] mask,
                            logic [LINE_W-1:0] data);
-  int     widx;
-  longint base;
-  base = line_base(PA_W'(addr));
-  widx = host_write(thread, cycle, base, mask, data);
-  host_write_done(widx, cycle);
-  for (int i = 0; i < LINE_BYTES; i++) if (mask[i]) host_image[base+i] = data[i*8+:8];
+  pbl_host_agent_pkg::pbl_host_agent::write(thread, addr, mask, data);
 endtask
 
 task automatic agent_write_byte(int thread, longint addr, byte unsigned value);
-  logic [LINE_BYTES-1:0] mask;
-  logic [    LINE_W-1:0] data;
-  mask = '0;
-  data = '0;
-  mask[addr%LINE_BYTES] = 1'b1;
-  data[(addr%LINE_BYTES)*8+:8] = value;
-  agent_write(thread, addr, mask, data);
+  pbl_host_agent_pkg::pbl_host_agent::write_byte(thread, addr, value);
 endtask
 
 task automatic agent_read_byte(int thread, longint addr, output byte unsigned value);
-  floor_t floor;
-  floor = host_floor(thread, addr);
-  value = host_read_byte(addr);
-  void'(host_check(thread, addr, value, floor, cycle, "agent read"));
+  pbl_host_agent_pkg::pbl_host_agent::read_byte(thread, addr, value);
 endtask
 
-// Read-modify-write of one word of host memory in one step, as the host's
-// own atomics are; returns the old value
 task automatic agent_rmw(int thread, longint addr, int bytes, bit fp, logic [63:0] operand,
                          output logic [63:0] old_value);
-  logic [          63:0] result;
-  logic [LINE_BYTES-1:0] mask;
-  logic [    LINE_W-1:0] data;
-  old_value = '0;
-  for (int i = 0; i < bytes; i++) begin
-    byte unsigned value;
-    agent_read_byte(thread, addr + i, value);
-    old_value[i*8+:8] = value;
-  end
-  result = fp ? {32'd0, f32_add(old_value[31:0], operand[31:0])} : old_value + operand;
-  mask   = '0;
-  data   = '0;
-  for (int i = 0; i < bytes; i++) begin
-    mask[(addr+i)%LINE_BYTES] = 1'b1;
-    data[((addr+i)%LINE_BYTES)*8+:8] = result[i*8+:8];
-  end
-  agent_write(thread, addr, mask, data);
+  pbl_host_agent_pkg::pbl_host_agent::rmw(thread, addr, bytes, fp, operand, old_value);
 endtask
 
 // ===========================================================================

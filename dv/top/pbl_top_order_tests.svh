@@ -1211,10 +1211,36 @@ endtask
     end \
   end
 
-`PBL_ORDER_TEST("migrate_litmus_mp", test_litmus_reconf("mp", 1))
-`PBL_ORDER_TEST("migrate_litmus_corr", test_litmus_reconf("corr", 1))
-`PBL_ORDER_TEST("pause_litmus_mp", test_litmus_reconf("mp", 0))
-`PBL_ORDER_TEST("pause_litmus_corr", test_litmus_reconf("corr", 0))
+// The litmus runs under reconfiguration share one call of their test, which
+// is then compiled once for the four of them
+initial begin
+  string kind;
+  bit    migrate;
+  wait (dispatched);
+  kind    = "";
+  migrate = 0;
+  case (test_family)
+    "migrate_litmus_mp": begin
+      kind    = "mp";
+      migrate = 1;
+    end
+    "migrate_litmus_corr": begin
+      kind    = "corr";
+      migrate = 1;
+    end
+    "pause_litmus_mp":   kind = "mp";
+    "pause_litmus_corr": kind = "corr";
+    default:             kind = "";
+  endcase
+  if (kind != "") begin
+    claimed = 1;
+    void'($value$plusargs("reconf_litmus_rounds=%d", reconf_litmus_rounds));
+    test_litmus_reconf(kind, migrate);
+    $display("%s: %0d cycles simulated", test_name, cycle);
+    finish_test();
+  end
+end
+
 `PBL_ORDER_TEST("host_commit_rand", test_host_commit_rand(8))
 `PBL_ORDER_TEST("host_dr21", test_host_dr21())
 `PBL_ORDER_TEST("host_reject", test_host_reject())

@@ -20,7 +20,10 @@ module tb
   logic clk = 1'b0;
   logic rst_n = 1'b0;
 
-  always #1 clk = ~clk;
+  always #1 begin
+    clk     = ~clk;
+    seq_clk = clk;
+  end
   always @(negedge clk) cycle++;
 
   // ===========================================================================
