@@ -76,15 +76,15 @@ module pbl_apb_bfm
   // runs them, so the pin sequence is compiled once
   initial begin
     forever begin
-      apb_req_t              request;
+      seq_apb_req_t              request;
       logic [APB_DATA_W-1:0] rdata;
       bit                    slverr;
-      wait (apb_served != apb_issued);
-      request = apb_queue.pop_front();
+      wait (seq_apb_served != seq_apb_issued);
+      request = seq_apb_queue.pop_front();
       transfer(request.write, request.addr, request.wdata, rdata, slverr);
-      apb_rdata[apb_served]  = rdata;
-      apb_slverr[apb_served] = slverr;
-      apb_served++;
+      seq_apb_rdata[seq_apb_served]  = rdata;
+      seq_apb_slverr[seq_apb_served] = slverr;
+      seq_apb_served++;
     end
   end
 

@@ -523,13 +523,13 @@ package pbl_tb_pkg;
     bit                    write;
     logic [APB_ADDR_W-1:0] addr;
     logic [APB_DATA_W-1:0] wdata;
-  } apb_req_t;
+  } seq_apb_req_t;
 
-  apb_req_t              apb_queue     [$];
-  logic [APB_DATA_W-1:0] apb_rdata     [int];
-  bit                    apb_slverr    [int];
-  int                    apb_issued;
-  int                    apb_served;
+  seq_apb_req_t          seq_apb_queue [$];
+  logic [APB_DATA_W-1:0] seq_apb_rdata [int];
+  bit                    seq_apb_slverr[int];
+  int                    seq_apb_issued;
+  int                    seq_apb_served;
 
   // ---------------------------------------------------------------------------
   // Blocking test steps
@@ -745,14 +745,14 @@ package pbl_tb_pkg;
                              logic [APB_DATA_W-1:0] wdata, output logic [APB_DATA_W-1:0] rdata,
                              output bit slverr);
       int ticket;
-      ticket = apb_issued;
-      apb_queue.push_back('{write: write, addr: addr, wdata: wdata});
-      apb_issued++;
-      wait (apb_served > ticket);
-      rdata  = apb_rdata[ticket];
-      slverr = apb_slverr[ticket];
-      apb_rdata.delete(ticket);
-      apb_slverr.delete(ticket);
+      ticket = seq_apb_issued;
+      seq_apb_queue.push_back('{write: write, addr: addr, wdata: wdata});
+      seq_apb_issued++;
+      wait (seq_apb_served > ticket);
+      rdata  = seq_apb_rdata[ticket];
+      slverr = seq_apb_slverr[ticket];
+      seq_apb_rdata.delete(ticket);
+      seq_apb_slverr.delete(ticket);
     endtask
 
     static task apb_write(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data,
