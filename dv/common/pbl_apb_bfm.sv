@@ -76,9 +76,9 @@ module pbl_apb_bfm
   // runs them, so the pin sequence is compiled once
   initial begin
     forever begin
-      seq_apb_req_t              request;
-      logic [APB_DATA_W-1:0] rdata;
-      bit                    slverr;
+      seq_apb_req_t                  request;
+      logic         [APB_DATA_W-1:0] rdata;
+      bit                            slverr;
       wait (seq_apb_served != seq_apb_issued);
       request = seq_apb_queue.pop_front();
       transfer(request.write, request.addr, request.wdata, rdata, slverr);

@@ -444,8 +444,7 @@ package pbl_tb_pkg;
   endfunction
 
   function automatic sm_req_t atomic_req(int warp, longint addr, amo_op_e op, bit is64,
-                                         logic [63:0] operand, logic [63:0] compare,
-                                         scope_e scope);
+                                         logic [63:0] operand, logic [63:0] compare, scope_e scope);
     sm_req_t req;
     req             = make_req(SM_ATOMIC, warp, addr, scope);
     req.amo_op      = op;
@@ -480,7 +479,9 @@ package pbl_tb_pkg;
   function automatic logic [LINE_BYTES-1:0] random_byte_mask();
     logic [LINE_BYTES-1:0] bytes;
     int                    sector;
-    case ($urandom_range(3))
+    case ($urandom_range(
+        3
+    ))
       0: bytes = '1;
       1: begin
         sector = $urandom_range(NUM_SECTOR - 1);
@@ -506,10 +507,10 @@ package pbl_tb_pkg;
   // state here by instance number. Thread tasks hold no fork of their own
   // because Verilator shares the locals of a task that forks among its
   // concurrent calls.
-  longint       litmus_x     [int];
-  longint       litmus_y     [int];
-  int           litmus_sm    [int] [4];
-  byte unsigned litmus_result[int] [4];
+  longint litmus_x[int];
+  longint litmus_y[int];
+  int litmus_sm[int][4];
+  byte unsigned litmus_result[int][4];
 
   function automatic byte unsigned new_value(longint addr);
     return ~mem_default(addr);
@@ -525,11 +526,11 @@ package pbl_tb_pkg;
     logic [APB_DATA_W-1:0] wdata;
   } seq_apb_req_t;
 
-  seq_apb_req_t          seq_apb_queue [$];
-  logic [APB_DATA_W-1:0] seq_apb_rdata [int];
-  bit                    seq_apb_slverr[int];
-  int                    seq_apb_issued;
-  int                    seq_apb_served;
+  seq_apb_req_t seq_apb_queue[$];
+  logic [APB_DATA_W-1:0] seq_apb_rdata[int];
+  bit seq_apb_slverr[int];
+  int seq_apb_issued;
+  int seq_apb_served;
 
   // ---------------------------------------------------------------------------
   // Blocking test steps
@@ -554,8 +555,8 @@ package pbl_tb_pkg;
       wait_done(id);
     endtask
 
-    static task load(int sm, int warp, longint addr, logic [NUM_SECTOR-1:0] sectors,
-                     scope_e scope, output logic [LINE_W-1:0] data);
+    static task load(int sm, int warp, longint addr, logic [NUM_SECTOR-1:0] sectors, scope_e scope,
+                     output logic [LINE_W-1:0] data);
       int id;
       run_op(sm, load_req(warp, addr, sectors, scope), id);
       data = ops[id].rsp.data;
@@ -601,8 +602,8 @@ package pbl_tb_pkg;
     endtask
 
     // One thread of one instance; scope_a and scope_b are the pair under test
-    static task litmus_thread(string name, int inst, int thread, scope_e scope_a,
-                              scope_e scope_b, int warp);
+    static task litmus_thread(string name, int inst, int thread, scope_e scope_a, scope_e scope_b,
+                              int warp);
       longint x;
       longint y;
       int     sm;
@@ -718,13 +719,13 @@ package pbl_tb_pkg;
           void'(live.pop_front());
         end
         if (pick < 55)
-          live.push_back(push_req(
-                         sm, load_req(warp, addr, NUM_SECTOR'($urandom_range(15, 1)),
-                                      random_scope())));
+          live.push_back(
+              push_req(sm, load_req(warp, addr, NUM_SECTOR'($urandom_range(15, 1)), random_scope())
+              ));
         else
-          live.push_back(push_req(
-                         sm, store_req(warp, addr, random_byte_mask(), random_line(),
-                                       random_scope())));
+          live.push_back(
+              push_req(sm, store_req(warp, addr, random_byte_mask(), random_line(), random_scope())
+              ));
         if ($urandom_range(3) == 0) wait_cycles($urandom_range(4));
       end
       foreach (live[j]) wait_done(live[j]);
@@ -741,9 +742,8 @@ package pbl_tb_pkg;
 
     // The requester takes the transfer at its next clock edge, as a call of
     // its own transfer task would
-    static task apb_transfer(bit write, logic [APB_ADDR_W-1:0] addr,
-                             logic [APB_DATA_W-1:0] wdata, output logic [APB_DATA_W-1:0] rdata,
-                             output bit slverr);
+    static task apb_transfer(bit write, logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] wdata,
+                             output logic [APB_DATA_W-1:0] rdata, output bit slverr);
       int ticket;
       ticket = seq_apb_issued;
       seq_apb_queue.push_back('{write: write, addr: addr, wdata: wdata});
@@ -755,14 +755,13 @@ package pbl_tb_pkg;
       seq_apb_slverr.delete(ticket);
     endtask
 
-    static task apb_write(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data,
-                          bit expect_err);
+    static task apb_write(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data, bit expect_err);
       logic [APB_DATA_W-1:0] unused;
       bit                    slverr;
       apb_transfer(1, addr, data, unused, slverr);
       if (slverr != expect_err)
-        tb_error($sformatf("APB write 0x%03x: PSLVERR %0d, expected %0d", addr, slverr,
-                           expect_err));
+        tb_error($sformatf("APB write 0x%03x: PSLVERR %0d, expected %0d", addr, slverr, expect_err
+                 ));
     endtask
 
     static task apb_read(logic [APB_ADDR_W-1:0] addr, output logic [APB_DATA_W-1:0] data,
@@ -770,8 +769,7 @@ package pbl_tb_pkg;
       bit slverr;
       apb_transfer(0, addr, '0, data, slverr);
       if (slverr != expect_err)
-        tb_error($sformatf("APB read 0x%03x: PSLVERR %0d, expected %0d", addr, slverr,
-                           expect_err));
+        tb_error($sformatf("APB read 0x%03x: PSLVERR %0d, expected %0d", addr, slverr, expect_err));
     endtask
 
     static task expect_reg(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] value,
@@ -779,8 +777,9 @@ package pbl_tb_pkg;
       logic [APB_DATA_W-1:0] data;
       apb_read(addr, data, 0);
       if ((data & mask) != (value & mask))
-        tb_error($sformatf("register 0x%03x reads %08x, expected %08x under mask %08x", addr,
-                           data, value, mask));
+        tb_error(
+            $sformatf(
+            "register 0x%03x reads %08x, expected %08x under mask %08x", addr, data, value, mask));
     endtask
   endclass
 
