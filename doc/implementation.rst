@@ -555,7 +555,8 @@ to a constant at each slice instance and never changes while the clock runs,
 and one netlist serves every slice, so a case analysis would time only one of
 them. Hold is repaired in layout with 10 ps to spare (``HOLD_SLACK_MARGIN``),
 because a repair to zero left ``l2_atomic-D`` 0.4 ps short at the fast
-corner on an input-to-register path.
+corner on an input-to-register path. With the margin the same build meets
+hold by 5.7 ps at the fast corner.
 
 In layout the port delays count from the clock pin of the first flip-flop
 that ``all_registers`` returns, so after clock tree synthesis they include
@@ -1013,16 +1014,16 @@ path is the worst setup path at the slow corner.
      - ``i_again`` to ``o_set_want``
      - ``15aee05``
    * - ``l2_atomic-D``
-     - routed, hold fails at BC
-     - 6,612
-     - +47.1
-     - +738.0
-     - +4.5
-     - -0.4 (``i_old[1]`` to ``s1_old_r[1]``)
+     - routed
+     - 6,649
+     - +42.4
+     - +735.2
+     - +17.7
+     - +5.7
      - 0
      - 0
      - ``i_amo_64`` to ``u_fadd32.s1_small_r[0]``
-     - ``ade318b``
+     - ``ff72ed8``
    * - ``regs-D``
      - placed
      - 12,313
