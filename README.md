@@ -142,7 +142,7 @@ runs the following, in addition.
 | `dv/top/d4x4`, `dv/top/i4x4` | litmus parts 2 to 7 (30 each), and the `*_long` tests (317 each: 63 further parts of each litmus, `host_mp_long` and `reconf_rand_long`) | parts 2 to 7 passed in `make test` of the last 8-core `.ci/run`, on the RTL before the host port and sequencer changes of this landing; the `*_long` tests were not run on this RTL |
 | `dv/top/d16x16s` | `regs`, `directed`, `acq_storm`, `isolation`, `miss_bw` and litmus parts other than `litmus_mp_part1` (39) | `miss_bw`, `isolation` and 15 litmus parts (MP 2, 3, 5; SB, WRC, IRIW, CoRR 1 to 3) passed at `4263b4a`; the rest passed in `make test` of an earlier 8-core `.ci/run`, on earlier RTL |
 | `dv/top/i16x16s` | all 40 | passed in `make test` of the last 8-core `.ci/run`, on the same earlier RTL |
-| `dv/top/d16x16`, `dv/top/i16x16` | full size, 324 each | run in part on older RTL, see the known issues |
+| `dv/top/d16x16`, `dv/top/i16x16` | full size, 324 each | `d16x16`: 16 tests run alone at `ff72ed8`, all passed, see the known issues; `i16x16` not run on this RTL |
 | `dv/top/d1x1`, `dv/top/i1x1` | bring-up builds, 26 and 27 | not run on this RTL |
 | `dv/l2` `tb_s256`, `dv/l1` `tb_i16`, `dv/reconfig` `tb_16`, `dv/xbar` `tb`, `dv/sysd/top/d1x1` | unit benches that repeat a unit at its full size or in the other variant (256-set slice, L1 with 16 slices in variant I, sequencer and crossbar at 16 x 16, host port through a 1 x 1 top), all their tests | passed in `make test` of the last 8-core `.ci/run`, on the earlier RTL |
 
@@ -168,12 +168,12 @@ says otherwise.
 
 | Target (requirement) | Measured | Test (make target) |
 |---|---|---|
-| L2 hit bandwidth, 85% of 16 x 32 B/clk with 16 SMs | 93.4% (D) of 16 x 32 B/clk with 16 SMs and 64 sets per slice; 97.2% (D and I) of 4 x 32 B/clk with 4 SMs; 93.7% (I) with 16 SMs in an earlier run | `hit_bw` in `dv/top/d16x16s`, `d4x4`, `i4x4` (`make test`); `i16x16s` (`make test-long`, not run on this RTL) |
+| L2 hit bandwidth, 85% of 16 x 32 B/clk with 16 SMs | 93.7% (D) of 16 x 32 B/clk with 16 SMs at full size; 93.4% (D) with 16 SMs and 64 sets per slice; 97.2% (D and I) of 4 x 32 B/clk with 4 SMs; 93.7% (I) with 16 SMs in an earlier run | `hit_bw_long` in `dv/top/d16x16` (`make test-long` list, run alone at `ff72ed8`); `hit_bw` in `dv/top/d16x16s`, `d4x4`, `i4x4` (`make test`); `i16x16s` (`make test-long`, not run on this RTL) |
 | Crossbar response network alone, uniform traffic | 98.8% of 4 x 32 B/clk; 96.0% of 16 x 32 B/clk in an earlier run | `dv/xbar` `tb_4x4` `uniform` (`make test`); `dv/xbar` `uniform` at 16 x 16 (`make test-long`, not run on this RTL) |
-| Miss path, 80% of one port at 300 cycles | into one slice at 150, 300 and 400 cycles: 100.0%, 100.0% and 90.2% from 4 SMs in `dv/top/d4x4`, and the same from 4 and from 8 SMs in `dv/top/d16x16s` (the 96 MSHRs bound it at 400 cycles, with 90.7 lines in flight on average); the slice alone delivers 0.996, 1.000 and 0.883 R beats per cycle; variant I 100.0%, 100.0% and 90.2% from 4 SMs in `dv/top/i4x4` | `miss_bw` in `dv/top/d4x4`, `i4x4` (`make test`) and `dv/top/d16x16s` (`make test-long`, run at `4263b4a`); `dv/l2` `stream_bw` (`make test`) |
+| Miss path, 80% of one port at 300 cycles | into one slice at 150, 300 and 400 cycles: 100.0%, 100.0% and 90.2% from 4 SMs in `dv/top/d4x4`, and the same from 4 and from 8 SMs in `dv/top/d16x16s` and at full size in `dv/top/d16x16` (the 96 MSHRs bound it at 400 cycles, with 90.7 lines in flight on average); the slice alone delivers 0.996, 1.000 and 0.883 R beats per cycle; variant I 100.0%, 100.0% and 90.2% from 4 SMs in `dv/top/i4x4` | `miss_bw` in `dv/top/d4x4`, `i4x4` (`make test`) and `dv/top/d16x16s` (`make test-long`, run at `4263b4a`); `miss_bw_long` in `dv/top/d16x16` (run alone at `ff72ed8`); `dv/l2` `stream_bw` (`make test`) |
 | GPU acquire, 4 cycles or fewer | worst 2; 4 under an acquire storm, also with 16 SMs; SYS acquire in variant I worst 106 cycles | `acq_latency`, `acq_storm` (`make test`); every `dv/l1` test checks it |
 | Release, 10 cycles or fewer after the last write ack | worst 1 at the top level; worst 5 in `dv/l1` `dr19` under a hit stream | `rel_latency`, `dv/l1` `dr19` (`make test`) |
-| Isolation: partition 1 keeps 90% while partition 0 shrinks from 8 to 4 ways, shrink within 12,000 cycles | 100.1% (D) and 100.3% (I) kept, shrink in 2,031 (D) and 2,001 (I) cycles, at 4 slices of 64 sets (1,024 dirty lines in all); 99.8% kept and shrink in 2,223 cycles at 16 slices of 64 sets (4,096 dirty lines, 16,384 write-back beats); full size (16 slices of 256 sets) not measured | `isolation` in `dv/top/d4x4`, `i4x4` (`make test`) and `dv/top/d16x16s` (`make test-long`, run at `4263b4a`); `isolation_long` in `dv/top/d16x16` (`make test-long`, not run on this RTL) |
+| Isolation: partition 1 keeps 90% while partition 0 shrinks from 8 to 4 ways, shrink within 12,000 cycles | full size (16 slices of 512 KiB, 16,384 dirty lines, 65,536 write-back beats): 100.1% kept (252.7 against 252.5 B/clk alone), shrink in 7,125 cycles (D); 100.1% (D) and 100.3% (I) kept, shrink in 2,031 (D) and 2,001 (I) cycles, at 4 slices of 64 sets; 99.8% kept and shrink in 2,223 cycles at 16 slices of 64 sets | `isolation_long` in `dv/top/d16x16` (`make test-long` list, run alone at `ff72ed8`); `isolation` in `dv/top/d4x4`, `i4x4` (`make test`) and `dv/top/d16x16s` (`make test-long`, run at `4263b4a`) |
 | Replay of 16 waiting loads after a fill, last answer within 40 cycles | 28 cycles | `dv/l2` `replay_burst_dr20` (`make test`) |
 | 533 MHz on ASAP7 | not signed off: routed with no router DRC violation and no negative setup or hold slack at the slow and fast corners, `xbar_alloc-D` (setup +389.1 ps slow, hold +53.8 ps fast), `reconfig-D` (+491.9, +5.3), `reconfig-I` (+444.9, +3.5), `regs-I` (+98.0, +4.8), `xbar_out-D` (+37.6, +13.1), `l2_maint-D` (+516.4, +13.0) and `l2_atomic-D` (+42.4, +5.7); every other build that was placed meets after placement (closest `l2_mem_axi-D`, +3.1 ps); several builds were timed only before placement | `make pnr`, `make pnr-report`; `make pnr-place-resized`, `make pnr-place-timing` (see `doc/implementation.rst` section 7) |
 
@@ -231,20 +231,18 @@ Each line gives the issue and its reason. The design is not ready for release.
   missed timing by 867.7 ps without it); a waiting fence could pass an
   output-register entry the SM has not yet refused, which is not built.
   Random `dv/l1` tests reach a release latency of 8 against the limit of 10.
-- The full-size 16 x 16 lists were run only in part, on the RTL before the L1
-  boundary registers, the fence registers and the tag pipeline split: in
-  `d16x16` (variant D) `hit_bw_long` (93.6%), `miss_bw_long` (80.0%),
-  `acq_storm` (worst 3), `poll_flag`, `rand_small`, `rand_large`, `directed`
-  and 144 of 315 long litmus parts passed; `regs` and `isolation_long`
-  failed on test bugs (a `STATUS` read before the 256-set slice walks end,
-  and a reference model of 18.5 GB for whole-line dirty fills), which are
-  fixed and not run again. So the full-size isolation figure is not measured.
-  `i16x16` was not run. A 16 x 16 build with 64 sets takes about 2,900 CPU
-  seconds, because Verilator gives every L1 and slice instance its own code
-  (see the hierarchical-verilation issue below), and the 40 tests of
-  `dv/top/i16x16s` took about 5,100 CPU seconds in their last run, five to
-  seven times those of variant D. The `miss_bw_long` figure above was
-  measured before the replay stream release.
+- The full-size 16 x 16 lists were run only in part. In `d16x16` (variant D,
+  at `ff72ed8`, each test alone with `dv/run.py`'s command line, seed 1)
+  `isolation_long`, `hit_bw_long`, `miss_bw_long`, `rand_small`,
+  `rand_large`, `regs`, `reset_mid`, `directed`, `acq_storm`, `poll_flag`,
+  `litmus_mp_part1` and the first long part of each litmus passed; the other
+  long litmus parts were not run on this RTL. `isolation_long` measures the
+  shrink with one dirty byte in every sector of partition 0 (every sector of
+  every leaving line is still written back), because the reference model
+  does not fit in memory with whole-line writes at this size; it took 1,012
+  CPU seconds against the list's 1,200 s wall-clock budget. `i16x16` was not
+  run on this RTL, and the 40 tests of `dv/top/i16x16s` took about 5,100 CPU
+  seconds in their last run, five to seven times those of variant D.
 - Litmus: CI runs part 1 of each litmus test (16 runs per scope pair) in
   both 4 x 4 builds and `litmus_mp_part1` in `dv/top/d16x16s`; parts 2 to 7
   (112 runs per scope pair in all) and the 63 long parts (1,008) run in
@@ -278,10 +276,11 @@ Each line gives the issue and its reason. The design is not ready for release.
   crossbar input proof holds one bucket at a time. The L2 MSHR pop order
   has its concurrent form in a testbench checker with reference lists
   (`dv/l2`), bound in the slice benches only.
-- Run time: `reconf_way_mshr` took 562 CPU seconds in `dv/top/d4x4` and 603
-  in `dv/top/i4x4` with coverage in the last `.ci/run` (131 before the tag
-  pipeline split and the MSHR assertions); the cause was not isolated. The
-  4 x 4 lists have four times the default wall-clock budget for it.
+- `host_reject` in `dv/top/d4x4` is listed as known failing. Since the
+  test steps became class methods, it stalls after its first commit at
+  seeds 1 and 4 (no SM request is answered from cycle 327 on); the testbench
+  before that change passed it at seeds 1 to 6. Whether the testbench or the
+  design is at fault has not been isolated.
 - Variant I: every atomic to a host-coherent line goes to the host, whatever
   its scope, because an L2 atomic would leave a dirty host-coherent line. The
   AtomicCompare data layout is shared by the design and the fabric model, so a
@@ -314,12 +313,17 @@ Each line gives the issue and its reason. The design is not ready for release.
   out of inlining (`dv/top/waivers.vlt`), so each top build has one slice
   model and one L1 model. Verilator still emits most of the slice's and
   the L1's sequential code once per instance (per-scope functions that it
-  does not merge), so in `dv/top/d16x16s` the slice model is 318 MB of C++
-  against 90 MB in `dv/top/d4x4`, and the L1 model 89 MB against 23 MB. The
-  test sequences of module `tb` are tasks, which Verilator inlines at every
-  call: 47 MB of the 4 x 4 build's C++ (870 of its 1,607 CPU seconds at
-  `-O1`) and 84 MB of the 16 x 16 build's. Verilator keeps no task of module
-  `tb` as a function, because every one reads the module's variables.
+  does not merge), so in `dv/top/d16x16s` with coverage the slice model is
+  190 MB of C++ and the L1 model 80 MB. Rewrites that keep the logic (the
+  SECDED decoder applies its parity term once, tag syndromes per way, the
+  MSHR free trees and the fence age filters as generate blocks, each proved
+  equivalent to its earlier form with Yosys) halved the slice model from
+  373 MB. Verilator inlines every task of module `tb` at each call, so the
+  test steps called from many places (blocking loads, stores and fences,
+  waits, APB transfers, the reference-model hooks of the SM models, the
+  variant I host agent) are class methods, which it compiles once; module
+  `tb` is 21.7 MB of the 4 x 4 build's C++ (54.5 MB before). The
+  reconfiguration tests' own set-up tasks are still inlined.
 - CI time: `make ci` is not within its 9,000 CPU seconds, so CI does not
   fit a 2-core machine, and no 2-core `.ci/run` was made. The last full
   `.ci/run` (clean clone at `9f2554d`, empty HOME, 8 cores shared with two
