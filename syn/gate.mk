@@ -119,14 +119,17 @@ GATE_MACRO_MODELS := dv/gate/pbl_gate_ram_sp.sv dv/gate/pbl_gate_ram_2p.sv dv/ga
 # Top-level test on the netlists
 # -----------------------------------------------------------------------------
 # rand_small of dv/top/tb.sv in Verilator, with the flags and pass rule of
-# dv/run.py
+# dv/run.py. The units of GATE_UNITS_<variant> are netlists and the others
+# RTL, so one unit can be run alone (GATE_UNITS_d=l1).
 GATE_JOBS ?= 2
 GATE_TEST ?= rand_small
+GATE_SEED ?= 1
 
 gate-test: $(addprefix gate-test-,$(GATE_VARIANTS))
 
 $(addprefix gate-test-,$(GATE_VARIANTS)): gate-test-%: gate-synth-% $(GATE_MODELS)
-	python3 dv/gate/run.py $* --test $(GATE_TEST) --jobs $(GATE_JOBS)
+	python3 dv/gate/run.py $* --test $(GATE_TEST) --seed $(GATE_SEED) --jobs $(GATE_JOBS) \
+	  --units $(GATE_UNITS_$*)
 
 # -----------------------------------------------------------------------------
 # Start from X in Icarus Verilog
