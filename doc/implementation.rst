@@ -1410,11 +1410,9 @@ of ``syn/synth.tcl``: ``pbl_l1``, ``pbl_l2_slice``, ``pbl_xbar``,
 ``pbl_regs``, ``pbl_reconfig`` and ``pbl_sys_d`` or ``pbl_sys_i``. The slice
 takes its number from ``i_slice_id`` and the L1 has no per-instance
 parameter, so one netlist serves every instance. ``pbl_top_d``, ``pbl_top_i``
-and ``pbl_core`` hold no flip-flop and stay in RTL around the netlists, which
-is why the gate-level build is made of unit netlists. The whole reduced top
-is about 2.3 million cells. Each netlist declares the parameters of its RTL
-module with the values it was built for and stops the simulation if an
-instance asks for others.
+and ``pbl_core`` hold no flip-flop and stay in RTL around the netlists. Each
+netlist declares the parameters of its RTL module with the values it was
+built for and stops the simulation if an instance asks for others.
 
 The standard-cell models are written from the Liberty functions at build
 time. The fakeram7 and fakeregfile macros have models of their own in
@@ -1422,71 +1420,172 @@ time. The fakeram7 and fakeregfile macros have models of their own in
 make the array unknown on an unknown enable or address.
 
 ``make gate-test`` builds ``dv/top/tb.sv`` on the netlists of a variant in
-Verilator and runs ``rand_small``. ``make gate-xstart`` starts each unit
+Verilator with the flags of ``dv/run.py`` and runs ``rand_small``. The units
+named in ``GATE_UNITS_d`` or ``GATE_UNITS_i`` are taken as netlists and the
+others stay in RTL, so that one unit can be run at a time (for example
+``make gate-test-d GATE_UNITS_d=l1``). ``make gate-xstart`` starts each unit
 netlist from X in Icarus Verilog, holds reset for one cycle with every input
 idle (readies high, everything else low) and then checks for 400 cycles that
 every valid, ready, credit, busy, done, request, acknowledge, interrupt and
-error output of the unit is 0 or 1. The top is not started from X as one
-netlist, because Icarus needs 15 to 20 kB of memory per cell to compile it
-(3.7 GB for the crossbar). A unit alone with idle inputs differs from the unit
-in the top, where a payload can be X while its valid is low, so an output
-that depends on such a payload is not covered.
+error output of the unit is 0 or 1.
 
-The table gives the variant D runs on the RTL of ``4263b4a``, with the
-libraries sorted (section 2). The slice netlist took 17 minutes to map and
-Icarus 7.8 GB to compile it. With no reset, ``pbl_reconfig`` and ``pbl_sys_d`` leave
-``o_busy`` and ``o_err`` unknown, so the check can fail.
+9.1 Unit netlists
+-----------------
 
-.. list-table:: Gate-level start from X, variant D
+The table gives the unit netlists of ``make gate-synth-d`` and
+``make gate-synth-i`` on the RTL of ``ff72ed8``. Cells include the macros.
+CPU time is that of one Yosys run.
+
+.. list-table:: Unit netlists at the reduced size
    :header-rows: 1
 
    * - Unit
-     - Cells
-     - Flip-flops
-     - Macros
-     - Outputs checked
-     - Result
+     - Cells D
+     - Flip-flops D
+     - Macros D
+     - CPU s D
+     - Cells I
+     - Flip-flops I
+     - Macros I
+     - CPU s I
    * - ``regs``
      - 8,448
      - 1,725
      - 0
-     - ``o_apb_pready``, ``o_apb_pslverr``, ``o_commit_req``, ``o_maint_req``,
-       ``o_irq``
-     - pass
+     - 28
+     - 8,210
+     - 1,725
+     - 0
+     - 29
    * - ``reconfig``
      - 5,245
      - 937
      - 0
-     - ``o_busy``, ``o_commit_busy``, ``o_err``, ``o_commit_done``,
-       ``o_maint_done``, ``o_drain_req``, ``o_quiesce_req``
-     - pass
-   * - ``sys_d``
+     - 16
+     - 5,000
+     - 935
+     - 0
+     - 16
+   * - ``sys_d``, ``sys_i``
      - 19,616
      - 3,539
      - 4
-     - ``o_awready``, ``o_wready``, ``o_bvalid``, ``o_arready``, ``o_rvalid``,
-       ``o_req_valid``, ``o_rsp_ready``
-     - pass
+     - 51
+     - 5,858
+     - 922
+     - 0
+     - 9
    * - ``xbar``
      - 202,136
      - 33,374
      - 52
+     - 278
+     - 179,458
+     - 28,788
+     - 48
+     - 274
+   * - ``l1``
+     - 127,091
+     - 15,291
+     - 110
+     - 307
+     - 127,739
+     - 15,362
+     - 110
+     - 336
+   * - ``l2_slice``
+     - 429,499
+     - 67,256
+     - 115
+     - 966
+     - 473,484
+     - 74,825
+     - 125
+     - 1,077
+
+With four L1 and four slice instances, the reduced top is about 2.5 million
+cells in variant D and 2.6 million in variant I. The slice took 3.2 GB
+(D) and 3.5 GB (I) in Yosys.
+
+9.2 Start from X
+----------------
+
+The table gives the results of ``make gate-xstart-d`` and
+``make gate-xstart-i`` on the netlists of section 9.1, run a few units at a
+time through ``GATE_UNITS_d`` and ``GATE_UNITS_i`` so that one Icarus
+compile ran at once. The memory column is the peak of the Icarus compile,
+which is the largest step.
+
+.. list-table:: Gate-level start from X
+   :header-rows: 1
+
+   * - Unit
+     - Outputs checked
+     - Result D
+     - Result I
+     - Compile GB (D, I)
+   * - ``regs``
+     - ``o_apb_pready``, ``o_apb_pslverr``, ``o_commit_req``, ``o_maint_req``,
+       ``o_irq``
+     - pass
+     - pass
+     - 0.17, 0.16
+   * - ``reconfig``
+     - ``o_busy``, ``o_commit_busy``, ``o_err``, ``o_commit_done``,
+       ``o_maint_done``, ``o_drain_req``, ``o_quiesce_req``
+     - pass
+     - pass
+     - 0.11, 0.10
+   * - ``sys_d``
+     - ``o_awready``, ``o_wready``, ``o_bvalid``, ``o_arready``, ``o_rvalid``,
+       ``o_req_valid``, ``o_rsp_ready``
+     - pass
+     - not in variant
+     - 0.35
+   * - ``sys_i``
+     - ``o_slc_arready``, ``o_slc_awready``, ``o_slc_wready``,
+       ``o_slc_bvalid``, ``o_slc_rvalid``, ``o_sys_awvalid``,
+       ``o_sys_wvalid``, ``o_sys_bready``, ``o_sys_arvalid``,
+       ``o_sys_rready``
+     - not in variant
+     - pass
+     - 0.11
+   * - ``xbar``
      - ``o_src_credit``, ``o_slice_valid``, ``o_rsp_ready``, ``o_dst_valid``
      - pass
+     - pass
+     - 3.6, 3.2
    * - ``l1``
-     - 126,763
-     - 15,290
-     - 110
      - ``o_sm_req_ready``, ``o_sm_rsp_valid``, ``o_xreq_valid``,
        ``o_xrsp_ready``, ``o_sm_idle_req``, ``o_init_done``
      - pass
+     - pass
+     - 2.3, 2.3
    * - ``l2_slice``
-     - 423,841
-     - 67,256
-     - 115
      - ``o_req_credit``, ``o_rsp_valid``, ``o_mem_awvalid``,
        ``o_mem_wvalid``, ``o_mem_bready``, ``o_mem_arvalid``,
        ``o_mem_rready``, ``o_sys_arvalid``, ``o_sys_awvalid``,
        ``o_sys_wvalid``, ``o_sys_bready``, ``o_sys_rready``,
        ``o_maint_busy``, ``o_init_done``, ``o_bucket_busy``
      - pass
+     - pass
+     - 7.6, 8.4
+
+Every unit passes in both variants. With no reset cycle
+(``+reset_cycles=0``), ``pbl_reconfig`` leaves its seven checked outputs
+unknown and the bench fails, so the check can fail. The top is not started
+from X as one netlist, because Icarus needs about 18 kB of memory per cell
+to compile a netlist, which is about 45 GB for the reduced top. A unit alone
+with idle inputs differs from the unit in the top, where a payload can be X
+while its valid is low, so an output that depends on such a payload is not
+covered.
+
+9.3 Top-level test
+------------------
+
+No gate-level top-level test has been run to its end in either variant.
+``make gate-test-d GATE_UNITS_d="regs reconfig sys_d xbar l1"`` (the slice
+in RTL) was stopped after 2,809 s and 1,607 CPU s, still in the Verilator
+step at 5.3 GB and with no C++ written. The RTL build of the same top
+(``make test``, bench ``top_d4x4``, with coverage) takes 1,886 CPU s for
+verilation and C++ compile together. ``make gate-test-i`` was not run.
