@@ -134,13 +134,12 @@ $(addprefix gate-test-,$(GATE_VARIANTS)): gate-test-%: gate-synth-% $(GATE_MODEL
 # -----------------------------------------------------------------------------
 # Start from X in Icarus Verilog
 # -----------------------------------------------------------------------------
-# Icarus needs about 15 kB per cell to compile a netlist, so the top of about
-# 1.9 million cells does not fit in the memory of a build machine. Each unit
+# Icarus needs about 18 kB per cell to compile a netlist, so the top of about
+# 2.5 million cells does not fit in the memory of a build machine. Each unit
 # netlist of the top is started from X on its own, with idle inputs.
 #
-# The specification states no minimum reset length. A synchronous reset acts at
-# one clock edge, so the benches hold it for one cycle, the shortest reset the
-# specification allows.
+# The specification makes one cycle of reset enough, so the benches hold reset
+# for one cycle, the shortest allowed.
 GATE_RESET_CYCLES ?= 1
 
 # Icarus runs without its nodangle functor, which did not end in 11 minutes on
