@@ -1583,9 +1583,39 @@ covered.
 9.3 Top-level test
 ------------------
 
-No gate-level top-level test has been run to its end in either variant.
-``make gate-test-d GATE_UNITS_d="regs reconfig sys_d xbar l1"`` (the slice
-in RTL) was stopped after 2,809 s and 1,607 CPU s, still in the Verilator
-step at 5.3 GB and with no C++ written. The RTL build of the same top
-(``make test``, bench ``top_d4x4``, with coverage) takes 1,886 CPU s for
-verilation and C++ compile together. ``make gate-test-i`` was not run.
+The table gives the runs of ``make gate-test-d`` and ``make gate-test-i``
+on the netlists of section 9.1, each with the units listed as netlists and
+every other unit in RTL. Times are wall clock and CPU for the Verilator
+build and for ``rand_small`` at seed 1.
+
+.. list-table:: Gate-level top-level test
+   :header-rows: 1
+
+   * - Variant
+     - Netlists
+     - Build s (CPU s)
+     - Run s (CPU s)
+     - Result
+   * - D
+     - ``regs``, ``reconfig``, ``sys_d``
+     - 846 (1,219)
+     - 39 (38)
+     - pass, 1,250 loads checked
+   * - D
+     - ``regs``, ``reconfig``, ``sys_d``, ``xbar``, ``l1``
+     - stopped after 2,809 (1,607)
+     - not run
+     - not run
+   * - I
+     - ``regs``, ``reconfig``, ``sys_i``
+     - 765 (1,123)
+     - 37 (37)
+     - pass, 1,250 loads checked
+
+Each row was run with ``GATE_UNITS_d`` or ``GATE_UNITS_i`` set to its
+netlists. The build with the crossbar and L1 netlists was still in the
+Verilator step when it was stopped, at 5.3 GB and with no C++ written,
+against 222 s for that step with the three small netlists of variant D. No
+build that holds the crossbar, L1 or slice netlist has run to its end, so
+those units have no gate-level top-level test. The whole set of netlists
+was not built in either variant.
