@@ -1398,8 +1398,8 @@ The following were not run in this state of the RTL:
   with propagated clocks, no fast-corner figure and no router DRC count.
   The hold figures that ``syn/place_sta.tcl`` prints are read with ideal
   clocks and are not a hold check.
-* The gate-level ``rand_small`` (``make gate-test``) in both variants, and
-  every gate-level run of variant I.
+* The gate-level ``rand_small`` (``make gate-test``) with the crossbar, L1
+  or slice netlist, in both variants (section 9.3).
 * Layouts at full size. Only ``make synth`` (section 6) covers them.
 
 9. Gate-level netlist

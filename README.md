@@ -213,19 +213,22 @@ Each line gives the issue and its reason. The design is not ready for release.
   9.5 and 10.1 million cells (`doc/implementation.rst` section 6). The cell
   counts were taken before the cell libraries were sorted for ABC and will
   change when `make synth` is run again.
-- Gate level: `make gate-xstart-d` passes for every variant D unit netlist
-  (registers, sequencer, host port, crossbar, L1 and slice), each started
-  from X on its own with idle inputs and one cycle of reset, on the RTL
-  before the last L1 pipeline, L2 MSHR search and fp operand changes. Every
-  variant I netlist and `make gate-test` (`rand_small` on the netlists) were
-  not run. The whole top does not fit Icarus on a
-  24 GiB machine (15 to 20 kB per cell to compile), so the units are started
-  alone, which misses a control output that depends on an X payload under a
-  low valid. Unit synthesis gave ABC the cell libraries in directory order
-  until this was found, which mapped logic that differs from the RTL
-  (`pbl_reconfig` left reset with `o_err` at 1); `syn/synth.tcl` now sorts
-  them. Whether the layout flow's own synthesis, which merges the libraries
-  itself, was ever affected has not been checked.
+- Gate level: `make gate-xstart-d` and `make gate-xstart-i` pass for every
+  unit netlist of both variants (registers, sequencer, system port,
+  crossbar, L1 and slice) on the RTL of `ff72ed8`, each started from X on
+  its own with idle inputs and one cycle of reset. `make gate-test`
+  (`rand_small`) passes in both variants with the register, sequencer and
+  system port netlists and the other units in RTL. No build with the
+  crossbar, L1 or slice netlist has finished: with the crossbar and L1
+  netlists, Verilator was stopped still verilating after 1,607 CPU s. The
+  whole top does not fit Icarus on a 24 GiB machine (about 18 kB per cell
+  to compile), so the units are started alone, which misses a control
+  output that depends on an X payload under a low valid. Unit synthesis gave
+  ABC the cell libraries in directory order until this was found, which
+  mapped logic that differs from the RTL (`pbl_reconfig` left reset with
+  `o_err` at 1); `syn/synth.tcl` now sorts them. Whether the layout flow's
+  own synthesis, which merges the libraries itself, was ever affected has
+  not been checked.
 - Fence latency: the GPU acquire under an acquire storm now takes 4 cycles,
   the limit, because fence responses leave from a register (the fence engine
   missed timing by 867.7 ps without it); a waiting fence could pass an
