@@ -128,7 +128,15 @@ includes them through one precompiled header and ccache can then serve none.
 The 16 x 16 CI build `dv/top/d16x16s` compiles module `tb`, which holds the
 test sequences, at `-O0` (`// cxx-opt-tb: -O0` in its `tb.f`); the other
 benches keep `-O1` there, because in a 4 x 4 top the slower testbench costs
-about as much run time as the compile saves.
+about as much run time as the compile saves. `dv/top/d16x16s` is built
+without coverage (`// coverage: off` in its `tb.f`), because the other CI
+benches reach every line, branch and cover item that it reaches (the
+coverage report over them alone is the same). `dv/run.py` compiles the
+generated C++ in units of about 4 MB, each a generated file that includes
+its members, because every file loads the precompiled header of all class
+headers (133 MB in a 4 x 4 top), and a top-level bench has 500 to 950
+files; this took the C++ compile of `dv/top/d4x4` from 1,953 to 1,421 CPU
+seconds (the same verilated sources compiled side by side).
 
 `make test` runs every unit testbench, the 4 SM x 4 slice builds of both
 variants (`dv/top/d4x4`, `dv/top/i4x4`, without litmus parts 2 to 7) and, of
