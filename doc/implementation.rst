@@ -1025,16 +1025,16 @@ path is the worst setup path at the slow corner.
      - ``i_amo_64`` to ``u_fadd32.s1_small_r[0]``
      - ``ff72ed8``
    * - ``regs-D``
-     - placed
-     - 12,313
-     - +107.2
-     - not run
-     - not run
-     - not run
+     - routed
+     - 12,417
+     - +37.7
+     - +389.4
+     - +23.2
+     - +9.9
      - 0
-     - not run
-     - ``i_apb_paddr[3]`` to ``o_maint_req``
-     - ``a2ebf91``
+     - 0
+     - ``i_apb_paddr[3]`` to ``o_commit_req``
+     - ``ff72ed8``
    * - ``regs-I``
      - routed
      - 11,837

@@ -183,7 +183,7 @@ says otherwise.
 | Release, 10 cycles or fewer after the last write ack | worst 1 at the top level; worst 5 in `dv/l1` `dr19` under a hit stream | `rel_latency`, `dv/l1` `dr19` (`make test`) |
 | Isolation: partition 1 keeps 90% while partition 0 shrinks from 8 to 4 ways, shrink within 12,000 cycles | full size (16 slices of 512 KiB, 16,384 dirty lines, 65,536 write-back beats): 100.1% kept (252.7 against 252.5 B/clk alone), shrink in 7,125 cycles (D); 100.1% (D) and 100.3% (I) kept, shrink in 2,031 (D) and 2,001 (I) cycles, at 4 slices of 64 sets; 99.8% kept and shrink in 2,223 cycles at 16 slices of 64 sets | `isolation_long` in `dv/top/d16x16` (`make test-long` list, run alone at `ff72ed8`); `isolation` in `dv/top/d4x4`, `i4x4` (`make test`) and `dv/top/d16x16s` (`make test-long`, run at `4263b4a`) |
 | Replay of 16 waiting loads after a fill, last answer within 40 cycles | 28 cycles | `dv/l2` `replay_burst_dr20` (`make test`) |
-| 533 MHz on ASAP7 | not signed off: routed with no router DRC violation and no negative setup or hold slack at the slow and fast corners, `xbar_alloc-D` (setup +389.1 ps slow, hold +53.8 ps fast), `reconfig-D` (+491.9, +5.3), `reconfig-I` (+444.9, +3.5), `regs-I` (+98.0, +4.8), `xbar_out-D` (+37.6, +13.1), `l2_maint-D` (+516.4, +13.0) and `l2_atomic-D` (+42.4, +5.7); every other build that was placed meets after placement (closest `l2_mem_axi-D`, +3.1 ps); several builds were timed only before placement | `make pnr`, `make pnr-report`; `make pnr-place-resized`, `make pnr-place-timing` (see `doc/implementation.rst` section 7) |
+| 533 MHz on ASAP7 | not signed off: routed with no router DRC violation and no negative setup or hold slack at the slow and fast corners, `xbar_alloc-D` (setup +389.1 ps slow, hold +53.8 ps fast), `reconfig-D` (+491.9, +5.3), `reconfig-I` (+444.9, +3.5), `regs-I` (+98.0, +4.8), `xbar_out-D` (+37.6, +13.1), `l2_maint-D` (+516.4, +13.0), `l2_atomic-D` (+42.4, +5.7) and `regs-D` (+37.7, +9.9); every other build that was placed meets after placement (closest `l2_mem_axi-D`, +3.1 ps); several builds were timed only before placement | `make pnr`, `make pnr-report`; `make pnr-place-resized`, `make pnr-place-timing` (see `doc/implementation.rst` section 7) |
 
 Lists of `make test-long` were run in part, on the RTL before this run's L1,
 fence and tag pipeline changes; see the known issues.
@@ -192,10 +192,10 @@ fence and tag pipeline changes; see the known issues.
 
 Each line gives the issue and its reason. The design is not ready for release.
 
-- Timing and layout: seven reduced layout builds are routed with no router
+- Timing and layout: eight reduced layout builds are routed with no router
   DRC violation and no negative setup or hold slack at the slow and fast
   corners (`xbar_alloc-D`, `xbar_out-D`, `reconfig-D`, `reconfig-I`,
-  `regs-I`, `l2_maint-D`, `l2_atomic-D`; `make pnr-report`). The other builds have placement
+  `regs-D`, `regs-I`, `l2_maint-D`, `l2_atomic-D`; `make pnr-report`). The other builds have placement
   timing or timing before placement only (`doc/implementation.rst` section
   7): `l1_out-D` meets after placement (+143.2 ps) and did not finish global
   routing, `l1_lines`, `l1_mshr`, `l1_pipe`, `l2_inq`, `l2_data_bank`,
