@@ -442,8 +442,13 @@ endtask
 // ===========================================================================
 // Commits rejected for the host partition (variant D)
 // ===========================================================================
+// Host ID of the reads offered after each rejected commit, above those of the
+// traffic
+localparam int REJECT_PROBE_ID = 4;
+
 task automatic host_reject(string what, int expected);
   logic [APB_DATA_W-1:0] status;
+  int                    probe;
   cfg_write_shadow();
   host_accept_edges.delete();
   host_offer_edges.delete();
@@ -457,6 +462,13 @@ task automatic host_reject(string what, int expected);
         ));
   if (status[STATUS_BUSY_BIT] || status[STATUS_HOST_HOLD_BIT] || status[STATUS_HOST_IDLE_BIT])
     tb_error($sformatf("%s: STATUS %08x after a rejected commit", what, status));
+
+  // Read of a fresh line, offered after the rejection
+  // The traffic's host workers can all be waiting for lines that fetch one
+  // sector after another, and then offer no burst in the window, so this
+  // read is what shows the port open.
+  probe = u_host.issue(new_host_txn(0, REJECT_PROBE_ID, alloc_lines(1), 3, 3'd5, AXI_BURST_INCR));
+
   expect_reg(REG_IRQ_STATUS, 32'h1 << IRQ_REJECT, 32'h1 << IRQ_REJECT);
   u_apb.write(REG_IRQ_STATUS, 32'h1 << IRQ_REJECT);
   check_live(what);
@@ -465,7 +477,7 @@ task automatic host_reject(string what, int expected);
   // The port stays open: host bursts are still accepted
   wait_cycles(200);
   host_watch = 0;
-  if (host_accept_edges.size() == 0)
+  if (!u_host.txns[probe].accepted)
     tb_error($sformatf("%s: no host burst accepted after the rejected commit", what));
   $display("%s: code %0d, %0d host bursts accepted around it", what, expected,
            host_accept_edges.size());
