@@ -713,7 +713,8 @@ The table lists the corner cases and the tests that cover them.
        set to 0, must answer code 10; ``HOST_PART`` to a partition that owns
        an SM and has an empty mask must answer code 3. ``BUSY``,
        ``HOST_HOLD`` and ``HOST_IDLE`` stay 0, ``REJECT`` is set, the live
-       registers are unchanged and host bursts are still accepted; then a
+       registers are unchanged and a host read of a new line, offered after
+       each rejection, is accepted within 200 cycles; then a
        legal move of the host partition holds the port
    * - Reset in a commit that holds the host port (D)
      - ``host_idle_reset``

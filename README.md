@@ -287,11 +287,6 @@ Each line gives the issue and its reason. The design is not ready for release.
   crossbar input proof holds one bucket at a time. The L2 MSHR pop order
   has its concurrent form in a testbench checker with reference lists
   (`dv/l2`), bound in the slice benches only.
-- `host_reject` in `dv/top/d4x4` is listed as known failing. Since the
-  test steps became class methods, it stalls after its first commit at
-  seeds 1 and 4 (no SM request is answered from cycle 327 on); the testbench
-  before that change passed it at seeds 1 to 6. Whether the testbench or the
-  design is at fault has not been isolated.
 - Variant I: every atomic to a host-coherent line goes to the host, whatever
   its scope, because an L2 atomic would leave a dirty host-coherent line. The
   AtomicCompare data layout is shared by the design and the fabric model, so a
@@ -305,7 +300,11 @@ Each line gives the issue and its reason. The design is not ready for release.
   fetches its whole sector, and a host read of a line missing in L2 fetches
   it sector by sector, one memory round trip per beat (1,694 cycles for four
   beats at 400 cycles of latency in `host_id_order`), which also makes a
-  `HOST_PART` hold take about 1,500 cycles in `host_dr21`.
+  `HOST_PART` hold take about 1,500 cycles in `host_dr21`. Narrow host
+  bursts and multi-sector SM loads on a few lines can gather about 50
+  waiting requests on one L2 MSHR, which then fetches one sector per memory
+  round trip, so some SM requests wait more than 1,200 cycles (`host_reject`
+  at seed 1).
 - Reconfiguration: a maintenance command over sets with many fills pending
   took 1,200 to 3,800 cycles in `dv/l2`.
 - Miss path: one L2 MSHR with several waiting requests still holds the
