@@ -2,7 +2,7 @@
 // build-cost: 3000
 // build-memory: 6
 // run-memory: 7
-// timeout-scale: 4
+// timeout-scale: 8
 -f rtl/pbl_rtl.f
 dv/top/waivers.vlt
 dv/common/pbl_tb_pkg.sv

@@ -150,8 +150,8 @@ runs the following, in addition.
 | `dv/top/d4x4`, `dv/top/i4x4` | litmus parts 2 to 7 (30 each), and the `*_long` tests (317 each: 63 further parts of each litmus, `host_mp_long` and `reconf_rand_long`) | parts 2 to 7 passed in `make test` of the last 8-core `.ci/run`, on the RTL before the host port and sequencer changes of this landing; the `*_long` tests were not run on this RTL |
 | `dv/top/d16x16s` | `regs`, `directed`, `acq_storm`, `isolation`, `miss_bw` and litmus parts other than `litmus_mp_part1` (39) | `miss_bw`, `isolation` and 15 litmus parts (MP 2, 3, 5; SB, WRC, IRIW, CoRR 1 to 3) passed at `4263b4a`; the rest passed in `make test` of an earlier 8-core `.ci/run`, on earlier RTL |
 | `dv/top/i16x16s` | all 40 | passed in `make test` of the last 8-core `.ci/run`, on the same earlier RTL |
-| `dv/top/d16x16`, `dv/top/i16x16` | full size, 324 each | `d16x16`: 16 tests run alone at `ff72ed8`, all passed, see the known issues; `i16x16` not run on this RTL |
-| `dv/top/d1x1`, `dv/top/i1x1` | bring-up builds, 26 and 27 | not run on this RTL |
+| `dv/top/d16x16`, `dv/top/i16x16` | full size, 324 each | 16 tests of `d16x16` and 19 of `i16x16` run alone at `ff72ed8`, all passed, see the known issues |
+| `dv/top/d1x1`, `dv/top/i1x1` | bring-up builds, 26 and 27 | all passed at `22c2b8e` (`dv/run.py top/d1x1 top/i1x1 --long`) |
 | `dv/l2` `tb_s256`, `dv/l1` `tb_i16`, `dv/reconfig` `tb_16`, `dv/xbar` `tb`, `dv/sysd/top/d1x1` | unit benches that repeat a unit at its full size or in the other variant (256-set slice, L1 with 16 slices in variant I, sequencer and crossbar at 16 x 16, host port through a 1 x 1 top), all their tests | passed in `make test` of the last 8-core `.ci/run`, on the earlier RTL |
 
 `make coverage` builds the CI benches with coverage and reports
@@ -176,12 +176,12 @@ says otherwise.
 
 | Target (requirement) | Measured | Test (make target) |
 |---|---|---|
-| L2 hit bandwidth, 85% of 16 x 32 B/clk with 16 SMs | 93.7% (D) of 16 x 32 B/clk with 16 SMs at full size; 93.4% (D) with 16 SMs and 64 sets per slice; 97.2% (D and I) of 4 x 32 B/clk with 4 SMs; 93.7% (I) with 16 SMs in an earlier run | `hit_bw_long` in `dv/top/d16x16` (`make test-long` list, run alone at `ff72ed8`); `hit_bw` in `dv/top/d16x16s`, `d4x4`, `i4x4` (`make test`); `i16x16s` (`make test-long`, not run on this RTL) |
+| L2 hit bandwidth, 85% of 16 x 32 B/clk with 16 SMs | 93.7% (D) and 93.5% (I) of 16 x 32 B/clk with 16 SMs at full size; 93.4% (D) with 16 SMs and 64 sets per slice; 97.2% (D and I) of 4 x 32 B/clk with 4 SMs; 93.7% (I) with 16 SMs in an earlier run | `hit_bw_long` in `dv/top/d16x16` and `i16x16` (`make test-long` lists, run alone at `ff72ed8`); `hit_bw` in `dv/top/d16x16s`, `d4x4`, `i4x4` (`make test`); `i16x16s` (`make test-long`, not run on this RTL) |
 | Crossbar response network alone, uniform traffic | 98.8% of 4 x 32 B/clk; 96.0% of 16 x 32 B/clk in an earlier run | `dv/xbar` `tb_4x4` `uniform` (`make test`); `dv/xbar` `uniform` at 16 x 16 (`make test-long`, not run on this RTL) |
-| Miss path, 80% of one port at 300 cycles | into one slice at 150, 300 and 400 cycles: 100.0%, 100.0% and 90.2% from 4 SMs in `dv/top/d4x4`, and the same from 4 and from 8 SMs in `dv/top/d16x16s` and at full size in `dv/top/d16x16` (the 96 MSHRs bound it at 400 cycles, with 90.7 lines in flight on average); the slice alone delivers 0.996, 1.000 and 0.883 R beats per cycle; variant I 100.0%, 100.0% and 90.2% from 4 SMs in `dv/top/i4x4` | `miss_bw` in `dv/top/d4x4`, `i4x4` (`make test`) and `dv/top/d16x16s` (`make test-long`, run at `4263b4a`); `miss_bw_long` in `dv/top/d16x16` (run alone at `ff72ed8`); `dv/l2` `stream_bw` (`make test`) |
+| Miss path, 80% of one port at 300 cycles | into one slice at 150, 300 and 400 cycles: 100.0%, 100.0% and 90.2% from 4 SMs in `dv/top/d4x4`, and the same from 4 and from 8 SMs in `dv/top/d16x16s` and at full size in `dv/top/d16x16` and `i16x16` (the 96 MSHRs bound it at 400 cycles, with 90.7 lines in flight on average); the slice alone delivers 0.996, 1.000 and 0.883 R beats per cycle; variant I 100.0%, 100.0% and 90.2% from 4 SMs in `dv/top/i4x4` | `miss_bw` in `dv/top/d4x4`, `i4x4` (`make test`) and `dv/top/d16x16s` (`make test-long`, run at `4263b4a`); `miss_bw_long` in `dv/top/d16x16` and `i16x16` (run alone at `ff72ed8`); `dv/l2` `stream_bw` (`make test`) |
 | GPU acquire, 4 cycles or fewer | worst 2; 4 under an acquire storm, also with 16 SMs; SYS acquire in variant I worst 106 cycles | `acq_latency`, `acq_storm` (`make test`); every `dv/l1` test checks it |
 | Release, 10 cycles or fewer after the last write ack | worst 1 at the top level; worst 5 in `dv/l1` `dr19` under a hit stream | `rel_latency`, `dv/l1` `dr19` (`make test`) |
-| Isolation: partition 1 keeps 90% while partition 0 shrinks from 8 to 4 ways, shrink within 12,000 cycles | full size (16 slices of 512 KiB, 16,384 dirty lines, 65,536 write-back beats): 100.1% kept (252.7 against 252.5 B/clk alone), shrink in 7,125 cycles (D); 100.1% (D) and 100.3% (I) kept, shrink in 2,031 (D) and 2,001 (I) cycles, at 4 slices of 64 sets; 99.8% kept and shrink in 2,223 cycles at 16 slices of 64 sets | `isolation_long` in `dv/top/d16x16` (`make test-long` list, run alone at `ff72ed8`); `isolation` in `dv/top/d4x4`, `i4x4` (`make test`) and `dv/top/d16x16s` (`make test-long`, run at `4263b4a`) |
+| Isolation: partition 1 keeps 90% while partition 0 shrinks from 8 to 4 ways, shrink within 12,000 cycles | full size (16 slices of 512 KiB, 16,384 dirty lines, 65,536 write-back beats): 100.1% (D) and 100.0% (I) kept, shrink in 7,125 (D) and 7,083 (I) cycles; 100.1% (D) and 100.3% (I) kept, shrink in 2,031 (D) and 2,001 (I) cycles, at 4 slices of 64 sets; 99.8% kept and shrink in 2,223 cycles at 16 slices of 64 sets | `isolation_long` in `dv/top/d16x16` and `i16x16` (`make test-long` lists, run alone at `ff72ed8`); `isolation` in `dv/top/d4x4`, `i4x4` (`make test`) and `dv/top/d16x16s` (`make test-long`, run at `4263b4a`) |
 | Replay of 16 waiting loads after a fill, last answer within 40 cycles | 28 cycles | `dv/l2` `replay_burst_dr20` (`make test`) |
 | 533 MHz on ASAP7 | not signed off: routed with no router DRC violation and no negative setup or hold slack at the slow and fast corners, `xbar_alloc-D` (setup +389.1 ps slow, hold +53.8 ps fast), `reconfig-D` (+491.9, +5.3), `reconfig-I` (+444.9, +3.5), `regs-I` (+98.0, +4.8), `xbar_out-D` (+37.6, +13.1), `l2_maint-D` (+516.4, +13.0), `l2_atomic-D` (+42.4, +5.7) and `regs-D` (+37.7, +9.9); every other build that was placed meets after placement (closest `l2_mem_axi-D`, +3.1 ps); several builds were timed only before placement | `make pnr`, `make pnr-report`; `make pnr-place-resized`, `make pnr-place-timing` (see `doc/implementation.rst` section 7) |
 
@@ -242,18 +242,24 @@ Each line gives the issue and its reason. The design is not ready for release.
   missed timing by 867.7 ps without it); a waiting fence could pass an
   output-register entry the SM has not yet refused, which is not built.
   Random `dv/l1` tests reach a release latency of 8 against the limit of 10.
-- The full-size 16 x 16 lists were run only in part. In `d16x16` (variant D,
-  at `ff72ed8`, each test alone with `dv/run.py`'s command line, seed 1)
-  `isolation_long`, `hit_bw_long`, `miss_bw_long`, `rand_small`,
-  `rand_large`, `regs`, `reset_mid`, `directed`, `acq_storm`, `poll_flag`,
-  `litmus_mp_part1` and the first long part of each litmus passed; the other
-  long litmus parts were not run on this RTL. `isolation_long` measures the
-  shrink with one dirty byte in every sector of partition 0 (every sector of
-  every leaving line is still written back), because the reference model
-  does not fit in memory with whole-line writes at this size; it took 1,012
-  CPU seconds against the list's 1,200 s wall-clock budget. `i16x16` was not
-  run on this RTL, and the 40 tests of `dv/top/i16x16s` took about 5,100 CPU
-  seconds in their last run, five to seven times those of variant D.
+- The full-size 16 x 16 lists were run only in part, at `ff72ed8`, each
+  test alone with `dv/run.py`'s command line at seed 1 and without
+  coverage. In both `d16x16` and `i16x16`, `isolation_long`, `hit_bw_long`,
+  `miss_bw_long`, `rand_small`, `rand_large`, `regs`, `directed`,
+  `acq_storm`, `poll_flag` and the first long part of each litmus passed,
+  and so did `reset_mid` and `litmus_mp_part1`, which are not lines of
+  these lists; in `i16x16` also the second long part of MP, SB and WRC. The
+  other long litmus parts were not run on this RTL. `isolation_long`
+  measures the shrink with one dirty byte in every sector of partition 0
+  (every sector of every leaving line is still written back), because the
+  reference model does not fit in memory with whole-line writes at this
+  size; it took about 1,010 CPU seconds in each variant, so the two lists
+  now have eight times the default wall-clock budget. `sys_atomic`, run by
+  hand in `i16x16`, fails: its fp32 add chain to one host-coherent word from
+  16 SMs (each add a ReadOnce and an AtomicCompare, about 267 cycles, one
+  after another) outgrows the testbench's 20,000-cycle response time-out;
+  with `+rsp_timeout=200000` it passed and the chain checked. It is not a
+  line of the full-size lists.
 - Litmus: CI runs part 1 of each litmus test (16 runs per scope pair) in
   both 4 x 4 builds and `litmus_mp_part1` in `dv/top/d16x16s`; parts 2 to 7
   (112 runs per scope pair in all) and the 63 long parts (1,008) run in
