@@ -171,17 +171,17 @@ in Icarus Verilog and checks its control outputs after reset, and
 ## Measured results
 
 The figures below were printed by the tests named, at seed 1, in the
-`make test` stage of the last full `.ci/run` (at `9f2554d`), unless the row
-says otherwise.
+`make test` stage of the last 2-core `.ci/run` (at `22c2b8e`), unless the
+row says otherwise.
 
 | Target (requirement) | Measured | Test (make target) |
 |---|---|---|
-| L2 hit bandwidth, 85% of 16 x 32 B/clk with 16 SMs | 93.7% (D) and 93.5% (I) of 16 x 32 B/clk with 16 SMs at full size; 93.4% (D) with 16 SMs and 64 sets per slice; 97.2% (D and I) of 4 x 32 B/clk with 4 SMs; 93.7% (I) with 16 SMs in an earlier run | `hit_bw_long` in `dv/top/d16x16` and `i16x16` (`make test-long` lists, run alone at `ff72ed8`); `hit_bw` in `dv/top/d16x16s`, `d4x4`, `i4x4` (`make test`); `i16x16s` (`make test-long`, not run on this RTL) |
+| L2 hit bandwidth, 85% of 16 x 32 B/clk with 16 SMs | 93.7% (D) and 93.5% (I) of 16 x 32 B/clk with 16 SMs at full size; 92.3% (D) with 16 SMs and 64 sets per slice; 97.7% (D) and 97.5% (I) of 4 x 32 B/clk with 4 SMs; 93.7% (I) with 16 SMs in an earlier run | `hit_bw_long` in `dv/top/d16x16` and `i16x16` (`make test-long` lists, run alone at `ff72ed8`); `hit_bw` in `dv/top/d16x16s`, `d4x4`, `i4x4` (`make test`); `i16x16s` (`make test-long`, not run on this RTL) |
 | Crossbar response network alone, uniform traffic | 98.8% of 4 x 32 B/clk; 96.0% of 16 x 32 B/clk in an earlier run | `dv/xbar` `tb_4x4` `uniform` (`make test`); `dv/xbar` `uniform` at 16 x 16 (`make test-long`, not run on this RTL) |
 | Miss path, 80% of one port at 300 cycles | into one slice at 150, 300 and 400 cycles: 100.0%, 100.0% and 90.2% from 4 SMs in `dv/top/d4x4`, and the same from 4 and from 8 SMs in `dv/top/d16x16s` and at full size in `dv/top/d16x16` and `i16x16` (the 96 MSHRs bound it at 400 cycles, with 90.7 lines in flight on average); the slice alone delivers 0.996, 1.000 and 0.883 R beats per cycle; variant I 100.0%, 100.0% and 90.2% from 4 SMs in `dv/top/i4x4` | `miss_bw` in `dv/top/d4x4`, `i4x4` (`make test`) and `dv/top/d16x16s` (`make test-long`, run at `4263b4a`); `miss_bw_long` in `dv/top/d16x16` and `i16x16` (run alone at `ff72ed8`); `dv/l2` `stream_bw` (`make test`) |
 | GPU acquire, 4 cycles or fewer | worst 2; 4 under an acquire storm, also with 16 SMs; SYS acquire in variant I worst 106 cycles | `acq_latency`, `acq_storm` (`make test`); every `dv/l1` test checks it |
 | Release, 10 cycles or fewer after the last write ack | worst 1 at the top level; worst 5 in `dv/l1` `dr19` under a hit stream | `rel_latency`, `dv/l1` `dr19` (`make test`) |
-| Isolation: partition 1 keeps 90% while partition 0 shrinks from 8 to 4 ways, shrink within 12,000 cycles | full size (16 slices of 512 KiB, 16,384 dirty lines, 65,536 write-back beats): 100.1% (D) and 100.0% (I) kept, shrink in 7,125 (D) and 7,083 (I) cycles; 100.1% (D) and 100.3% (I) kept, shrink in 2,031 (D) and 2,001 (I) cycles, at 4 slices of 64 sets; 99.8% kept and shrink in 2,223 cycles at 16 slices of 64 sets | `isolation_long` in `dv/top/d16x16` and `i16x16` (`make test-long` lists, run alone at `ff72ed8`); `isolation` in `dv/top/d4x4`, `i4x4` (`make test`) and `dv/top/d16x16s` (`make test-long`, run at `4263b4a`) |
+| Isolation: partition 1 keeps 90% while partition 0 shrinks from 8 to 4 ways, shrink within 12,000 cycles | full size (16 slices of 512 KiB, 16,384 dirty lines, 65,536 write-back beats): 100.1% (D) and 100.0% (I) kept, shrink in 7,125 (D) and 7,083 (I) cycles; 100.4% (D) and 100.1% (I) kept, shrink in 2,049 (D) and 2,028 (I) cycles, at 4 slices of 64 sets; 99.8% kept and shrink in 2,223 cycles at 16 slices of 64 sets | `isolation_long` in `dv/top/d16x16` and `i16x16` (`make test-long` lists, run alone at `ff72ed8`); `isolation` in `dv/top/d4x4`, `i4x4` (`make test`) and `dv/top/d16x16s` (`make test-long`, run at `4263b4a`) |
 | Replay of 16 waiting loads after a fill, last answer within 40 cycles | 28 cycles | `dv/l2` `replay_burst_dr20` (`make test`) |
 | 533 MHz on ASAP7 | not signed off: routed with no router DRC violation and no negative setup or hold slack at the slow and fast corners, `xbar_alloc-D` (setup +389.1 ps slow, hold +53.8 ps fast), `reconfig-D` (+491.9, +5.3), `reconfig-I` (+444.9, +3.5), `regs-I` (+98.0, +4.8), `xbar_out-D` (+37.6, +13.1), `l2_maint-D` (+516.4, +13.0), `l2_atomic-D` (+42.4, +5.7) and `regs-D` (+37.7, +9.9); every other build that was placed meets after placement (closest `l2_mem_axi-D`, +3.1 ps); several builds were timed only before placement | `make pnr`, `make pnr-report`; `make pnr-place-resized`, `make pnr-place-timing` (see `doc/implementation.rst` section 7) |
 
@@ -340,21 +340,20 @@ Each line gives the issue and its reason. The design is not ready for release.
   variant I host agent) are class methods, which it compiles once; module
   `tb` is 21.7 MB of the 4 x 4 build's C++ (54.5 MB before). The
   reconfiguration tests' own set-up tasks are still inlined.
-- CI time: `make ci` is not within its 9,000 CPU seconds, so CI does not
-  fit a 2-core machine, and no 2-core `.ci/run` was made. The last full
-  `.ci/run` (clean clone at `9f2554d`, empty HOME, 8 cores shared with two
-  layout runs, a gate-level synthesis and a 16 x 16 build) took `lint` 882
-  CPU seconds (279 s wall), `test` 14,304 (4,126 s; builds 9,397, of which
-  `dv/top/d16x16s` 3,486, `dv/top/d4x4` 1,886 and `dv/top/i4x4` 2,037, and
-  tests 4,899), `coverage` 11, `mutants` 1,414 (311 s) and `formal` 206
-  (188 s), 16,817 CPU seconds and 4,915 s in all. Its `mutants` stage failed
-  because `maint_rand` no longer kills M32; the row now names
-  `maint_slow_b`, which does, and the stages changed after that run
-  (`test` of `dv/l2`, `dv/l2i` and `dv/xbar`, `coverage`, `mutants`, and the
-  two new formal tasks) were run again alone. The three top-level builds
-  are most of the budget, and two things in them do not shrink with one
-  model per module (see the hierarchical-verilation issue): the per-instance
-  code that Verilator emits for the slice and the L1, and the test sequences
-  of module `tb`, which Verilator inlines at every call. Moving the test
-  sequences into a class, whose methods are compiled once, is the largest
-  saving in sight and is not built.
+- CI time: `make ci` is not within its 9,000 CPU seconds. A `.ci/run` on
+  2 cores (`taskset -c 0,1`, clean clone at `22c2b8e`, empty HOME, with a
+  second CI run, layout and 16 x 16 runs on the other six cores) took
+  `lint` 808 CPU seconds (422 s wall), `test` 8,415 (4,641 s; builds 5,078,
+  of which `dv/top/d16x16s` 1,900, `dv/top/d4x4` 855 and `dv/top/i4x4` 819,
+  and tests 3,329; 303 passed) and `coverage` 10 (99.1% of lines, 98.3% of
+  branches). Its `mutants` and `formal` stages failed when the disk filled,
+  because the mutant copies stay on disk after their rows (about 8 GB per
+  run) and two runs were made side by side; the 6-core run beside it took
+  `mutants` 1,323 CPU seconds (507 s) before its `formal` stage failed the
+  same way; `make formal` alone at `a3b0a18` passed in 228 CPU seconds. That
+  makes about 10,784 CPU seconds and, on 2 cores, about
+  97 minutes of wall time (the last two stages counted at half their CPU
+  seconds). The largest remaining costs are the
+  `dv/top/d16x16s` build, the top-level tests (`i4x4` 996 CPU seconds,
+  `d4x4` 795), the `dv/l2` tests (774, at `-O0`, which still gives the lower
+  sum with its mutant rebuilds), the mutants and the lint stage.
