@@ -58,7 +58,8 @@ The table lists the units and the modules that hold them.
      - this document
    * - Common library
      - ``pbl_pkg``, ``pbl_fifo``, ``pbl_rr_arb``, ``pbl_credit``,
-       ``pbl_secded_enc``, ``pbl_secded_dec``, ``pbl_sram_sp``, ``pbl_sram_2p``
+       ``pbl_lowest_set``, ``pbl_secded_enc``, ``pbl_secded_dec``,
+       ``pbl_sram_sp``, ``pbl_sram_2p``
      - shared
      - this document
 

@@ -17,7 +17,7 @@ timeout 240
 smtbmc bitwuzla
 
 [script]
-~fetch: read_slang -D SYNTHESIS --top pbl_l2_mshr_formal pbl_pkg.sv pbl_l2_tag_pkg.sv pbl_fifo.sv pbl_sram_2p.sv pbl_l2_mshr_table.sv pbl_l2_mshr_lines.sv pbl_l2_mshr_lists.sv pbl_l2_mshr.sv pbl_l2_mshr_formal.sv
+~fetch: read_slang -D SYNTHESIS --top pbl_l2_mshr_formal pbl_pkg.sv pbl_l2_tag_pkg.sv pbl_fifo.sv pbl_sram_2p.sv pbl_lowest_set.sv pbl_l2_mshr_table.sv pbl_l2_mshr_lines.sv pbl_l2_mshr_lists.sv pbl_l2_mshr.sv pbl_l2_mshr_formal.sv
 ~fetch: prep -top pbl_l2_mshr_formal
 fetch_d: read_slang -D SYNTHESIS -G VARIANT=VARIANT_D --top pbl_l2_mshr_fetch_formal pbl_pkg.sv pbl_l2_tag_pkg.sv pbl_l2_tag_decide.sv pbl_l2_mshr_fetch_formal.sv
 fetch_i: read_slang -D SYNTHESIS -G VARIANT=VARIANT_I --top pbl_l2_mshr_fetch_formal pbl_pkg.sv pbl_l2_tag_pkg.sv pbl_l2_tag_decide.sv pbl_l2_mshr_fetch_formal.sv
@@ -28,6 +28,7 @@ rtl/common/pbl_pkg.sv
 rtl/l2/pbl_l2_tag_pkg.sv
 rtl/common/pbl_fifo.sv
 rtl/common/pbl_sram_2p.sv
+rtl/common/pbl_lowest_set.sv
 rtl/l2/pbl_l2_mshr_table.sv
 rtl/l2/pbl_l2_mshr_lines.sv
 rtl/l2/pbl_l2_mshr_lists.sv

@@ -62,7 +62,6 @@ module pbl_l2_mshr_table
 );
 
   localparam int QCNT_W = $clog2(NUM_MSHR + 1);
-  localparam int TREE_N = 1 << MSHR_W;
 
   typedef enum logic [1:0] {
     MS_IDLE   = 2'd0,
@@ -175,36 +174,19 @@ module pbl_l2_mshr_table
   // that T4 uses a registered index. Both candidates come from flops, and the
   // command decode only selects between them.
 
-  // Lowest set bit, zero for an empty vector, by a binary tree. The tree is
-  // built level by level with one short expression per node, which keeps the
-  // simulation model small.
+  // Lowest free slot, zero when none is free
   assign pick_vec[0] = ~busy;
   assign pick_vec[1] = ~busy & ~(NUM_MSHR'(1) << free_idx_r);
 
   for (genvar tree = 0; tree < 2; tree++) begin : g_pick
-    logic [TREE_N-1:0] leaf;
-
-    assign leaf = TREE_N'(pick_vec[tree]);
-
-    for (genvar level = 1; level <= MSHR_W; level++) begin : g_level
-      localparam int NODES = TREE_N >> level;
-
-      logic              valid[NODES];
-      logic [MSHR_W-1:0] index[NODES];
-
-      for (genvar node = 0; node < NODES; node++) begin : g_node
-        if (level == 1) begin : g_pair
-          assign valid[node] = leaf[2*node] || leaf[2*node+1];
-          assign index[node] = leaf[2*node] ? '0 : MSHR_W'(1);
-        end else begin : g_join
-          assign valid[node] = g_level[level-1].valid[2*node] || g_level[level-1].valid[2*node+1];
-          assign index[node] = g_level[level-1].valid[2*node] ? g_level[level-1].index[2*node] :
-              (g_level[level-1].index[2*node+1] | (MSHR_W'(1) << (level - 1)));
-        end
-      end
-    end
-
-    assign pick_idx[tree] = g_level[MSHR_W].valid[0] ? g_level[MSHR_W].index[0] : '0;
+    pbl_lowest_set #(
+        .N    (NUM_MSHR),
+        .IDX_W(MSHR_W)
+    ) u_pick (
+        .i_vec  (pick_vec[tree]),
+        .o_valid(),
+        .o_idx  (pick_idx[tree])
+    );
   end
 
   assign pick_any   = pick_idx[0];
