@@ -13,12 +13,15 @@ the copy and must pass. Rows marked 'waived: <reason>' are reported and not
 counted. With --find, every test of the row's testbench is run and the first
 killer is reported, to fill in the test column; tests marked known to fail are
 left out, because they fail on the design as well. Rows run in parallel under
-the core and memory budget of dv/run.py, or under --cores on a shared machine.
+the core and memory budget of dv/run.py, or under --cores on a shared machine,
+with no more rows in progress than cores.
 A copy is built with the flags of its bench in dv/run.py, with coverage when
 --coverage is given or when the bench's last build under build/test/ had it,
 and in the compile units of that build, so that after a test run ccache serves
 every unit whose generated files the mutant leaves unchanged. The CPU seconds
-of each row and their sum are printed."""
+of each row and their sum are printed. Once a row is decided, its copy of the
+sources, its build and its eqy work folder are deleted, and only its logs stay
+(build.log, <test>.log, eqy.log), unless --keep is given."""
 
 import argparse
 import concurrent.futures
@@ -100,6 +103,15 @@ def apply(row, work):
     return None
 
 
+def clean(work):
+    """Deletes everything of a decided row but its logs."""
+    for path in work.iterdir():
+        if path.is_dir():
+            shutil.rmtree(path)
+        elif path.suffix != ".log":
+            path.unlink()
+
+
 def bench_of(spec, unit):
     if spec == "-":
         spec = DEFAULT_BENCH[unit] + ":"
@@ -139,16 +151,21 @@ def prove(row, work, budget, usage):
         budget.give(taken)
     if os.waitstatus_to_exitcode(status) == 0 and "DONE (PASS" in stdout:
         return "equivalent", "eqy proof passed"
-    return "unproved", "see eqy.log"
+    return "unproved", f"see {(work / 'eqy.log').relative_to(ROOT)}"
 
 
 # =============================================================================
 # Build and run one row
 # =============================================================================
-def run_row(row, find, timeout, budget, coverage):
+def run_row(row, find, timeout, budget, coverage, keep):
     """Returns (id, state, detail, CPU seconds)."""
     usage = [0.0]
-    result = run_row_steps(row, find, timeout, budget, coverage, usage)
+    work = ROOT / "build" / "mutants" / row["id"]
+    try:
+        result = run_row_steps(row, find, timeout, budget, coverage, usage)
+    finally:
+        if not keep and work.is_dir():
+            clean(work)
     return (*result, usage[0])
 
 
@@ -196,17 +213,26 @@ def run_row_steps(row, find, timeout, budget, coverage, usage):
                 return ["OPT_FAST=-O0"]
         return []
 
+    # Verilation runs on one core, and the compile's cores are taken after it
     jobs = runner.list_option(tb_file, "build-jobs", runner.BUILD_JOBS)
-    taken = budget.take(jobs, runner.list_option(tb_file, "build-memory", 1.0))
+    taken = [budget.take(1, runner.list_option(tb_file, "build-memory", 1.0))]
+
+    def compile_jobs():
+        budget.give((taken[0][0], 0))
+        taken[0] = (0, taken[0][1])
+        taken.append(budget.take(jobs, 0))
+        return taken[-1][0]
+
     try:
         built, cpu = runner.verilate(tb_file, work / "obj", runner.bench_flags(tb_file, coverage),
-                                     min(jobs, taken[0]), work, work / "build.log",
+                                     jobs, work, work / "build.log", compile_jobs=compile_jobs,
                                      compile_flags=compile_flags, units_from=test_build / "obj")
         usage[0] += cpu
     finally:
-        budget.give(taken)
+        for part in taken:
+            budget.give(part)
     if not built:
-        return row["id"], "no-build", "see build.log"
+        return row["id"], "no-build", f"see {(work / 'build.log').relative_to(ROOT)}"
 
     killers = []
     timeouts = []
@@ -240,6 +266,8 @@ def main():
     parser.add_argument("--cores", type=int, help="cores to use instead of the whole machine")
     parser.add_argument("--coverage", action="store_true",
                         help="build with coverage, as dv/run.py --coverage does")
+    parser.add_argument("--keep", action="store_true",
+                        help="keep each row's copy and build, not only its logs")
     opts = parser.parse_args()
 
     rows = load_rows()
@@ -255,9 +283,11 @@ def main():
     cores, mem_gib = runner.machine()
     budget = runner.Budget(opts.cores or cores, mem_gib)
     results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=len(rows)) as pool:
-        futures = {pool.submit(run_row, r, opts.find, opts.timeout, budget, opts.coverage): r
-                   for r in rows}
+    # One row in progress per core bounds the copies on disk
+    workers = min(len(rows), budget.total[0])
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        futures = {pool.submit(run_row, r, opts.find, opts.timeout, budget, opts.coverage,
+                               opts.keep): r for r in rows}
         for future in concurrent.futures.as_completed(futures):
             ident, state, detail, cpu = future.result()
             results[ident] = (state, detail, cpu)

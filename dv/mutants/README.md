@@ -23,6 +23,11 @@ that changes a header (by removing a signal, for example) leaves ccache
 nothing to serve; such a copy is compiled at `-O0`, which builds faster than
 `-O1` and kills the same way, and its report line says which header changed.
 
+No more rows are in progress than `--cores` (or the machine's cores). Once a
+row is decided, its copy of `rtl/` and `dv/`, its build and its eqy work folder
+are deleted, and only its logs stay under `build/mutants/<id>/` (`build.log`,
+`<test>.log`, `eqy.log`). `run.py --keep` keeps the whole copy.
+
 | Column | Meaning |
 |---|---|
 | `id` | Row name |
