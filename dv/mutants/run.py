@@ -112,6 +112,31 @@ def clean(work):
             path.unlink()
 
 
+# Read after pbl_build.mk of dv/run.py, like its PBL_TB_OPT rules
+CHANGED_MAKEFILE = """PBL_CHANGED_OBJS := {objects}
+$(PBL_CHANGED_OBJS): $(VK_PCH_H).slow.gch
+$(PBL_CHANGED_OBJS): private override OPT_FAST := -O0
+$(PBL_CHANGED_OBJS): private override VK_PCH_I_FAST := $(VK_PCH_I_SLOW)
+"""
+
+
+def changed_units(obj_dir, original_dir):
+    """The fast compile units of a copy that differ from the test build's, in
+    the unit file or in one of its members."""
+    makefile = next(obj_dir.glob("V*_classes.mk"))
+    lists = runner.class_lists(makefile.read_text())
+    changed = []
+    for name in ("VM_CLASSES_FAST", "VM_SUPPORT_FAST"):
+        for unit in lists[name][1]:
+            members = runner.unit_members(obj_dir, unit)
+            files = [unit] + [member for member in members if member != unit]
+            if any(not (original_dir / f"{file}.cpp").is_file()
+                   or not filecmp.cmp(obj_dir / f"{file}.cpp", original_dir / f"{file}.cpp",
+                                      shallow=False) for file in files):
+                changed.append(unit)
+    return changed
+
+
 def bench_of(spec, unit):
     if spec == "-":
         spec = DEFAULT_BENCH[unit] + ":"
@@ -199,8 +224,11 @@ def run_row_steps(row, find, timeout, budget, coverage, usage):
 
     # Every generated file includes the precompiled header of all class
     # headers, so when the mutant changes one of them ccache can serve no file,
-    # and the copy is compiled at -O0, which compiles faster than -O1
+    # and the copy is compiled at -O0, which compiles faster than -O1.
+    # Otherwise only the units that the mutant changed are compiled, and
+    # those at -O0 as well.
     rebuilt = []
+    recompiled = []
 
     def compile_flags():
         for header in (work / "obj").glob("*.h"):
@@ -211,7 +239,14 @@ def run_row_steps(row, find, timeout, budget, coverage, usage):
             if not filecmp.cmp(header, original, shallow=False):
                 rebuilt.append(f"{header.name} changed")
                 return ["OPT_FAST=-O0"]
-        return []
+        if runner.list_option(tb_file, "cxx-opt", runner.CXX_OPT) == "-O0":
+            return []
+        recompiled.extend(changed_units(work / "obj", test_build / "obj"))
+        if not recompiled:
+            return []
+        (work / "obj" / "pbl_mutant.mk").write_text(
+            CHANGED_MAKEFILE.format(objects=" ".join(f"{unit}.o" for unit in recompiled)))
+        return ["-f", "pbl_mutant.mk"]
 
     # Verilation runs on one core, and the compile's cores are taken after it
     jobs = runner.list_option(tb_file, "build-jobs", runner.BUILD_JOBS)
@@ -251,7 +286,11 @@ def run_row_steps(row, find, timeout, budget, coverage, usage):
             break
     if killers:
         spec = row["test"] if row["test"] != "-" else f"{DEFAULT_BENCH[row['unit']]}:{killers[0]}"
-        return row["id"], "killed", spec + (f" (-O0, {rebuilt[0]})" if rebuilt else "")
+        if rebuilt:
+            spec += f" (-O0, {rebuilt[0]})"
+        elif recompiled:
+            spec += f" ({len(recompiled)} changed units at -O0)"
+        return row["id"], "killed", spec
     if timeouts:
         return row["id"], "time-out", " ".join(timeouts)
     return row["id"], "survived", ""

@@ -17,11 +17,15 @@ watchdog is, and so is a failed assertion of the design.
 
 A copy is built with the flags and the compile units of its bench's last test
 build, so that ccache serves every unit whose generated files the mutant
-leaves unchanged. Every generated
-file includes one precompiled header of all the class headers, so a mutant
-that changes a header (by removing a signal, for example) leaves ccache
-nothing to serve; such a copy is compiled at `-O0`, which builds faster than
-`-O1` and kills the same way, and its report line says which header changed.
+leaves unchanged. The units that the mutant does change are compiled at
+`-O0`, which builds faster than `-O1` and kills the same way, and the report
+line gives their count. Every generated file includes one precompiled header
+of all the class headers, so a mutant that changes a header leaves ccache
+nothing to serve. Such a copy is compiled at `-O0` whole, and its report line
+says which header changed. M12, M23 and M39 change `Vtb___024root.h` because
+Verilator removes the signals that the fault leaves unused or constant and
+renumbers its temporaries, so the same fault cannot be planted with the header
+unchanged.
 
 No more rows are in progress than `--cores` (or the machine's cores). Once a
 row is decided, its copy of `rtl/` and `dv/`, its build and its eqy work folder
