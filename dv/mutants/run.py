@@ -289,7 +289,7 @@ def run_row_steps(row, find, timeout, budget, coverage, usage):
         if rebuilt:
             spec += f" (-O0, {rebuilt[0]})"
         elif recompiled:
-            spec += f" ({len(recompiled)} changed units at -O0)"
+            spec += f" (-O0 for {len(recompiled)} changed unit{'s' if len(recompiled) > 1 else ''})"
         return row["id"], "killed", spec
     if timeouts:
         return row["id"], "time-out", " ".join(timeouts)
