@@ -1,6 +1,6 @@
 // L2 slice testbench for the host-coherent path, reduced slice of 64 sets
 // build-cost: 160
-// cxx-opt: -O0
+// cxx-opt-tb: -O0
 -f rtl/pbl_rtl.f
 --timescale 1ns/1ps
 -GSLICE_SETS=64

@@ -700,73 +700,115 @@ module tb
 
   // fp add vectors, optionally with the host changing the word between the
   // read and the compare
-  task automatic test_amo_fp(bit contend);
-    int           fd;
-    string        op_name;
-    logic  [31:0] vec_old;
-    logic  [31:0] vec_operand;
-    logic  [31:0] vec_new;
-    logic  [63:0] old;
-    err_e         err;
-    int           count;
-    int           fails_before;
-    int           expected_fails;
-    string        line_text;
+  typedef struct {
+    amo_op_e     op;
+    logic [31:0] old_value;
+    logic [31:0] operand;
+    logic [31:0] new_value;
+  } fp_vector_t;
+
+  fp_vector_t fp_vectors[$];
+  int         fp_races;
+
+  task automatic load_fp_vectors();
+    int         fd;
+    string      op_name;
+    string      line_text;
+    fp_vector_t vector;
     fd = $fopen("dv/tests/cases/amo_fp_vectors.txt", "r");
     if (fd == 0) fail("cannot open dv/tests/cases/amo_fp_vectors.txt");
-    count = 0;
-    expected_fails = 0;
-    fails_before = u_host.n_compare_fail;
+    fp_vectors.delete();
     while (!$feof(
         fd
     )) begin
-      longint  addr;
-      longint  line;
-      int      offset;
-      amo_op_e op;
       void'($fgets(line_text, fd));
       if (line_text.len() < 8 || line_text.substr(0, 0) == "#") continue;
-      if ($sscanf(line_text, "%s %h %h %h", op_name, vec_old, vec_operand, vec_new) != 4) continue;
-      if (contend && (count % 4 != 0)) begin
-        count++;
+      if ($sscanf(
+              line_text, "%s %h %h %h", op_name, vector.old_value, vector.operand, vector.new_value
+          ) != 4)
         continue;
-      end
-      op     = (op_name == "FADD32") ? AMO_FADD32 : AMO_FADD16X2;
-      line   = hc_line(20 + count % 8, count % SLICE_SETS);
-      offset = 4 * rnd(8);
-      addr   = line * LINE_BYTES + 64 + offset;
-      if (contend) begin
-        int          races;
-        logic [31:0] start;
-        logic [31:0] value;
-        races = 1 + rnd(3);
-        start = vec_old ^ 32'h0101_0001;
-        u_host.host_write(addr, 4, 64'(start));
-        u_host.watch_addr = addr;
-        u_host.watch_values.delete();
-        value = start;
-        for (int r = 1; r < races; r++) begin
-          value = value + 32'h0001_0003;
-          if (value == vec_old) value = value + 1;
-          u_host.watch_values.push_back(value);
-        end
-        u_host.watch_values.push_back(vec_old);
-        expected_fails += races;
-      end else begin
-        u_host.host_write(addr, 4, 64'(vec_old));
-      end
-      do_amo(count % NSRC, line, 2, offset, op, 1'b0, 64'(vec_operand), '0, 1'b1, scope_e'(rnd(3)),
-             old, err);
-      if (err != ERR_NONE) fail("fp atomic error");
-      expect_eq(old, 64'(vec_old), $sformatf("fp old value, vector %0d", count));
-      expect_eq(u_host.peek_word(addr, 4), 64'(vec_new), $sformatf("fp sum, vector %0d", count));
-      count++;
+      vector.op = (op_name == "FADD32") ? AMO_FADD32 : AMO_FADD16X2;
+      fp_vectors.push_back(vector);
     end
     $fclose(fd);
-    u_host.watch_addr = -1;
-    if (count < 100) fail("too few fp vectors read");
-    if (contend) expect_eq(u_host.n_compare_fail - fails_before, expected_fails, "failed compares");
-    $display("fp vectors checked: %0d", count);
+    if (fp_vectors.size() < 100) fail("too few fp vectors read");
+  endtask
+
+  // Vector n uses source n % NSRC and set n % SLICE_SETS
+  task automatic run_fp_vector(int index, bit contend);
+    fp_vector_t        vector;
+    longint            addr;
+    longint            line;
+    int                offset;
+    logic       [63:0] old;
+    err_e              err;
+    vector = fp_vectors[index];
+    line   = hc_line(20 + index % 8, index % SLICE_SETS);
+    offset = 4 * rnd(8);
+    addr   = line * LINE_BYTES + 64 + offset;
+    if (contend) begin
+      int          races;
+      logic [31:0] start;
+      logic [31:0] value;
+      races = 1 + rnd(3);
+      start = vector.old_value ^ 32'h0101_0001;
+      u_host.host_write(addr, 4, 64'(start));
+      u_host.watch_addr = addr;
+      u_host.watch_values.delete();
+      value = start;
+      for (int r = 1; r < races; r++) begin
+        value = value + 32'h0001_0003;
+        if (value == vector.old_value) value = value + 1;
+        u_host.watch_values.push_back(value);
+      end
+      u_host.watch_values.push_back(vector.old_value);
+      fp_races += races;
+    end else begin
+      u_host.host_write(addr, 4, 64'(vector.old_value));
+    end
+    do_amo(index % NSRC, line, 2, offset, vector.op, 1'b0, 64'(vector.operand), '0, 1'b1,
+           scope_e'(rnd(3)), old, err);
+    if (err != ERR_NONE) fail("fp atomic error");
+    expect_eq(old, 64'(vector.old_value), $sformatf("fp old value, vector %0d", index));
+    expect_eq(u_host.peek_word(addr, 4), 64'(vector.new_value), $sformatf(
+              "fp sum, vector %0d", index));
+  endtask
+
+  task automatic test_amo_fp(bit contend);
+    int fails_before;
+    int run;
+    load_fp_vectors();
+    fails_before = u_host.n_compare_fail;
+    fp_races = 0;
+    run = 0;
+
+    // The host model watches one address, so contended vectors run one at a time
+    if (contend) begin
+      foreach (fp_vectors[n]) begin
+        if (n % 4 != 0) continue;
+        run_fp_vector(n, 1'b1);
+        run++;
+      end
+      u_host.watch_addr = -1;
+      expect_eq(u_host.n_compare_fail - fails_before, fp_races, "failed compares");
+    end else begin
+      // Each source runs its own vectors in order. Sources differ in the set,
+      // because NSRC divides SLICE_SETS, so no two streams share a line.
+      if (SLICE_SETS % NSRC != 0) fail("fp vector streams would share lines");
+      fork
+        begin
+          for (int src = 0; src < NSRC; src++) begin
+            fork
+              automatic int stream = src;
+              foreach (fp_vectors[n]) if (n % NSRC == stream) run_fp_vector(n, 1'b0);
+            join_none
+          end
+          wait fork;
+        end
+      join
+      run = fp_vectors.size();
+    end
+    $display("fp vectors checked: %0d", run);
   endtask
 
   task automatic test_errors();
@@ -1413,11 +1455,17 @@ module tb
     end
     way_mask[0] = 16'h00FF;
     for (int src = 0; src < NSRC; src++) acq_at[src] = -1;
+    // Every task call is inlined in the C++ model, so the sources share one call
     fork
-      rand_source(0);
-      rand_source(1);
-      rand_source(2);
-      rand_source(3);
+      begin
+        for (int src = 0; src < NSRC; src++) begin
+          fork
+            automatic int source = src;
+            rand_source(source);
+          join_none
+        end
+        wait fork;
+      end
       host_agent();
       begin
         while (rand_ops < ops) @(posedge clk);
