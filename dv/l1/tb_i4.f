@@ -1,5 +1,6 @@
 // Verilator arguments for the L1 testbench, variant I with 4 slices
-// build-cost: 330
+// build-cost: 160
+// cxx-opt-tb: -O0
 rtl/common/pbl_pkg.sv
 rtl/l1/pbl_l1_pkg.sv
 dv/l1/waivers.vlt
