@@ -1,5 +1,5 @@
 // L2 slice testbench for the host-coherent path, reduced slice of 64 sets
-// build-cost: 160
+// build-cost: 220
 // cxx-opt-tb: -O0
 -f rtl/pbl_rtl.f
 --timescale 1ns/1ps
