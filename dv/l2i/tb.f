@@ -5,6 +5,7 @@
 --timescale 1ns/1ps
 -GSLICE_SETS=64
 dv/l2i/tb.vlt
+dv/l2i/build.vlt
 dv/l2/pbl_l2_ecc_tb_pkg.sv
 dv/l2/pbl_l2_tag_inject.sv
 dv/l2/pbl_l2_axi_mem.sv
