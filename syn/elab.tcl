@@ -3,11 +3,12 @@
 # Structural checks after elaboration in Yosys
 # =============================================================================
 
+# read_slang has already lowered every process and flattened the design, so
+# proc and opt_clean are not run. Logic that drives nothing stays in and is
+# checked with the rest.
+yosys select -assert-none p:*
 yosys hierarchy -check
-yosys proc
-yosys opt_clean
 yosys flatten
-yosys opt_clean
 
 # Undriven, multiply driven and combinational loops
 yosys check -assert
