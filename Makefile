@@ -45,12 +45,12 @@ lint: format-check $(addprefix lint-,$(BUILDS))
 # Every SystemVerilog file under rtl/ and dv/ as verible-verilog-format leaves it
 FORMAT_FILES = $(shell git ls-files 'rtl/*.sv' 'rtl/*.svh' 'dv/*.sv' 'dv/*.svh')
 
+# One run checks every file. --verify leaves the files untouched, and verible
+# takes several files only with --inplace. A file that does not parse fails.
 .PHONY: format format-check
 format-check:
-	@status=0; for file in $(FORMAT_FILES); do \
-	  verible-verilog-format --flagfile=rtl/format.flags $$file | cmp -s - $$file \
-	    || { echo "not formatted: $$file"; status=1; }; \
-	done; exit $$status
+	@verible-verilog-format --flagfile=rtl/format.flags --verify --inplace \
+	  --failsafe_success=false $(FORMAT_FILES)
 
 format:
 	verible-verilog-format --flagfile=rtl/format.flags --inplace $(FORMAT_FILES)
