@@ -49,11 +49,12 @@ package pbl_ref_model;
     warp_history warp[int];
   endclass
 
-  // Every write, each agent's, and per reading warp and agent the latest
-  // write read
+  // Every write, each agent's, the agents that wrote in ascending order,
+  // and per reading warp and agent the latest write read
   class byte_history;
     int           order               [        $];
     agent_history agent               [NUM_AGENT];
+    int           writers             [        $];
     int           seen_last[int][int];
   endclass
 
@@ -326,10 +327,11 @@ package pbl_ref_model;
     released = warp_vc.exists(gid);
     acquired = warp_sys_acq.exists(gid);
     sys_acq  = acquired ? warp_sys_acq[gid] : 0;
-    for (int x = 0; x < NUM_AGENT; x++) begin
+    foreach (history.writers[n]) begin
       agent_history agent;
+      int           x;
+      x     = history.writers[n];
       agent = history.agent[x];
-      if (agent == null) continue;
 
       // Released to the warp
       if (released) begin
@@ -395,10 +397,11 @@ package pbl_ref_model;
     match_idx   = -1;
     offset      = int'(addr & (LINE_BYTES - 1));
     if (history != null) begin
-      for (int agent = 0; agent < NUM_AGENT; agent++) begin
+      foreach (history.writers[n]) begin
         agent_history candidates;
+        int           agent;
+        agent      = history.writers[n];
         candidates = history.agent[agent];
-        if (candidates == null) continue;
         for (
             int k = first_candidate(candidates, agent, floor); k < candidates.order.size(); k++
         ) begin
@@ -465,7 +468,13 @@ package pbl_ref_model;
       if (!mask[i]) continue;
       if (line.byte_at[i] == null) line.byte_at[i] = new();
       history = line.byte_at[i];
-      if (history.agent[sm] == null) history.agent[sm] = new();
+      if (history.agent[sm] == null) begin
+        int pos;
+        history.agent[sm] = new();
+        pos = history.writers.size();
+        while (pos > 0 && history.writers[pos-1] > sm) pos--;
+        history.writers.insert(pos, sm);
+      end
       if (!history.agent[sm].warp.exists(gid)) history.agent[sm].warp[gid] = new();
       history.order.push_back(widx);
       history.agent[sm].order.push_back(widx);
@@ -989,9 +998,11 @@ package pbl_ref_model;
         last_accept = writes[history.order[k]].t_accept;
     end
     legal = 0;
-    for (int agent = 0; agent < NUM_AGENT; agent++) begin
+    foreach (history.writers[n]) begin
+      int agent;
       int widx;
-      if (history.agent[agent] == null || history.agent[agent].order.size() == 0) continue;
+      agent = history.writers[n];
+      if (history.agent[agent].order.size() == 0) continue;
       widx = history.agent[agent].order[$];
       if (writes[widx].t_ack < last_accept) continue;
       if (writes[widx].value_open) return 1;
