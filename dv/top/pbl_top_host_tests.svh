@@ -535,13 +535,53 @@ task automatic agent_hammer(int thread, longint line);
   end
 endtask
 
+int fp_vectors_run;
+int fp_vectors_wrong;
+
+// Vector v runs on SM v % NUM_SM and word v % 16 of the line. With NUM_SM
+// a divisor of 16 the streams own disjoint words, so each word sees its
+// EXCH, add and OR in order while the streams overlap.
+task automatic fp_vector_stream(int sm, longint line);
+  foreach (fp_vectors[v]) begin
+    longint        addr;
+    int            id;
+    logic   [63:0] old_word;
+    logic   [63:0] operand;
+    logic   [31:0] returned;
+    logic   [31:0] settled;
+    // The special cases lead the file; a sample of the random ones follows
+    if (v >= 16 && v % 8 != 0) continue;
+    if (v % NUM_SM != sm) continue;
+    addr = line + 4 * (v % 16);
+    old_word = {32'd0, fp_vectors[v].old_value};
+    operand = {32'd0, fp_vectors[v].operand};
+    run_op(sm, atomic_req(1, addr, AMO_EXCH, 0, old_word, 0, SCOPE_SYS), id);
+    run_op(sm, atomic_req(1, addr, fp_vectors[v].op, 0, operand, 0, SCOPE_SYS), id);
+    returned = ops[id].rsp.data[31:0];
+    run_op(sm, atomic_req(1, addr, AMO_OR, 0, 0, 0, SCOPE_SYS), id);
+    settled = ops[id].rsp.data[31:0];
+    fp_vectors_run++;
+    if (returned != fp_vectors[v].old_value || settled != fp_vectors[v].new_value) begin
+      if (fp_vectors_wrong++ == 0)
+        tb_error($sformatf(
+                 "%s %08x + %08x: add returned %08x, left %08x, softfloat gives %08x",
+                 fp_vectors[v].op.name(),
+                 fp_vectors[v].old_value,
+                 fp_vectors[v].operand,
+                 returned,
+                 settled,
+                 fp_vectors[v].new_value
+                 ));
+    end
+  end
+endtask
+
 task automatic test_sys_atomic();
   longint        base;
   int            id;
   logic   [63:0] expect_word;
   logic   [63:0] operand;
   logic   [63:0] compare;
-  int            vector_fails;
   base = alloc_lines(4);
   for (int k = 0; k < 4; k++) hc_line[base+k*LINE_BYTES] = 1;
   check_f32_add();
@@ -575,33 +615,25 @@ task automatic test_sys_atomic();
     end
   end
 
-  // fp32 and fp16x2 add against the softfloat vectors, one word each
+  // fp32 and fp16x2 add against the softfloat vectors, one stream per SM
   load_fp_vectors();
-  vector_fails = 0;
-  foreach (fp_vectors[v]) begin
-    longint addr;
-    // The special cases lead the file; a sample of the random ones follows
-    if (v >= 16 && v % 8 != 0) continue;
-    addr = base + LINE_BYTES + 4 * (v % 16);
-    run_op(v % NUM_SM, atomic_req(
-           1, addr, AMO_EXCH, 0, {32'd0, fp_vectors[v].old_value}, 0, SCOPE_SYS), id);
-    run_op(v % NUM_SM, atomic_req(
-           1, addr, fp_vectors[v].op, 0, {32'd0, fp_vectors[v].operand}, 0, SCOPE_SYS), id);
-    if (ops[id].rsp.data[31:0] != fp_vectors[v].old_value) vector_fails++;
-    run_op(v % NUM_SM, atomic_req(1, addr, AMO_OR, 0, 0, 0, SCOPE_SYS), id);
-    if (ops[id].rsp.data[31:0] != fp_vectors[v].new_value) begin
-      if (vector_fails++ == 0)
-        tb_error($sformatf(
-                 "%s %08x + %08x left %08x, softfloat gives %08x",
-                 fp_vectors[v].op.name(),
-                 fp_vectors[v].old_value,
-                 fp_vectors[v].operand,
-                 ops[id].rsp.data[31:0],
-                 fp_vectors[v].new_value
-                 ));
+  if (16 % NUM_SM != 0)
+    tb_error($sformatf("fp vector streams share words with NUM_SM = %0d", NUM_SM));
+  fp_vectors_run   = 0;
+  fp_vectors_wrong = 0;
+  fork
+    begin
+      for (int sm = 0; sm < NUM_SM; sm++) begin
+        fork
+          automatic int fork_sm = sm;
+          fp_vector_stream(fork_sm, base + LINE_BYTES);
+        join_none
+      end
+      wait fork;
     end
-  end
-  $display("fp vectors: %0d run, %0d wrong", fp_vectors.size(), vector_fails);
+  join
+  $display("fp vectors: %0d of %0d run, %0d wrong", fp_vectors_run, fp_vectors.size(),
+           fp_vectors_wrong);
   agent_stop = 1;
   wait fork;
 
