@@ -784,3 +784,202 @@ package pbl_tb_pkg;
   endclass
 
 endpackage
+
+// =============================================================================
+// Register map, configuration and sequencer steps of the top-level tests
+// =============================================================================
+package pbl_top_cfg_pkg;
+  import pbl_pkg::*;
+  import pbl_tb_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Registers and status fields
+  // ---------------------------------------------------------------------------
+  localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] REG_BUILD = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_COMMIT = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] REG_HOST_PART = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] REG_SM_PART0 = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] REG_CARVEOUT0 = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] REG_CARVEOUT1 = 12'h034;
+  localparam logic [APB_ADDR_W-1:0] REG_WAY_MASK = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] REG_QUOTA = 12'h060;
+  localparam logic [APB_ADDR_W-1:0] REG_BUCKET = 12'h080;
+  localparam logic [APB_ADDR_W-1:0] REG_MAINT_LO = 12'h0c0;
+  localparam logic [APB_ADDR_W-1:0] REG_MAINT_HI = 12'h0c8;
+  localparam logic [APB_ADDR_W-1:0] REG_MAINT_CMD = 12'h0d0;
+  localparam logic [APB_ADDR_W-1:0] REG_MEM_ADDR_LO = 12'h110;
+  localparam logic [APB_ADDR_W-1:0] REG_MEM_INFO = 12'h118;
+  localparam logic [APB_ADDR_W-1:0] REG_HIT_COUNT = 12'h200;
+  localparam logic [APB_ADDR_W-1:0] REG_MISS_COUNT = 12'h204;
+  localparam logic [APB_ADDR_W-1:0] LIVE_OFFSET = 12'h400;
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h5042_4c32;
+
+  localparam int STATUS_BUSY_BIT = 1;
+  localparam int STATUS_HOST_HOLD_BIT = 2;
+  localparam int STATUS_HOST_IDLE_BIT = 3;
+  localparam int STATUS_STEP_LSB = 4;
+  localparam int STATUS_STEP_W = 4;
+  localparam int STATUS_CODE_LSB = 8;
+  localparam int STATUS_CODE_W = 4;
+  localparam int IRQ_COMMIT_DONE = 4;
+  localparam int IRQ_MAINT_DONE = 5;
+  localparam int IRQ_REJECT = 6;
+
+  // Outcome codes of COMMIT and MAINT_CMD
+  localparam int COMMIT_OK = 0;
+  localparam int COMMIT_BUSY = 1;
+  localparam int WAY_OVERLAP = 2;
+  localparam int EMPTY_MASK = 3;
+  localparam int QUOTA_RANGE = 4;
+  localparam int QUOTA_ZERO = 5;
+  localparam int BUCKET_SLICE = 6;
+  localparam int CARVEOUT_CODE = 7;
+  localparam int MAINT_BUSY = 8;
+  localparam int MAINT_SEL = 9;
+  localparam int HOST_EMPTY = 10;
+
+  // ---------------------------------------------------------------------------
+  // Configuration as written to the shadow registers and as committed
+  // ---------------------------------------------------------------------------
+  int cfg_way_mask[NUM_PART];
+  int cfg_quota[NUM_PART];
+  int cfg_sm_part[MAX_SM];
+  int cfg_carve[MAX_SM];
+  int cfg_bucket[NUM_BUCKET];
+  int cfg_host_part;
+  int live_way_mask[NUM_PART];
+  int live_sm_part[MAX_SM];
+
+  longint commit_started;
+  longint commit_count;
+
+  // Model state follows a commit that was accepted
+  function automatic void cfg_make_live();
+    foreach (cfg_bucket[b]) bucket_slice[b] = cfg_bucket[b];
+    bucket_table_set = 1;
+    foreach (cfg_sm_part[sm]) begin
+      smem_ways[sm]    = 2 * cfg_carve[sm];
+      live_sm_part[sm] = cfg_sm_part[sm];
+    end
+    foreach (cfg_way_mask[p]) live_way_mask[p] = cfg_way_mask[p];
+  endfunction
+
+  function automatic logic [APB_DATA_W-1:0] maint_cmd_word(maint_sel_e sel, maint_act_e act,
+                                                           int part);
+    logic [APB_DATA_W-1:0] word;
+    word       = '0;
+    word[2:0]  = 3'(sel);
+    word[4]    = 1'(act);
+    word[10:8] = 3'(part);
+    return word;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Sequencer and maintenance steps
+  // ---------------------------------------------------------------------------
+  class pbl_top_cfg;
+    static task write_shadow();
+      logic [APB_DATA_W-1:0] word;
+      pbl_tb_seq::apb_write(REG_HOST_PART, APB_DATA_W'(cfg_host_part), 0);
+      for (int r = 0; r < 2; r++) begin
+        word = '0;
+        for (int k = 0; k < 8; k++) word[4*k+:4] = 4'(cfg_carve[8*r+k]);
+        pbl_tb_seq::apb_write(REG_CARVEOUT0 + 4 * r, word, 0);
+      end
+      for (int r = 0; r < 2; r++) begin
+        word = '0;
+        for (int k = 0; k < 8; k++) word[4*k+:3] = 3'(cfg_sm_part[8*r+k]);
+        pbl_tb_seq::apb_write(REG_SM_PART0 + 4 * r, word, 0);
+      end
+      for (int p = 0; p < NUM_PART; p++) begin
+        pbl_tb_seq::apb_write(REG_WAY_MASK + 4 * p, APB_DATA_W'(cfg_way_mask[p]), 0);
+        pbl_tb_seq::apb_write(REG_QUOTA + 4 * p, APB_DATA_W'(cfg_quota[p]), 0);
+      end
+      for (int r = 0; r < 8; r++) begin
+        word = '0;
+        for (int k = 0; k < 8; k++) word[4*k+:4] = 4'(cfg_bucket[8*r+k]);
+        pbl_tb_seq::apb_write(REG_BUCKET + 4 * r, word, 0);
+      end
+    endtask
+
+    static task commit(output int code, output longint took, input bit wait_idle);
+      logic [APB_DATA_W-1:0] status;
+      commit_started = cycle;
+      pbl_tb_seq::apb_write(REG_COMMIT, 32'h1, 0);
+      code = -1;
+      took = 0;
+      if (!wait_idle) return;
+      do begin
+        pbl_tb_seq::apb_read(REG_STATUS, status, 0);
+      end while (status[STATUS_BUSY_BIT] && cycle - commit_started < 200000);
+      took = cycle - commit_started;
+      if (status[STATUS_BUSY_BIT]) tb_error("commit still busy after 200,000 cycles");
+      code = int'(status[STATUS_CODE_LSB+:STATUS_CODE_W]);
+      if (code == COMMIT_OK) begin
+        cfg_make_live();
+        commit_count++;
+      end
+    endtask
+
+    static task apply(string what);
+      int     code;
+      longint took;
+      write_shadow();
+      commit(code, took, 1);
+      if (code != COMMIT_OK) tb_error($sformatf("commit (%s) rejected with code %0d", what, code));
+      else $display("[%0d] commit (%s) done in %0d cycles", cycle, what, took);
+    endtask
+
+    static task maint_run(maint_sel_e sel, maint_act_e act, int part, longint lo, longint hi,
+                          string what);
+      logic   [APB_DATA_W-1:0] status;
+      longint                  start;
+      pbl_tb_seq::apb_write(REG_MAINT_LO, APB_DATA_W'(lo & 64'hffff_ff80), 0);
+      pbl_tb_seq::apb_write(REG_MAINT_LO + 4, APB_DATA_W'((lo >> 32) & 64'hff), 0);
+      pbl_tb_seq::apb_write(REG_MAINT_HI, APB_DATA_W'(hi & 64'hffff_ff80), 0);
+      pbl_tb_seq::apb_write(REG_MAINT_HI + 4, APB_DATA_W'((hi >> 32) & 64'hff), 0);
+      start = cycle;
+      pbl_tb_seq::apb_write(REG_MAINT_CMD, maint_cmd_word(sel, act, part), 0);
+      pbl_tb_seq::apb_read(REG_STATUS, status, 0);
+      if (status[STATUS_CODE_LSB+:STATUS_CODE_W] != COMMIT_OK) begin
+        tb_error(
+            $sformatf(
+            "maintenance (%s) rejected with code %0d", what, status[STATUS_CODE_LSB+:STATUS_CODE_W]
+            ));
+        return;
+      end
+      while (status[STATUS_BUSY_BIT] && cycle - start < 400000)
+        pbl_tb_seq::apb_read(REG_STATUS, status, 0);
+      if (status[STATUS_BUSY_BIT]) tb_error($sformatf("maintenance (%s) still busy", what));
+      else $display("[%0d] maintenance %s done in %0d cycles", cycle, what, cycle - start);
+    endtask
+
+    // Pushes one request per line from the given SMs, at most depth
+    // outstanding per SM, and waits for all. A sparse write stores one random
+    // byte of each sector, which dirties every sector as a whole-line write does.
+    static task sweep(longint lines[$], int first_sm, int num_sms, bit write, bit sparse);
+      int ids[$];
+      foreach (lines[k]) begin
+        int                    sm;
+        logic [LINE_BYTES-1:0] mask;
+        sm   = first_sm + k % num_sms;
+        mask = '1;
+        if (sparse) begin
+          mask = '0;
+          for (int s = 0; s < NUM_SECTOR; s++)
+          mask[s*SECTOR_BYTES+$urandom_range(SECTOR_BYTES-1)] = 1'b1;
+        end
+        while (outstanding(sm) >= 32) @(posedge seq_clk);
+        if (write)
+          ids.push_back(push_req(sm, store_req(k % 32, lines[k], mask, random_line(), SCOPE_GPU)));
+        else ids.push_back(push_req(sm, load_req(k % 32, lines[k], 4'hf, SCOPE_GPU)));
+      end
+      foreach (ids[k]) pbl_tb_seq::wait_done(ids[k]);
+    endtask
+  endclass
+
+endpackage

@@ -3,15 +3,6 @@
 // Litmus under reconfiguration, host idle and ordering
 // =============================================================================
 
-// ===========================================================================
-// Registers and status fields
-// ===========================================================================
-localparam int STATUS_HOST_HOLD_BIT = 2;
-localparam int STATUS_HOST_IDLE_BIT = 3;
-localparam int STATUS_STEP_W = 4;
-localparam logic [APB_ADDR_W-1:0] REG_HIT_COUNT = 12'h200;
-localparam logic [APB_ADDR_W-1:0] REG_MISS_COUNT = 12'h204;
-
 // Rounds of each litmus under reconfiguration, two placements and two
 // commits per round
 int     reconf_litmus_rounds = 16;

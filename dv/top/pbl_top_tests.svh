@@ -1063,21 +1063,6 @@ endtask
 // ===========================================================================
 // Registers
 // ===========================================================================
-localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
-localparam logic [APB_ADDR_W-1:0] REG_BUILD = 12'h004;
-localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h008;
-localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h010;
-localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h014;
-localparam logic [APB_ADDR_W-1:0] REG_COMMIT = 12'h00C;
-localparam logic [APB_ADDR_W-1:0] REG_CARVEOUT0 = 12'h030;
-localparam logic [APB_ADDR_W-1:0] REG_CARVEOUT1 = 12'h034;
-localparam logic [APB_ADDR_W-1:0] REG_WAY_MASK = 12'h040;
-localparam logic [APB_ADDR_W-1:0] REG_QUOTA = 12'h060;
-localparam logic [APB_ADDR_W-1:0] REG_BUCKET = 12'h080;
-localparam logic [APB_ADDR_W-1:0] REG_MEM_ADDR_LO = 12'h110;
-localparam logic [APB_ADDR_W-1:0] REG_MEM_INFO = 12'h118;
-localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h5042_4c32;
-
 task automatic expect_reg(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] value,
                           logic [APB_DATA_W-1:0] mask = '1);
   pbl_tb_seq::expect_reg(addr, value, mask);

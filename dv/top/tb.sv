@@ -6,6 +6,7 @@
 module tb
   import pbl_pkg::*;
   import pbl_tb_pkg::*;
+  import pbl_top_cfg_pkg::*;
   import pbl_ref_model::*;
 #(
     parameter int NUM_SM     = 1,
