@@ -538,9 +538,9 @@ endtask
 int fp_vectors_run;
 int fp_vectors_wrong;
 
-// Vector v runs on SM v % NUM_SM and word v % 16 of the line. With NUM_SM
-// a divisor of 16 the streams own disjoint words, so each word sees its
-// EXCH, add and OR in order while the streams overlap.
+// Vector v runs on SM v % NUM_SM, at word v % 16 of that SM's own line. A
+// slice holds one system-port transaction per line, so streams that shared
+// a line would run one after another.
 task automatic fp_vector_stream(int sm, longint line);
   foreach (fp_vectors[v]) begin
     longint        addr;
@@ -578,6 +578,7 @@ endtask
 
 task automatic test_sys_atomic();
   longint        base;
+  longint        fp_base;
   int            id;
   logic   [63:0] expect_word;
   logic   [63:0] operand;
@@ -617,8 +618,8 @@ task automatic test_sys_atomic();
 
   // fp32 and fp16x2 add against the softfloat vectors, one stream per SM
   load_fp_vectors();
-  if (16 % NUM_SM != 0)
-    tb_error($sformatf("fp vector streams share words with NUM_SM = %0d", NUM_SM));
+  fp_base = alloc_lines(NUM_SM);
+  for (int sm = 0; sm < NUM_SM; sm++) hc_line[fp_base+sm*LINE_BYTES] = 1;
   fp_vectors_run   = 0;
   fp_vectors_wrong = 0;
   fork
@@ -626,7 +627,7 @@ task automatic test_sys_atomic();
       for (int sm = 0; sm < NUM_SM; sm++) begin
         fork
           automatic int fork_sm = sm;
-          fp_vector_stream(fork_sm, base + LINE_BYTES);
+          fp_vector_stream(fork_sm, fp_base + fork_sm * LINE_BYTES);
         join_none
       end
       wait fork;

@@ -320,11 +320,19 @@ Each line gives the issue and its reason. The design is not ready for release.
   learnt of only through another warp's release, which may be stricter than
   the memory model requires. Its memory grows with every written byte (about
   4 KB each), which limits long tests that write much.
-- Hierarchical verilation is not used. Verilator 5.052 compiles a
-  hierarchical block whose module has parameters into the top model as well
-  as into the block's own library, and blocks of units without parameters
-  crashed in Verilator's coverage write (segmentation fault in
-  `VerilatedCoverItemSpec::count`). In its place the slice takes its number
+- Hierarchical verilation is not used. Verilator 5.052 verilates a
+  hierarchical block that declares a parameter into its own library and also
+  elaborates it in full into the top model, without a warning, so `pbl_l1`
+  and `pbl_l2_slice`, which take their variant, slice count and set count as
+  parameters, would be compiled twice. Blocks of the units without
+  parameters under the L1 and the slice take out less C++ than they add,
+  because every block library is verilated with every file of the list,
+  testbench classes included (about 2.8 MB each, 4 x 4 trial). A trial
+  `dv/top/d16x16s` build with those parameters fixed as local parameters
+  (not usable for the other builds) built with the L1 and the slice as
+  blocks in 686 CPU seconds against 1,875, and passed its three tests. Making
+  it real needs the L1 and slice parameters taken from a per-build
+  configuration package, which is not done. In its place the slice takes its number
   from the port `i_slice_id` in place of a parameter, and `pbl_l1` is kept
   out of inlining (`dv/top/waivers.vlt`), so each top build has one slice
   model and one L1 model. Verilator still emits most of the slice's and
