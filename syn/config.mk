@@ -38,6 +38,12 @@ export VERILOG_TOP_PARAMS = VARIANT VARIANT_$(PBL_VARIANT) SLICE_SETS 64
 else ifeq ($(PBL_UNIT),l2_inq)
 export DESIGN_NAME        = pbl_l2_inq
 export VERILOG_TOP_PARAMS = SLICE_SETS 64
+else ifeq ($(PBL_UNIT),l2_inq_part)
+export DESIGN_NAME        = pbl_l2_inq_part
+export VERILOG_TOP_PARAMS = SLICE_SETS 64
+else ifeq ($(PBL_UNIT),l2_inq_store)
+export DESIGN_NAME        = pbl_l2_inq_store
+export VERILOG_TOP_PARAMS = SLICE_SETS 64
 else ifeq ($(PBL_UNIT),l2_mshr)
 export DESIGN_NAME        = pbl_l2_mshr
 export VERILOG_TOP_PARAMS = SLICE_SETS 64

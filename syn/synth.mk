@@ -91,7 +91,7 @@ $(SYN_DIR)/lib/%.lib: $(SYN_NLDM)/%.lib.gz
 # are laid out once, as variant D.
 PNR_BUILDS ?= regs-D regs-I reconfig-D reconfig-I sys_d-D sys_i-D \
               l1_pipe-D l1_lines-D l1_data-D l1_mshr-D l1_out-D l1_fence-D l1_fence-I l1_rsp-D \
-              l2_tag_front-D l2_tag_back-D l2_tag_back-I l2_inq-D l2_mshr_table-D l2_mshr_lines-D l2_mshr_lists-D \
+              l2_tag_front-D l2_tag_back-D l2_tag_back-I l2_inq_part-D l2_inq_store-D l2_mshr_table-D l2_mshr_lines-D l2_mshr_lists-D \
               l2_data_bank-D \
               l2_wbb-D l2_mem_axi-D \
               l2_sys-D l2_maint-D l2_atomic-D \

@@ -1,0 +1,256 @@
+// =============================================================================
+// pbl_l2_inq_part.sv
+// One partition queue of the slice input
+// =============================================================================
+
+module pbl_l2_inq_part
+  import pbl_pkg::*;
+#(
+    parameter int SLICE_SETS = 256,
+    parameter int PART       = 0,
+    parameter int HEAD_DEPTH = 6,
+    parameter int HEAD_W     = $clog2(HEAD_DEPTH),
+    parameter int SLOT_W     = $clog2(PARTQ_DEPTH),
+    parameter int SET_W      = $clog2(SLICE_SETS)
+) (
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    // Crossbar lanes
+    input  logic      [SLICE_LANES-1:0] i_push_valid,
+    input  xreq_hdr_t [SLICE_LANES-1:0] i_push_hdr,
+    output logic                        o_req_credit,
+    output logic      [     SLOT_W-1:0] o_tail,
+    // Oldest unissued entry
+    output logic                        o_head_valid,
+    output xreq_hdr_t                   o_head_hdr,
+    output logic      [      SET_W-1:0] o_head_set,
+    output logic                        o_head_token,
+    output logic                        o_head_clear,
+    output logic      [     SLOT_W-1:0] o_issue_slot,
+    output logic                        o_issue_bank,
+    // Issue at T0 and the set it uses
+    input  logic                        i_issue_valid,
+    input  logic      [     PART_W-1:0] i_issue_part,
+    input  logic                        i_issue_uses_set,
+    input  logic      [      SET_W-1:0] i_issue_set,
+    // Pop and rewind from T4
+    input  logic                        i_pop_valid,
+    input  logic      [     PART_W-1:0] i_pop_part,
+    input  logic                        i_rewind_valid,
+    input  logic      [     PART_W-1:0] i_rewind_part,
+    output logic                        o_nonempty,
+    // Refill from the header RAM
+    output logic                        o_refill_want,
+    output logic      [     SLOT_W-1:0] o_refill_slot,
+    output logic      [     HEAD_W-1:0] o_refill_index,
+    output logic                        o_refill_bank,
+    input  logic                        i_refill_grant,
+    input  logic                        i_land_valid,
+    input  logic      [     PART_W-1:0] i_land_part,
+    input  logic      [     HEAD_W-1:0] i_land_index,
+    input  xreq_hdr_t                   i_land_hdr
+);
+
+  localparam int HEAD_CNT_W = HEAD_W + 1;
+  localparam int CNT_W = SLOT_W + 1;
+
+  function automatic logic [HEAD_W-1:0] head_index(input logic [HEAD_W-1:0] base,
+                                                   input logic [HEAD_CNT_W-1:0] offset);
+    logic [HEAD_CNT_W:0] sum;
+    sum = (HEAD_CNT_W + 1)'(base) + (HEAD_CNT_W + 1)'(offset);
+    if (sum >= (HEAD_CNT_W + 1)'(HEAD_DEPTH)) sum = sum - (HEAD_CNT_W + 1)'(HEAD_DEPTH);
+    return sum[HEAD_W-1:0];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Queue state
+  // ---------------------------------------------------------------------------
+  // The queue keeps its oldest entries, issued or not, in a window of head
+  // flops. A push goes straight into the window while the queue has nothing
+  // waiting in the header RAM, and older entries come back from the RAM in
+  // order as the window drains.
+  xreq_hdr_t                   win_hdr_r     [HEAD_DEPTH];
+  logic      [ HEAD_DEPTH-1:0] win_valid_r;
+  logic      [     HEAD_W-1:0] win_first_r;
+  logic      [ HEAD_CNT_W-1:0] win_count_r;
+  logic      [     HEAD_W-1:0] issue_index_r;
+  logic      [PARTQ_DEPTH-1:0] bank_r;
+  logic      [     SLOT_W-1:0] head_r;
+  logic      [     SLOT_W-1:0] tail_r;
+  logic      [      CNT_W-1:0] count_r;
+  logic      [      CNT_W-1:0] issued_r;
+  logic                        push0;
+  logic                        push1;
+  logic      [     SLOT_W-1:0] slot0;
+  logic      [     SLOT_W-1:0] slot1;
+  logic                        pop;
+  logic                        issue;
+  logic                        rewind;
+  logic      [     SLOT_W-1:0] issue_slot;
+  logic                        backlog;
+  logic      [ HEAD_CNT_W-1:0] room;
+  logic                        room_two;
+  logic                        direct0;
+  logic                        direct1;
+  logic      [     HEAD_W-1:0] direct_index0;
+  logic      [     HEAD_W-1:0] direct_index1;
+  logic                        refill;
+  logic                        land;
+  logic      [     HEAD_W-1:0] next_index;
+  logic      [      SET_W-1:0] next_set;
+  logic                        next_token;
+  logic                        clear_r;
+
+  assign push0      = i_push_valid[0] && (i_push_hdr[0].part == PART_W'(PART));
+  assign push1      = i_push_valid[1] && (i_push_hdr[1].part == PART_W'(PART));
+  assign slot0      = tail_r;
+  assign slot1      = tail_r + SLOT_W'(push0);
+  assign pop        = i_pop_valid && (i_pop_part == PART_W'(PART));
+  assign issue      = i_issue_valid && (i_issue_part == PART_W'(PART));
+  assign rewind     = i_rewind_valid && (i_rewind_part == PART_W'(PART));
+  assign issue_slot = head_r + SLOT_W'(issued_r);
+
+  always_ff @(posedge i_clk) begin
+    if (push0) bank_r[slot0] <= 1'b0;
+    if (push1) bank_r[slot1] <= 1'b1;
+    if (direct0) win_hdr_r[direct_index0] <= i_push_hdr[0];
+    if (direct1) win_hdr_r[direct_index1] <= i_push_hdr[1];
+    if (land) win_hdr_r[i_land_index] <= i_land_hdr;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_r        <= '0;
+      tail_r        <= '0;
+      count_r       <= '0;
+      issued_r      <= '0;
+      win_valid_r   <= '0;
+      win_first_r   <= '0;
+      win_count_r   <= '0;
+      issue_index_r <= '0;
+    end else begin
+      tail_r  <= tail_r + SLOT_W'(push0) + SLOT_W'(push1);
+      count_r <= count_r + CNT_W'(push0) + CNT_W'(push1) - CNT_W'(pop);
+      if (pop) head_r <= head_r + 1'b1;
+      if (rewind) begin
+        issued_r <= '0;
+      end else begin
+        issued_r <= issued_r + CNT_W'(issue) - CNT_W'(pop);
+      end
+
+      // Window
+      win_count_r <= win_count_r + HEAD_CNT_W'(direct0) + HEAD_CNT_W'(direct1) +
+          HEAD_CNT_W'(refill) - HEAD_CNT_W'(pop);
+      if (pop) begin
+        win_first_r              <= head_index(win_first_r, HEAD_CNT_W'(1));
+        win_valid_r[win_first_r] <= 1'b0;
+      end
+      if (direct0) win_valid_r[direct_index0] <= 1'b1;
+      if (direct1) win_valid_r[direct_index1] <= 1'b1;
+      if (land) win_valid_r[i_land_index] <= 1'b1;
+      if (rewind) begin
+        issue_index_r <= win_first_r;
+      end else if (issue) begin
+        issue_index_r <= head_index(issue_index_r, HEAD_CNT_W'(1));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window placement
+  // ---------------------------------------------------------------------------
+  // Lane 0 is the older flit, so lane 1 follows it into the RAM whenever lane
+  // 0 of this queue had to go there
+  assign backlog        = (count_r != CNT_W'(win_count_r));
+  assign room           = HEAD_CNT_W'(HEAD_DEPTH) - win_count_r + HEAD_CNT_W'(pop);
+  assign room_two       = (room >= HEAD_CNT_W'(2));
+  assign direct0        = push0 && !backlog && (room != '0);
+  assign direct1        = push1 && !backlog && (push0 ? (direct0 && room_two) : (room != '0));
+  assign direct_index0  = head_index(win_first_r, win_count_r);
+  assign direct_index1  = head_index(win_first_r, win_count_r + HEAD_CNT_W'(direct0));
+
+  // ---------------------------------------------------------------------------
+  // Refill from the header RAM
+  // ---------------------------------------------------------------------------
+  assign o_refill_want  = backlog && ((win_count_r != HEAD_CNT_W'(HEAD_DEPTH)) || pop);
+  assign refill         = i_refill_grant;
+  assign o_refill_slot  = head_r + SLOT_W'(win_count_r);
+  assign o_refill_index = head_index(win_first_r, win_count_r);
+  assign o_refill_bank  = bank_r[o_refill_slot];
+  assign land           = i_land_valid && (i_land_part == PART_W'(PART));
+
+  // ---------------------------------------------------------------------------
+  // Head and same-set check
+  // ---------------------------------------------------------------------------
+  assign o_head_valid   = (issued_r < CNT_W'(HEAD_DEPTH)) && win_valid_r[issue_index_r];
+  assign o_head_hdr     = win_hdr_r[issue_index_r];
+  assign o_head_set     = SET_W'(o_head_hdr.line);
+  assign o_head_token   = (o_head_hdr.kind == XREQ_TOKEN);
+
+  // Same-set check of the next cycle's head against the operation issued
+  // now, registered so that T0 arbitrates on flops. The head of the next
+  // cycle follows the window updates above, landing entry last.
+  always_comb begin
+    if (rewind) next_index = win_first_r;
+    else if (issue) next_index = head_index(issue_index_r, HEAD_CNT_W'(1));
+    else next_index = issue_index_r;
+    next_set   = SET_W'(win_hdr_r[next_index].line);
+    next_token = (win_hdr_r[next_index].kind == XREQ_TOKEN);
+    if (direct0 && (direct_index0 == next_index)) begin
+      next_set   = SET_W'(i_push_hdr[0].line);
+      next_token = (i_push_hdr[0].kind == XREQ_TOKEN);
+    end
+    if (direct1 && (direct_index1 == next_index)) begin
+      next_set   = SET_W'(i_push_hdr[1].line);
+      next_token = (i_push_hdr[1].kind == XREQ_TOKEN);
+    end
+    if (land && (i_land_index == next_index)) begin
+      next_set   = SET_W'(i_land_hdr.line);
+      next_token = (i_land_hdr.kind == XREQ_TOKEN);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_r <= 1'b1;
+    end else begin
+      clear_r <= !i_issue_uses_set || next_token || (next_set != i_issue_set);
+    end
+  end
+
+  assign o_head_clear = clear_r;
+  assign o_nonempty   = (count_r != '0);
+  assign o_req_credit = pop;
+  assign o_issue_bank = bank_r[issue_slot];
+  assign o_tail       = tail_r;
+  assign o_issue_slot = issue_slot;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (count_r + CNT_W'(push0) + CNT_W'(push1)) <= CNT_W'(PARTQ_DEPTH) + CNT_W'(pop));
+  a_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> (issued_r != '0));
+  a_issue_present :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> o_head_valid);
+  a_issue_not_rewound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(issue && rewind));
+  a_pop_not_rewound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pop && rewind));
+  a_window_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (int'(win_count_r) <= HEAD_DEPTH) && (CNT_W'(win_count_r) <= count_r));
+  a_issued_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) CNT_W'(issued_r) <= CNT_W'(win_count_r));
+  a_pop_from_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> win_valid_r[win_first_r]);
+  a_land_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) land |-> !win_valid_r[i_land_index]);
+  a_refill_has_backlog :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) refill |-> backlog);
+`endif
+
+endmodule
