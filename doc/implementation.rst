@@ -936,17 +936,28 @@ path is the worst setup path at the slow corner.
      - not run
      - ``i_t3_op[1]`` to ``o_t4_code[327]``
      - ``1af9841``
-   * - ``l2_inq-D``
+   * - ``l2_inq_part-D``
+     - placed (``3_place``)
+     - 6,227
+     - +237.2
      - not run
      - not run
      - not run
+     - 0
+     - not run
+     - ``i_pop_valid`` to ``win_hdr_r[1][64]``
+     - ``bd0322f``
+   * - ``l2_inq_store-D``
+     - placed (``3_place``)
+     - 4,682
+     - +196.3
      - not run
      - not run
      - not run
+     - 0
      - not run
-     - not run
-     - not run
-     - 
+     - ``i_issue_part[1]`` to ``o_issue_set[2]``
+     - ``bd0322f``
    * - ``l2_mshr-D``
      - stopped in macro placement (80,252 cells)
      - not run
@@ -959,6 +970,7 @@ path is the worst setup path at the slow corner.
      - not run
      - 
    * - ``l2_data_bank-D``
+     - not placed, 46,419 cells after the flow's synthesis
      - not run
      - not run
      - not run
@@ -967,8 +979,7 @@ path is the worst setup path at the slow corner.
      - not run
      - not run
      - not run
-     - not run
-     - 
+     - ``7a26e10``
    * - ``l2_wbb-D``
      - placed
      - 31,998
@@ -992,6 +1003,7 @@ path is the worst setup path at the slow corner.
      - ``i_mem_r[259]`` to ``o_mem_rready``
      - ``75cd247``
    * - ``l2_sys-D``
+     - not placed, 53,916 cells after the flow's synthesis
      - not run
      - not run
      - not run
@@ -1000,8 +1012,7 @@ path is the worst setup path at the slow corner.
      - not run
      - not run
      - not run
-     - not run
-     - 
+     - ``7a26e10``
    * - ``l2_maint-D``
      - routed
      - 3,182
@@ -1198,7 +1209,7 @@ project targets. The table gives the worst slack of each build.
      - +873.9
      - +706.5
      - register to register
-   * - ``l2_inq-D``
+   * - ``l2_inq-D`` (before its split)
      - 36,393
      - +400.9
      - not run
@@ -1232,9 +1243,19 @@ project targets. The table gives the worst slack of each build.
 
 The ``l2_mshr_lines-D`` figure comes from the buffer chain, which a placed
 buffer tree would not build. Its logic alone is about 560 ps in the 750 ps
-between the port budgets. ``l2_data_bank-D`` and ``l2_sys-D`` are past the
-40,000-cell limit of a whole-unit layout, and the flow's own synthesis gives
-``l2_inq-D`` 48,513 cells.
+between the port budgets.
+
+The flow's own synthesis (``make pnr PNR_BUILDS=<build> PNR_TARGET=synth``)
+gives ``l2_data_bank-D`` 46,419 cells and ``l2_sys-D`` 53,916 cells, which is
+past the 40,000-cell limit of a whole-unit layout, so neither has been
+placed. It gave the input queues 48,513 cells as one unit (``l2_inq-D``).
+They are now laid out as one partition queue (``l2_inq_part-D``, 5,738 cells
+after the flow's synthesis, eight instances in a slice) and the payload and
+header banks with the refill arbiter (``l2_inq_store-D``, 1,404 cells, 12 of
+them macros). ``pbl_l2_inq`` only connects them. The split puts port budgets
+on two paths that were inside one unit: a pop from T4 through the refill
+request of its queue to the arbiter and the header RAM read, and a queue
+head through the issue-set select to the same-set flag of every queue.
 
 8. Failing paths and open points
 ================================
