@@ -115,9 +115,11 @@ laid out once, as variant D.
    * - ``l2_tag_back``
      - ``pbl_l2_tag_back`` (T3 decision, T4, tag encoders)
      - ``VARIANT``, ``SLICE_SETS`` = 64
-   * - ``l2_inq``
-     - ``pbl_l2_inq``
-     - none
+   * - ``l2_inq_part``, ``l2_inq_store``
+     - ``pbl_l2_inq_part`` (the queue of one partition),
+       ``pbl_l2_inq_store`` (payload and header banks, refill arbiter,
+       issue-set select)
+     - ``SLICE_SETS`` = 64
    * - ``l2_mshr_table``, ``l2_mshr_lines``, ``l2_mshr_lists``
      - ``pbl_l2_mshr_table`` (entry states, queues, staging, memory reads),
        ``pbl_l2_mshr_lines`` (line and way of each MSHR, lookups),

@@ -20,7 +20,9 @@ The modules are listed below, with the order in which they are compiled.
 module                   contents
 ======================== =====================================================
 ``pbl_l2_tag_pkg``       types shared by the front-end modules
-``pbl_l2_inq``           partition queues and payload RAM
+``pbl_l2_inq_part``      queue and head window of one partition
+``pbl_l2_inq_store``     payload and header banks of the input queues
+``pbl_l2_inq``           connections of the partition queues and banks only
 ``pbl_l2_tag_lookup``    T2 tag check, compare and victim select
 ``pbl_l2_tag_decide``    T3 decision
 ``pbl_l2_tag_park``      park state and wake conditions of the queues
