@@ -1,10 +1,12 @@
 // Variant D, 16 SM x 16 slice, 64 sets per slice
-// build-cost: 2900
+// Compiled at -O0 whole: its three tests gain less from -O1 than the -O1 compile of sixteen
+// L1 and slice instances costs
+// build-cost: 1200
 // build-memory: 6
 // build-jobs: 4
 // run-memory: 1
 // timeout-scale: 4
-// cxx-opt-tb: -O0
+// cxx-opt: -O0
 // coverage: off, the 4 x 4 and unit benches hit every line, branch and cover point that it hits
 -f rtl/pbl_rtl.f
 dv/top/waivers.vlt
