@@ -763,16 +763,16 @@ path is the worst setup path at the slow corner.
      - Worst path
      - Commit
    * - ``xbar_in-D``
-     - placed
-     - 12,032
-     - +498.6
-     - not run
-     - not run
-     - not run
+     - routed
+     - 12,399
+     - +531.7
+     - +651.1
+     - +53.8
+     - +6.3
      - 0
-     - not run
-     - ``i_part[1]`` to ``o_req_hdr[93]``
-     - ``a676f35``
+     - 0
+     - ``i_part[2]`` to ``o_req_hdr[94]``
+     - ``ff72ed8``
    * - ``xbar_voq-D``
      - placed (``3_place``)
      - 20,008
@@ -1093,19 +1093,21 @@ path is the worst setup path at the slow corner.
      - ``i_wstrb[6]`` to ``u_rd.id_r[164]``
      - ``3d72e3e``
    * - ``sys_i-D``
-     - placed
-     - 9,659
-     - +246.4
-     - not run
-     - not run
-     - not run
+     - routed
+     - 8,722
+     - +286.9
+     - +519.1
+     - +42.1
+     - +20.2
      - 0
-     - not run
-     - ``i_slc_awvalid[0]`` to ``o_slc_awready[0]``
-     - ``82ceeea``
+     - 0
+     - ``i_slc_awvalid[1]`` to ``o_slc_awready[0]``
+     - ``7a26e10``
 
-Three builds are routed, and ``make pnr-report PNR_BUILDS="xbar_alloc-D
-reconfig-D l2_maint-D"`` finds each of them clean at both corners.
+Ten builds are routed (``xbar_alloc-D``, ``xbar_out-D``, ``xbar_in-D``,
+``reconfig-D``, ``reconfig-I``, ``regs-D``, ``regs-I``, ``sys_i-D``,
+``l2_maint-D`` and ``l2_atomic-D``), and ``make pnr-report`` run on the build
+folder of each finds it clean at both corners.
 ``l2_maint-D`` ran through the whole flow at ``15aee05``.
 ``xbar_alloc-D`` was routed at ``2391951`` with the port delays counted
 from the ideal clock edge, where it met with +276.6 ps of setup slack at the

@@ -192,20 +192,25 @@ fence and tag pipeline changes; see the known issues.
 
 Each line gives the issue and its reason. The design is not ready for release.
 
-- Timing and layout: eight reduced layout builds are routed with no router
+- Timing and layout: ten reduced layout builds are routed with no router
   DRC violation and no negative setup or hold slack at the slow and fast
-  corners (`xbar_alloc-D`, `xbar_out-D`, `reconfig-D`, `reconfig-I`,
-  `regs-D`, `regs-I`, `l2_maint-D`, `l2_atomic-D`; `make pnr-report`). The other builds have placement
+  corners (`xbar_alloc-D`, `xbar_out-D`, `xbar_in-D`, `reconfig-D`,
+  `reconfig-I`, `regs-D`, `regs-I`, `sys_i-D`, `l2_maint-D`, `l2_atomic-D`;
+  `make pnr-report`). The other builds have placement
   timing or timing before placement only (`doc/implementation.rst` section
   7): `l1_out-D` meets after placement (+143.2 ps) and did not finish global
-  routing, `l1_lines`, `l1_mshr`, `l1_pipe`, `l2_inq`, `l2_data_bank`,
-  `l2_sys` and the three parts of the L2 MSHR table were not placed on the
-  current RTL, `l1_fence`, `l1_rsp` and `l1_data` were placed on earlier RTL
+  routing, the two input-queue builds `l2_inq_part-D` (+237.2 ps) and
+  `l2_inq_store-D` (+196.3 ps) meet after placement, `l1_lines`, `l1_mshr`,
+  `l1_pipe`, `l2_data_bank`, `l2_sys` and the three parts of the L2 MSHR
+  table were not placed on the current RTL, `l1_fence`, `l1_rsp` and `l1_data` were placed on earlier RTL
   only, and before placement `l2_mshr_table-D` misses
   by 0.9 ps and `l2_mshr_lines-D` by 773.8 ps (a buffer chain of the
   pre-placement repair on a net of 1,800 loads, about 190 ps of margin
-  without it, not shown by a run). `l2_data_bank-D`, `l2_sys-D` and
-  `l2_inq-D` are past the 40,000-cell limit of a whole-unit layout. Two
+  without it, not shown by a run). `l2_data_bank-D` (46,419 cells) and
+  `l2_sys-D` (53,916) are past the 40,000-cell limit of a whole-unit layout
+  in the flow's synthesis; the flow here cannot hold a laid-out sub-unit as
+  a black box in its parent, and the testbench and cover binds read signals
+  inside both, so their split is not done. Two
   paths cross several sub-unit boundaries in one cycle and are timed by no
   build: the L1 answer grant into the MSHR answer issue (misses by 518.8 ps
   with 30% for wires in a whole-L1 synthesis) and the slice's T4 command
