@@ -449,7 +449,8 @@ tests below are listed in each build's ``tests.txt``.
    * - ``sys_atomic`` (I)
      - Every integer atomic at 32 and 64 bits on host-coherent words, step by
        step, while the host agent updates other words of the lines; fp32 and
-       fp16x2 add against the softfloat vectors; integer and fp32 add chains
+       fp16x2 add against the softfloat vectors, one stream per SM on a line
+       of its own, each wrong result failing the test; integer and fp32 add chains
        on one word shared with host-agent adds, which force AtomicCompare
        retries
    * - ``sys_r_never_waits`` (I)

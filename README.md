@@ -121,14 +121,22 @@ their sums per bench. With `--coverage` every bench is built with
 `build/test/<bench>/cov/<test>.dat`. A test runs only in `make test-long` when
 its name ends in `_long`, when its line ends in the comment `# long`, or when
 its list holds the line `# bench: long`. The mutant copies are
-built with the flags of their bench's test build, so ccache serves them every
-generated file that the mutant leaves unchanged. A copy whose generated headers
-differ from the test build's is compiled at `-O0`, because every generated file
+built with the flags and compile units of their bench's test build, so ccache
+serves them every unit that the mutant leaves unchanged, and the changed
+units are compiled at `-O0`. A copy whose generated headers differ from the
+test build's is compiled at `-O0` whole, because every generated file
 includes them through one precompiled header and ccache can then serve none.
-The 16 x 16 CI build `dv/top/d16x16s` compiles module `tb`, which holds the
-test sequences, at `-O0` (`// cxx-opt-tb: -O0` in its `tb.f`); the other
-benches keep `-O1` there, because in a 4 x 4 top the slower testbench costs
-about as much run time as the compile saves. `dv/top/d16x16s` is built
+Each copy is deleted once its row is decided, and only its logs stay under
+`build/mutants/`. The unit benches `dv/l1`, `dv/l2` and `dv/l2i` compile
+module `tb`, which holds the test sequences, at `-O0` (`// cxx-opt-tb: -O0`
+in their `tb.f`) and the RTL and the models at `-O1`, which they keep out of
+module `tb` for this (`no_inline` in their `.vlt`). The 4 x 4 top benches
+keep `-O1` for module `tb`, because there the slower testbench costs about
+as much run time as the compile saves. The 16 x 16 CI build `dv/top/d16x16s` is compiled
+at `-O0` whole, because its three tests gain less from `-O1` than the `-O1`
+compile of sixteen L1 and slice instances costs (build 1,169 and tests 703
+CPU seconds at `-O0` against about 1,875 and 238 at `-O1`, one run each on a
+loaded machine, `dv/run.py top/d16x16s`). `dv/top/d16x16s` is built
 without coverage (`// coverage: off` in its `tb.f`), because the other CI
 benches reach every line, branch and cover item that it reaches (the
 coverage report over them alone is the same). `dv/run.py` compiles the
