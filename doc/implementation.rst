@@ -948,9 +948,9 @@ path is the worst setup path at the slow corner.
      - 0
      - not run
      - ``i_pop_valid`` to ``win_hdr_r[1][64]``
-     - ``bd0322f``
+     - ``65446f1``
    * - ``l2_inq_store-D``
-     - placed (``3_place``)
+     - placed (``3_place``); stopped in clock tree synthesis (RSZ-0060)
      - 4,682
      - +196.3
      - not run
@@ -959,7 +959,7 @@ path is the worst setup path at the slow corner.
      - 0
      - not run
      - ``i_issue_part[1]`` to ``o_issue_set[2]``
-     - ``bd0322f``
+     - ``8e00038``
    * - ``l2_mshr-D``
      - stopped in macro placement (80,252 cells)
      - not run
@@ -994,16 +994,16 @@ path is the worst setup path at the slow corner.
      - ``u_arb.prio_r[4]`` to ``o_wr[39]``
      - ``5a45cb5``
    * - ``l2_mem_axi-D``
-     - placed
-     - 12,690
-     - +3.1
-     - not run
-     - not run
-     - not run
+     - routed, hold fails at the fast corner
+     - 12,087
+     - +6.2
+     - +394.7
+     - +38.1
+     - -2.2
      - 0
-     - not run
-     - ``i_mem_r[259]`` to ``o_mem_rready``
-     - ``75cd247``
+     - 0
+     - ``i_mem_r[260]`` to ``o_mem_rready``
+     - ``7a26e10``
    * - ``l2_sys-D``
      - not placed, 53,916 cells after the flow's synthesis
      - not run
@@ -1131,6 +1131,15 @@ read. The split
 ``l1_pipe-D`` (9,521 cells after synthesis) did not converge in global
 placement at 20% utilization and was stopped after 45 minutes, so its
 utilization is now 12%, which has not been run.
+
+Two builds fail hold at a macro input. ``l2_mem_axi-D`` was routed with
+no router violation, and at the fast corner the path from ``i_mrd[58]`` to
+the write address of the read-table macro is 2.2 ps short (TNS -2.7 ps),
+although the flow repairs hold with 10 ps to spare at both corners. Clock
+tree synthesis of ``l2_inq_store-D`` stopped when its hold repair reached the
+flow's buffer limit (RSZ-0060) after 942 buffers, with 32.7 ps of hold
+slack still missing at the write data inputs of the payload macros.
+Neither has had a second attempt.
 
 ``l1_data-D`` stopped in the power grid step (PDN-0179) while the fakeram7
 macros had a placement halo of 2 um. Macro placement then stacked the bank

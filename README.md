@@ -207,8 +207,12 @@ Each line gives the issue and its reason. The design is not ready for release.
   `make pnr-report`). The other builds have placement
   timing or timing before placement only (`doc/implementation.rst` section
   7): `l1_out-D` meets after placement (+143.2 ps) and did not finish global
-  routing, the two input-queue builds `l2_inq_part-D` (+237.2 ps) and
-  `l2_inq_store-D` (+196.3 ps) meet after placement, `l1_lines`, `l1_mshr`,
+  routing, `l2_mem_axi-D` is routed and meets setup but misses hold at the
+  fast corner by 2.2 ps at a macro address input, the two input-queue builds
+  `l2_inq_part-D` (+237.2 ps) and `l2_inq_store-D` (+196.3 ps) meet setup
+  after placement, and clock tree synthesis of `l2_inq_store-D` stopped at
+  the hold repair's buffer limit with 32.7 ps missing at the payload macros'
+  write data, `l1_lines`, `l1_mshr`,
   `l1_pipe`, `l2_data_bank`, `l2_sys` and the three parts of the L2 MSHR
   table were not placed on the current RTL, `l1_fence`, `l1_rsp` and `l1_data` were placed on earlier RTL
   only, and before placement `l2_mshr_table-D` misses
