@@ -1036,7 +1036,7 @@ function in ``pbl_l2_sys.sv`` are of this kind. They are left in the figures
 as misses, not excluded.
 
 The figures below were printed by the coverage stage of the last
-``.ci/run`` at seed 1 on 8 cores, at ``9f2554d``. Every cover item of
+``.ci/run`` at seed 1 on 2 cores, at ``4a40fcf``. Every cover item of
 section 8 was hit. The checkers added to the slice and crossbar testbenches
 after it are testbench code and count no RTL point.
 
@@ -1050,14 +1050,14 @@ total.
      - Lines
      - Branches
    * - ``rtl/common``
-     - 63 of 63 (100.0%)
-     - 46 of 46 (100.0%)
+     - 70 of 70 (100.0%)
+     - 52 of 52 (100.0%)
    * - ``rtl/l1``
-     - 834 of 835 (99.9%)
-     - 392 of 394 (99.5%)
+     - 838 of 839 (99.9%)
+     - 394 of 396 (99.5%)
    * - ``rtl/l2``
-     - 1,886 of 1,916 (98.4%)
-     - 853 of 874 (97.6%)
+     - 1,866 of 1,896 (98.4%)
+     - 845 of 866 (97.6%)
    * - ``rtl/sys``
      - 264 of 264 (100.0%)
      - 110 of 110 (100.0%)
@@ -1068,10 +1068,11 @@ total.
      - 342 of 342 (100.0%)
      - 128 of 128 (100.0%)
    * - Total
-     - 3,962 of 3,996 (99.1%)
+     - 3,953 of 3,987 (99.1%)
      - 1,751 of 1,782 (98.3%)
 
-``pbl_core.sv``, ``pbl_top_d.sv``, ``pbl_top_i.sv`` and ``pbl_l2_tag.sv`` are
+``pbl_core.sv``, ``pbl_top_d.sv``, ``pbl_top_i.sv``, ``pbl_l2_tag.sv`` and
+``pbl_l2_inq.sv`` are
 read by the top-level benches but hold only instances and continuous
 assignments without ``?:``, so Verilator gives them no line or branch point.
 The report lists them, and fails on a file that holds ``always`` blocks but no

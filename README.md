@@ -110,8 +110,23 @@ their total. Every stage runs, and `make ci` fails at the end if any failed.
 Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with bitwuzla, eqy,
 ccache, GNU `time` and Python 3 must be on the path; `.ci/run` installs the
 Debian packages among them. CI has 120 minutes on as few as 2 cores, so
-`make ci` must stay within 9,000 CPU seconds, which it does not yet (see the
-known issues).
+`make ci` must stay within 9,000 CPU seconds. The last `.ci/run` on 2 cores
+(`taskset -c 0,1`, clean clone at `4a40fcf`, empty HOME, layout runs on
+four other cores) passed in 3,145 s of wall time and 5,491 CPU seconds, as
+the table gives by stage.
+
+| Stage | Wall (s) | CPU (s) | Result |
+|---|---|---|---|
+| `lint` | 243 | 468 | passed |
+| `test` | 2,150 | 3,969 | 304 tests passed (builds 2,117 CPU s, of which `dv/top/d16x16s` 741, `dv/top/d4x4` 406 and `dv/top/i4x4` 380; tests 1,848) |
+| `coverage` | 7 | 7 | 99.1% of lines (3,953 of 3,987), 98.3% of branches (1,751 of 1,782), every cover point hit |
+| `mutants` | 608 | 896 | 31 rows killed, 3 proved equivalent, 1 waived |
+| `formal` | 137 | 151 | 18 tasks passed |
+
+The previous 2-core run (at `22c2b8e`, with about 10,800 CPU seconds) was
+made with a second CI run, layout and 16 x 16 runs on the other six cores of
+an eight-core machine, which raised every figure; its builds of
+`dv/top/d4x4` and `dv/top/i4x4` took 855 and 819 CPU seconds.
 
 `dv/run.py` builds each `dv/<area>/tb*.f` and runs the tests of the matching
 `tests*.txt`, sharing the cores (`nproc`, or the CPU affinity) and the memory
@@ -294,12 +309,12 @@ Each line gives the issue and its reason. The design is not ready for release.
   not in the draw pool, and the units changed since their draw (host port
   read buffer, MSHR table) got no new rows.
 - Coverage: the `coverage` stage of the last full `.ci/run` counted 99.1% of
-  lines (3,962 of 3,996) and 98.3% of branches (1,751 of 1,782) over the 51
+  lines (3,953 of 3,987) and 98.3% of branches (1,751 of 1,782) over the 53
   files of `rtl/` that have points, with every test-plan cover item hit.
   `pbl_l2_tag_park` has 77.8% of lines and 57.1% of branches, and
   `pbl_l2_sys` about 96% and 92%, because Verilator 5.052 counts no hit on
   `case` arms that return from a function. `pbl_core`, both tops,
-  `pbl_l2_tag` and the packages hold only instances, continuous assignments
+  `pbl_l2_tag`, `pbl_l2_inq` and the packages hold only instances, continuous assignments
   or declarations, so Verilator gives them no points. The per-unit table is
   in `doc/verification.rst` section 13.
 - Formal: the destination buffers and multiplexers of the crossbar, SM
@@ -363,22 +378,6 @@ Each line gives the issue and its reason. The design is not ready for release.
   test steps called from many places (blocking loads, stores and fences,
   waits, APB transfers, the reference-model hooks of the SM models, the
   variant I host agent) are class methods, which it compiles once; module
-  `tb` is 21.7 MB of the 4 x 4 build's C++ (54.5 MB before). The
-  reconfiguration tests' own set-up tasks are still inlined.
-- CI time: `make ci` is not within its 9,000 CPU seconds. A `.ci/run` on
-  2 cores (`taskset -c 0,1`, clean clone at `22c2b8e`, empty HOME, with a
-  second CI run, layout and 16 x 16 runs on the other six cores) took
-  `lint` 808 CPU seconds (422 s wall), `test` 8,415 (4,641 s; builds 5,078,
-  of which `dv/top/d16x16s` 1,900, `dv/top/d4x4` 855 and `dv/top/i4x4` 819,
-  and tests 3,329; 303 passed) and `coverage` 10 (99.1% of lines, 98.3% of
-  branches). Its `mutants` and `formal` stages failed when the disk filled,
-  because the mutant copies stay on disk after their rows (about 8 GB per
-  run) and two runs were made side by side; the 6-core run beside it took
-  `mutants` 1,323 CPU seconds (507 s) before its `formal` stage failed the
-  same way; `make formal` alone at `a3b0a18` passed in 228 CPU seconds. That
-  makes about 10,784 CPU seconds and, on 2 cores, about
-  97 minutes of wall time (the last two stages counted at half their CPU
-  seconds). The largest remaining costs are the
-  `dv/top/d16x16s` build, the top-level tests (`i4x4` 996 CPU seconds,
-  `d4x4` 795), the `dv/l2` tests (774, at `-O0`, which still gives the lower
-  sum with its mutant rebuilds), the mutants and the lint stage.
+  `tb` is 17.4 MB of the 4 x 4 build's C++ (54.5 MB before), with the
+  register map, configuration state and sequencer steps of the top tests
+  in package `pbl_top_cfg_pkg`.
