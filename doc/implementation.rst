@@ -939,16 +939,16 @@ path is the worst setup path at the slow corner.
      - ``i_t3_op[1]`` to ``o_t4_code[327]``
      - ``1af9841``
    * - ``l2_inq_part-D``
-     - placed (``3_place``)
-     - 6,227
-     - +237.2
-     - not run
-     - not run
-     - not run
+     - routed
+     - 5,858
+     - +222.6
+     - +606.9
+     - +31.0
+     - +10.8
      - 0
-     - not run
+     - 0
      - ``i_pop_valid`` to ``win_hdr_r[1][64]``
-     - ``65446f1``
+     - ``8e00038``
    * - ``l2_inq_store-D``
      - placed (``3_place``); stopped in clock tree synthesis (RSZ-0060)
      - 4,682
@@ -1104,9 +1104,9 @@ path is the worst setup path at the slow corner.
      - ``i_slc_awvalid[1]`` to ``o_slc_awready[0]``
      - ``7a26e10``
 
-Ten builds are routed (``xbar_alloc-D``, ``xbar_out-D``, ``xbar_in-D``,
+Eleven builds are routed (``xbar_alloc-D``, ``xbar_out-D``, ``xbar_in-D``,
 ``reconfig-D``, ``reconfig-I``, ``regs-D``, ``regs-I``, ``sys_i-D``,
-``l2_maint-D`` and ``l2_atomic-D``), and ``make pnr-report`` run on the build
+``l2_inq_part-D``, ``l2_maint-D`` and ``l2_atomic-D``), and ``make pnr-report`` run on the build
 folder of each finds it clean at both corners.
 ``l2_maint-D`` ran through the whole flow at ``15aee05``.
 ``xbar_alloc-D`` was routed at ``2391951`` with the port delays counted

@@ -215,22 +215,21 @@ fence and tag pipeline changes; see the known issues.
 
 Each line gives the issue and its reason. The design is not ready for release.
 
-- Timing and layout: ten reduced layout builds are routed with no router
+- Timing and layout: eleven reduced layout builds are routed with no router
   DRC violation and no negative setup or hold slack at the slow and fast
   corners (`xbar_alloc-D`, `xbar_out-D`, `xbar_in-D`, `reconfig-D`,
-  `reconfig-I`, `regs-D`, `regs-I`, `sys_i-D`, `l2_maint-D`, `l2_atomic-D`;
-  `make pnr-report`). The other builds have placement
+  `reconfig-I`, `regs-D`, `regs-I`, `sys_i-D`, `l2_inq_part-D`,
+  `l2_maint-D`, `l2_atomic-D`; `make pnr-report`). The other builds have placement
   timing or timing before placement only (`doc/implementation.rst` section
   7): `l1_out-D` meets after placement (+143.2 ps) and did not finish global
   routing, `l2_mem_axi-D` is routed and meets setup but misses hold at the
-  fast corner by 2.2 ps at a macro address input, the two input-queue builds
-  `l2_inq_part-D` (+237.2 ps) and `l2_inq_store-D` (+196.3 ps) meet setup
-  after placement, and clock tree synthesis of `l2_inq_store-D` stopped at
-  the hold repair's buffer limit with 32.7 ps missing at the payload macros'
-  write data, `l1_lines`, `l1_mshr`,
+  fast corner by 2.2 ps at a macro address input, the input-queue bank build
+  `l2_inq_store-D` meets setup after placement (+196.3 ps), and its clock
+  tree synthesis stopped at the hold repair's buffer limit with 32.7 ps
+  missing at the payload macros' write data, `l1_lines`, `l1_mshr`,
   `l1_pipe`, `l2_data_bank`, `l2_sys` and the three parts of the L2 MSHR
-  table were not placed on the current RTL, `l1_fence`, `l1_rsp` and `l1_data` were placed on earlier RTL
-  only, and before placement `l2_mshr_table-D` misses
+  table were not placed on the current RTL, `l1_fence`, `l1_rsp` and
+  `l1_data` were placed on earlier RTL only, and before placement `l2_mshr_table-D` misses
   by 0.9 ps and `l2_mshr_lines-D` by 773.8 ps (a buffer chain of the
   pre-placement repair on a net of 1,800 loads, about 190 ps of margin
   without it, not shown by a run). `l2_data_bank-D` (46,419 cells) and
