@@ -44,6 +44,10 @@ export VERILOG_TOP_PARAMS = SLICE_SETS 64
 else ifeq ($(PBL_UNIT),l2_inq_store)
 export DESIGN_NAME        = pbl_l2_inq_store
 export VERILOG_TOP_PARAMS = SLICE_SETS 64
+# Twelve macros fill half the core at 30%, and global routing overflowed in
+# the channel between them and the edge once hold repair had added 3,089
+# buffers at their write data
+PBL_UTILIZATION          := 15
 else ifeq ($(PBL_UNIT),l2_mshr)
 export DESIGN_NAME        = pbl_l2_mshr
 export VERILOG_TOP_PARAMS = SLICE_SETS 64
