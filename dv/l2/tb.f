@@ -4,6 +4,10 @@
 -f rtl/pbl_rtl.f
 --timescale 1ns/1ps
 -GSLICE_SETS=64
+// Gate optimization is off: it took about 60 of the 80 CPU seconds of
+// verilating this bench, which every slice mutant repeats, and the tests run
+// no slower with the same coverage points
+-fno-gate
 dv/l2/tb.vlt
 dv/l2/pbl_l2_ecc_tb_pkg.sv
 dv/l2/pbl_l2_ecc_inject.sv

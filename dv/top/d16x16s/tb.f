@@ -1,5 +1,5 @@
 // Variant D, 16 SM x 16 slice, 64 sets per slice
-// Compiled at -O0 whole: its three tests gain less from -O1 than the -O1 compile of sixteen
+// Compiled at -O0 whole: its two CI tests gain less from -O1 than the -O1 compile of sixteen
 // L1 and slice instances costs
 // build-cost: 1200
 // build-memory: 6
