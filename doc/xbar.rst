@@ -257,9 +257,14 @@ with the sequence below. Every step must be performed in this order.
        or route stage
 
 The drain token of a source has ``kind`` = XREQ_TOKEN, ``token`` =
-TOKEN_DRAIN, ``src`` and ``part`` of the source, ``scope`` = GPU and all other
-fields zero. It needs a credit of its partition at the drain slice like any
-other flit. Flits accepted in the cycle of the ``i_drain_req`` pulse or later
+TOKEN_DRAIN, ``src`` of the source, ``part`` as it was in the cycle of the
+``i_drain_req`` pulse, ``scope`` = GPU and all other fields zero. It needs a
+credit of its partition at the drain slice like any other flit. The partition
+is taken from a register so that no path runs from ``i_sm_part`` or
+``i_host_part`` through the slice arbiters and back into the input stages in
+one cycle. The partition of a source must therefore not change while its drain
+is pending. The commit sequence keeps this rule, because it changes partitions
+only before the drain starts or after every drain token has been taken. Flits accepted in the cycle of the ``i_drain_req`` pulse or later
 follow the drain token. Because the hold is in force before the token is
 queued, no flit of a held bucket reaches the old slice after the drain token
 of its source.
@@ -286,6 +291,7 @@ The following uses are not allowed and are flagged by assertions where they
 can be seen at the crossbar.
 
 * A second ``i_drain_req`` before ``o_drain_sent`` of the first.
+* A change of a source's partition while its drain token is pending.
 * An ``i_drain_slice`` or bucket table entry at or above NUM_SLICE.
 
 A release pulse while a drain is pending is not allowed either. The crossbar
@@ -436,8 +442,8 @@ table lists what they check.
    * - ``pbl_xbar_in``
      - FIFO room for every arriving flit, a free payload slot, no hold queue
        overflow, slots conserved, grants only to requests, a slice for every
-       routed flit, one drain at a time, and a sequence-number check of
-       per-slice order
+       routed flit, one drain at a time, a partition held while a drain is
+       pending, and a sequence-number check of per-slice order
    * - ``pbl_xbar_out``
      - Partition credits never negative or above 16, distinct lanes, grants
        only to requests

@@ -90,6 +90,7 @@ module pbl_xbar_in
   logic                       drain_pending_r;
   logic      [  IN_CNT_W-1:0] drain_ahead_r;
   logic      [   SLICE_W-1:0] drain_slice_r;
+  logic      [    PART_W-1:0] drain_part_r;
   logic                       drain_ready;
   logic                       drain_bypass;
   logic                       releasing_r;
@@ -196,7 +197,7 @@ module pbl_xbar_in
     drain_hdr.kind  = XREQ_TOKEN;
     drain_hdr.token = TOKEN_DRAIN;
     drain_hdr.src   = SRC_CODE;
-    drain_hdr.part  = i_part;
+    drain_hdr.part  = drain_part_r;
     drain_hdr.scope = SCOPE_GPU;
   end
 
@@ -290,15 +291,20 @@ module pbl_xbar_in
   // ---------------------------------------------------------------------------
   // Flits already in the FIFO when the drain request arrives go ahead of the
   // token. The count excludes the entry loaded into the route stage this cycle.
+  // The token keeps the partition of the request cycle in a register. Taken
+  // from i_part, a token sent beside the route stage would time i_part through
+  // the slice arbiters and back in the grant within one cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       drain_pending_r <= 1'b0;
       drain_ahead_r   <= '0;
       drain_slice_r   <= '0;
+      drain_part_r    <= '0;
     end else if (i_drain_req) begin
       drain_pending_r <= 1'b1;
       drain_ahead_r   <= in_count - IN_CNT_W'(load_fifo);
       drain_slice_r   <= i_drain_slice;
+      drain_part_r    <= i_part;
     end else begin
       if (load_drain || (drain_bypass && (i_grant != '0))) drain_pending_r <= 1'b0;
       if (load_fifo && (drain_ahead_r != '0)) drain_ahead_r <= drain_ahead_r - 1'b1;
@@ -389,6 +395,9 @@ module pbl_xbar_in
       (route_valid_r && !route_held_r) |-> (route_dest_r != '0));
   a_single_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain_req |-> !o_drain_pending);
+  a_part_stable_in_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_drain_pending |-> (i_part == drain_part_r));
   a_slots_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (int'(in_count) + int'(hold_count) + int'(route_valid_r && route_has_slot_r)
