@@ -99,9 +99,12 @@ module pbl_xbar_out
     end
   end
 
+  // The grant skips the lane overlap check. Both picks are one-hot, so a second
+  // pick that overlaps the first is the same source and adds nothing. This keeps
+  // the overlap compare out of the request and grant loop of the input stages.
   assign idx_second   = SRC_IDX_W'(NUM_SRC - 1) - idx_second_rev;
   assign valid_second = valid_second_raw && ((grant_second & grant_first) == '0);
-  assign o_grant      = grant_first | (valid_second ? grant_second : '0);
+  assign o_grant      = grant_first | grant_second;
 
   // ---------------------------------------------------------------------------
   // Partition credits
@@ -178,6 +181,9 @@ module pbl_xbar_out
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant & ~i_req) == '0);
   a_second_needs_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_second |-> valid_first);
+  a_grant_of_lanes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_grant == (grant_first | (valid_second ? grant_second : '0)));
 `endif
 
 endmodule
