@@ -278,13 +278,14 @@ on.
 
 A hold queue takes at most 8 flits. When it is full and the route stage holds
 another held flit, that source stalls until the release. If a drain is pending
-at that source, its drain token is then sent at once from beside the route
-stage, ahead of the stalled flits. This avoids a deadlock, because the release
-that would unblock the source waits for the drain. The flits that the token
-passes in this case are all either held or accepted after the hold began, so
-none of them is a flit of a held bucket bound for the drain slice. Flits of
-other buckets for the drain slice that were accepted before the pulse can then
-follow the token. This is the only case in which a drain token does not
+at that source, its drain token is then sent from beside the route stage,
+ahead of the stalled flits. This avoids a deadlock, because the release that
+would unblock the source waits for the drain. The token is requested from the
+second cycle of the stall, or from the cycle after the ``i_drain_req`` pulse
+if the stall began earlier. The flits that the token passes in this case are
+all either held or accepted after the hold began, so none of them is a flit of
+a held bucket bound for the drain slice. Flits of other buckets for the drain
+slice that were accepted before the pulse can then follow the token. This is the only case in which a drain token does not
 follow every earlier flit of its source to the drain slice.
 
 The following uses are not allowed and are flagged by assertions where they

@@ -93,6 +93,7 @@ module pbl_xbar_in
   logic      [    PART_W-1:0] drain_part_r;
   logic                       drain_ready;
   logic                       drain_bypass;
+  logic                       held_stall_r;
   logic                       releasing_r;
   logic                       credit_r;
 
@@ -259,8 +260,19 @@ module pbl_xbar_in
   // from beside the route stage. Every flit it passes is held or was accepted
   // after the hold began, so none of them is a flit of a held bucket bound
   // for the drain slice.
-  assign drain_bypass = drain_pending_r && route_valid_r && route_held_r && hold_full &&
-      !releasing_r;
+  //
+  // The stall is registered and seen a cycle late, so that the hold queue
+  // count does not reach the slice arbiters through the request. The stall
+  // lasts until the release, which is checked directly.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_stall_r <= 1'b0;
+    end else begin
+      held_stall_r <= route_valid_r && route_held_r && hold_full && !releasing_r;
+    end
+  end
+
+  assign drain_bypass = drain_pending_r && held_stall_r && !releasing_r;
 
   always_comb begin
     o_req_valid = route_valid_r && !route_held_r;
@@ -395,6 +407,9 @@ module pbl_xbar_in
       (route_valid_r && !route_held_r) |-> (route_dest_r != '0));
   a_single_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain_req |-> !o_drain_pending);
+  a_stall_persists :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (held_stall_r && !releasing_r) |-> (route_valid_r && route_held_r && hold_full));
   a_part_stable_in_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_drain_pending |-> (i_part == drain_part_r));
