@@ -444,10 +444,11 @@ table lists what they check.
      - FIFO room for every arriving flit, a free payload slot, no hold queue
        overflow, slots conserved, grants only to requests, a slice for every
        routed flit, one drain at a time, a partition held while a drain is
-       pending, and a sequence-number check of per-slice order
+       pending, a registered hold stall that still holds, and a
+       sequence-number check of per-slice order
    * - ``pbl_xbar_out``
      - Partition credits never negative or above 16, distinct lanes, grants
-       only to requests
+       only to requests and equal to the sources on the lanes
    * - ``pbl_xbar_voq``
      - Counts never negative, entries conserved, dequeues only from non-empty
        lists, distinct accepted ports, and a sequence-number check of order
