@@ -257,9 +257,14 @@ with the sequence below. Every step must be performed in this order.
        or route stage
 
 The drain token of a source has ``kind`` = XREQ_TOKEN, ``token`` =
-TOKEN_DRAIN, ``src`` and ``part`` of the source, ``scope`` = GPU and all other
-fields zero. It needs a credit of its partition at the drain slice like any
-other flit. Flits accepted in the cycle of the ``i_drain_req`` pulse or later
+TOKEN_DRAIN, ``src`` of the source, ``part`` as it was in the cycle of the
+``i_drain_req`` pulse, ``scope`` = GPU and all other fields zero. It needs a
+credit of its partition at the drain slice like any other flit. The partition
+is taken from a register so that no path runs from ``i_sm_part`` or
+``i_host_part`` through the slice arbiters and back into the input stages in
+one cycle. The partition of a source must therefore not change while its drain
+is pending. The commit sequence keeps this rule, because it changes partitions
+only before the drain starts or after every drain token has been taken. Flits accepted in the cycle of the ``i_drain_req`` pulse or later
 follow the drain token. Because the hold is in force before the token is
 queued, no flit of a held bucket reaches the old slice after the drain token
 of its source.
@@ -273,19 +278,21 @@ on.
 
 A hold queue takes at most 8 flits. When it is full and the route stage holds
 another held flit, that source stalls until the release. If a drain is pending
-at that source, its drain token is then sent at once from beside the route
-stage, ahead of the stalled flits. This avoids a deadlock, because the release
-that would unblock the source waits for the drain. The flits that the token
-passes in this case are all either held or accepted after the hold began, so
-none of them is a flit of a held bucket bound for the drain slice. Flits of
-other buckets for the drain slice that were accepted before the pulse can then
-follow the token. This is the only case in which a drain token does not
+at that source, its drain token is then sent from beside the route stage,
+ahead of the stalled flits. This avoids a deadlock, because the release that
+would unblock the source waits for the drain. The token is requested from the
+second cycle of the stall, or from the cycle after the ``i_drain_req`` pulse
+if the stall began earlier. The flits that the token passes in this case are
+all either held or accepted after the hold began, so none of them is a flit of
+a held bucket bound for the drain slice. Flits of other buckets for the drain
+slice that were accepted before the pulse can then follow the token. This is the only case in which a drain token does not
 follow every earlier flit of its source to the drain slice.
 
 The following uses are not allowed and are flagged by assertions where they
 can be seen at the crossbar.
 
 * A second ``i_drain_req`` before ``o_drain_sent`` of the first.
+* A change of a source's partition while its drain token is pending.
 * An ``i_drain_slice`` or bucket table entry at or above NUM_SLICE.
 
 A release pulse while a drain is pending is not allowed either. The crossbar
@@ -436,11 +443,12 @@ table lists what they check.
    * - ``pbl_xbar_in``
      - FIFO room for every arriving flit, a free payload slot, no hold queue
        overflow, slots conserved, grants only to requests, a slice for every
-       routed flit, one drain at a time, and a sequence-number check of
-       per-slice order
+       routed flit, one drain at a time, a partition held while a drain is
+       pending, a registered hold stall that still holds, and a
+       sequence-number check of per-slice order
    * - ``pbl_xbar_out``
      - Partition credits never negative or above 16, distinct lanes, grants
-       only to requests
+       only to requests and equal to the sources on the lanes
    * - ``pbl_xbar_voq``
      - Counts never negative, entries conserved, dequeues only from non-empty
        lists, distinct accepted ports, and a sequence-number check of order
