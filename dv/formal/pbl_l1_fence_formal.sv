@@ -17,7 +17,8 @@ module pbl_l1_fence_formal
 ) (
     input logic                        i_clk,
     input logic                        i_rst_n,
-    // Request accepted at P0: none, load, store or fence
+    // Request accepted at P0: none, load, store or fence (a fence is offered
+    // and taken only when its warp has none)
     input logic   [               1:0] i_acc_kind,
     input logic   [    WARP_IDX_W-1:0] i_acc_warp,
     input scope_e                      i_acc_scope,
@@ -61,6 +62,7 @@ module pbl_l1_fence_formal
 
   logic                        acc_load;
   logic                        acc_store;
+  logic                        fence_offer;
   logic                        acc_fence;
   logic    [   WARP_COUNT-1:0] phase;
   logic    [   WARP_COUNT-1:0] fence_busy;
@@ -79,10 +81,10 @@ module pbl_l1_fence_formal
   logic    [   WARP_IDX_W-1:0] rsp_warp;
   logic                        fence_fire;
 
-  assign acc_load   = (i_acc_kind == ACC_LOAD);
-  assign acc_store  = (i_acc_kind == ACC_STORE);
-  assign acc_fence  = (i_acc_kind == ACC_FENCE);
-  assign rsp_warp   = WARP_IDX_W'(rsp.rsp.warp);
+  assign acc_load = (i_acc_kind == ACC_LOAD);
+  assign acc_store = (i_acc_kind == ACC_STORE);
+  assign fence_offer = (i_acc_kind == ACC_FENCE);
+  assign rsp_warp = WARP_IDX_W'(rsp.rsp.warp);
   assign fence_fire = rsp_valid && i_rsp_grant;
 
   // ---------------------------------------------------------------------------
@@ -130,6 +132,8 @@ module pbl_l1_fence_formal
   logic [WARP_COUNT-1:0]                       pend_token_r;
   logic [WARP_COUNT-1:0]                       bumped_r;
   logic [WARP_COUNT-1:0][TOK_W-1:0]            answers_due_r;
+
+  assign acc_fence = fence_offer && !pend_r[i_acc_warp];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -209,7 +213,7 @@ module pbl_l1_fence_formal
       .i_rst_n          (i_rst_n),
       .i_acc_load       (acc_load),
       .i_acc_store      (acc_store),
-      .i_acc_fence      (acc_fence),
+      .i_fence_offer    (fence_offer),
       .i_acc_warp       (i_acc_warp),
       .i_acc_tag        ('0),
       .i_acc_scope      (i_acc_scope),
@@ -288,9 +292,8 @@ module pbl_l1_fence_formal
       assume (i_acc_scope != scope_e'(2'd3));
       assume (!acc_load || (loads_r[i_acc_warp][ref_phase_r[i_acc_warp]] != CNT_W'(LOAD_MAX)));
       assume (!acc_store || slot_free);
-      assume (!acc_fence || (!fence_busy[i_acc_warp] &&
-                             ((i_acc_type == FENCE_ACQ) || (i_acc_scope == SCOPE_CTA) ||
-                              release_ok)));
+      assume (!fence_offer || (i_acc_type == FENCE_ACQ) || (i_acc_scope == SCOPE_CTA) ||
+              release_ok);
       assume (!i_rsp_fire || (loads_r[i_rsp_warp][i_rsp_phase] != '0));
       assume (!i_ack || (slot_valid_r[i_ack_slot] && slot_p3_r[i_ack_slot]));
       assume (!(i_ack && acc_store && (i_ack_slot == slot_new)));
@@ -469,6 +472,14 @@ module pbl_l1_fence_formal
                                   (u_dut.gpu_acq_r[warp] == (pend_acq_r[warp] && !pend_cta_r[warp] &&
                                                              !pend_token_r[warp]))));
         a_gen_wait : assert (gen_wait_good[warp]);
+        // a waiting release never waits for the current generation, so its
+        // clear flag follows acknowledges alone
+        a_gen_wait_cur :
+        assert (!(pend_r[warp] && !pend_acq_r[warp] && !pend_cta_r[warp]) ||
+                !u_dut.gen_wait_r[warp][u_dut.cur_gen_r]);
+        a_gen_clear :
+        assert (!(pend_r[warp] && !pend_acq_r[warp] && !pend_cta_r[warp]) ||
+                (u_dut.gen_clear_r[warp] == ((u_dut.gen_wait_r[warp] & u_dut.gen_busy_r) == '0)));
         a_done_clear :
         assert (!(pend_r[warp] && !pend_acq_r[warp] && !pend_cta_r[warp] &&
                   ((u_dut.fstate_r[warp] == F_DONE) || (u_dut.fstate_r[warp] == F_SENT))) ||

@@ -52,7 +52,7 @@ module pbl_l1
   logic       [        GEN_W-1:0] cur_gen;
   logic                           acc_load;
   logic                           acc_store;
-  logic                           acc_fence;
+  logic                           fence_offer;
   logic                           store_p3;
   logic       [       WARP_W-1:0] store_p3_warp;
   logic                           store_p3_phase;
@@ -180,7 +180,7 @@ module pbl_l1
       .i_release_ok     (release_ok),
       .o_acc_load       (acc_load),
       .o_acc_store      (acc_store),
-      .o_acc_fence      (acc_fence),
+      .o_fence_offer    (fence_offer),
       .o_store_p3       (store_p3),
       .o_store_p3_warp  (store_p3_warp),
       .o_store_p3_phase (store_p3_phase),
@@ -408,7 +408,7 @@ module pbl_l1
       .i_rst_n          (i_rst_n),
       .i_acc_load       (acc_load),
       .i_acc_store      (acc_store),
-      .i_acc_fence      (acc_fence),
+      .i_fence_offer    (fence_offer),
       .i_acc_warp       (i_sm_req.warp),
       .i_acc_tag        (i_sm_req.tag),
       .i_acc_scope      (i_sm_req.scope),

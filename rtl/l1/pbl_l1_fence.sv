@@ -17,7 +17,7 @@ module pbl_l1_fence
     // Accepted SM requests
     input  logic                        i_acc_load,
     input  logic                        i_acc_store,
-    input  logic                        i_acc_fence,
+    input  logic                        i_fence_offer,
     input  logic    [   WARP_IDX_W-1:0] i_acc_warp,
     input  logic    [    REQ_TAG_W-1:0] i_acc_tag,
     input  scope_e                      i_acc_scope,
@@ -86,6 +86,7 @@ module pbl_l1_fence
   logic    [   WARP_COUNT-1:0]                                    gpu_acq_r;
   logic    [   WARP_COUNT-1:0]                                    sys_token_r;
   logic    [   WARP_COUNT-1:0][     NUM_GEN-1:0]                  gen_wait_r;
+  logic    [   WARP_COUNT-1:0]                                    gen_clear_r;
   logic    [   WARP_COUNT-1:0][ SLICE_CNT_W-1:0]                  token_cnt_r;
   logic    [   WARP_COUNT-1:0][             1:0][ LOAD_CNT_W-1:0] load_cnt_r;
   logic    [   WARP_COUNT-1:0][             1:0][STORE_CNT_W-1:0] store_cnt_r;
@@ -107,6 +108,10 @@ module pbl_l1_fence
   logic                                                           tok_valid_r;
   logic    [   WARP_IDX_W-1:0]                                    tok_warp_r;
 
+  logic    [   WARP_COUNT-1:0]                                    fence_take;
+  logic                                                           acc_fence;
+  logic    [   WARP_COUNT-1:0][     NUM_GEN-1:0]                  gen_wait_nxt;
+  logic    [      NUM_GEN-1:0]                                    gen_drain_nxt;
   logic    [   WARP_COUNT-1:0]                                    load_zero;
   logic    [   WARP_COUNT-1:0]                                    store_zero;
   logic    [   WARP_COUNT-1:0]                                    fast;
@@ -166,22 +171,45 @@ module pbl_l1_fence
     return result;
   endfunction
 
-  // Among the requests, those whose age equals the largest requesting age
+  // Among the requests, those whose age equals the largest requesting age.
+  // The levels that some request reaches form a thermometer, so its top level
+  // is found with one gate and selects its own plane, with no chain of levels.
   function automatic logic [WARP_COUNT-1:0] oldest(input logic [WARP_COUNT-1:0] req,
                                                    input logic [WARP_COUNT-1:0] plane[AGE_W]);
+    logic [     NUM_AGE:0] reached;
     logic [WARP_COUNT-1:0] keep;
-    keep = req;
+    reached[0]       = 1'b1;
+    reached[NUM_AGE] = 1'b0;
     for (int level = 1; level < NUM_AGE; level++) begin
-      if ((req & at_least(plane, level)) != '0) keep = keep & at_least(plane, level);
+      reached[level] = ((req & at_least(plane, level)) != '0);
     end
-    return keep;
+    keep = '0;
+    for (int level = 0; level < NUM_AGE; level++) begin
+      if (reached[level] && !reached[level+1]) keep = keep | at_least(plane, level);
+    end
+    return req & keep;
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Fence acceptance
+  // ---------------------------------------------------------------------------
+  // The pipeline offers a fence before the busy check of its warp, and only a
+  // warp with no fence takes it. Each warp decides from its own state, so the
+  // warp select of the busy bits stays off the fence table.
+  always_comb begin
+    for (int warp = 0; warp < WARP_COUNT; warp++) begin
+      fence_take[warp] = i_fence_offer && (i_acc_warp == WARP_IDX_W'(warp)) &&
+          (fstate_r[warp] == F_IDLE);
+    end
+  end
+
+  assign acc_fence = i_fence_offer && !o_fence_busy[i_acc_warp];
 
   // ---------------------------------------------------------------------------
   // Per-warp conditions
   // ---------------------------------------------------------------------------
-  // The zero flags and generation busy bits are registered copies of their
-  // counters, to keep the counter compares off the response arbitration.
+  // The zero flags and the generation clear flags are registered copies of
+  // their counters, to keep the counter compares off the response arbitration.
   always_comb begin
     for (int warp = 0; warp < WARP_COUNT; warp++) begin
       load_zero[warp]  = load_zero_r[warp][wait_phase_r[warp]];
@@ -192,11 +220,13 @@ module pbl_l1_fence
       end else if (cta_r[warp]) begin
         cond_met[warp] = load_zero[warp] && store_zero[warp];
       end else begin
-        cond_met[warp] = load_zero[warp] && ((gen_wait_r[warp] & gen_busy_r) == '0);
+        cond_met[warp] = load_zero[warp] && gen_clear_r[warp];
       end
+      // A GPU acquire waits for its loads only, so its bump takes the load
+      // flag directly rather than the condition select.
       bump_eligible[warp] = (fstate_r[warp] == F_BUMP) ||
           (HAS_TOKEN && (fstate_r[warp] == F_TOKWAIT) && (token_cnt_r[warp] == '0)) ||
-          ((fstate_r[warp] == F_WAIT) && gpu_acq_r[warp] && cond_met[warp]);
+          ((fstate_r[warp] == F_WAIT) && gpu_acq_r[warp] && load_zero[warp]);
       // An eligible acquire requests in the cycle of its bump, because the
       // epoch register changes on the edge that captures the response.
       done_req[warp] = (fstate_r[warp] == F_DONE) || (bump_eligible[warp] && bump_allowed_r) ||
@@ -348,36 +378,36 @@ module pbl_l1_fence
               if (i_rsp_grant) fstate_r[warp] <= F_IDLE;
             end
             F_IDLE: begin
-              if (i_acc_fence && (i_acc_warp == WARP_IDX_W'(warp))) fstate_r[warp] <= F_WAIT;
+              if (fence_take[warp]) fstate_r[warp] <= F_WAIT;
             end
             default: begin
             end
           endcase
         end
       end
-      if (i_acc_fence) phase_r[i_acc_warp] <= !phase_r[i_acc_warp];
+      for (int warp = 0; warp < WARP_COUNT; warp++) begin
+        if (fence_take[warp]) phase_r[warp] <= !phase_r[warp];
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int warp = 0; warp < WARP_COUNT; warp++) begin
-      gen_wait_r[warp] <= gen_wait_r[warp] & gen_busy_r;
+      gen_wait_r[warp] <= gen_wait_nxt[warp];
       if ((fstate_r[warp] == F_TOKSENT) && i_tok_ready) begin
         token_cnt_r[warp] <= SLICE_CNT_W'(NUM_SLICE);
       end else if (i_tok_answer && (i_tok_answer_warp == WARP_IDX_W'(warp))) begin
         token_cnt_r[warp] <= token_cnt_r[warp] - 1'b1;
       end
-    end
-    if (i_acc_fence) begin
-      wait_phase_r[i_acc_warp] <= phase_r[i_acc_warp];
-      ftag_r[i_acc_warp] <= i_acc_tag;
-      acq_r[i_acc_warp] <= (i_acc_type == FENCE_ACQ);
-      cta_r[i_acc_warp] <= (i_acc_scope == SCOPE_CTA);
-      gpu_acq_r[i_acc_warp]    <= (i_acc_type == FENCE_ACQ) && (i_acc_scope != SCOPE_CTA) &&
-          !(HAS_TOKEN && (i_acc_scope == SCOPE_SYS));
-      sys_token_r[i_acc_warp]  <= HAS_TOKEN && (i_acc_type == FENCE_ACQ) &&
-          (i_acc_scope == SCOPE_SYS);
-      gen_wait_r[i_acc_warp] <= gen_busy_r;
+      if (fence_take[warp]) begin
+        wait_phase_r[warp] <= phase_r[warp];
+        ftag_r[warp] <= i_acc_tag;
+        acq_r[warp] <= (i_acc_type == FENCE_ACQ);
+        cta_r[warp] <= (i_acc_scope == SCOPE_CTA);
+        gpu_acq_r[warp]    <= (i_acc_type == FENCE_ACQ) && (i_acc_scope != SCOPE_CTA) &&
+            !(HAS_TOKEN && (i_acc_scope == SCOPE_SYS));
+        sys_token_r[warp] <= HAS_TOKEN && (i_acc_type == FENCE_ACQ) && (i_acc_scope == SCOPE_SYS);
+      end
     end
   end
 
@@ -426,7 +456,7 @@ module pbl_l1_fence
   // stores accepted after the release are never waited for.
   assign next_gen = cur_gen_r + 1'b1;
   assign o_release_ok = !gen_busy_r[cur_gen_r] || !gen_busy_r[next_gen];
-  assign gen_advance  = i_acc_fence && (i_acc_type == FENCE_REL) && (i_acc_scope != SCOPE_CTA) &&
+  assign gen_advance  = acc_fence && (i_acc_type == FENCE_REL) && (i_acc_scope != SCOPE_CTA) &&
       gen_busy_r[cur_gen_r];
   assign o_cur_gen = cur_gen_r;
 
@@ -449,6 +479,30 @@ module pbl_l1_fence
         gen_busy_r[gen] <= (gen_cnt_nxt[gen] != '0);
       end
       if (gen_advance) cur_gen_r <= next_gen;
+    end
+  end
+
+  // Release condition per warp
+  // A waiting release never includes the current generation, the only one that
+  // stores enter, so its clear flag follows acknowledges alone and stays off
+  // the store acceptance path.
+  always_comb begin
+    for (int gen = 0; gen < NUM_GEN; gen++) begin
+      gen_drain_nxt[gen] = gen_busy_r[gen] && !(i_store_acked &&
+          (i_store_acked_gen == GEN_W'(gen)) && (gen_cnt_r[gen] == GEN_CNT_W'(1)));
+    end
+    for (int warp = 0; warp < WARP_COUNT; warp++) begin
+      gen_wait_nxt[warp] = fence_take[warp] ? gen_busy_r : (gen_wait_r[warp] & gen_busy_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gen_clear_r <= '1;
+    end else begin
+      for (int warp = 0; warp < WARP_COUNT; warp++) begin
+        gen_clear_r[warp] <= ((gen_wait_nxt[warp] & gen_drain_nxt) == '0);
+      end
     end
   end
 
@@ -517,12 +571,17 @@ module pbl_l1_fence
   logic [WARP_COUNT-1:0] sent;
   logic [WARP_COUNT-1:0] tok_sent;
   logic                  zero_flags_ok;
+  logic                  gen_clear_ok;
 
   always_comb begin
     zero_flags_ok = 1'b1;
+    gen_clear_ok  = 1'b1;
     for (int warp = 0; warp < WARP_COUNT; warp++) begin
       sent[warp]     = (fstate_r[warp] == F_SENT);
       tok_sent[warp] = (fstate_r[warp] == F_TOKSENT);
+      if ((fstate_r[warp] != F_IDLE) && !acq_r[warp] && !cta_r[warp] &&
+          (gen_clear_r[warp] != ((gen_wait_r[warp] & gen_busy_r) == '0)))
+        gen_clear_ok = 1'b0;
       for (int ph = 0; ph < 2; ph++) begin
         if ((load_zero_r[warp][ph] != (load_cnt_r[warp][ph] == '0)) ||
             (store_zero_r[warp][ph] != (store_cnt_r[warp][ph] == '0)))
@@ -535,8 +594,11 @@ module pbl_l1_fence
   end
 
   a_fence_one_per_warp :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_acc_fence |-> (fstate_r[i_acc_warp] == F_IDLE));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      fence_take
+  ) && ((fence_take != '0) == acc_fence) && (!acc_fence || (fstate_r[i_acc_warp] == F_IDLE)));
+  a_gen_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gen_clear_ok);
   a_load_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_rsp_fire && i_rsp_counted) |-> (load_cnt_r[i_rsp_warp][i_rsp_phase] != '0));
@@ -613,7 +675,7 @@ module pbl_l1_fence
       end
       if (bump) bumped_r <= '1;
       if (i_tok_answer) bumped_r[i_tok_answer_warp] <= 1'b0;
-      if (i_acc_fence) begin
+      if (acc_fence) begin
         bumped_r[i_acc_warp] <= 1'b0;
         for (int gen = 0; gen < NUM_GEN; gen++) begin
           older_left_r[i_acc_warp][gen] <= ((i_acc_type == FENCE_REL) &&

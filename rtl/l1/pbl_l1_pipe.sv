@@ -24,7 +24,7 @@ module pbl_l1_pipe
     input  logic                          i_release_ok,
     output logic                          o_acc_load,
     output logic                          o_acc_store,
-    output logic                          o_acc_fence,
+    output logic                          o_fence_offer,
     output logic                          o_store_p3,
     output logic       [      WARP_W-1:0] o_store_p3_warp,
     output logic                          o_store_p3_phase,
@@ -202,7 +202,9 @@ module pbl_l1_pipe
   logic                          slot_ok;
   logic                          store_ok;
   logic                          atomic_ok;
-  logic                          fence_ok;
+  logic                          fence_cond;
+  logic                          fence_free;
+  logic                          fence_checked;
   logic                          p1_slot;
   logic       [      SLOT_W-1:0] slot_next;
   logic       [  SLOT_CNT_W-1:0] slot_used;
@@ -261,8 +263,9 @@ module pbl_l1_pipe
   assign slot_ok = (slot_used != SLOT_CNT_W'(NUM_SLOT));
   assign store_ok = (store_used != STORE_USE_W'(NUM_STORE));
   assign atomic_ok = (atomic_used != ATOMIC_USE_W'(NUM_ATOMIC));
-  assign fence_ok = !i_fence_busy[req.warp] &&
-      ((req.fence == FENCE_ACQ) || (req.scope == SCOPE_CTA) || i_release_ok);
+  assign fence_checked = (req.op == SM_FENCE) && !req_scope_bad;
+  assign fence_cond = (req.fence == FENCE_ACQ) || (req.scope == SCOPE_CTA) || i_release_ok;
+  assign fence_free = !i_fence_busy[req.warp];
 
   assign req_needs_rsp = req_malformed || (req.op == SM_LOAD);
   assign req_needs_outq = !req_malformed && (req.op != SM_FENCE);
@@ -279,17 +282,18 @@ module pbl_l1_pipe
       SM_LOAD:   req_resource_ok = load_res_ok;
       SM_STORE:  req_resource_ok = store_res_ok;
       SM_ATOMIC: req_resource_ok = atomic_res_ok;
-      default:   req_resource_ok = req_scope_bad ? rsp_ok : fence_ok;
+      default:   req_resource_ok = req_scope_bad ? rsp_ok : fence_cond;
     endcase
   end
 
   // Installs, then tokens, then the SM. The slot after a merging store is left
-  // empty for its write-back.
+  // empty for its write-back. The busy bit of the fence warp is the deepest
+  // term of the ready, so it joins in the last gate.
   assign slot_free      = init_done_r && !bubble_r && !i_quiesced;
   assign sel_inst       = slot_free && i_inst_valid;
   assign sel_tok        = slot_free && !i_inst_valid && i_tok_valid && outq_ok;
   assign port_free      = slot_free && !i_inst_valid && !i_tok_valid;
-  assign o_sm_req_ready = port_free && req_resource_ok;
+  assign o_sm_req_ready = port_free && req_resource_ok && (fence_free || !fence_checked);
   assign accept         = i_sm_req_valid && o_sm_req_ready;
   assign o_inst_pop     = sel_inst;
   assign o_tok_ready    = sel_tok;
@@ -327,14 +331,15 @@ module pbl_l1_pipe
 
   // Acceptance side effects
   // Fences wait for loads and atomics by op, so a malformed one still counts.
-  // Each output repeats the ready terms of its own ops, so that only the fence
-  // output waits for the fence-busy select of the warp.
+  // Each output repeats the ready terms of its own ops. The fence is offered
+  // without the busy select of its warp, and the fence engine takes it only
+  // for a warp with no fence, which is the same condition, so the select
+  // reaches the SM ready alone.
   assign o_acc_load = i_sm_req_valid && port_free &&
       (((req.op == SM_LOAD) && load_res_ok) || ((req.op == SM_ATOMIC) && atomic_res_ok));
   assign o_acc_store = i_sm_req_valid && port_free && (req.op == SM_STORE) && store_res_ok &&
       !req_scope_bad && (req.byte_mask != '0);
-  assign o_acc_fence = i_sm_req_valid && port_free && (req.op == SM_FENCE) && !req_scope_bad &&
-      fence_ok;
+  assign o_fence_offer = i_sm_req_valid && port_free && fence_checked && fence_cond;
 
   // Store and atomic table entries are taken in P1, from registers, and the
   // tables return the index for P2.
@@ -901,7 +906,7 @@ module pbl_l1_pipe
       (o_acc_load == (accept && ((req.op == SM_LOAD) || (req.op == SM_ATOMIC)))) &&
       (o_acc_store == (accept && (req.op == SM_STORE) && !req_scope_bad &&
                        (req.byte_mask != '0))) &&
-      (o_acc_fence == (accept && (req.op == SM_FENCE) && !req_scope_bad)));
+      ((o_fence_offer && fence_free) == (accept && (req.op == SM_FENCE) && !req_scope_bad)));
   a_inst_open_flop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (p3_valid_r && (p3_op_r.op == OP_INSTALL)) |->
