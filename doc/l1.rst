@@ -631,13 +631,14 @@ MSHR state through the P3 merge decision to the MSHR commands.
 
 The pipeline offers a fence to the fence engine (``o_fence_offer``) with every
 ready term except the busy bit of its warp. The engine takes it only into a
-warp with no fence in progress, which is the condition that the ready adds, so
-the warp select of the busy bits drives ``o_sm_req_ready`` alone and the fence
-table is written from the decoded warp and its own state. A GPU or SYS release
-waiting in the fence table reads a registered flag (``gen_clear_r``) that is
-set while none of the generations it waits for holds a store. The flag is
-computed from the acknowledges alone, because stores enter only the current
-generation and a waiting release never waits for it.
+warp with no fence in progress, which is the condition that the ready adds. The
+fence table is therefore written from the decoded warp and the state of each
+warp, and the warp select of the busy bits feeds only ``o_sm_req_ready`` and
+the generation advance of a release. A GPU or SYS release waiting in the fence
+table reads a registered flag (``gen_clear_r``) that is set while none of the
+generations it waits for holds a store. The flag is computed from the
+acknowledges alone, because stores enter only the current generation and a
+waiting release never waits for it.
 
 Concurrent assertions at the end of each module check the handshakes, queue
 and counter bounds, that every response flit matches an outstanding request,

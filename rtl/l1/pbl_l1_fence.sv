@@ -171,23 +171,15 @@ module pbl_l1_fence
     return result;
   endfunction
 
-  // Among the requests, those whose age equals the largest requesting age.
-  // The levels that some request reaches form a thermometer, so its top level
-  // is found with one gate and selects its own plane, with no chain of levels.
+  // Among the requests, those whose age equals the largest requesting age
   function automatic logic [WARP_COUNT-1:0] oldest(input logic [WARP_COUNT-1:0] req,
                                                    input logic [WARP_COUNT-1:0] plane[AGE_W]);
-    logic [     NUM_AGE:0] reached;
     logic [WARP_COUNT-1:0] keep;
-    reached[0]       = 1'b1;
-    reached[NUM_AGE] = 1'b0;
+    keep = req;
     for (int level = 1; level < NUM_AGE; level++) begin
-      reached[level] = ((req & at_least(plane, level)) != '0);
+      if ((req & at_least(plane, level)) != '0) keep = keep & at_least(plane, level);
     end
-    keep = '0;
-    for (int level = 0; level < NUM_AGE; level++) begin
-      if (reached[level] && !reached[level+1]) keep = keep | at_least(plane, level);
-    end
-    return req & keep;
+    return keep;
   endfunction
 
   // ---------------------------------------------------------------------------

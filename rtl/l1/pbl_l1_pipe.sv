@@ -203,7 +203,7 @@ module pbl_l1_pipe
   logic                          store_ok;
   logic                          atomic_ok;
   logic                          fence_cond;
-  logic                          fence_free;
+  logic                          fence_ok;
   logic                          fence_checked;
   logic                          p1_slot;
   logic       [      SLOT_W-1:0] slot_next;
@@ -265,7 +265,7 @@ module pbl_l1_pipe
   assign atomic_ok = (atomic_used != ATOMIC_USE_W'(NUM_ATOMIC));
   assign fence_checked = (req.op == SM_FENCE) && !req_scope_bad;
   assign fence_cond = (req.fence == FENCE_ACQ) || (req.scope == SCOPE_CTA) || i_release_ok;
-  assign fence_free = !i_fence_busy[req.warp];
+  assign fence_ok = !i_fence_busy[req.warp] && fence_cond;
 
   assign req_needs_rsp = req_malformed || (req.op == SM_LOAD);
   assign req_needs_outq = !req_malformed && (req.op != SM_FENCE);
@@ -282,18 +282,17 @@ module pbl_l1_pipe
       SM_LOAD:   req_resource_ok = load_res_ok;
       SM_STORE:  req_resource_ok = store_res_ok;
       SM_ATOMIC: req_resource_ok = atomic_res_ok;
-      default:   req_resource_ok = req_scope_bad ? rsp_ok : fence_cond;
+      default:   req_resource_ok = req_scope_bad ? rsp_ok : fence_ok;
     endcase
   end
 
   // Installs, then tokens, then the SM. The slot after a merging store is left
-  // empty for its write-back. The busy bit of the fence warp is the deepest
-  // term of the ready, so it joins in the last gate.
+  // empty for its write-back.
   assign slot_free      = init_done_r && !bubble_r && !i_quiesced;
   assign sel_inst       = slot_free && i_inst_valid;
   assign sel_tok        = slot_free && !i_inst_valid && i_tok_valid && outq_ok;
   assign port_free      = slot_free && !i_inst_valid && !i_tok_valid;
-  assign o_sm_req_ready = port_free && req_resource_ok && (fence_free || !fence_checked);
+  assign o_sm_req_ready = port_free && req_resource_ok;
   assign accept         = i_sm_req_valid && o_sm_req_ready;
   assign o_inst_pop     = sel_inst;
   assign o_tok_ready    = sel_tok;
@@ -332,9 +331,8 @@ module pbl_l1_pipe
   // Acceptance side effects
   // Fences wait for loads and atomics by op, so a malformed one still counts.
   // Each output repeats the ready terms of its own ops. The fence is offered
-  // without the busy select of its warp, and the fence engine takes it only
-  // for a warp with no fence, which is the same condition, so the select
-  // reaches the SM ready alone.
+  // without the busy select of its warp, because the fence engine takes it
+  // only into a warp with no fence, which is the same condition.
   assign o_acc_load = i_sm_req_valid && port_free &&
       (((req.op == SM_LOAD) && load_res_ok) || ((req.op == SM_ATOMIC) && atomic_res_ok));
   assign o_acc_store = i_sm_req_valid && port_free && (req.op == SM_STORE) && store_res_ok &&
@@ -906,7 +904,8 @@ module pbl_l1_pipe
       (o_acc_load == (accept && ((req.op == SM_LOAD) || (req.op == SM_ATOMIC)))) &&
       (o_acc_store == (accept && (req.op == SM_STORE) && !req_scope_bad &&
                        (req.byte_mask != '0))) &&
-      ((o_fence_offer && fence_free) == (accept && (req.op == SM_FENCE) && !req_scope_bad)));
+      ((o_fence_offer && !i_fence_busy[req.warp]) ==
+       (accept && (req.op == SM_FENCE) && !req_scope_bad)));
   a_inst_open_flop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (p3_valid_r && (p3_op_r.op == OP_INSTALL)) |->
