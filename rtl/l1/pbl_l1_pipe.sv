@@ -24,7 +24,7 @@ module pbl_l1_pipe
     input  logic                          i_release_ok,
     output logic                          o_acc_load,
     output logic                          o_acc_store,
-    output logic                          o_acc_fence,
+    output logic                          o_fence_offer,
     output logic                          o_store_p3,
     output logic       [      WARP_W-1:0] o_store_p3_warp,
     output logic                          o_store_p3_phase,
@@ -202,7 +202,9 @@ module pbl_l1_pipe
   logic                          slot_ok;
   logic                          store_ok;
   logic                          atomic_ok;
+  logic                          fence_cond;
   logic                          fence_ok;
+  logic                          fence_checked;
   logic                          p1_slot;
   logic       [      SLOT_W-1:0] slot_next;
   logic       [  SLOT_CNT_W-1:0] slot_used;
@@ -261,8 +263,9 @@ module pbl_l1_pipe
   assign slot_ok = (slot_used != SLOT_CNT_W'(NUM_SLOT));
   assign store_ok = (store_used != STORE_USE_W'(NUM_STORE));
   assign atomic_ok = (atomic_used != ATOMIC_USE_W'(NUM_ATOMIC));
-  assign fence_ok = !i_fence_busy[req.warp] &&
-      ((req.fence == FENCE_ACQ) || (req.scope == SCOPE_CTA) || i_release_ok);
+  assign fence_checked = (req.op == SM_FENCE) && !req_scope_bad;
+  assign fence_cond = (req.fence == FENCE_ACQ) || (req.scope == SCOPE_CTA) || i_release_ok;
+  assign fence_ok = !i_fence_busy[req.warp] && fence_cond;
 
   assign req_needs_rsp = req_malformed || (req.op == SM_LOAD);
   assign req_needs_outq = !req_malformed && (req.op != SM_FENCE);
@@ -327,14 +330,14 @@ module pbl_l1_pipe
 
   // Acceptance side effects
   // Fences wait for loads and atomics by op, so a malformed one still counts.
-  // Each output repeats the ready terms of its own ops, so that only the fence
-  // output waits for the fence-busy select of the warp.
+  // Each output repeats the ready terms of its own ops. The fence is offered
+  // without the busy select of its warp, because the fence engine takes it
+  // only into a warp with no fence, which is the same condition.
   assign o_acc_load = i_sm_req_valid && port_free &&
       (((req.op == SM_LOAD) && load_res_ok) || ((req.op == SM_ATOMIC) && atomic_res_ok));
   assign o_acc_store = i_sm_req_valid && port_free && (req.op == SM_STORE) && store_res_ok &&
       !req_scope_bad && (req.byte_mask != '0);
-  assign o_acc_fence = i_sm_req_valid && port_free && (req.op == SM_FENCE) && !req_scope_bad &&
-      fence_ok;
+  assign o_fence_offer = i_sm_req_valid && port_free && fence_checked && fence_cond;
 
   // Store and atomic table entries are taken in P1, from registers, and the
   // tables return the index for P2.
@@ -901,7 +904,8 @@ module pbl_l1_pipe
       (o_acc_load == (accept && ((req.op == SM_LOAD) || (req.op == SM_ATOMIC)))) &&
       (o_acc_store == (accept && (req.op == SM_STORE) && !req_scope_bad &&
                        (req.byte_mask != '0))) &&
-      (o_acc_fence == (accept && (req.op == SM_FENCE) && !req_scope_bad)));
+      ((o_fence_offer && !i_fence_busy[req.warp]) ==
+       (accept && (req.op == SM_FENCE) && !req_scope_bad)));
   a_inst_open_flop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (p3_valid_r && (p3_op_r.op == OP_INSTALL)) |->
