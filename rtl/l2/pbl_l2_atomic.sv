@@ -6,18 +6,19 @@
 module pbl_l2_atomic
   import pbl_pkg::*;
 (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
-    input  logic                 i_valid,
-    input  amo_op_e              i_op,
-    input  logic                 i_amo_64,
-    input  logic                 i_upper,
-    input  logic    [WORD_W-1:0] i_old,
-    input  logic    [WORD_W-1:0] i_operand,
-    input  logic    [WORD_W-1:0] i_compare,
-    output logic    [WORD_W-1:0] o_fwd,
-    output logic                 o_valid,
-    output logic    [WORD_W-1:0] o_result
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_valid,
+    input  amo_op_e                i_op,
+    input  logic                   i_amo_64,
+    input  logic                   i_upper,
+    input  logic    [  WORD_W-1:0] i_old,
+    input  logic    [WORD_W/2-1:0] i_fp_old,
+    input  logic    [  WORD_W-1:0] i_operand,
+    input  logic    [  WORD_W-1:0] i_compare,
+    output logic    [  WORD_W-1:0] o_fwd,
+    output logic                   o_valid,
+    output logic    [  WORD_W-1:0] o_result
 );
 
   localparam int HALF_W = WORD_W / 2;
@@ -136,6 +137,8 @@ module pbl_l2_atomic
   // ===========================================================================
   // Floating-point adders, three stages from the operands
   // ===========================================================================
+  // The adders take the old value from i_fp_old, which the bank selects from
+  // flops, because a floating-point atomic never takes a forwarded result.
   logic [HALF_W-1:0] fp32_sum;
   logic [FP16_W-1:0] fp16_sum_lo;
   logic [FP16_W-1:0] fp16_sum_hi;
@@ -150,8 +153,8 @@ module pbl_l2_atomic
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_valid && (i_op == AMO_FADD32)),
-      .i_a    (lhs[HALF_W-1:0]),
-      .i_b    (rhs[HALF_W-1:0]),
+      .i_a    (i_fp_old),
+      .i_b    (i_operand[HALF_W-1:0]),
       .o_valid(fp32_valid),
       .o_sum  (fp32_sum)
   );
@@ -163,8 +166,8 @@ module pbl_l2_atomic
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_valid && (i_op == AMO_FADD16X2)),
-      .i_a    (lhs[FP16_W-1:0]),
-      .i_b    (rhs[FP16_W-1:0]),
+      .i_a    (i_fp_old[FP16_W-1:0]),
+      .i_b    (i_operand[FP16_W-1:0]),
       .o_valid(fp16_lo_valid),
       .o_sum  (fp16_sum_lo)
   );
@@ -176,8 +179,8 @@ module pbl_l2_atomic
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_valid && (i_op == AMO_FADD16X2)),
-      .i_a    (lhs[HALF_W-1:FP16_W]),
-      .i_b    (rhs[HALF_W-1:FP16_W]),
+      .i_a    (i_fp_old[HALF_W-1:FP16_W]),
+      .i_b    (i_operand[HALF_W-1:FP16_W]),
       .o_valid(fp16_hi_valid),
       .o_sum  (fp16_sum_hi)
   );
@@ -231,6 +234,9 @@ module pbl_l2_atomic
       (i_valid && ((i_op == AMO_FADD32) || (i_op == AMO_FADD16X2))) |-> !i_amo_64);
   a_op_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (i_op <= AMO_FADD16X2));
+  a_fp_old_half :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_valid && is_fp) |-> (i_fp_old == old_half));
   a_fp_result_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_valid && s3_fp_r) |-> (fp32_valid || (fp16_lo_valid && fp16_hi_valid)));

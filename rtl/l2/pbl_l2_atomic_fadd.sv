@@ -48,10 +48,14 @@ module pbl_l2_atomic_fadd #(
   logic [   FP_W-1:0] larger;
   logic [   FP_W-2:0] smaller;
   logic [  EXP_W-1:0] big_exp;
-  logic [  EXP_W-1:0] exp_diff;
+  logic [SHIFT_W-1:0] shift_ab;
+  logic [SHIFT_W-1:0] shift_ba;
   logic [SHIFT_W-1:0] shift_amt;
   logic [   PREC-1:0] small_sig;
-  logic [2*EXT_W-1:0] small_wide;
+  logic [  EXT_W-1:0] small_ext;
+  logic [  EXT_W-1:0] small_shifted;
+  logic [  EXT_W-1:0] below_shift;
+  logic               sticky;
   logic [  EXT_W-1:0] small_aligned;
 
   assign a_sign = i_a[FP_W-1];
@@ -75,15 +79,25 @@ module pbl_l2_atomic_fadd #(
   assign larger = swap ? i_b : i_a;
   assign smaller = swap ? i_a[FP_W-2:0] : i_b[FP_W-2:0];
   assign big_exp = swap ? b_exp_eff : a_exp_eff;
-  assign exp_diff = swap ? diff_ba : diff_ab[EXP_W-1:0];
-  assign shift_amt = (exp_diff > EXP_W'(EXT_W)) ? SHIFT_W'(EXT_W) : SHIFT_W'(exp_diff);
   assign small_sig = {smaller[FP_W-2-:EXP_W] != '0, smaller[MAN_W-1:0]};
 
-  // Bits shifted out of the smaller operand collapse into the sticky bit
-  assign small_wide = {small_sig, 3'b000, {EXT_W{1'b0}}} >> shift_amt;
-  assign small_aligned = {
-    small_wide[2*EXT_W-1:EXT_W+1], small_wide[EXT_W] | (|small_wide[EXT_W-1:0])
-  };
+  // Both shift amounts are clamped before the swap picks one
+  assign shift_ab = (diff_ab[EXP_W-1:0] > EXP_W'(EXT_W)) ? SHIFT_W'(EXT_W)
+                                                        : SHIFT_W'(diff_ab[EXP_W-1:0]);
+  assign shift_ba = (diff_ba > EXP_W'(EXT_W)) ? SHIFT_W'(EXT_W) : SHIFT_W'(diff_ba);
+  assign shift_amt = swap ? shift_ba : shift_ab;
+
+  // Bits shifted out of the smaller operand collapse into the sticky bit,
+  // which is taken from a mask of the shift instead of after the shifter
+  assign small_ext = {small_sig, 3'b000};
+  assign small_shifted = small_ext >> shift_amt;
+
+  always_comb begin
+    for (int pos = 0; pos < EXT_W; pos++) below_shift[pos] = SHIFT_W'(pos) < shift_amt;
+  end
+
+  assign sticky = |(small_ext & below_shift);
+  assign small_aligned = {small_shifted[EXT_W-1:1], small_shifted[0] | sticky};
 
   // A marker bit at the position that exponent 1 would reach stops the
   // leading-zero count there, so the count is already the clamped shift.

@@ -330,7 +330,7 @@ module pbl_l2_back
   assign fill_beat_valid = mem_fill_valid || sys_fill_valid;
   assign fill_beat       = sys_fill_valid ? sys_fill : mem_fill;
   assign o_fill_valid    = data_fill_valid || sys_done_valid;
-  assign o_fill          = data_fill_valid ? data_fill : sys_done;
+  assign o_fill          = ((VARIANT == VARIANT_I) && !data_fill_valid) ? sys_done : data_fill;
 
   // ===========================================================================
   // Events

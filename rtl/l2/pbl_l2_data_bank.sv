@@ -344,11 +344,19 @@ module pbl_l2_data_bank
     end
   end
 
-  assign rb_block    = head.rsp && ((rb_count + rb_inflight) >= RB_CNT_W'(RSPBUF_DEPTH));
-  assign fd_block    = head.fill && ((fd_count + fd_inflight) >= FD_CNT_W'(FDONE_DEPTH));
-  assign issue       = head_valid && !hazard && !port_busy && !rb_block && !fd_block;
-  assign fill_issue  = issue && (head_entry.kind == DOP_FILL);
-  assign o_cmd_issue = issue && (head_entry.kind != DOP_FILL);
+  assign rb_block   = head.rsp && ((rb_count + rb_inflight) >= RB_CNT_W'(RSPBUF_DEPTH));
+  assign fd_block   = head.fill && ((fd_count + fd_inflight) >= FD_CNT_W'(FDONE_DEPTH));
+  assign issue      = head_valid && !hazard && !port_busy && !rb_block && !fd_block;
+  assign fill_issue = issue && (head_entry.kind == DOP_FILL);
+
+  // The slice counts queued commands from this flop, one cycle after issue
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_cmd_issue <= 1'b0;
+    end else begin
+      o_cmd_issue <= issue && (head_entry.kind != DOP_FILL);
+    end
+  end
 
   // The head's row is read in every cycle, so issue stays off the RAM enable.
   // Stage 1 takes the data only when the head issued.
@@ -490,6 +498,7 @@ module pbl_l2_data_bank
   logic [       WORD_W-1:0] amo_dec_word_r;
   logic [MASK_PER_WORD-1:0] amo_dec_mask_r;
   logic                     amo_dec_uncorr_r;
+  logic                     amo_upper_r;
 
   for (genvar word = 0; word < WORDS_PER_SEC; word++) begin : g_dec
     logic [GRANULE_W-1:0] granule;
@@ -529,6 +538,7 @@ module pbl_l2_data_bank
     amo_dec_word_r <= st_r[2].zero_old ? '0 : word_fixed[st_r[2].amo_word][WORD_W-1:0];
     amo_dec_mask_r <= st_r[2].zero_old ? '0 : word_fixed[st_r[2].amo_word][WORD_ECC_IN_W-1:WORD_W];
     amo_dec_uncorr_r <= !st_r[2].zero_old && word_uncorr[st_r[2].amo_word];
+    amo_upper_r <= st_r[2].byte_mask[st_r[2].amo_word*MASK_PER_WORD+MASK_PER_WORD/2];
   end
 
   // ===========================================================================
@@ -545,6 +555,7 @@ module pbl_l2_data_bank
   logic        [MASK_PER_WORD-1:0] amo_bytes;
   logic        [MASK_PER_WORD-1:0] amo_new_mask;
   logic                            amo_upper;
+  logic        [     WORD_W/2-1:0] amo_fp_old;
   logic                            amo_poison;
   logic        [       WORD_W-1:0] amo_fwd;
   logic        [       WORD_W-1:0] old_return;
@@ -571,7 +582,8 @@ module pbl_l2_data_bank
   assign word3 = s3.amo_word;
   assign word3_onehot = WORDS_PER_SEC'(1) << word3;
   assign amo_bytes = s3.byte_mask[word3*MASK_PER_WORD+:MASK_PER_WORD];
-  assign amo_upper = amo_bytes[MASK_PER_WORD/2];
+  assign amo_upper = amo_upper_r;
+  assign amo_fp_old = amo_upper ? amo_dec_word_r[WORD_W-1:WORD_W/2] : amo_dec_word_r[WORD_W/2-1:0];
   assign old_word = s3.fwd ? amo_fwd : amo_dec_word_r;
   assign old_word_mask = s3.fwd ? newmask_r[5] : (s3.dirty_valid ? amo_dec_mask_r : '0);
   assign amo_new_mask = old_word_mask | amo_bytes;
@@ -658,6 +670,7 @@ module pbl_l2_data_bank
       .i_amo_64 (s3.amo_64),
       .i_upper  (amo_upper),
       .i_old    (old_word),
+      .i_fp_old (amo_fp_old),
       .i_operand(pay3_r[WORD_W-1:0]),
       .i_compare(pay3_r[2*WORD_W-1:WORD_W]),
       .o_fwd    (amo_fwd),
@@ -760,6 +773,12 @@ module pbl_l2_data_bank
   ) == (i_cmd.amo_64 ? 8 : 4)));
   a_fdone_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (s3.valid && s3.fill) |-> !fd_full);
+  a_amo_upper_staged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (s3.valid && (s3.kind == DOP_ATOMIC)) |-> (amo_upper_r == amo_bytes[MASK_PER_WORD/2]));
+  a_fp_not_forwarded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (s3.valid && s3.fwd) |-> (s3.amo_op < AMO_FADD32));
   a_amo_result_timed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (st_r[LAST_C].valid && (st_r[LAST_C].kind == DOP_ATOMIC)) |-> amo_valid_out);
