@@ -56,6 +56,7 @@ module pbl_l2_mem_axi
 );
 
   localparam int AX_DEPTH = 2;
+  localparam int R_DEPTH = 2;
   localparam int WJOB_DEPTH = 4;
   localparam int WOUT_DEPTH = 3;
   localparam int WOUT_CNT_W = $clog2(WOUT_DEPTH + 1);
@@ -123,6 +124,35 @@ module pbl_l2_mem_axi
   assign o_mem_arvalid = !ar_empty;
 
   // ===========================================================================
+  // R buffer
+  // ===========================================================================
+  // RREADY comes from the buffer count alone, so no beat ID reaches it. Beats
+  // are matched to their reads and banks at the buffer head.
+  mem_r_t r_head;
+  logic   r_empty;
+  logic   r_full;
+  logic   r_valid;
+  logic   r_take;
+
+  pbl_fifo #(
+      .WIDTH($bits(mem_r_t)),
+      .DEPTH(R_DEPTH)
+  ) u_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_mem_rvalid && o_mem_rready),
+      .i_data (i_mem_r),
+      .i_pop  (r_take),
+      .o_data (r_head),
+      .o_empty(r_empty),
+      .o_full (r_full),
+      .o_count()
+  );
+
+  assign o_mem_rready = !r_full && i_rst_n;
+  assign r_valid      = !r_empty;
+
+  // ===========================================================================
   // Read data: mask queue and beat position per MSHR
   // ===========================================================================
   // An MSHR may have up to four reads in flight on its ID, one per sector,
@@ -140,7 +170,6 @@ module pbl_l2_mem_axi
   logic      [SECTOR_IDX_W-1:0]                                   r_sector;
   logic                                                           r_wanted;
   logic                                                           r_last;
-  logic                                                           r_take;
   logic                                                           r_end;
   logic      [   L2_MSHR_W-1:0]                                   m_mshr;
   logic                                                           m_first;
@@ -148,18 +177,17 @@ module pbl_l2_mem_axi
   rd_table_t                                                      table_in;
   rd_table_t                                                      table_out;
 
-  assign r_mshr       = i_mem_r.id[L2_MSHR_W-1:0];
-  assign r_mask       = rq_mask_r[r_mshr][0];
-  assign r_sector     = rd_sector_r[r_mshr];
-  assign r_wanted     = r_mask[r_sector];
-  assign r_last       = r_sector == highest_sector(r_mask);
-  assign m_mshr       = i_mrd.mshr;
+  assign r_mshr   = r_head.id[L2_MSHR_W-1:0];
+  assign r_mask   = rq_mask_r[r_mshr][0];
+  assign r_sector = rd_sector_r[r_mshr];
+  assign r_wanted = r_mask[r_sector];
+  assign r_last   = r_sector == highest_sector(r_mask);
+  assign m_mshr   = i_mrd.mshr;
 
   // Sectors between requested ones arrive in the burst and are dropped
-  assign o_mem_rready = (!r_wanted || i_fill_space[r_sector]) && i_rst_n;
-  assign r_take       = i_mem_rvalid && o_mem_rready;
-  assign r_end        = r_take && r_last;
-  assign o_r_take     = r_take;
+  assign r_take   = r_valid && (!r_wanted || i_fill_space[r_sector]);
+  assign r_end    = r_take && r_last;
+  assign o_r_take = r_take;
 
   always_comb begin
     for (int m = 0; m < L2_MSHRS; m++) begin
@@ -245,9 +273,9 @@ module pbl_l2_mem_axi
     if (r_take) begin
       r1_sector_r <= r_sector;
       r1_mshr_r   <= r_mshr;
-      r1_err_r    <= i_mem_r.resp[1];
+      r1_err_r    <= r_head.resp[1];
       r1_dirty_r  <= rd_dirty_r[r_mshr][r_sector];
-      r1_data_r   <= i_mem_r.data;
+      r1_data_r   <= r_head.data;
     end
   end
 
@@ -444,9 +472,16 @@ module pbl_l2_mem_axi
       mrd_take |-> ((rd_flight[m_mshr] & i_mrd.sector_mask) == '0));
   a_r_known_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_mem_rvalid |-> ((int'(i_mem_r.id) < L2_MSHRS) && (rq_cnt_r[r_mshr] != '0)));
+      i_mem_rvalid |-> ((int'(i_mem_r.id) < L2_MSHRS)
+      && (rq_cnt_r[i_mem_r.id[L2_MSHR_W-1:0]] != '0)));
+  a_r_head_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_valid |-> (rq_cnt_r[r_mshr] != '0));
   a_r_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_take |-> (i_mem_r.last == r_last));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_take |-> (r_head.last == r_last));
+  a_r_push_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_mem_rvalid && o_mem_rready) |-> !r_full);
+  a_r_ready_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_mem_rready);
   a_b_id_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_mem_bvalid |-> (int'(i_mem_b.id) < PW_DEPTH));
