@@ -50,42 +50,48 @@ module pbl_l2_wbb
   // ===========================================================================
   // Write-back entries
   // ===========================================================================
-  logic [  WBB_DEPTH-1:0]                  wb_valid_r;
-  logic [  WBB_DEPTH-1:0]                  wb_queued_r;
-  logic [  WBB_DEPTH-1:0][LINE_ADDR_W-1:0] wb_line_r;
-  logic [  WBB_DEPTH-1:0][ NUM_SECTOR-1:0] wb_expect_r;
-  logic [  WBB_DEPTH-1:0][ NUM_SECTOR-1:0] wb_arrived_r;
-  logic [  WBB_DEPTH-1:0][   PW_IDX_W-1:0] wb_pw_r;
-  logic [    WBB_IDX_W:0]                  wb_free_r;
-  logic [  WBB_DEPTH-1:0]                  wb_ready;
-  logic [  WBB_DEPTH-1:0]                  wb_grant;
-  logic [  WBB_IDX_W-1:0]                  wb_grant_idx;
-  logic                                    wb_any_ready;
-  logic                                    wr_take;
+  logic    [  WBB_DEPTH-1:0]                  wb_valid_r;
+  logic    [  WBB_DEPTH-1:0]                  wb_queued_r;
+  logic    [  WBB_DEPTH-1:0][LINE_ADDR_W-1:0] wb_line_r;
+  logic    [  WBB_DEPTH-1:0][ NUM_SECTOR-1:0] wb_expect_r;
+  logic    [  WBB_DEPTH-1:0][ NUM_SECTOR-1:0] wb_arrived_r;
+  logic    [  WBB_DEPTH-1:0][   PW_IDX_W-1:0] wb_pw_r;
+  logic    [    WBB_IDX_W:0]                  wb_free_r;
+  logic    [  WBB_DEPTH-1:0]                  wb_ready;
+  logic    [  WBB_DEPTH-1:0]                  wb_grant;
+  logic    [  WBB_IDX_W-1:0]                  wb_grant_idx;
+  logic                                       wb_any_ready;
+  logic                                       wr_load;
+  logic                                       wr_valid_r;
+  wr_req_t                                    wr_r;
 
   // ===========================================================================
   // Pending writes
   // ===========================================================================
-  logic [   PW_DEPTH-1:0]                  pw_valid_r;
-  logic [   PW_DEPTH-1:0][LINE_ADDR_W-1:0] pw_line_r;
-  logic [   PW_DEPTH-1:0][   BUCKET_W-1:0] pw_bucket_r;
-  logic [     PW_IDX_W:0]                  pw_free_r;
-  logic [   PW_IDX_W-1:0]                  pw_alloc_idx;
-  logic [   PW_IDX_W-1:0]                  b_idx;
-  logic [   PW_DEPTH-1:0]                  pw_valid_nxt;
-  logic [   PW_DEPTH-1:0]                  pw_alloc_vec;
-  logic [   PW_DEPTH-1:0]                  pw_clear_vec;
+  logic    [   PW_DEPTH-1:0]                  pw_valid_r;
+  logic    [   PW_DEPTH-1:0][LINE_ADDR_W-1:0] pw_line_r;
+  logic    [   PW_DEPTH-1:0][   BUCKET_W-1:0] pw_bucket_r;
+  logic    [     PW_IDX_W:0]                  pw_free_r;
+  logic    [   PW_DEPTH-1:0]                  pw_next_r;
+  logic    [   PW_DEPTH-1:0]                  pw_next_nxt;
+  logic    [   PW_DEPTH-1:0]                  pw_busy_kept;
+  logic    [   PW_DEPTH-1:0]                  pw_busy_taken;
+  logic    [   PW_IDX_W-1:0]                  pw_alloc_idx;
+  logic    [   PW_IDX_W-1:0]                  b_idx;
+  logic    [   PW_DEPTH-1:0]                  pw_valid_nxt;
+  logic    [   PW_DEPTH-1:0]                  pw_alloc_vec;
+  logic    [   PW_DEPTH-1:0]                  pw_clear_vec;
 
   // ===========================================================================
   // Lookup pipeline
   // ===========================================================================
-  logic [LINE_ADDR_W-1:0]                  t2_line_r;
-  logic [   PW_DEPTH-1:0]                  t2_match_nxt;
-  logic [   PW_DEPTH-1:0]                  t2_match_r;
-  logic [   PW_DEPTH-1:0]                  t3_match_nxt;
-  logic [   PW_DEPTH-1:0]                  t3_match_r;
-  logic                                    t1_alloc_match;
-  logic                                    t2_alloc_match;
+  logic    [LINE_ADDR_W-1:0]                  t2_line_r;
+  logic    [   PW_DEPTH-1:0]                  t2_match_nxt;
+  logic    [   PW_DEPTH-1:0]                  t2_match_r;
+  logic    [   PW_DEPTH-1:0]                  t3_match_nxt;
+  logic    [   PW_DEPTH-1:0]                  t3_match_r;
+  logic                                       t1_alloc_match;
+  logic                                       t2_alloc_match;
 
   // ---------------------------------------------------------------------------
   // Free entry search
@@ -95,9 +101,29 @@ module pbl_l2_wbb
     for (int entry = WBB_DEPTH - 1; entry >= 0; entry--) begin
       if (!wb_valid_r[entry]) o_alloc_idx = WBB_IDX_W'(entry);
     end
+  end
+
+  // The next pending-write entry is picked one cycle ahead as a one-hot
+  // register, so allocation decodes nothing. An entry released by a B is
+  // offered from the cycle after it leaves the table, and pw_free_r counts it
+  // from then on.
+  assign pw_busy_kept = pw_valid_r;
+  assign pw_busy_taken = pw_valid_r | pw_next_r;
+  assign pw_next_nxt   = i_alloc_valid ? (~pw_busy_taken & (pw_busy_taken + PW_DEPTH'(1)))
+                                       : (~pw_busy_kept & (pw_busy_kept + PW_DEPTH'(1)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pw_next_r <= PW_DEPTH'(1);
+    end else begin
+      pw_next_r <= pw_next_nxt;
+    end
+  end
+
+  always_comb begin
     pw_alloc_idx = '0;
-    for (int entry = PW_DEPTH - 1; entry >= 0; entry--) begin
-      if (!pw_valid_r[entry]) pw_alloc_idx = PW_IDX_W'(entry);
+    for (int entry = 0; entry < PW_DEPTH; entry++) begin
+      pw_alloc_idx = pw_alloc_idx | (pw_next_r[entry] ? PW_IDX_W'(entry) : '0);
     end
   end
 
@@ -120,7 +146,7 @@ module pbl_l2_wbb
       pw_valid_r   <= '0;
       pw_free_r    <= (PW_IDX_W + 1)'(PW_DEPTH);
     end else begin
-      if (wr_take) wb_queued_r <= wb_queued_r | wb_grant;
+      if (wr_load) wb_queued_r <= wb_queued_r | wb_grant;
       if (i_alloc_valid) begin
         wb_valid_r[o_alloc_idx]   <= 1'b1;
         wb_queued_r[o_alloc_idx]  <= 1'b0;
@@ -132,17 +158,24 @@ module pbl_l2_wbb
       if (i_sent_valid) wb_valid_r[i_sent_idx] <= 1'b0;
       pw_valid_r <= pw_valid_nxt;
       wb_free_r  <= wb_free_r - (WBB_IDX_W + 1)'(i_alloc_valid) + (WBB_IDX_W + 1)'(i_sent_valid);
-      pw_free_r  <= pw_free_r - (PW_IDX_W + 1)'(i_alloc_valid) + (PW_IDX_W + 1)'(i_b_valid);
+      pw_free_r  <= pw_free_r - (PW_IDX_W + 1)'(i_alloc_valid) + (PW_IDX_W + 1)'(o_pw_release);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_alloc_valid) begin
-      wb_line_r[o_alloc_idx]    <= i_alloc.line;
-      wb_expect_r[o_alloc_idx]  <= i_alloc.sector_mask;
-      wb_pw_r[o_alloc_idx]      <= pw_alloc_idx;
-      pw_line_r[pw_alloc_idx]   <= i_alloc.line;
-      pw_bucket_r[pw_alloc_idx] <= i_alloc.bucket;
+      wb_line_r[o_alloc_idx]   <= i_alloc.line;
+      wb_expect_r[o_alloc_idx] <= i_alloc.sector_mask;
+      wb_pw_r[o_alloc_idx]     <= pw_alloc_idx;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int entry = 0; entry < PW_DEPTH; entry++) begin
+      if (pw_alloc_vec[entry]) begin
+        pw_line_r[entry]   <= i_alloc.line;
+        pw_bucket_r[entry] <= i_alloc.bucket;
+      end
     end
   end
 
@@ -156,9 +189,8 @@ module pbl_l2_wbb
   // its cycle, which keeps the matches equal to a compare against the table
   // at T2 and T3.
   always_comb begin
-    pw_alloc_vec = '0;
+    pw_alloc_vec = i_alloc_valid ? pw_next_r : '0;
     pw_clear_vec = '0;
-    if (i_alloc_valid) pw_alloc_vec[pw_alloc_idx] = 1'b1;
     if (i_b_valid) pw_clear_vec[b_idx] = 1'b1;
   end
 
@@ -220,6 +252,8 @@ module pbl_l2_wbb
   // ===========================================================================
   // Complete entries to the memory port
   // ===========================================================================
+  // The granted entry is copied into a request register, so the memory port
+  // takes it from a flop.
   for (genvar entry = 0; entry < WBB_DEPTH; entry++) begin : g_ready
     assign wb_ready[entry] = wb_valid_r[entry] && !wb_queued_r[entry]
                           && (wb_arrived_r[entry] == wb_expect_r[entry]);
@@ -232,18 +266,35 @@ module pbl_l2_wbb
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (wb_ready),
-      .i_advance  (wr_take),
+      .i_advance  (wr_load),
       .o_grant    (wb_grant),
       .o_grant_idx(wb_grant_idx),
       .o_valid    (wb_any_ready)
   );
 
-  assign o_wr_valid       = wb_any_ready;
-  assign wr_take          = wb_any_ready && i_wr_ready;
-  assign o_wr.idx         = wb_grant_idx;
-  assign o_wr.line        = wb_line_r[wb_grant_idx];
-  assign o_wr.sector_mask = wb_expect_r[wb_grant_idx];
-  assign o_wr.id          = MEM_ID_W'(wb_pw_r[wb_grant_idx]);
+  assign wr_load = wb_any_ready && (!wr_valid_r || i_wr_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_valid_r <= 1'b0;
+    end else if (wr_load) begin
+      wr_valid_r <= 1'b1;
+    end else if (i_wr_ready) begin
+      wr_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (wr_load) begin
+      wr_r.idx         <= wb_grant_idx;
+      wr_r.line        <= wb_line_r[wb_grant_idx];
+      wr_r.sector_mask <= wb_expect_r[wb_grant_idx];
+      wr_r.id          <= MEM_ID_W'(wb_pw_r[wb_grant_idx]);
+    end
+  end
+
+  assign o_wr_valid = wr_valid_r;
+  assign o_wr       = wr_r;
 
   // ===========================================================================
   // Line data, one RAM per sector
@@ -330,9 +381,21 @@ module pbl_l2_wbb
   )));
   a_pw_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(pw_free_r) == (PW_DEPTH - $countones(
+      (int'(pw_free_r) + int'(o_pw_release)) == (PW_DEPTH - $countones(
       pw_valid_r
   )));
+  a_pw_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      pw_next_r
+  ) && ((pw_next_r & pw_valid_r) == '0) && ((pw_next_r != '0) == (pw_free_r != '0)));
+  a_wr_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_wr_valid && !i_wr_ready) |=> (o_wr_valid && $stable(
+      o_wr
+  )));
+  a_wr_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_valid |-> (wb_valid_r[o_wr.idx] && wb_queued_r[o_wr.idx]));
   for (genvar bank = 0; bank < NUM_SECTOR; bank++) begin : g_evict_check
     a_evict_expected :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
