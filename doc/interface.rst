@@ -347,6 +347,11 @@ interleaved and in any order across IDs. A write-back and a later read of the sa
 the slice: the read is issued only after the write's B response. A write
 acknowledged on one port is expected to be visible to a later read on any port.
 
+``RREADY`` depends only on the slice's own R buffer of two beats. It is high
+outside reset while that buffer has room, whether or not ``RVALID`` is
+asserted, and it never depends on the ID or data of the beat offered.
+``BREADY`` is high outside reset.
+
 A read beat with ``RRESP`` SLVERR or DECERR makes its own sector answer
 ``ERR_DATA`` and leaves it not valid in L2. The other sectors of the line, of
 the same read or of another read, are answered and installed as usual. A B response with an error is

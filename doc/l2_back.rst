@@ -47,6 +47,7 @@ Port                           Dir    Description
 ``i_bank_valid[b]``            in     Bank command for bank ``b`` (sector ``b``)
 ``i_bank_cmd[b]``              in     ``bank_cmd_t``
 ``o_bank_afull[b]``            out    Queue ``b`` is almost full or a fill waits (3.2, 3.3)
+``o_bank_issue[b]``            out    A T4 command left queue ``b`` in the last cycle
 ``i_drsp_valid``               in     Direct response flit
 ``i_drsp``                     in     ``xrsp_flit_t``
 ``o_drsp_afull``               out    Direct response buffer (8) has four or fewer free
@@ -207,8 +208,8 @@ latencies below are counted in cycles with no stall.
 Path                                                   Cycles
 =====================================================  ========
 ``i_bank_valid`` to ``o_rsp_valid`` (idle slice)        7
-R handshake to the fill written (clean sector)          4
-R handshake to ``o_fill_valid``                         8
+R handshake to the fill written (clean sector)          5
+R handshake to ``o_fill_valid``                         9
 Issue to array write of a read-modify-write             6
 =====================================================  ========
 
@@ -283,11 +284,16 @@ line's evicted sectors and their byte-dirty masks until the last W beat of
 its burst is accepted. The pending-write entry holds the line address and
 bucket until the B response. ``o_wb_free_cnt`` reports the smaller of the
 two free counts, and ``o_wb_alloc_idx`` names the lowest free write-back
-entry.
+entry. The pending-write entry that an allocation takes is chosen one cycle
+ahead, so an entry released by a B response can be taken again, and is
+counted as free, from the second cycle after the handshake.
 
 The BANK_EVICT commands of an allocation carry its ``wbb_idx``. When every
-sector in the allocation's ``sector_mask`` has arrived, the entry is offered
-to the memory port, round-robin among complete entries.
+sector in the allocation's ``sector_mask`` has arrived, the entry is chosen
+round-robin among complete entries and copied into a one-entry request
+register, from which the memory port takes it. A new entry is chosen in the
+cycle in which the register is empty or taken, so one write-back can leave
+per cycle.
 
 ``o_pw_hit[k]`` compares ``i_pw_line[k]`` with every valid pending-write
 entry in the same cycle, and so covers the write-back entries as well. An
@@ -329,9 +335,9 @@ the oldest. The read table keeps the line and row of each ID, written by the
 first read only, and the dirty mask per sector, so a widening read never
 overwrites the dirty bits of an earlier read still in flight.
 ``o_rd_done_valid[0]`` is asserted one cycle after the last beat of a read
-is accepted, which is at least two cycles before the ``o_fill`` pulse of
-that beat, so the MSHR has counted the read done before it sees its last
-sector arrive. ``o_rd_done_valid[1]`` does the same for a ReadOnce, one
+leaves the R buffer (section 7.2), which is at least two cycles before the
+``o_fill`` pulse of that beat, so the MSHR has counted the read done before
+it sees its last sector arrive. ``o_rd_done_valid[1]`` does the same for a ReadOnce, one
 cycle after its last beat leaves the return rows of the system-port engine.
 A strobe is set only for a byte that was written in the slice, so no
 other byte reaches memory.
@@ -348,9 +354,10 @@ the pins are these:
 * The W beats of a write-back follow its AW handshake, and bursts send
   their W beats in AW order.
 * BREADY is always high outside reset.
-* RREADY is low for a beat whose target bank has fewer than two free fill
-  buffer entries or no room in its fill stage (section 3.3), and high for
-  beats that are dropped.
+* RREADY is low while the two-entry R buffer is full and high otherwise, so
+  it depends on no beat and may be high before RVALID. A beat leaves the
+  buffer when its target bank has two free fill buffer entries and room in
+  its fill stage (section 3.3). A beat that is dropped leaves at once.
 * Reads outstanding are limited by the MSHRs (96 IDs, up to four reads per
   ID, one per sector), writes by the pending-write table (64, one per ID).
 
