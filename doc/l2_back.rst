@@ -365,7 +365,7 @@ The read path keeps no per-read state machine, only a mask queue and a beat
 position per ID.
 The slice testbench streams whole-line loads of distinct missing lines, one
 per MSHR, at a fixed memory latency. The port accepted 1.000 R beats per
-cycle (32 bytes per clock) at 300 cycles and 0.999 at 150 cycles. At 400
+cycle (32 bytes per clock) at 300 cycles and 0.994 at 150 cycles. At 400
 cycles the 96 MSHRs bound it to 0.882, because one line per 4 cycles would
 need 100 reads outstanding (``stream_bw`` in ``dv/l2``, ``make test``).
 

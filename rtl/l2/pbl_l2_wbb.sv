@@ -74,7 +74,6 @@ module pbl_l2_wbb
   logic    [     PW_IDX_W:0]                  pw_free_r;
   logic    [   PW_DEPTH-1:0]                  pw_next_r;
   logic    [   PW_DEPTH-1:0]                  pw_next_nxt;
-  logic    [   PW_DEPTH-1:0]                  pw_busy_kept;
   logic    [   PW_DEPTH-1:0]                  pw_busy_taken;
   logic    [   PW_IDX_W-1:0]                  pw_alloc_idx;
   logic    [   PW_IDX_W-1:0]                  b_idx;
@@ -107,10 +106,9 @@ module pbl_l2_wbb
   // register, so allocation decodes nothing. An entry released by a B is
   // offered from the cycle after it leaves the table, and pw_free_r counts it
   // from then on.
-  assign pw_busy_kept = pw_valid_r;
   assign pw_busy_taken = pw_valid_r | pw_next_r;
   assign pw_next_nxt   = i_alloc_valid ? (~pw_busy_taken & (pw_busy_taken + PW_DEPTH'(1)))
-                                       : (~pw_busy_kept & (pw_busy_kept + PW_DEPTH'(1)));
+                                       : (~pw_valid_r & (pw_valid_r + PW_DEPTH'(1)));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
