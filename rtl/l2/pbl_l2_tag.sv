@@ -93,13 +93,14 @@ module pbl_l2_tag
   logic                                        t3_corr;
   logic       [   L2_WAYS-1:0]                 t3_uncorr;
   logic       [    SYND_W-1:0]                 t3_synd;
-  logic       [     TAG_W-1:0]                 t3_bad_tag;
+  logic       [   L2_WAYS-1:0]                 t3_bad;
   logic       [   L2_WAYS-1:0]                 t3_hit;
   logic                                        t3_victim_valid;
   logic       [  L2_WAY_W-1:0]                 t3_victim;
   logic       [     LRU_W-1:0]                 t3_lru;
   logic       [   L2_WAYS-1:0]                 t3_msel;
   logic       [   L2_WAYS-1:0]                 t3_owned;
+  logic       [   QUOTA_W-1:0]                 t3_quota;
   maint_act_e                                  maint_act;
   logic                                        wait_valid;
   logic       [   L2_WAYS-1:0]                 wait_ways;
@@ -180,13 +181,14 @@ module pbl_l2_tag
       .o_t3_corr        (t3_corr),
       .o_t3_uncorr      (t3_uncorr),
       .o_t3_synd        (t3_synd),
-      .o_t3_bad_tag     (t3_bad_tag),
+      .o_t3_bad         (t3_bad),
       .o_t3_hit         (t3_hit),
       .o_t3_victim_valid(t3_victim_valid),
       .o_t3_victim      (t3_victim),
       .o_t3_lru         (t3_lru),
       .o_t3_msel        (t3_msel),
       .o_t3_owned       (t3_owned),
+      .o_t3_quota       (t3_quota),
       .o_maint_act      (maint_act),
       .o_wait_valid     (wait_valid),
       .o_wait_ways      (wait_ways),
@@ -224,13 +226,14 @@ module pbl_l2_tag
       .i_t3_corr        (t3_corr),
       .i_t3_uncorr      (t3_uncorr),
       .i_t3_synd        (t3_synd),
-      .i_t3_bad_tag     (t3_bad_tag),
+      .i_t3_bad         (t3_bad),
       .i_t3_hit         (t3_hit),
       .i_t3_victim_valid(t3_victim_valid),
       .i_t3_victim      (t3_victim),
       .i_t3_lru         (t3_lru),
       .i_t3_msel        (t3_msel),
       .i_t3_owned       (t3_owned),
+      .i_t3_quota       (t3_quota),
       .i_maint_act      (maint_act),
       .i_wait_valid     (wait_valid),
       .i_wait_ways      (wait_ways),
@@ -265,7 +268,6 @@ module pbl_l2_tag
       .i_wb_alloc_idx   (i_wb_alloc_idx),
       .i_wb_free_cnt    (i_wb_free_cnt),
       .i_pw_hit         (i_pw_hit[1]),
-      .i_quota          (i_quota),
       .o_done_valid     (o_done_valid),
       .o_done_bucket    (o_done_bucket),
       .o_evt            (o_evt),

@@ -21,13 +21,14 @@ module pbl_l2_tag_back
     input  logic                                        i_t3_corr,
     input  logic       [   L2_WAYS-1:0]                 i_t3_uncorr,
     input  logic       [    SYND_W-1:0]                 i_t3_synd,
-    input  logic       [     TAG_W-1:0]                 i_t3_bad_tag,
+    input  logic       [   L2_WAYS-1:0]                 i_t3_bad,
     input  logic       [   L2_WAYS-1:0]                 i_t3_hit,
     input  logic                                        i_t3_victim_valid,
     input  logic       [  L2_WAY_W-1:0]                 i_t3_victim,
     input  logic       [     LRU_W-1:0]                 i_t3_lru,
     input  logic       [   L2_WAYS-1:0]                 i_t3_msel,
     input  logic       [   L2_WAYS-1:0]                 i_t3_owned,
+    input  logic       [   QUOTA_W-1:0]                 i_t3_quota,
     input  maint_act_e                                  i_maint_act,
     input  logic                                        i_wait_valid,
     input  logic       [   L2_WAYS-1:0]                 i_wait_ways,
@@ -66,8 +67,6 @@ module pbl_l2_tag_back
     input  logic       [ WBB_IDX_W-1:0]                 i_wb_alloc_idx,
     input  logic       [   WBB_IDX_W:0]                 i_wb_free_cnt,
     input  logic                                        i_pw_hit,
-    // Partition configuration
-    input  logic       [  NUM_PART-1:0][   QUOTA_W-1:0] i_quota,
     // Status
     output logic                                        o_done_valid,
     output logic       [  BUCKET_W-1:0]                 o_done_bucket,
@@ -177,6 +176,8 @@ module pbl_l2_tag_back
   logic     [      LRU_W-1:0] t3_new_lru;
   logic     [LINE_ADDR_W-1:0] t4_evict_line;
   logic                       tok_push;
+  logic     [    L2_WAYS-1:0] t3_first_bad;
+  logic     [      TAG_W-1:0] t3_bad_tag;
 
   assign t4_evict_line = line_of(t4_act_r.victim_tag, set_of(t4_op_r.hdr.line));
 
@@ -186,7 +187,7 @@ module pbl_l2_tag_back
       ((t4_act_r.mcmd.kind == MCMD_ALLOC) || (t4_act_r.mcmd.kind == MCMD_JOIN));
   assign t3_part_cnt = i_part_cnt[i_t3_op.hdr.part] +
       (L2_MSHR_W + 1)'(t4_alloc && (t4_op_r.hdr.part == i_t3_op.hdr.part));
-  assign t3_quota_ok = t3_part_cnt < (L2_MSHR_W + 1)'(i_quota[i_t3_op.hdr.part]);
+  assign t3_quota_ok = t3_part_cnt < (L2_MSHR_W + 1)'(i_t3_quota);
   assign t3_mshr_free = i_free_cnt > (L2_MSHR_W + 1)'(t4_alloc);
   assign t3_tgt_free = i_tgt_free_cnt > TGT_CNT_W'(t4_tgt_take);
   assign t3_wbb_free = i_wb_free_cnt > (WBB_IDX_W + 1)'(t4_valid_r && t4_act_r.wb_alloc);
@@ -194,6 +195,16 @@ module pbl_l2_tag_back
       (t4_valid_r && t4_act_r.wb_alloc && (t4_evict_line == i_t3_op.hdr.line));
 
   assign tok_push = t4_valid_r && t4_act_r.tok_push;
+
+  // Tag of the lowest failing way, for the error event
+  assign t3_first_bad = lowest_way(i_t3_bad);
+
+  always_comb begin
+    t3_bad_tag = '0;
+    for (int w = 0; w < L2_WAYS; w++) begin
+      t3_bad_tag = t3_bad_tag | (t3_first_bad[w] ? i_t3_row[w].tag : '0);
+    end
+  end
   assign t3_tok_full = (i_tok_count + TOK_CNT_W'(tok_push)) >= TOK_CNT_W'(TOK_DEPTH);
 
   pbl_l2_tag_decide #(
@@ -240,7 +251,7 @@ module pbl_l2_tag_back
     t4_row_r     <= t3_new_row;
     t4_lru_r     <= t3_new_lru;
     t4_synd_r    <= i_t3_synd;
-    t4_bad_tag_r <= i_t3_bad_tag;
+    t4_bad_tag_r <= t3_bad_tag;
   end
 
   // ---------------------------------------------------------------------------

@@ -57,13 +57,14 @@ module pbl_l2_tag_front
     output logic                                             o_t3_corr,
     output logic       [           L2_WAYS-1:0]              o_t3_uncorr,
     output logic       [            SYND_W-1:0]              o_t3_synd,
-    output logic       [             TAG_W-1:0]              o_t3_bad_tag,
+    output logic       [           L2_WAYS-1:0]              o_t3_bad,
     output logic       [           L2_WAYS-1:0]              o_t3_hit,
     output logic                                             o_t3_victim_valid,
     output logic       [          L2_WAY_W-1:0]              o_t3_victim,
     output logic       [             LRU_W-1:0]              o_t3_lru,
     output logic       [           L2_WAYS-1:0]              o_t3_msel,
     output logic       [           L2_WAYS-1:0]              o_t3_owned,
+    output logic       [           QUOTA_W-1:0]              o_t3_quota,
     output maint_act_e                                       o_maint_act,
     output logic                                             o_wait_valid,
     output logic       [           L2_WAYS-1:0]              o_wait_ways,
@@ -119,6 +120,10 @@ module pbl_l2_tag_front
   logic       [SECTOR_W-1:0] t2_data_r;
   logic       [L2_MSHRS-1:0] t2_match_r;
   logic       [ L2_WAYS-1:0] t2_owned_r;
+  logic       [ L2_WAYS-1:0] t2_mask_r;
+  logic       [ L2_WAYS-1:0] t2_frozen_r;
+  logic                      t2_bypass_r1_r;
+  logic                      t2_near_t4_r;
 
   logic                      t3_valid_r;
   op_t                       t3_op_r;
@@ -129,16 +134,15 @@ module pbl_l2_tag_front
   logic                      t3_corr_r;
   logic       [ L2_WAYS-1:0] t3_uncorr_r;
   logic       [  SYND_W-1:0] t3_synd_r;
-  logic       [   TAG_W-1:0] t3_bad_tag_r;
+  logic       [ L2_WAYS-1:0] t3_bad_r;
   logic       [ L2_WAYS-1:0] t3_hit_r;
   logic                      t3_victim_valid_r;
   logic       [L2_WAY_W-1:0] t3_victim_r;
   logic       [   LRU_W-1:0] t3_lru_r;
   logic       [ L2_WAYS-1:0] t3_msel_r;
   logic       [ L2_WAYS-1:0] t3_owned_r;
+  logic       [ QUOTA_W-1:0] t3_quota_r;
 
-  logic                      r1_valid_r;
-  logic       [   SET_W-1:0] r1_set_r;
   tag_row_t                  r1_row_r;
 
   // Set walker for maintenance and system acquire
@@ -420,17 +424,27 @@ module pbl_l2_tag_front
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      t2_valid_r <= 1'b0;
+      t2_valid_r     <= 1'b0;
+      t2_bypass_r1_r <= 1'b0;
     end else begin
-      t2_valid_r <= t1_valid_r && !squashed(t1_valid_r, t1_op_r);
+      t2_valid_r     <= t1_valid_r && !squashed(t1_valid_r, t1_op_r);
+      t2_bypass_r1_r <= t4_row_write && (t4_set == set_of(t1_op_r.hdr.line));
     end
   end
 
+  // The way mask and the freeze are sampled here, so an allocation sees a
+  // change one cycle late. The install changes both in the same cycle and the
+  // freeze lasts 4 cycles, which keeps allocation inside the new masks. The
+  // set compare with T4 is made here for the same reason, because the
+  // operation now in T3 is the one in T4 next cycle.
   always_ff @(posedge i_clk) begin
-    t2_op_r    <= t1_op_r;
-    t2_data_r  <= (t1_op_r.src == OPSRC_QUEUE) ? i_issue_data : t1_data_r;
-    t2_match_r <= match_update(i_look_match, t1_op_r.hdr.line);
-    t2_owned_r <= i_look_ways;
+    t2_op_r      <= t1_op_r;
+    t2_data_r    <= (t1_op_r.src == OPSRC_QUEUE) ? i_issue_data : t1_data_r;
+    t2_match_r   <= match_update(i_look_match, t1_op_r.hdr.line);
+    t2_owned_r   <= i_look_ways;
+    t2_mask_r    <= i_way_mask[t1_op_r.hdr.part];
+    t2_frozen_r  <= i_frozen_ways;
+    t2_near_t4_r <= (set_of(t3_op_r.hdr.line) == set_of(t1_op_r.hdr.line));
   end
 
   // ---------------------------------------------------------------------------
@@ -446,7 +460,7 @@ module pbl_l2_tag_front
   logic                                 t2_corr;
   logic     [   L2_WAYS-1:0]            t2_uncorr;
   logic     [    SYND_W-1:0]            t2_synd;
-  logic     [     TAG_W-1:0]            t2_bad_tag;
+  logic     [   L2_WAYS-1:0]            t2_bad;
   logic     [   L2_WAYS-1:0]            t2_hit;
   logic                                 t2_victim_valid;
   logic     [  L2_WAY_W-1:0]            t2_victim;
@@ -455,14 +469,14 @@ module pbl_l2_tag_front
   logic     [   L2_WAYS-1:0]            t2_msel;
 
   assign t2_set        = set_of(t2_op_r.hdr.line);
-  assign t2_bypass_t4  = t4_row_write && (t4_set == t2_set);
-  assign t2_bypass_r1  = r1_valid_r && (r1_set_r == t2_set);
+  assign t2_bypass_t4  = t4_row_write && t2_near_t4_r;
+  assign t2_bypass_r1  = t2_bypass_r1_r;
   assign t2_bypass_row = t2_bypass_t4 ? t4_row : r1_row_r;
-  assign t2_allowed    = i_way_mask[t2_op_r.hdr.part] & ~i_frozen_ways & ~t2_owned_r;
+  assign t2_allowed    = t2_mask_r & ~t2_frozen_r & ~t2_owned_r;
 
   always_comb begin
     t2_lru = lru_r[t2_set];
-    if (i_t4_valid && i_t4_act.lru_write && (t4_set == t2_set)) begin
+    if (i_t4_valid && i_t4_act.lru_write && t2_near_t4_r) begin
       t2_lru = i_t4_lru;
     end
   end
@@ -479,7 +493,7 @@ module pbl_l2_tag_front
       .o_corr_any    (t2_corr),
       .o_uncorr      (t2_uncorr),
       .o_syndrome    (t2_synd),
-      .o_bad_tag     (t2_bad_tag),
+      .o_bad         (t2_bad),
       .o_hit         (t2_hit),
       .o_victim_valid(t2_victim_valid),
       .o_victim      (t2_victim)
@@ -510,13 +524,14 @@ module pbl_l2_tag_front
     t3_corr_r         <= t2_corr;
     t3_uncorr_r       <= t2_uncorr;
     t3_synd_r         <= t2_synd;
-    t3_bad_tag_r      <= t2_bad_tag;
+    t3_bad_r          <= t2_bad;
     t3_hit_r          <= t2_hit;
     t3_victim_valid_r <= t2_victim_valid;
     t3_victim_r       <= t2_victim;
     t3_lru_r          <= t2_lru;
     t3_msel_r         <= t2_msel;
     t3_owned_r        <= t2_owned_r;
+    t3_quota_r        <= i_quota[t2_op_r.hdr.part];
   end
 
   assign o_t3_valid        = t3_valid_r;
@@ -526,13 +541,14 @@ module pbl_l2_tag_front
   assign o_t3_corr         = t3_corr_r;
   assign o_t3_uncorr       = t3_uncorr_r;
   assign o_t3_synd         = t3_synd_r;
-  assign o_t3_bad_tag      = t3_bad_tag_r;
+  assign o_t3_bad          = t3_bad_r;
   assign o_t3_hit          = t3_hit_r;
   assign o_t3_victim_valid = t3_victim_valid_r;
   assign o_t3_victim       = t3_victim_r;
   assign o_t3_lru          = t3_lru_r;
   assign o_t3_msel         = t3_msel_r;
   assign o_t3_owned        = t3_owned_r;
+  assign o_t3_quota        = t3_quota_r;
 
   // Store and atomic data wait in T4 for the bank commands and the MSHR
   always_ff @(posedge i_clk) begin
@@ -553,15 +569,6 @@ module pbl_l2_tag_front
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      r1_valid_r <= 1'b0;
-    end else begin
-      r1_valid_r <= t4_row_write;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    r1_set_r <= t4_set;
     r1_row_r <= t4_row;
   end
 
@@ -577,6 +584,10 @@ module pbl_l2_tag_front
         i_head_hdr[p].line, i_head_hdr[p].kind == XREQ_TOKEN
     )));
   end
+  // The set compare made at T1 against T3 matches the operation now in T4
+  a_near_t4 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      t2_valid_r |-> (t2_near_t4_r == (t4_set == t2_set)));
   a_no_issue_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       init_busy_r |-> !(o_issue_valid || o_stage_accept));
@@ -592,9 +603,9 @@ module pbl_l2_tag_front
   tag_row_t               t4_old_row_r;
 
   always_ff @(posedge i_clk) begin
-    t3_mask_r    <= i_way_mask[t2_op_r.hdr.part];
+    t3_mask_r    <= t2_mask_r;
     t4_mask_r    <= t3_mask_r;
-    t3_frozen_r  <= i_frozen_ways;
+    t3_frozen_r  <= t2_frozen_r;
     t4_frozen_r  <= t3_frozen_r;
     t4_old_row_r <= t3_row_r;
   end

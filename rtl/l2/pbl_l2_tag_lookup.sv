@@ -18,7 +18,7 @@ module pbl_l2_tag_lookup
     output logic                    o_corr_any,
     output logic     [ L2_WAYS-1:0] o_uncorr,
     output logic     [  SYND_W-1:0] o_syndrome,
-    output logic     [   TAG_W-1:0] o_bad_tag,
+    output logic     [ L2_WAYS-1:0] o_bad,
     output logic     [ L2_WAYS-1:0] o_hit,
     output logic                    o_victim_valid,
     output logic     [L2_WAY_W-1:0] o_victim
@@ -29,9 +29,12 @@ module pbl_l2_tag_lookup
   tag_row_t               use_row;
   logic     [L2_WAYS-1:0] corr;
   logic     [L2_WAYS-1:0] uncorr;
-  logic     [ SYND_W-1:0] syndrome  [L2_WAYS];
+  logic     [ SYND_W-1:0] syndrome    [L2_WAYS];
+  logic     [L2_WAYS-1:0] bad;
+  logic     [L2_WAYS-1:0] first_bad;
   logic     [L2_WAYS-1:0] allowed;
   logic     [L2_WAYS-1:0] empty;
+  logic     [L2_WAYS-1:0] first_empty;
 
   // ---------------------------------------------------------------------------
   // Syndrome per way
@@ -63,14 +66,17 @@ module pbl_l2_tag_lookup
   assign o_corr_any    = !i_bypass_valid && (corr != '0);
   assign o_uncorr      = i_bypass_valid ? '0 : uncorr;
 
+  // The lowest failing way reports its syndrome. The tag of that way is
+  // picked in T3 from the corrected row, which holds the raw entry where the
+  // error is uncorrectable.
+  assign bad           = corr | uncorr;
+  assign first_bad     = lowest_way(bad);
+  assign o_bad         = i_bypass_valid ? '0 : bad;
+
   always_comb begin
     o_syndrome = '0;
-    o_bad_tag  = '0;
-    for (int w = L2_WAYS - 1; w >= 0; w--) begin
-      if (corr[w] || uncorr[w]) begin
-        o_syndrome = syndrome[w];
-        o_bad_tag  = corr[w] ? fixed_row[w].tag : raw_row[w].tag;
-      end
+    for (int w = 0; w < L2_WAYS; w++) begin
+      o_syndrome = o_syndrome | (first_bad[w] ? syndrome[w] : '0);
     end
   end
 
@@ -93,12 +99,17 @@ module pbl_l2_tag_lookup
     end
   end
 
+  // The lowest empty allowed way goes first, then the LRU choice
+  assign first_empty = lowest_way(empty);
+
   always_comb begin
-    o_victim_valid = (allowed != '0);
-    o_victim       = lru_victim(i_lru, allowed);
-    for (int w = L2_WAYS - 1; w >= 0; w--) begin
-      if (empty[w]) o_victim = L2_WAY_W'(w);
+    logic [L2_WAY_W-1:0] empty_way;
+    empty_way = '0;
+    for (int w = 0; w < L2_WAYS; w++) begin
+      if (first_empty[w]) empty_way = empty_way | L2_WAY_W'(w);
     end
+    o_victim_valid = (allowed != '0);
+    o_victim       = (empty != '0) ? empty_way : lru_victim(i_lru, allowed);
   end
 
 endmodule

@@ -177,33 +177,46 @@ package pbl_l2_tag_pkg;
     return next;
   endfunction
 
+  // Each node decides its side from the LRU bit and the allowed ways below
+  // it, all in parallel, and the victim then follows the decisions from the
+  // root
   function automatic logic [L2_WAY_W-1:0] lru_victim(input logic [LRU_W-1:0] lru,
                                                      input logic [L2_WAYS-1:0] allowed);
+    logic [   LRU_W-1:0] go_right;
     logic [L2_WAY_W-1:0] way;
-    int node;
-    int base;
-    int span;
-    logic left_any;
-    logic right_any;
-    logic go_right;
-    way  = '0;
-    node = 0;
-    base = 0;
-    span = L2_WAYS;
-    for (int level = L2_WAY_W - 1; level >= 0; level--) begin
-      left_any  = 1'b0;
-      right_any = 1'b0;
-      for (int w = 0; w < L2_WAYS; w++) begin
-        if (w >= base && w < base + span / 2) left_any = left_any | allowed[w];
-        if (w >= base + span / 2 && w < base + span) right_any = right_any | allowed[w];
+    logic [L2_WAY_W-1:0] node;
+    for (int depth = 0; depth < L2_WAY_W; depth++) begin
+      for (int k = 0; k < (1 << depth); k++) begin
+        int   span;
+        logic left_any;
+        logic right_any;
+        span      = L2_WAYS >> depth;
+        left_any  = 1'b0;
+        right_any = 1'b0;
+        for (int w = 0; w < L2_WAYS; w++) begin
+          if (w >= k * span && w < k * span + span / 2) left_any = left_any | allowed[w];
+          if (w >= k * span + span / 2 && w < (k + 1) * span) right_any = right_any | allowed[w];
+        end
+        go_right[(1<<depth)-1+k] = lru[(1<<depth)-1+k] ? right_any || !left_any : !left_any;
       end
-      go_right   = lru[node] ? right_any || !left_any : !left_any;
-      way[level] = go_right;
-      if (go_right) base = base + span / 2;
-      span = span / 2;
-      node = 2 * node + 1 + int'(go_right);
+    end
+    // Decisions taken along the path from the root
+    way  = '0;
+    node = '0;
+    for (int level = L2_WAY_W - 1; level >= 0; level--) begin
+      way[level] = go_right[node];
+      node       = L2_WAY_W'(2 * int'(node) + 1 + int'(go_right[node]));
     end
     return way;
+  endfunction
+
+  // One-hot of the lowest set bit
+  function automatic logic [L2_WAYS-1:0] lowest_way(input logic [L2_WAYS-1:0] mask);
+    logic [L2_WAYS-1:0] first;
+    for (int w = 0; w < L2_WAYS; w++) begin
+      first[w] = mask[w] && ((mask & L2_WAYS'((1 << w) - 1)) == '0);
+    end
+    return first;
   endfunction
 
 endpackage
