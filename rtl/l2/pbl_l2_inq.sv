@@ -47,8 +47,6 @@ module pbl_l2_inq
   logic      [   NUM_PART-1:0]             issue_bank;
   logic      [   NUM_PART-1:0][ SET_W-1:0] head_set;
   logic      [   NUM_PART-1:0]             head_token;
-  logic                                    issue_uses_set;
-  logic      [      SET_W-1:0]             issue_set;
   logic      [   NUM_PART-1:0]             refill_want;
   logic      [   NUM_PART-1:0]             refill_grant;
   logic      [   NUM_PART-1:0][SLOT_W-1:0] refill_slot_all;
@@ -72,37 +70,39 @@ module pbl_l2_inq
         .PART      (p),
         .HEAD_DEPTH(HEAD_DEPTH)
     ) u_part (
-        .i_clk           (i_clk),
-        .i_rst_n         (i_rst_n),
-        .i_push_valid    (i_push_valid),
-        .i_push_hdr      (push_hdr),
-        .o_req_credit    (o_req_credit[p]),
-        .o_tail          (tail_all[p]),
-        .o_head_valid    (o_head_valid[p]),
-        .o_head_hdr      (o_head_hdr[p]),
-        .o_head_set      (head_set[p]),
-        .o_head_token    (head_token[p]),
-        .o_head_clear    (o_head_clear[p]),
-        .o_issue_slot    (issue_slot_all[p]),
-        .o_issue_bank    (issue_bank[p]),
-        .i_issue_valid   (i_issue_valid),
-        .i_issue_part    (i_issue_part),
-        .i_issue_uses_set(issue_uses_set),
-        .i_issue_set     (issue_set),
-        .i_pop_valid     (i_pop_valid),
-        .i_pop_part      (i_pop_part),
-        .i_rewind_valid  (i_rewind_valid),
-        .i_rewind_part   (i_rewind_part),
-        .o_nonempty      (o_nonempty[p]),
-        .o_refill_want   (refill_want[p]),
-        .o_refill_slot   (refill_slot_all[p]),
-        .o_refill_index  (refill_index_all[p]),
-        .o_refill_bank   (refill_bank_all[p]),
-        .i_refill_grant  (refill_grant[p]),
-        .i_land_valid    (land_valid),
-        .i_land_part     (land_part),
-        .i_land_index    (land_index),
-        .i_land_hdr      (land_hdr)
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_push_valid  (i_push_valid),
+        .i_push_hdr    (push_hdr),
+        .o_req_credit  (o_req_credit[p]),
+        .o_tail        (tail_all[p]),
+        .o_head_valid  (o_head_valid[p]),
+        .o_head_hdr    (o_head_hdr[p]),
+        .o_head_set    (head_set[p]),
+        .o_head_token  (head_token[p]),
+        .o_head_clear  (o_head_clear[p]),
+        .o_issue_slot  (issue_slot_all[p]),
+        .o_issue_bank  (issue_bank[p]),
+        .i_issue_valid (i_issue_valid),
+        .i_issue_part  (i_issue_part),
+        .i_head_sets   (head_set),
+        .i_head_tokens (head_token),
+        .i_other_valid (i_other_valid),
+        .i_other_set   (i_other_set),
+        .i_pop_valid   (i_pop_valid),
+        .i_pop_part    (i_pop_part),
+        .i_rewind_valid(i_rewind_valid),
+        .i_rewind_part (i_rewind_part),
+        .o_nonempty    (o_nonempty[p]),
+        .o_refill_want (refill_want[p]),
+        .o_refill_slot (refill_slot_all[p]),
+        .o_refill_index(refill_index_all[p]),
+        .o_refill_bank (refill_bank_all[p]),
+        .i_refill_grant(refill_grant[p]),
+        .i_land_valid  (land_valid),
+        .i_land_part   (land_part),
+        .i_land_index  (land_index),
+        .i_land_hdr    (land_hdr)
     );
   end
 
@@ -113,31 +113,25 @@ module pbl_l2_inq
       .SLICE_SETS(SLICE_SETS),
       .HEAD_DEPTH(HEAD_DEPTH)
   ) u_store (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_push_valid    (i_push_valid),
-      .i_push_flit     (i_push_flit),
-      .i_tail          (tail_all),
-      .i_issue_valid   (i_issue_valid),
-      .i_issue_part    (i_issue_part),
-      .i_issue_slot    (issue_slot_all),
-      .i_issue_bank    (issue_bank),
-      .o_issue_data    (o_issue_data),
-      .i_head_set      (head_set),
-      .i_head_token    (head_token),
-      .i_other_valid   (i_other_valid),
-      .i_other_set     (i_other_set),
-      .o_issue_uses_set(issue_uses_set),
-      .o_issue_set     (issue_set),
-      .i_refill_want   (refill_want),
-      .i_refill_slot   (refill_slot_all),
-      .i_refill_index  (refill_index_all),
-      .i_refill_bank   (refill_bank_all),
-      .o_refill_grant  (refill_grant),
-      .o_land_valid    (land_valid),
-      .o_land_part     (land_part),
-      .o_land_index    (land_index),
-      .o_land_hdr      (land_hdr)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_push_valid  (i_push_valid),
+      .i_push_flit   (i_push_flit),
+      .i_tail        (tail_all),
+      .i_issue_valid (i_issue_valid),
+      .i_issue_part  (i_issue_part),
+      .i_issue_slot  (issue_slot_all),
+      .i_issue_bank  (issue_bank),
+      .o_issue_data  (o_issue_data),
+      .i_refill_want (refill_want),
+      .i_refill_slot (refill_slot_all),
+      .i_refill_index(refill_index_all),
+      .i_refill_bank (refill_bank_all),
+      .o_refill_grant(refill_grant),
+      .o_land_valid  (land_valid),
+      .o_land_part   (land_part),
+      .o_land_index  (land_index),
+      .o_land_hdr    (land_hdr)
   );
 
   // ---------------------------------------------------------------------------
@@ -146,6 +140,8 @@ module pbl_l2_inq
 `ifndef SYNTHESIS
   a_credit_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_req_credit));
+  a_one_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_issue_valid && i_other_valid));
 `endif
 
 endmodule

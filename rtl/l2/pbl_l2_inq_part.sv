@@ -13,42 +13,44 @@ module pbl_l2_inq_part
     parameter int SLOT_W     = $clog2(PARTQ_DEPTH),
     parameter int SET_W      = $clog2(SLICE_SETS)
 ) (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
     // Crossbar lanes
-    input  logic      [SLICE_LANES-1:0] i_push_valid,
-    input  xreq_hdr_t [SLICE_LANES-1:0] i_push_hdr,
-    output logic                        o_req_credit,
-    output logic      [     SLOT_W-1:0] o_tail,
+    input  logic      [SLICE_LANES-1:0]            i_push_valid,
+    input  xreq_hdr_t [SLICE_LANES-1:0]            i_push_hdr,
+    output logic                                   o_req_credit,
+    output logic      [     SLOT_W-1:0]            o_tail,
     // Oldest unissued entry
-    output logic                        o_head_valid,
-    output xreq_hdr_t                   o_head_hdr,
-    output logic      [      SET_W-1:0] o_head_set,
-    output logic                        o_head_token,
-    output logic                        o_head_clear,
-    output logic      [     SLOT_W-1:0] o_issue_slot,
-    output logic                        o_issue_bank,
-    // Issue at T0 and the set it uses
-    input  logic                        i_issue_valid,
-    input  logic      [     PART_W-1:0] i_issue_part,
-    input  logic                        i_issue_uses_set,
-    input  logic      [      SET_W-1:0] i_issue_set,
+    output logic                                   o_head_valid,
+    output xreq_hdr_t                              o_head_hdr,
+    output logic      [      SET_W-1:0]            o_head_set,
+    output logic                                   o_head_token,
+    output logic                                   o_head_clear,
+    output logic      [     SLOT_W-1:0]            o_issue_slot,
+    output logic                                   o_issue_bank,
+    // Issue at T0, the heads of every queue and the other operation issued
+    input  logic                                   i_issue_valid,
+    input  logic      [     PART_W-1:0]            i_issue_part,
+    input  logic      [   NUM_PART-1:0][SET_W-1:0] i_head_sets,
+    input  logic      [   NUM_PART-1:0]            i_head_tokens,
+    input  logic                                   i_other_valid,
+    input  logic      [      SET_W-1:0]            i_other_set,
     // Pop and rewind from T4
-    input  logic                        i_pop_valid,
-    input  logic      [     PART_W-1:0] i_pop_part,
-    input  logic                        i_rewind_valid,
-    input  logic      [     PART_W-1:0] i_rewind_part,
-    output logic                        o_nonempty,
+    input  logic                                   i_pop_valid,
+    input  logic      [     PART_W-1:0]            i_pop_part,
+    input  logic                                   i_rewind_valid,
+    input  logic      [     PART_W-1:0]            i_rewind_part,
+    output logic                                   o_nonempty,
     // Refill from the header RAM
-    output logic                        o_refill_want,
-    output logic      [     SLOT_W-1:0] o_refill_slot,
-    output logic      [     HEAD_W-1:0] o_refill_index,
-    output logic                        o_refill_bank,
-    input  logic                        i_refill_grant,
-    input  logic                        i_land_valid,
-    input  logic      [     PART_W-1:0] i_land_part,
-    input  logic      [     HEAD_W-1:0] i_land_index,
-    input  xreq_hdr_t                   i_land_hdr
+    output logic                                   o_refill_want,
+    output logic      [     SLOT_W-1:0]            o_refill_slot,
+    output logic      [     HEAD_W-1:0]            o_refill_index,
+    output logic                                   o_refill_bank,
+    input  logic                                   i_refill_grant,
+    input  logic                                   i_land_valid,
+    input  logic      [     PART_W-1:0]            i_land_part,
+    input  logic      [     HEAD_W-1:0]            i_land_index,
+    input  xreq_hdr_t                              i_land_hdr
 );
 
   localparam int HEAD_CNT_W = HEAD_W + 1;
@@ -69,7 +71,7 @@ module pbl_l2_inq_part
   // flops. A push goes straight into the window while the queue has nothing
   // waiting in the header RAM, and older entries come back from the RAM in
   // order as the window drains.
-  xreq_hdr_t                   win_hdr_r     [HEAD_DEPTH];
+  xreq_hdr_t                   win_hdr_r       [HEAD_DEPTH];
   logic      [ HEAD_DEPTH-1:0] win_valid_r;
   logic      [     HEAD_W-1:0] win_first_r;
   logic      [ HEAD_CNT_W-1:0] win_count_r;
@@ -89,17 +91,28 @@ module pbl_l2_inq_part
   logic      [     SLOT_W-1:0] issue_slot;
   logic                        backlog;
   logic      [ HEAD_CNT_W-1:0] room;
-  logic                        room_two;
+  logic                        open_one;
+  logic                        open_two;
+  logic      [     HEAD_W-1:0] tail_index;
+  logic      [     HEAD_W-1:0] tail_index_next;
   logic                        direct0;
   logic                        direct1;
   logic      [     HEAD_W-1:0] direct_index0;
   logic      [     HEAD_W-1:0] direct_index1;
   logic                        refill;
   logic                        land;
-  logic      [     HEAD_W-1:0] next_index;
-  logic      [      SET_W-1:0] next_set;
-  logic                        next_token;
+  logic      [     HEAD_W-1:0] stay_index;
+  logic      [     HEAD_W-1:0] step_index;
+  logic      [   NUM_PART-1:0] stay_same;
+  logic                        stay_other;
+  logic                        step_same;
+  logic                        conflict;
   logic                        clear_r;
+  logic                        stay_room;
+  logic                        step_room;
+  logic                        stay_head_valid;
+  logic                        step_head_valid;
+  logic                        head_valid_r;
 
   assign push0      = i_push_valid[0] && (i_push_hdr[0].part == PART_W'(PART));
   assign push1      = i_push_valid[1] && (i_push_hdr[1].part == PART_W'(PART));
@@ -161,60 +174,106 @@ module pbl_l2_inq_part
   // ---------------------------------------------------------------------------
   // Lane 0 is the older flit, so lane 1 follows it into the RAM whenever lane
   // 0 of this queue had to go there
-  assign backlog        = (count_r != CNT_W'(win_count_r));
-  assign room           = HEAD_CNT_W'(HEAD_DEPTH) - win_count_r + HEAD_CNT_W'(pop);
-  assign room_two       = (room >= HEAD_CNT_W'(2));
-  assign direct0        = push0 && !backlog && (room != '0);
-  assign direct1        = push1 && !backlog && (push0 ? (direct0 && room_two) : (room != '0));
-  assign direct_index0  = head_index(win_first_r, win_count_r);
-  assign direct_index1  = head_index(win_first_r, win_count_r + HEAD_CNT_W'(direct0));
+  // The slots and the space are worked out from flops, and the lane valids
+  // only select among them, because the lanes arrive late in the cycle
+  assign backlog         = (count_r != CNT_W'(win_count_r));
+  assign room            = HEAD_CNT_W'(HEAD_DEPTH) - win_count_r + HEAD_CNT_W'(pop);
+  assign open_one        = !backlog && (room != '0);
+  assign open_two        = !backlog && (room >= HEAD_CNT_W'(2));
+  assign tail_index      = head_index(win_first_r, win_count_r);
+  assign tail_index_next = head_index(win_first_r, win_count_r + HEAD_CNT_W'(1));
+  assign direct0         = push0 && open_one;
+  assign direct1         = push1 && (push0 ? open_two : open_one);
+  assign direct_index0   = tail_index;
+  assign direct_index1   = push0 ? tail_index_next : tail_index;
 
   // ---------------------------------------------------------------------------
   // Refill from the header RAM
   // ---------------------------------------------------------------------------
-  assign o_refill_want  = backlog && ((win_count_r != HEAD_CNT_W'(HEAD_DEPTH)) || pop);
-  assign refill         = i_refill_grant;
-  assign o_refill_slot  = head_r + SLOT_W'(win_count_r);
-  assign o_refill_index = head_index(win_first_r, win_count_r);
-  assign o_refill_bank  = bank_r[o_refill_slot];
-  assign land           = i_land_valid && (i_land_part == PART_W'(PART));
+  assign o_refill_want   = backlog && ((win_count_r != HEAD_CNT_W'(HEAD_DEPTH)) || pop);
+  assign refill          = i_refill_grant;
+  assign o_refill_slot   = head_r + SLOT_W'(win_count_r);
+  assign o_refill_index  = tail_index;
+  assign o_refill_bank   = bank_r[o_refill_slot];
+  assign land            = i_land_valid && (i_land_part == PART_W'(PART));
 
   // ---------------------------------------------------------------------------
   // Head and same-set check
   // ---------------------------------------------------------------------------
-  assign o_head_valid   = (issued_r < CNT_W'(HEAD_DEPTH)) && win_valid_r[issue_index_r];
-  assign o_head_hdr     = win_hdr_r[issue_index_r];
-  assign o_head_set     = SET_W'(o_head_hdr.line);
-  assign o_head_token   = (o_head_hdr.kind == XREQ_TOKEN);
+  assign o_head_valid    = head_valid_r;
+  assign o_head_hdr      = win_hdr_r[issue_index_r];
+  assign o_head_set      = SET_W'(o_head_hdr.line);
+  assign o_head_token    = (o_head_hdr.kind == XREQ_TOKEN);
 
-  // Same-set check of the next cycle's head against the operation issued
-  // now, registered so that T0 arbitrates on flops. The head of the next
-  // cycle follows the window updates above, landing entry last.
+  // The head of the next cycle is the entry at the head index if this queue
+  // does not issue now (at the first entry after a rewind), or the entry after
+  // it if it does. Each is compared with every set that may issue now, and the
+  // issue grant, which comes late from T0, only selects the result. The
+  // result is registered, so that T0 arbitrates on flops.
+  assign stay_index      = rewind ? win_first_r : issue_index_r;
+  assign step_index      = head_index(issue_index_r, HEAD_CNT_W'(1));
+
+  // Token flag and set of a header
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [SET_W:0] key_of(input xreq_hdr_t hdr);
+    return {hdr.kind == XREQ_TOKEN, SET_W'(hdr.line)};
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Key of the entry at a window index after this cycle's writes, the landing
+  // entry last
+  function automatic logic [SET_W:0] next_key(input logic [HEAD_W-1:0] index);
+    logic [SET_W:0] key;
+    key = key_of(win_hdr_r[index]);
+    if (direct0 && (direct_index0 == index)) key = key_of(i_push_hdr[0]);
+    if (direct1 && (direct_index1 == index)) key = key_of(i_push_hdr[1]);
+    if (land && (i_land_index == index)) key = key_of(i_land_hdr);
+    return key;
+  endfunction
+
+  function automatic logic next_valid(input logic [HEAD_W-1:0] index);
+    return (win_valid_r[index] && !(pop && (win_first_r == index))) ||
+        (direct0 && (direct_index0 == index)) || (direct1 && (direct_index1 == index)) ||
+        (land && (i_land_index == index));
+  endfunction
+
   always_comb begin
-    if (rewind) next_index = win_first_r;
-    else if (issue) next_index = head_index(issue_index_r, HEAD_CNT_W'(1));
-    else next_index = issue_index_r;
-    next_set   = SET_W'(win_hdr_r[next_index].line);
-    next_token = (win_hdr_r[next_index].kind == XREQ_TOKEN);
-    if (direct0 && (direct_index0 == next_index)) begin
-      next_set   = SET_W'(i_push_hdr[0].line);
-      next_token = (i_push_hdr[0].kind == XREQ_TOKEN);
+    logic [SET_W:0] stay_key;
+    logic [SET_W:0] step_key;
+    stay_key = next_key(stay_index);
+    step_key = next_key(step_index);
+    for (int p = 0; p < NUM_PART; p++) begin
+      stay_same[p] = !i_head_tokens[p] && !stay_key[SET_W] && (stay_key[SET_W-1:0] == i_head_sets[p]);
     end
-    if (direct1 && (direct_index1 == next_index)) begin
-      next_set   = SET_W'(i_push_hdr[1].line);
-      next_token = (i_push_hdr[1].kind == XREQ_TOKEN);
-    end
-    if (land && (i_land_index == next_index)) begin
-      next_set   = SET_W'(i_land_hdr.line);
-      next_token = (i_land_hdr.kind == XREQ_TOKEN);
-    end
+    stay_other = !stay_key[SET_W] && (stay_key[SET_W-1:0] == i_other_set);
+    step_same  = !o_head_token && !step_key[SET_W] && (step_key[SET_W-1:0] == o_head_set);
+  end
+
+  always_comb begin
+    if (issue) conflict = step_same;
+    else if (i_issue_valid) conflict = stay_same[i_issue_part];
+    else conflict = i_other_valid && stay_other;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       clear_r <= 1'b1;
     end else begin
-      clear_r <= !i_issue_uses_set || next_token || (next_set != i_issue_set);
+      clear_r <= !conflict;
+    end
+  end
+
+  // Head valid of the next cycle, selected by the issue in the same way
+  assign stay_room       = rewind || ((issued_r - CNT_W'(pop)) < CNT_W'(HEAD_DEPTH));
+  assign step_room       = (issued_r + CNT_W'(1) - CNT_W'(pop)) < CNT_W'(HEAD_DEPTH);
+  assign stay_head_valid = stay_room && next_valid(stay_index);
+  assign step_head_valid = step_room && next_valid(step_index);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_valid_r <= 1'b0;
+    end else begin
+      head_valid_r <= issue ? step_head_valid : stay_head_valid;
     end
   end
 
@@ -249,6 +308,9 @@ module pbl_l2_inq_part
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> win_valid_r[win_first_r]);
   a_land_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) land |-> !win_valid_r[i_land_index]);
+  a_head_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_valid_r == ((issued_r < CNT_W'(HEAD_DEPTH)) && win_valid_r[issue_index_r]));
   a_refill_has_backlog :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) refill |-> backlog);
 `endif

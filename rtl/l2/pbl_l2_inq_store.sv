@@ -6,11 +6,13 @@
 module pbl_l2_inq_store
   import pbl_pkg::*;
 #(
+    // The set count is taken like the other slice sub-units and not used
+    // verilator lint_off UNUSEDPARAM
     parameter int SLICE_SETS = 256,
+    // verilator lint_on UNUSEDPARAM
     parameter int HEAD_DEPTH = 6,
     parameter int HEAD_W     = $clog2(HEAD_DEPTH),
-    parameter int SLOT_W     = $clog2(PARTQ_DEPTH),
-    parameter int SET_W      = $clog2(SLICE_SETS)
+    parameter int SLOT_W     = $clog2(PARTQ_DEPTH)
 ) (
     input  logic                                     i_clk,
     input  logic                                     i_rst_n,
@@ -24,13 +26,6 @@ module pbl_l2_inq_store
     input  logic       [   NUM_PART-1:0][SLOT_W-1:0] i_issue_slot,
     input  logic       [   NUM_PART-1:0]             i_issue_bank,
     output logic       [   SECTOR_W-1:0]             o_issue_data,
-    // Set of the operation issued at T0
-    input  logic       [   NUM_PART-1:0][ SET_W-1:0] i_head_set,
-    input  logic       [   NUM_PART-1:0]             i_head_token,
-    input  logic                                     i_other_valid,
-    input  logic       [      SET_W-1:0]             i_other_set,
-    output logic                                     o_issue_uses_set,
-    output logic       [      SET_W-1:0]             o_issue_set,
     // Refill of the head windows
     input  logic       [   NUM_PART-1:0]             i_refill_want,
     input  logic       [   NUM_PART-1:0][SLOT_W-1:0] i_refill_slot,
@@ -64,13 +59,6 @@ module pbl_l2_inq_store
   logic [     PART_W-1:0]                 land_part_r;
   logic [     HEAD_W-1:0]                 land_index_r;
   logic                                   land_bank_r;
-
-  // ---------------------------------------------------------------------------
-  // Set of the operation issued at T0
-  // ---------------------------------------------------------------------------
-  // Tokens from a queue touch no set
-  assign o_issue_uses_set = i_other_valid || (i_issue_valid && !i_head_token[i_issue_part]);
-  assign o_issue_set = i_other_valid ? i_other_set : i_head_set[i_issue_part];
 
   // ---------------------------------------------------------------------------
   // Payload banks, one per lane
@@ -168,8 +156,6 @@ module pbl_l2_inq_store
 `ifndef SYNTHESIS
   a_refill_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_refill_grant));
-  a_one_issue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_issue_valid && i_other_valid));
 `endif
 
 endmodule
