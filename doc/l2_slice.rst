@@ -138,16 +138,29 @@ the set of the operation issued in the previous cycle waits one cycle in T0,
 and another queue may issue in its place. Tokens do not access a set and are
 exempt from this rule. A target replay is also exempt when the operation
 ahead of it is a load replayed from the same MSHR (section 8). For the
-partition queues the rule is checked one cycle early: each queue compares
-the set of the head it will present in the next cycle with the set of the
-operation issued now and registers the result, so that T0 arbitrates on
-flip-flops only.
+partition queues the rule is checked one cycle early. A queue can present
+two heads in the next cycle: its present head (its oldest entry after a
+rewind), if it does not issue now, or the entry after it, if it does. Each queue compares the first with the head
+set of every queue and with the replay or walk set, and the second with its
+own head set. The T0 grant then selects one result, which is registered
+together with the head valid bit, so that T0 arbitrates on flip-flops only.
+
+The way mask and the frozen ways of an operation are sampled in T1 and its
+quota in T2, one cycle before the stage that uses them, so a change reaches
+allocation one cycle late. An install changes the masks, the quotas and the
+freeze in the same cycle, and a freeze lasts 4 cycles (:doc:`reconfig`).
+An operation that samples the old mask at an install also samples the
+freeze, which removes the moving ways, so it allocates only in ways that the
+old and the new mask both give its partition. A quota that an install lowers
+can be passed by the allocation of one operation.
 
 Tag state reaches T3 from the newest of the operation in T4, the write
 retired in the previous cycle, the write retired two cycles earlier and the
 RAM. Because of the same-set rule the operation in T4 never shares the set
 of the operation in T3, so the forwarding is done at the T2 input, from the
-operation then in T4 and the write retired in the previous cycle. A read of
+operation then in T4 and the write retired in the previous cycle. The set
+compares of this forwarding are made in T1, against the operations then in
+T3 and T4. A read of
 the set being written in the same cycle is replaced entirely by the
 forwarded row. The one exception, a replay directly behind a load replay of
 its own MSHR, needs no forwarding because that load writes nothing that the
