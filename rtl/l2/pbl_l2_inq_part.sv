@@ -106,6 +106,7 @@ module pbl_l2_inq_part
   logic      [   NUM_PART-1:0] stay_same;
   logic                        stay_other;
   logic                        step_same;
+  logic      [   NUM_PART-1:0] issue_grant;
   logic                        conflict;
   logic                        clear_r;
   logic                        stay_room;
@@ -249,9 +250,13 @@ module pbl_l2_inq_part
     step_same  = !o_head_token && !step_key[SET_W] && (step_key[SET_W-1:0] == o_head_set);
   end
 
+  // The grant is decoded and ANDed with the results rather than used as a
+  // select, because synthesis turns a select of compare results into a
+  // compare of selected sets, which puts the compare behind the grant
   always_comb begin
+    for (int p = 0; p < NUM_PART; p++) issue_grant[p] = i_issue_part == PART_W'(p);
     if (issue) conflict = step_same;
-    else if (i_issue_valid) conflict = stay_same[i_issue_part];
+    else if (i_issue_valid) conflict = ((stay_same & issue_grant) != '0);
     else conflict = i_other_valid && stay_other;
   end
 
