@@ -59,6 +59,7 @@ module pbl_mem_model
     logic [1:0]      burst;
     longint          due;
     logic [1:0]      resp;
+    int              beat;
   } txn_t;
 
   txn_t                             aw_q              [$];
@@ -66,7 +67,8 @@ module pbl_mem_model
   txn_t                             ar_q              [$];
   int                               w_beat;
   int                               r_index = -1;
-  int                               r_beat;
+  logic   [               ID_W-1:0] r_last_id = '0;
+  int                               r_held = 0;
   longint                           r_due_min = NEVER;
   logic                             rst_d_n = 1'b1;
   logic                             aw_held;
@@ -191,6 +193,7 @@ module pbl_mem_model
       ar_q.delete();
       w_beat    = 0;
       r_index   = -1;
+      r_held    = 0;
       r_due_min = NEVER;
       o_awready <= 1'b0;
       o_wready  <= 1'b0;
@@ -219,7 +222,8 @@ module pbl_mem_model
       if (i_awvalid && o_awready) begin
         check_burst("AW", longint'(i_awaddr), int'(i_awlen), i_awsize, i_awburst);
         aw_q.push_back('{id: i_awid, addr: longint'(i_awaddr), len: int'(i_awlen),
-                       burst: i_awburst, due: 0, resp: mem_resp_of(longint'(i_awaddr))});
+                       burst: i_awburst, due: 0, resp: mem_resp_of(longint'(i_awaddr)), beat: 0
+                       });
       end
 
       // Write data, applied to the image as it arrives
@@ -243,7 +247,8 @@ module pbl_mem_model
         check_read_id(longint'(i_araddr), int'(i_arlen), i_arid);
         ar_q.push_back('{id: i_arid, addr: longint'(i_araddr), len: int'(i_arlen),
                        burst: i_arburst, due: cycle + latency(),
-                       resp: mem_resp_of(longint'(i_araddr))});
+                       resp: mem_resp_of(longint'(i_araddr)), beat: 0});
+        if (mem_r_mode == MEM_R_GATHER) gather(i_arid);
         if (ar_q[$].due < r_due_min) r_due_min = ar_q[$].due;
         mem_rd_bursts[PORT]++;
         mem_ar_beats[PORT] += longint'(i_arlen) + 1;
@@ -304,42 +309,73 @@ module pbl_mem_model
     end
   endtask
 
+  // Reads of one ID not yet started all become due with the latest of them
+  function automatic void gather(logic [ID_W-1:0] id);
+    longint last_due;
+    last_due = 0;
+    foreach (ar_q[k])
+    if (ar_q[k].id == id && ar_q[k].beat == 0 && ar_q[k].due > last_due) last_due = ar_q[k].due;
+    foreach (ar_q[k])
+    if (ar_q[k].id == id && ar_q[k].beat == 0 && k != r_index) ar_q[k].due = last_due;
+  endfunction
+
+  // Oldest due burst of an ID with no older burst in flight, preferring the
+  // ID of the last beat (gather) or any other ID (interleave)
+  function automatic int pick_read();
+    logic [(1<<ID_W)-1:0] id_busy;
+    int                   first;
+    id_busy = '0;
+    first   = -1;
+    foreach (ar_q[k]) begin
+      if (ar_q[k].due <= cycle && !id_busy[ar_q[k].id]) begin
+        if (mem_r_mode == MEM_R_INTERLEAVE && ar_q[k].id != r_last_id) return k;
+        if (mem_r_mode == MEM_R_GATHER && ar_q[k].id == r_last_id) return k;
+        if (first < 0) first = k;
+        if (mem_r_mode != MEM_R_INTERLEAVE && mem_r_mode != MEM_R_GATHER) return first;
+      end
+      id_busy[ar_q[k].id] = 1'b1;
+    end
+    return first;
+  endfunction
+
   // Bursts of different IDs may pass each other; one ID stays in order
   task automatic drive_read();
     if (o_rvalid && !i_rready) return;
     if (o_rvalid && i_rready) begin
       mem_rd_beats[PORT]++;
-      if (r_beat == ar_q[r_index].len) begin
+      r_last_id = ar_q[r_index].id;
+      if (ar_q[r_index].beat == ar_q[r_index].len) begin
         ar_q.delete(r_index);
         r_index   = -1;
         r_due_min = NEVER;
         foreach (ar_q[k]) if (ar_q[k].due < r_due_min) r_due_min = ar_q[k].due;
       end else begin
-        r_beat++;
+        ar_q[r_index].beat++;
+        if (mem_r_mode == MEM_R_INTERLEAVE) r_index = -1;
       end
     end
     if (r_index < 0 && r_due_min <= cycle) begin
-      logic [(1<<ID_W)-1:0] id_busy;
-      id_busy = '0;
-      foreach (ar_q[k]) begin
-        if (ar_q[k].due <= cycle && !id_busy[ar_q[k].id]) begin
-          r_index = k;
-          r_beat  = 0;
-          break;
-        end
-        id_busy[ar_q[k].id] = 1'b1;
-      end
+      r_index = pick_read();
+      r_held  = 0;
+    end
+
+    // A beat waits for a cycle in which R ready was low, for at most 6 cycles
+    if (r_index >= 0 && mem_r_mode == MEM_R_AFTER_LOW && !o_rvalid && i_rready && r_held < 6) begin
+      r_held++;
+      o_rvalid <= 1'b0;
+      return;
     end
     if (r_index >= 0 && $urandom_range(99) >= mem_stall_pct) begin
       longint                  addr;
       logic   [AXI_DATA_W-1:0] data;
-      addr = beat_addr(ar_q[r_index], r_beat);
+      addr = beat_addr(ar_q[r_index], ar_q[r_index].beat);
       for (int i = 0; i < AXI_STRB_W; i++) data[i*8+:8] = mem_read_byte(addr + i);
+      if (!o_rvalid && !i_rready) mem_rwait_raises[PORT]++;
       o_rvalid <= 1'b1;
       o_rid    <= ar_q[r_index].id;
       o_rdata  <= data;
       o_rresp  <= ar_q[r_index].resp;
-      o_rlast  <= r_beat == ar_q[r_index].len;
+      o_rlast  <= ar_q[r_index].beat == ar_q[r_index].len;
     end else begin
       o_rvalid <= 1'b0;
     end

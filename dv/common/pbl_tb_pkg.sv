@@ -32,6 +32,17 @@ package pbl_tb_pkg;
   // ---------------------------------------------------------------------------
   // Run settings
   // ---------------------------------------------------------------------------
+  // R beat order of the memory model: bursts one at a time in due order;
+  // each beat from another ID than the last where one is due; every read
+  // of an ID held until the last of them is due, then all back to back;
+  // a beat offered only in a cycle after R ready was low, or after a wait
+  typedef enum int {
+    MEM_R_BURSTS     = 0,
+    MEM_R_INTERLEAVE = 1,
+    MEM_R_GATHER     = 2,
+    MEM_R_AFTER_LOW  = 3
+  } mem_r_mode_e;
+
   // Percentages are per cycle and per channel
   int rsp_stall_pct = 0;
   int req_gap_pct = 0;
@@ -43,6 +54,11 @@ package pbl_tb_pkg;
   longint rsp_timeout = 20000;
   // Extra B latency per memory port, for slow write responses on one port
   int mem_b_extra[MAX_SLICE];
+  // Order of R beats at the memory ports, one of the mem_r_mode_e values
+  int mem_r_mode = 0;
+  // Longest run of cycles with R valid and R ready low at a memory port
+  // before the port watch fails the test; 0 leaves it off
+  longint mem_rwait_limit = 0;
   bit variant_i = 0;
   longint trace_line = -1;
   int trace_byte = 0;
@@ -119,6 +135,9 @@ package pbl_tb_pkg;
   longint mem_wr_beats[MAX_SLICE];
   longint mem_rd_bursts[MAX_SLICE];
   longint mem_ar_beats[MAX_SLICE];
+  longint mem_rwait_cycles[MAX_SLICE];
+  longint mem_rwait_longest[MAX_SLICE];
+  longint mem_rwait_raises[MAX_SLICE];
 
   // ---------------------------------------------------------------------------
   // Request table
@@ -301,6 +320,55 @@ package pbl_tb_pkg;
   endfunction
 
 
+  // fp16 in the same way: a sum of two fp16 values is exact in double, so
+  // one rounding to fp16 is correctly rounded
+  function automatic real f16_to_real(logic [15:0] bits);
+    real magnitude;
+    if (bits[14:10] == 5'h1f) return $bitstoreal({bits[15], 11'h7ff, bits[9:0] != 0, 51'd0});
+    if (bits[14:10] == 5'd0) magnitude = real'(bits[9:0]) * pow2(-24);
+    else magnitude = real'({1'b1, bits[9:0]}) * pow2(int'(bits[14:10]) - 25);
+    return bits[15] ? -magnitude : magnitude;
+  endfunction
+
+  function automatic logic [15:0] real_to_f16(real value);
+    logic [63:0] bits;
+    logic [52:0] mantissa;
+    logic [52:0] keep;
+    logic [52:0] rest;
+    logic [52:0] half;
+    int          exponent;
+    int          shift;
+    bits = $realtobits(value);
+    if (bits[62:52] == 11'h7ff) return {bits[63], 5'h1f, bits[51:0] != 0, 9'd0};
+    if (bits[62:52] == 11'd0) return {bits[63], 15'd0};
+    mantissa = {1'b1, bits[51:0]};
+    exponent = int'(bits[62:52]) - 1023 + 15;
+    shift    = (exponent <= 0) ? 43 - exponent : 42;
+    if (shift > 53) return {bits[63], 15'd0};
+    keep = mantissa >> shift;
+    rest = mantissa & ((53'd1 << shift) - 1);
+    half = 53'd1 << (shift - 1);
+    if (rest > half || (rest == half && keep[0])) keep++;
+    if (exponent <= 0) return {bits[63], keep[14:0]};
+    if (keep[11]) begin
+      keep = keep >> 1;
+      exponent++;
+    end
+    if (exponent >= 31) return {bits[63], 5'h1f, 10'd0};
+    return {bits[63], 5'(exponent), keep[9:0]};
+  endfunction
+
+  function automatic logic [15:0] f16_add(logic [15:0] a, logic [15:0] b);
+    logic [15:0] sum;
+    if (a[14:10] == 5'h1f && a[9:0] != 0 || b[14:10] == 5'h1f && b[9:0] != 0) return 16'h7e00;
+    sum = real_to_f16(f16_to_real(a) + f16_to_real(b));
+    return (sum[14:10] == 5'h1f && sum[9:0] != 0) ? 16'h7e00 : sum;
+  endfunction
+
+  function automatic logic [31:0] f16x2_add(logic [31:0] a, logic [31:0] b);
+    return {f16_add(a[31:16], b[31:16]), f16_add(a[15:0], b[15:0])};
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Host transactions (AXI4 master in D, host agent in I)
   // ---------------------------------------------------------------------------
@@ -319,6 +387,8 @@ package pbl_tb_pkg;
   longint sys_reads_once;
   longint sys_writes_unique;
   longint sys_atomics_done[string];
+  // System-port transactions of each kind that passed the interface rules
+  longint sys_kinds_checked[string];
 
   function automatic logic [1:0] host_resp_of(longint addr);
     foreach (host_err_ranges[i]) begin

@@ -309,6 +309,14 @@ module tb
     logic [           5:0] sys_awatop;
     logic [           3:0] sys_awsnoop;
     logic [           3:0] sys_arsnoop;
+    logic                  sys_awlock;
+    logic [           3:0] sys_awcache;
+    logic [           2:0] sys_awprot;
+    logic [           1:0] sys_awdomain;
+    logic                  sys_arlock;
+    logic [           3:0] sys_arcache;
+    logic [           2:0] sys_arprot;
+    logic [           1:0] sys_ardomain;
     logic                  sys_wvalid;
     logic                  sys_wready;
     logic [AXI_DATA_W-1:0] sys_wdata;
@@ -388,11 +396,11 @@ module tb
         .o_sys_awlen   (sys_awlen),
         .o_sys_awsize  (sys_awsize),
         .o_sys_awburst (sys_awburst),
-        .o_sys_awlock  (),
-        .o_sys_awcache (),
-        .o_sys_awprot  (),
+        .o_sys_awlock  (sys_awlock),
+        .o_sys_awcache (sys_awcache),
+        .o_sys_awprot  (sys_awprot),
         .o_sys_awsnoop (sys_awsnoop),
-        .o_sys_awdomain(),
+        .o_sys_awdomain(sys_awdomain),
         .o_sys_awatop  (sys_awatop),
         .o_sys_wvalid  (sys_wvalid),
         .i_sys_wready  (sys_wready),
@@ -410,11 +418,11 @@ module tb
         .o_sys_arlen   (sys_arlen),
         .o_sys_arsize  (sys_arsize),
         .o_sys_arburst (sys_arburst),
-        .o_sys_arlock  (),
-        .o_sys_arcache (),
-        .o_sys_arprot  (),
+        .o_sys_arlock  (sys_arlock),
+        .o_sys_arcache (sys_arcache),
+        .o_sys_arprot  (sys_arprot),
         .o_sys_arsnoop (sys_arsnoop),
-        .o_sys_ardomain(),
+        .o_sys_ardomain(sys_ardomain),
         .i_sys_rvalid  (sys_rvalid),
         .o_sys_rready  (sys_rready),
         .i_sys_rid     (sys_rid),
@@ -435,40 +443,48 @@ module tb
     );
 
     pbl_ace_slave_model u_host_mem (
-        .i_clk    (clk),
-        .i_rst_n  (rst_n),
-        .i_awvalid(sys_awvalid),
-        .o_awready(sys_awready),
-        .i_awid   (sys_awid),
-        .i_awaddr (sys_awaddr),
-        .i_awlen  (sys_awlen),
-        .i_awsize (sys_awsize),
-        .i_awburst(sys_awburst),
-        .i_awsnoop(sys_awsnoop),
-        .i_awatop (sys_awatop),
-        .i_wvalid (sys_wvalid),
-        .o_wready (sys_wready),
-        .i_wdata  (sys_wdata),
-        .i_wstrb  (sys_wstrb),
-        .i_wlast  (sys_wlast),
-        .o_bvalid (sys_bvalid),
-        .i_bready (sys_bready),
-        .o_bid    (sys_bid),
-        .o_bresp  (sys_bresp),
-        .i_arvalid(sys_arvalid),
-        .o_arready(sys_arready),
-        .i_arid   (sys_arid),
-        .i_araddr (sys_araddr),
-        .i_arlen  (sys_arlen),
-        .i_arsize (sys_arsize),
-        .i_arburst(sys_arburst),
-        .i_arsnoop(sys_arsnoop),
-        .o_rvalid (sys_rvalid),
-        .i_rready (sys_rready),
-        .o_rid    (sys_rid),
-        .o_rdata  (sys_rdata),
-        .o_rresp  (sys_rresp),
-        .o_rlast  (sys_rlast)
+        .i_clk     (clk),
+        .i_rst_n   (rst_n),
+        .i_awvalid (sys_awvalid),
+        .o_awready (sys_awready),
+        .i_awid    (sys_awid),
+        .i_awaddr  (sys_awaddr),
+        .i_awlen   (sys_awlen),
+        .i_awsize  (sys_awsize),
+        .i_awburst (sys_awburst),
+        .i_awsnoop (sys_awsnoop),
+        .i_awatop  (sys_awatop),
+        .i_awlock  (sys_awlock),
+        .i_awcache (sys_awcache),
+        .i_awprot  (sys_awprot),
+        .i_awdomain(sys_awdomain),
+        .i_wvalid  (sys_wvalid),
+        .o_wready  (sys_wready),
+        .i_wdata   (sys_wdata),
+        .i_wstrb   (sys_wstrb),
+        .i_wlast   (sys_wlast),
+        .o_bvalid  (sys_bvalid),
+        .i_bready  (sys_bready),
+        .o_bid     (sys_bid),
+        .o_bresp   (sys_bresp),
+        .i_arvalid (sys_arvalid),
+        .o_arready (sys_arready),
+        .i_arid    (sys_arid),
+        .i_araddr  (sys_araddr),
+        .i_arlen   (sys_arlen),
+        .i_arsize  (sys_arsize),
+        .i_arburst (sys_arburst),
+        .i_arsnoop (sys_arsnoop),
+        .i_arlock  (sys_arlock),
+        .i_arcache (sys_arcache),
+        .i_arprot  (sys_arprot),
+        .i_ardomain(sys_ardomain),
+        .o_rvalid  (sys_rvalid),
+        .i_rready  (sys_rready),
+        .o_rid     (sys_rid),
+        .o_rdata   (sys_rdata),
+        .o_rresp   (sys_rresp),
+        .o_rlast   (sys_rlast)
     );
 
     // R channel never waits on one slice
@@ -546,6 +562,89 @@ module tb
     );
   end
 
+  // ===========================================================================
+  // Memory R channel watch
+  // ===========================================================================
+  // Every R beat must belong to the oldest open read of its ID and RLAST
+  // must mark exactly beat ARLEN + 1, so a lost or repeated beat of the
+  // memory model fails here. The run of cycles with R valid and R ready low
+  // is bounded by mem_rwait_limit when a test sets it.
+  longint mem_open_beats           [NUM_SLICE];
+  int     mem_open_reads           [NUM_SLICE];
+  int     mem_id_reads_peak        [NUM_SLICE];
+
+  // MSHR quota watch: from quota_watch_from on, a read on a watched port
+  // must find fewer than quota_watch_limit reads open there, which holds
+  // while one partition makes every read of the port, one per line
+  longint quota_watch_from = NEVER;
+  int     quota_watch_limit = 0;
+  int     quota_watch_peak = 0;
+  bit     quota_watch_port         [NUM_SLICE];
+
+  for (genvar port = 0; port < NUM_SLICE; port++) begin : g_rwatch
+    int     open_reads[1<<MEM_ID_W][$];
+    longint wait_run;
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        foreach (open_reads[id]) open_reads[id].delete();
+        mem_open_beats[port] = 0;
+        mem_open_reads[port] = 0;
+        wait_run = 0;
+      end else begin
+        if (mem_arvalid[port] && mem_arready[port]) begin
+          if (quota_watch_port[port] && cycle >= quota_watch_from &&
+              mem_open_reads[port] > quota_watch_peak)
+            quota_watch_peak = mem_open_reads[port];
+          if (quota_watch_port[port] && cycle >= quota_watch_from &&
+              mem_open_reads[port] >= quota_watch_limit)
+            tb_error($sformatf(
+                     "port %0d opened a read of line 0x%010x with %0d open, quota %0d",
+                     port,
+                     mem_araddr[port],
+                     mem_open_reads[port],
+                     quota_watch_limit
+                     ));
+          mem_open_reads[port]++;
+          open_reads[mem_arid[port]].push_back(int'(mem_arlen[port]) + 1);
+          if (open_reads[mem_arid[port]].size() > mem_id_reads_peak[port])
+            mem_id_reads_peak[port] = open_reads[mem_arid[port]].size();
+          mem_open_beats[port] += longint'(mem_arlen[port]) + 1;
+        end
+        if (mem_rvalid[port] && mem_rready[port]) begin
+          if (open_reads[mem_rid[port]].size() == 0) begin
+            tb_error($sformatf("port %0d R beat on ID %0d with no read open", port, mem_rid[port]));
+          end else begin
+            open_reads[mem_rid[port]][0]--;
+            mem_open_beats[port]--;
+            if ((open_reads[mem_rid[port]][0] == 0) != mem_rlast[port])
+              tb_error($sformatf(
+                       "port %0d RLAST %0d with %0d beats of ID %0d still due",
+                       port,
+                       mem_rlast[port],
+                       open_reads[mem_rid[port]][0],
+                       mem_rid[port]
+                       ));
+            if (open_reads[mem_rid[port]][0] == 0) begin
+              void'(open_reads[mem_rid[port]].pop_front());
+              mem_open_reads[port]--;
+            end
+          end
+        end
+        if (mem_rvalid[port] && !mem_rready[port]) begin
+          wait_run++;
+          mem_rwait_cycles[port]++;
+          if (wait_run > mem_rwait_longest[port]) mem_rwait_longest[port] = wait_run;
+          if (mem_rwait_limit != 0 && wait_run == mem_rwait_limit)
+            tb_error($sformatf(
+                     "port %0d R ready low for %0d cycles with R valid", port, mem_rwait_limit));
+        end else begin
+          wait_run = 0;
+        end
+      end
+    end
+  end
+
   pbl_apb_bfm u_apb (
       .i_clk    (clk),
       .i_rst_n  (rst_n),
@@ -569,5 +668,6 @@ module tb
   `include "pbl_top_reconf_tests.svh"
   `include "pbl_top_cover_tests.svh"
   `include "pbl_top_order_tests.svh"
+  `include "pbl_top_edge_tests.svh"
 
 endmodule
