@@ -20,6 +20,10 @@ module pbl_ace_slave_model
     input  logic [           1:0] i_awburst,
     input  logic [           3:0] i_awsnoop,
     input  logic [           5:0] i_awatop,
+    input  logic                  i_awlock,
+    input  logic [           3:0] i_awcache,
+    input  logic [           2:0] i_awprot,
+    input  logic [           1:0] i_awdomain,
     // Write data
     input  logic                  i_wvalid,
     output logic                  o_wready,
@@ -40,6 +44,10 @@ module pbl_ace_slave_model
     input  logic [           2:0] i_arsize,
     input  logic [           1:0] i_arburst,
     input  logic [           3:0] i_arsnoop,
+    input  logic                  i_arlock,
+    input  logic [           3:0] i_arcache,
+    input  logic [           2:0] i_arprot,
+    input  logic [           1:0] i_ardomain,
     // Read data
     output logic                  o_rvalid,
     input  logic                  i_rready,
@@ -208,6 +216,66 @@ module pbl_ace_slave_model
     lanes = '0;
     for (int i = 0; i < total && first + i < AXI_STRB_W; i++) lanes[first+i] = 1'b1;
     return lanes;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Transactions the slice may send
+  // ---------------------------------------------------------------------------
+  // The interface specification narrows the AXI5 rules above: every
+  // transaction carries the same attributes, reads and writes are single
+  // 32 B sectors or INCR bursts inside one line, and atomics are one beat of
+  // the little-endian AtomicLoad, AtomicSwap or AtomicCompare.
+  localparam logic [1:0] SPEC_DOMAIN = 2'b01;
+  localparam logic [3:0] SPEC_CACHE = 4'b1111;
+  localparam logic [2:0] SPEC_PROT = 3'b010;
+  localparam logic [2:0] SECTOR_SIZE = 3'd5;
+
+  function automatic string attribute_fault(logic lock, logic [3:0] cache, logic [2:0] prot,
+                                            logic [1:0] domain);
+    if (lock != 1'b0) return "AxLOCK 1";
+    if (cache != SPEC_CACHE) return $sformatf("AxCACHE %04b", cache);
+    if (prot != SPEC_PROT) return $sformatf("AxPROT %03b", prot);
+    if (domain != SPEC_DOMAIN) return $sformatf("AxDOMAIN %02b", domain);
+    return "";
+  endfunction
+
+  function automatic string read_spec_fault(longint addr, int len, logic [2:0] size,
+                                            logic [1:0] burst);
+    if (size != SECTOR_SIZE) return $sformatf("ARSIZE %0d", size);
+    if (burst != AXI_BURST_INCR) return $sformatf("ARBURST %0d", burst);
+    if (addr % AXI_STRB_W != 0) return "address not sector aligned";
+    if (int'((addr % LINE_BYTES) / AXI_STRB_W) + len > NUM_SECTOR - 1)
+      return "burst leaves the line";
+    return "";
+  endfunction
+
+  function automatic string write_spec_fault(txn_t txn);
+    atomic_kind_e kind;
+    int           total;
+    kind = kind_of(txn.atop);
+    if (kind == KIND_NONE) begin
+      if (txn.len != 0 || txn.size != SECTOR_SIZE || txn.burst != AXI_BURST_INCR)
+        return "WriteUnique not one INCR beat of 32 B";
+      return "";
+    end
+    if (kind == KIND_STORE) return "AtomicStore, which the slice never sends";
+    if (kind == KIND_RESERVED) return "reserved AWATOP";
+    if (kind == KIND_LOAD && txn.atop[AWATOP_BIG_ENDIAN_BIT])
+      return "big-endian AtomicLoad, where the slice sends little-endian only";
+    total = atomic_bytes_out(txn);
+    if (txn.len != 0) return "atomic of more than one beat";
+    if (kind == KIND_COMPARE && total != 8 && total != 16) return "AtomicCompare AWSIZE not 3 or 4";
+    if (kind != KIND_COMPARE && total != 4 && total != 8) return "atomic AWSIZE not 2 or 3";
+    return "";
+  endfunction
+
+  function automatic void spec_check(string what, longint addr, string fault);
+    if (fault == "") begin
+      if (!sys_kinds_checked.exists(what)) sys_kinds_checked[what] = 0;
+      sys_kinds_checked[what]++;
+      return;
+    end
+    tb_error($sformatf("system port %s at 0x%010x: %s", what, addr, fault));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -418,6 +486,10 @@ module pbl_ace_slave_model
       if (i_arvalid && o_arready) begin
         if (i_arsnoop != ACE_ARSNOOP_READ_ONCE)
           tb_error($sformatf("system port read with ARSNOOP %0d", i_arsnoop));
+        spec_check("ReadOnce attributes", longint'(i_araddr), attribute_fault(
+                   i_arlock, i_arcache, i_arprot, i_ardomain));
+        spec_check("ReadOnce", longint'(i_araddr), read_spec_fault(
+                   longint'(i_araddr), int'(i_arlen), i_arsize, i_arburst));
         id_take(i_arid, 1'b0, 1, "ReadOnce");
         ar_q.push_back('{id: i_arid, addr: longint'(i_araddr), len: int'(i_arlen),
                        size: i_arsize, burst: i_arburst, snoop: i_arsnoop, atop: 6'd0,
@@ -452,6 +524,10 @@ module pbl_ace_slave_model
         rdata: '0
     };
     kind = kind_of(txn.atop);
+    spec_check({kind == KIND_NONE ? "WriteUnique" : atop_name(txn.atop), " attributes"}, txn.addr,
+               attribute_fault(i_awlock, i_awcache, i_awprot, i_awdomain));
+    spec_check(kind == KIND_NONE ? "WriteUnique" : atop_name(txn.atop), txn.addr, write_spec_fault(
+               txn));
     if (kind == KIND_NONE) begin
       if (txn.snoop != ACE_AWSNOOP_WRITE_UNIQUE_PTL && txn.snoop != ACE_AWSNOOP_WRITE_UNIQUE_FULL)
         tb_error($sformatf("system port write with AWSNOOP %0d", txn.snoop));
@@ -518,6 +594,11 @@ module pbl_ace_slave_model
     addr = addr & ~longint'(AXI_STRB_W - 1);
     if (aw_q[0].snoop == ACE_AWSNOOP_WRITE_UNIQUE_FULL && i_wstrb != '1)
       tb_error($sformatf("WriteUniqueFull at 0x%010x with WSTRB %08x", addr, i_wstrb));
+    if (aw_q[0].snoop == ACE_AWSNOOP_WRITE_UNIQUE_PTL && i_wstrb == '1)
+      tb_error($sformatf("WriteUniquePtl at 0x%010x with every strobe set", addr));
+    spec_check(
+        aw_q[0].snoop == ACE_AWSNOOP_WRITE_UNIQUE_FULL ? "WriteUniqueFull" : "WriteUniquePtl", addr,
+        "");
     for (int i = 0; i < AXI_STRB_W; i++) begin
       if (!i_wstrb[i]) continue;
       if (!value_was_written(addr + i, i_wdata[i*8+:8]))
@@ -597,7 +678,8 @@ module pbl_ace_slave_model
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_awvalid && !o_awready |=> i_awvalid &&
                    $stable(
-      {i_awid, i_awaddr, i_awlen, i_awsize, i_awburst, i_awsnoop, i_awatop}
+      {i_awid, i_awaddr, i_awlen, i_awsize, i_awburst, i_awsnoop, i_awatop, i_awlock, i_awcache,
+       i_awprot, i_awdomain}
   ))
   else tb_error("system port AW changed before it was accepted");
 
@@ -612,7 +694,8 @@ module pbl_ace_slave_model
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_arvalid && !o_arready |=> i_arvalid &&
                    $stable(
-      {i_arid, i_araddr, i_arlen, i_arsize, i_arburst, i_arsnoop}
+      {i_arid, i_araddr, i_arlen, i_arsize, i_arburst, i_arsnoop, i_arlock, i_arcache, i_arprot,
+       i_ardomain}
   ))
   else tb_error("system port AR changed before it was accepted");
 
