@@ -57,6 +57,9 @@ The files below make up the testbench.
        host port idle on commit, per-ID completion at the host port and the
        system-port R channel of variant I, SYS acquires looping beside
        host-coherent loads
+   * - ``dv/top/pbl_top_edge_tests.svh``
+     - Configuration right after a commit, memory R beat orders, system-port
+       attributes and fp atomic streams
    * - ``dv/top/waivers.vlt``
      - Lint waivers for testbench files, each with its reason
 
@@ -282,6 +285,33 @@ DECERR on reads and writes. A test can add a fixed delay to the B responses
 of one port, as ``reconf_dr04`` and ``reconf_hold_full`` do for a bucket's old
 slice. Every write beat is logged with its address, strobe and data.
 
+A test can change the order of R beats. The orders are listed below.
+
+.. list-table:: R beat orders of the memory model
+   :header-rows: 1
+
+   * - Order
+     - Beats
+   * - ``MEM_R_BURSTS`` (default)
+     - One burst at a time, each due burst whole before the next
+   * - ``MEM_R_INTERLEAVE``
+     - Each beat from another ID than the last beat wherever one is due, so
+       bursts of different IDs alternate beat by beat
+   * - ``MEM_R_GATHER``
+     - Every read of an ID that has not started waits until the last of them
+       is due, and the model then prefers the ID of the last beat, so up to
+       four reads of one ID return back to back
+   * - ``MEM_R_AFTER_LOW``
+     - A beat is raised only in a cycle after one in which ``RREADY`` was
+       low, or after six cycles of waiting
+
+A watch in ``tb`` follows every port on its own. Each R beat must belong to
+the oldest open read of its ID and ``RLAST`` must mark exactly beat
+``ARLEN + 1``, so a lost or repeated beat fails. It counts the cycles in
+which ``RVALID`` waits for ``RREADY`` and fails a test that sets a limit when
+one wait lasts that long. It also serves the MSHR quota check of
+``reconf_edge`` (section 7).
+
 3.3 Host models
 ---------------
 
@@ -306,7 +336,15 @@ every strobe set, and every byte written must be a value that some agent
 wrote), and performs AtomicLoad (ADD, CLR, EOR, SET, SMAX, SMIN, UMAX, UMIN),
 AtomicSwap and AtomicCompare on host memory when their W beat arrives, checking
 size, alignment and endianness. R beats of different IDs may pass each other,
-and latency is random from 40 to 200 cycles. A monitor in the bench counts
+and latency is random from 40 to 200 cycles. Every transaction is also
+checked against the system-port section of the interface specification:
+``AxLOCK`` 0, ``AxCACHE`` 1111, ``AxPROT`` 010 and ``AxDOMAIN`` 01 on both
+channels; ReadOnce of 32 B beats, INCR and inside one line; WriteUniquePtl
+and WriteUniqueFull of one INCR beat of 32 B, with WriteUniqueFull exactly
+when every strobe is set; atomics of one beat, of 4 or 8 bytes, or 8 or 16
+for AtomicCompare. AtomicStore and a big-endian AtomicLoad fail, because the
+slice sends neither. The count of each kind that passed is kept for the
+tests. A monitor in the bench counts
 the cycles in which ``RVALID`` is high on the system port and fails a test that
 asks for it when ``RREADY`` is low in such a cycle. The host agent writes and reads
 host memory directly and performs read-modify-write adds in one step, as the
@@ -509,6 +547,35 @@ tests below are listed in each build's ``tests.txt``.
        must be seen low. Per-ID order, one response per burst and every value
        are checked, and at least one read burst and one B response must
        finish before an older burst of another ID begins to answer
+   * - ``mem_r_stress``
+     - Three quarters of the traffic on slice 0: single-sector loads of
+       sector 0 of new lines, so every fill lands in one bank, beside
+       sector 0 hits and stores on 32 resident lines; the four sectors of a
+       new line loaded by four SMs at once, some after a partial store; and
+       whole-line loads. It runs once per R order of section 3.2 after the
+       default, at 150 and at 400 cycles of memory latency. The reference
+       model checks every load, the watch checks every beat with a limit of
+       1,000 cycles on one ``RREADY`` wait, every port must end with as many
+       R beats as its reads asked for, and memory is compared with the model
+       after a clean. The ``RREADY`` waits and the most reads open on one ID
+       are printed per port
+   * - ``amo_fp_b2b``
+     - 48 fp32 adds, then 48 fp16x2 adds, pushed from every SM at once to
+       one word, to two neighbouring words, to four words across a sector
+       boundary and to the last word of a line and the first of the next;
+       then fp32 and fp16x2 adds at once on two neighbouring words. The
+       operands lie in [1, 2), so every add changes the word. The old
+       values of each word must chain from its start value through the
+       testbench's fp32 and fp16 adds, which are first checked against every
+       softfloat vector, and the word must end at the chain's sum
+   * - ``sys_attrs`` (I)
+     - Loads that miss (one sector and a whole line), whole and partial
+       sector stores, every integer atomic at 32 and 64 bits at a lower and
+       an upper word, and an fp32 and an fp16x2 add, all on host-coherent
+       lines. Every kind of section 3.3 must have passed the attribute and
+       shape checks of the fabric model at least once
+   * - ``reconf_edge``
+     - Section 7
    * - ``host_commit_rand``, ``host_dr21``, ``host_reject``,
        ``host_idle_reset`` (D)
      - Section 7
@@ -727,6 +794,28 @@ The table lists the corner cases and the tests that cover them.
      - ``reconf_rand`` (12 commits), ``reconf_rand_long`` (60)
      - Way splits, bucket moves, carveout codes and SM moves mixed, beside
        random traffic from three warps per SM on conflicting lines
+   * - Configuration in force right after a commit
+     - ``reconf_edge``
+     - Two rounds at 150 cycles of memory latency. In the first, partition
+       0 goes from ways 0 to 7 to ways 0 to 3, with a quota of 4, and SM 1
+       moves to partition 1, which takes ways 4 to 7; the second moves them
+       back, so partition 1 shrinks to ways 8 to 15 with a quota of 4. An SM
+       of the shrinking partition keeps 32 whole-line loads of new lines in
+       sets 0 to 3 of every slice but the last in flight from before the
+       ``COMMIT`` write until 300 cycles after ``BUSY`` reads 0, with stores
+       to new lines among them. Eight loads of new lines of the last slice
+       are queued at SM 1 while its idle request is high, so they are
+       presented in the first cycle after it falls. Afterwards the live
+       registers must equal the shadow set. The shrinking partition then
+       loads three times as many new lines as it has ways in those sets of
+       every slice, and a second load of each streamed line must miss,
+       because a line that still hits sat outside the partition's mask. SM
+       1's eight lines must all hit, because the thrash reached only the
+       ways of its old partition. From 16 cycles after ``BUSY`` reads 0, a
+       read that opens a line on a port of the streamed slices must find
+       fewer than 4 reads open there. The cycles of the commit, of the idle
+       request's fall and of SM 1's first acceptance, and the most reads
+       found open, are printed. Memory is compared with the model at the end
    * - Host traffic across commits (D)
      - ``host_commit_rand``
      - Partitions 2 and 3 own no SM and share ways 12 to 15 for the host.
@@ -1013,10 +1102,17 @@ The following are not tested at all:
 * a host write that meets an uncorrectable data error (``BRESP`` SLVERR in
   D), because no port can inject one;
 * host bursts that cross a 4 KiB boundary;
-* fp16x2 results outside the softfloat vectors, which the reference model
-  leaves open;
-* R beats of different IDs interleaved within a burst, in both memory models
-  (whole bursts of different IDs may pass each other);
+* fp16x2 results outside the softfloat vectors and the chains of
+  ``amo_fp_b2b``, which the reference model leaves open;
+* R beats of different IDs interleaved within a burst at the system port of
+  variant I (the memory ports interleave them in ``mem_r_stress``);
+* a bound on how long the slice may hold ``RREADY`` low at a memory port,
+  which the interface specification does not give (``mem_r_stress`` uses a
+  limit of 1,000 cycles);
+* the cycle in which a commit installs a quota: the quota check of
+  ``reconf_edge`` starts 16 cycles after ``BUSY`` reads 0, because no port
+  shows when a line's MSHR was allocated, so an MSHR taken under the old
+  quota in the cycles after the install goes unseen;
 * the sector stream at the full 80% of the port, which needs 16 SMs and runs
   only in ``d16x16s`` (``make test-long``).
 
