@@ -69,6 +69,7 @@ module pbl_mem_model
   int                               r_index = -1;
   logic   [               ID_W-1:0] r_last_id = '0;
   int                               r_held = 0;
+  bit                               flood_open = 0;
   longint                           r_due_min = NEVER;
   logic                             rst_d_n = 1'b1;
   logic                             aw_held;
@@ -194,6 +195,7 @@ module pbl_mem_model
       w_beat    = 0;
       r_index   = -1;
       r_held    = 0;
+      flood_open = 0;
       r_due_min = NEVER;
       o_awready <= 1'b0;
       o_wready  <= 1'b0;
@@ -319,6 +321,13 @@ module pbl_mem_model
     if (ar_q[k].id == id && ar_q[k].beat == 0 && k != r_index) ar_q[k].due = last_due;
   endfunction
 
+  function automatic bit flood_ready();
+    int due;
+    due = 0;
+    foreach (ar_q[k]) if (ar_q[k].due <= cycle) due++;
+    return due >= 32 || r_due_min + 100 <= cycle;
+  endfunction
+
   // Oldest due burst of an ID with no older burst in flight, preferring the
   // ID of the last beat (gather) or any other ID (interleave)
   function automatic int pick_read();
@@ -355,8 +364,14 @@ module pbl_mem_model
       end
     end
     if (r_index < 0 && r_due_min <= cycle) begin
-      r_index = pick_read();
-      r_held  = 0;
+      if (mem_r_mode == MEM_R_FLOOD && !flood_open) flood_open = flood_ready();
+      if (mem_r_mode != MEM_R_FLOOD || flood_open) begin
+        r_index = pick_read();
+        r_held  = 0;
+        if (r_index < 0) flood_open = 0;
+      end
+    end else if (r_index < 0) begin
+      flood_open = 0;
     end
 
     // A beat waits for a cycle in which R ready was low, for at most 6 cycles

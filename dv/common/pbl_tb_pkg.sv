@@ -35,12 +35,15 @@ package pbl_tb_pkg;
   // R beat order of the memory model: bursts one at a time in due order;
   // each beat from another ID than the last where one is due; every read
   // of an ID held until the last of them is due, then all back to back;
-  // a beat offered only in a cycle after R ready was low, or after a wait
+  // a beat offered only in a cycle after R ready was low, or after a wait;
+  // due reads held until 32 are due or the oldest has waited 100 cycles,
+  // then streamed until none is due
   typedef enum int {
     MEM_R_BURSTS     = 0,
     MEM_R_INTERLEAVE = 1,
     MEM_R_GATHER     = 2,
-    MEM_R_AFTER_LOW  = 3
+    MEM_R_AFTER_LOW  = 3,
+    MEM_R_FLOOD      = 4
   } mem_r_mode_e;
 
   // Percentages are per cycle and per channel

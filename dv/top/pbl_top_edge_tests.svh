@@ -321,6 +321,7 @@ task automatic test_mem_r_stress();
     rstress_window(MEM_R_INTERLEAVE, pass == 0 ? 150 : 400);
     rstress_window(MEM_R_GATHER, pass == 0 ? 150 : 400);
     rstress_window(MEM_R_AFTER_LOW, pass == 0 ? 150 : 400);
+    rstress_window(MEM_R_FLOOD, pass == 0 ? 150 : 400);
   end
   mem_r_mode    = MEM_R_BURSTS;
   mem_fixed_lat = 0;
