@@ -222,13 +222,15 @@ module pbl_ace_slave_model
   // Transactions the slice may send
   // ---------------------------------------------------------------------------
   // The interface specification narrows the AXI5 rules above: every
-  // transaction carries the same attributes, reads and writes are single
-  // 32 B sectors or INCR bursts inside one line, and atomics are one beat of
-  // the little-endian AtomicLoad, AtomicSwap or AtomicCompare.
+  // transaction carries the same attributes, reads are INCR bursts of 32 B
+  // beats inside one line or one word for an fp add, writes are single
+  // 32 B sectors, and atomics are one beat of the little-endian AtomicLoad,
+  // AtomicSwap or AtomicCompare.
   localparam logic [1:0] SPEC_DOMAIN = 2'b01;
   localparam logic [3:0] SPEC_CACHE = 4'b1111;
   localparam logic [2:0] SPEC_PROT = 3'b010;
   localparam logic [2:0] SECTOR_SIZE = 3'd5;
+  localparam logic [2:0] WORD_SIZE = 3'd2;
 
   function automatic string attribute_fault(logic lock, logic [3:0] cache, logic [2:0] prot,
                                             logic [1:0] domain);
@@ -239,8 +241,14 @@ module pbl_ace_slave_model
     return "";
   endfunction
 
+  // The ReadOnce of an fp add reads its 32-bit word in one beat
   function automatic string read_spec_fault(longint addr, int len, logic [2:0] size,
                                             logic [1:0] burst);
+    if (size == WORD_SIZE) begin
+      if (len != 0 || burst != AXI_BURST_INCR || addr % 4 != 0)
+        return "word ReadOnce not one aligned INCR beat";
+      return "";
+    end
     if (size != SECTOR_SIZE) return $sformatf("ARSIZE %0d", size);
     if (burst != AXI_BURST_INCR) return $sformatf("ARBURST %0d", burst);
     if (addr % AXI_STRB_W != 0) return "address not sector aligned";
