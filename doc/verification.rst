@@ -304,6 +304,9 @@ A test can change the order of R beats. The orders are listed below.
    * - ``MEM_R_AFTER_LOW``
      - A beat is raised only in a cycle after one in which ``RREADY`` was
        low, or after six cycles of waiting
+   * - ``MEM_R_FLOOD``
+     - Due reads are held until 32 are due or the oldest has waited 100
+       cycles, and then stream at one beat per cycle until none is due
 
 A watch in ``tb`` follows every port on its own. Each R beat must belong to
 the oldest open read of its ID and ``RLAST`` must mark exactly beat
@@ -339,7 +342,8 @@ size, alignment and endianness. R beats of different IDs may pass each other,
 and latency is random from 40 to 200 cycles. Every transaction is also
 checked against the system-port section of the interface specification:
 ``AxLOCK`` 0, ``AxCACHE`` 1111, ``AxPROT`` 010 and ``AxDOMAIN`` 01 on both
-channels; ReadOnce of 32 B beats, INCR and inside one line; WriteUniquePtl
+channels; ReadOnce of 32 B beats, INCR and inside one line, or of the
+4-byte word of an fp add in one beat; WriteUniquePtl
 and WriteUniqueFull of one INCR beat of 32 B, with WriteUniqueFull exactly
 when every strobe is set; atomics of one beat, of 4 or 8 bytes, or 8 or 16
 for AtomicCompare. AtomicStore and a big-endian AtomicLoad fail, because the
