@@ -66,7 +66,9 @@ busy flag became a queue of up to four reads per ID when the MSHRs began to
 widen their fetches).
 
 Rows that follow their line: M09 and M28 moved with the tag pipeline split
-(to `pbl_l2_tag_back.sv` and `pbl_l2_tag_front.sv`), and M10's line in
+(to `pbl_l2_tag_back.sv` and `pbl_l2_tag_front.sv`), and M28's line now
+takes the way mask and the freeze from their T2 registers (`t2_mask_r`,
+`t2_frozen_r`), and its fault (the freeze not inverted) is unchanged. M10's line in
 `pbl_l2_mshr.sv` now indexes the error flags by `fill_idx`, the sized copy of
 the fill's MSHR number, so its old and new text name `fill_idx`; the fault
 (the flag cleared instead of set) is unchanged. M27's line lost the
