@@ -301,7 +301,11 @@ sectors stands exactly once in one of two read queues. The first read of an
 allocation or a re-arm is queued in the cycle of the command, and a widening
 that finds no read of its MSHR waiting is queued in the next cycle. Sectors
 granted while a read of the MSHR is still queued leave with that read. The
-two queues take turns at the memory port.
+two queues take turns at the memory port. The read chosen from them moves
+into a request register together with its line and way, and is presented
+to the memory port from there, so a read leaves one cycle after its queue
+holds it at the earliest. The read counts as issued when it enters the
+register, and sectors granted after that need a read of their own.
 
 An MSHR counts its reads from issue until the last beat of each has been
 accepted, so up to four reads (one per sector) can be in flight at once. The
@@ -387,6 +391,10 @@ has acted, and the way is released for replacement in the same cycle.
 
 A partition holds at most ``i_quota[p]`` MSHRs, counted from allocation to
 release, whichever partitions the waiting requests belong to.
+
+A pop lowers the target count of its MSHR at once. Its target entry
+returns to the pool one cycle later, when the lists move the head of the
+list, so a request parked on a full pool resumes one cycle after the pop.
 
 ``pbl_l2_mshr`` takes the table sizes as parameters ``NUM_MSHR`` (96) and
 ``NUM_TGT`` (128, the target pool). The slice uses the defaults; smaller

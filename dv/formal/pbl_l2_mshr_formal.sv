@@ -224,6 +224,19 @@ module pbl_l2_mshr_formal
   assign issue     = mrd_valid && i_mrd_ready;
   assign issue_idx = MSHR_W'(mrd.mshr);
 
+  // The read in the request register is issued in the table and not yet sent
+  logic [NUM_MSHR-1:0][NUM_SECTOR-1:0] held_mask;
+  logic [NUM_MSHR-1:0]                 held_read;
+
+  always_comb begin
+    held_mask = '0;
+    held_read = '0;
+    if (u_dut.u_table.mrd_valid_r) begin
+      held_mask[u_dut.u_table.mrd_idx_r] = u_dut.u_table.mrd_fetch_r;
+      held_read[u_dut.u_table.mrd_idx_r] = 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_r <= '0;
@@ -271,18 +284,21 @@ module pbl_l2_mshr_formal
       assume (!i_fill_valid || ((u_dut.u_table.state_r[fill_idx] == MS_FETCH) &&
                                 u_dut.u_table.fetch_r[fill_idx][i_fill.sector] &&
                                 !u_dut.u_table.pend_r[fill_idx][i_fill.sector] &&
+                                !held_mask[fill_idx][i_fill.sector] &&
                                 !u_dut.u_table.arrived_r[fill_idx][i_fill.sector]));
       // A read is counted done before the fill of its last sector, so every
       // read still counted keeps a sector in flight, and only a counted read
       // is done
       assume (!i_fill_valid || u_dut.u_table.direct_r[fill_idx] ||
-              (int'(u_dut.u_table.rd_cnt_r[fill_idx]) < $countones(
+              ((int'(u_dut.u_table.rd_cnt_r[fill_idx]) - int'(held_read[fill_idx])) < $countones(
           read_r[fill_idx]
       )));
       assume (!i_rd_done_valid[0] || ((int'(i_rd_done_mshr[0]) < NUM_MSHR) &&
-                                      (u_dut.u_table.rd_cnt_r[MSHR_W'(i_rd_done_mshr[0])] != '0)));
+                                      (int'(u_dut.u_table.rd_cnt_r[MSHR_W'(i_rd_done_mshr[0])]) >
+                                       int'(held_read[MSHR_W'(i_rd_done_mshr[0])]))));
       assume (!i_rd_done_valid[1] || ((int'(i_rd_done_mshr[1]) < NUM_MSHR) &&
-                                      (u_dut.u_table.rd_cnt_r[MSHR_W'(i_rd_done_mshr[1])] != '0)));
+                                      (int'(u_dut.u_table.rd_cnt_r[MSHR_W'(i_rd_done_mshr[1])]) >
+                                       int'(held_read[MSHR_W'(i_rd_done_mshr[1])]))));
       assume ((i_rd_done_valid != 2'b11) || (i_rd_done_mshr[0] != i_rd_done_mshr[1]));
       // T0 takes no target of an MSHR that T4 stops now
       assume (!i_stage_accept ||
@@ -330,7 +346,8 @@ module pbl_l2_mshr_formal
       a_mshr_count : assert ((int'(free_cnt) + busy_count) == NUM_MSHR);
       a_part_count : assert (part_sum == busy_count);
       a_tgt_free_count : assert (int'(tgt_free_cnt) == $countones(u_dut.u_lists.tgt_free_r));
-      a_tgt_held : assert ((int'(tgt_free_cnt) + held_count) == NUM_TGT);
+      a_tgt_held :
+      assert ((int'(tgt_free_cnt) + held_count + int'(u_dut.u_lists.pop_valid_r)) == NUM_TGT);
       a_wait_queued :
       assert (wait_count == (int'(u_dut.u_table.ready_count) + int'(u_dut.u_table.again_count)));
       a_busy_has_target : assert (count_clash == '0);
@@ -383,6 +400,20 @@ module pbl_l2_mshr_formal
     end
   end
 
+  // A popped slot stays out of the pool for one cycle while the lists apply
+  // the pop to the head, and is then neither free nor in a list
+  logic [ NUM_TGT-1:0]                slot_live;
+  logic [NUM_MSHR-1:0][TGT_IDX_W-1:0] head_now;
+
+  always_comb begin
+    slot_live = ~u_dut.u_lists.tgt_free_r;
+    head_now  = u_dut.u_lists.head_r;
+    if (u_dut.u_lists.pop_valid_r) begin
+      slot_live[u_dut.u_lists.pop_slot]  = 1'b0;
+      head_now[u_dut.u_lists.pop_mshr_r] = u_dut.u_lists.next_r[u_dut.u_lists.pop_slot];
+    end
+  end
+
   logic [ NUM_TGT-1:0] slot_bad;
   logic [NUM_MSHR-1:0] list_bad;
   logic [NUM_MSHR-1:0] queue_bad;
@@ -421,12 +452,15 @@ module pbl_l2_mshr_formal
     part_bad   = '0;
     stream_bad = 1'b0;
 
-    // Slots: an owned slot that is not its list's tail links to the next place
+    // Slots: an owned slot that is not its list's tail links to the next
+    // place, and so does a popped slot that is not yet free
     for (int t = 0; t < NUM_TGT; t++) begin
       if (!u_dut.u_lists.tgt_free_r[t]) begin
-        if (!u_dut.u_table.busy[owner_r[t]]) slot_bad[t] = 1'b1;
-        if (TGT_IDX_W'(t) != u_dut.u_lists.tail_r[owner_r[t]]) begin
-          if (u_dut.u_lists.tgt_free_r[u_dut.u_lists.next_r[t]] ||
+        if (slot_live[t] && !u_dut.u_table.busy[owner_r[t]]) slot_bad[t] = 1'b1;
+        if (!slot_live[t] && (owner_r[t] != u_dut.u_lists.pop_mshr_r)) slot_bad[t] = 1'b1;
+        if ((TGT_IDX_W'(t) != u_dut.u_lists.tail_r[owner_r[t]]) &&
+            (slot_live[t] || u_dut.u_table.busy[owner_r[t]])) begin
+          if (!slot_live[u_dut.u_lists.next_r[t]] ||
               (owner_r[u_dut.u_lists.next_r[t]] != owner_r[t]) ||
               (pos_r[u_dut.u_lists.next_r[t]] != POS_W'(pos_r[t] + 1'b1))) begin
             slot_bad[t] = 1'b1;
@@ -439,13 +473,13 @@ module pbl_l2_mshr_formal
       // Lists: head and tail owned, span and count agree
       owned = 0;
       for (int t = 0; t < NUM_TGT; t++) begin
-        if (!u_dut.u_lists.tgt_free_r[t] && (int'(owner_r[t]) == m)) owned++;
+        if (slot_live[t] && (int'(owner_r[t]) == m)) owned++;
       end
       if (owned != int'(u_dut.u_lists.tcount_r[m])) list_bad[m] = 1'b1;
       if (u_dut.u_table.busy[m]) begin
-        if (u_dut.u_lists.tgt_free_r[u_dut.u_lists.head_r[m]] || (int'(owner_r[u_dut.u_lists.head_r[m]]) != m) ||
-            u_dut.u_lists.tgt_free_r[u_dut.u_lists.tail_r[m]] || (int'(owner_r[u_dut.u_lists.tail_r[m]]) != m) ||
-            (POS_W'(pos_r[u_dut.u_lists.tail_r[m]] - pos_r[u_dut.u_lists.head_r[m]]) !=
+        if (!slot_live[head_now[m]] || (int'(owner_r[head_now[m]]) != m) ||
+            !slot_live[u_dut.u_lists.tail_r[m]] || (int'(owner_r[u_dut.u_lists.tail_r[m]]) != m) ||
+            (POS_W'(pos_r[u_dut.u_lists.tail_r[m]] - pos_r[head_now[m]]) !=
              POS_W'(u_dut.u_lists.tcount_r[m] - 1'b1))) begin
           list_bad[m] = 1'b1;
         end
@@ -491,31 +525,36 @@ module pbl_l2_mshr_formal
       // Reads: the sectors in flight are the fetched ones neither pending
       // nor arrived, and only a fetching MSHR has any
       if (u_dut.u_table.direct_r[m] && ((u_dut.u_table.pend_r[m] != '0) || (read_r[m] != '0) ||
-                                       (u_dut.u_table.rd_cnt_r[m] != '0))) begin
+                                       (u_dut.u_table.rd_cnt_r[m] != '0) || held_read[m])) begin
         read_bad[m] = 1'b1;
       end
       if (!u_dut.u_table.direct_r[m] && (u_dut.u_table.state_r[m] == MS_FETCH) &&
-          (read_r[m] != (u_dut.u_table.fetch_r[m] & ~u_dut.u_table.pend_r[m] &
-                           ~u_dut.u_table.arrived_r[m]))) begin
+          ((read_r[m] | held_mask[m]) != (u_dut.u_table.fetch_r[m] & ~u_dut.u_table.pend_r[m] &
+                                          ~u_dut.u_table.arrived_r[m]))) begin
         read_bad[m] = 1'b1;
       end
       if ((u_dut.u_table.state_r[m] != MS_FETCH) &&
           ((u_dut.u_table.pend_r[m] != '0) || (read_r[m] != '0) ||
-           (u_dut.u_table.rd_cnt_r[m] != '0))) begin
+           (u_dut.u_table.rd_cnt_r[m] != '0) || held_read[m])) begin
         read_bad[m] = 1'b1;
       end
+      // A held read has sectors of its own, none of them sent, and is counted
+      if (held_read[m] && ((held_mask[m] == '0) || ((held_mask[m] & read_r[m]) != '0) ||
+                           (u_dut.u_table.rd_cnt_r[m] == '0)))
+        read_bad[m] = 1'b1;
       if ((u_dut.u_table.pend_r[m] & ~u_dut.u_table.fetch_r[m]) != '0) read_bad[m] = 1'b1;
       if ((u_dut.u_table.pend_r[m] & u_dut.u_table.arrived_r[m]) != '0) read_bad[m] = 1'b1;
       if (u_dut.u_table.busy[m] && ((u_dut.u_table.arrived_r[m] & ~u_dut.u_table.fetch_r[m]) != '0))
         read_bad[m] = 1'b1;
-      if (int'(u_dut.u_table.rd_cnt_r[m]) > $countones(read_r[m])) read_bad[m] = 1'b1;
+      if (int'(u_dut.u_table.rd_cnt_r[m]) > ($countones(read_r[m]) + int'(held_read[m])))
+        read_bad[m] = 1'b1;
     end
 
     // Payloads: each owned slot holds the id of its place in the reference list
     for (int t = 0; t < NUM_TGT; t++) begin
       slot_flit = xreq_flit_t'(u_dut.u_lists.u_tgt_ram.g_model.mem_r[t]);
-      slot_id   = ref_r[owner_r[t]][POS_W'(pos_r[t]-pos_r[u_dut.u_lists.head_r[owner_r[t]]])];
-      if (!u_dut.u_lists.tgt_free_r[t] &&
+      slot_id   = ref_r[owner_r[t]][POS_W'(pos_r[t]-pos_r[head_now[owner_r[t]]])];
+      if (slot_live[t] &&
           ((slot_flit.hdr.txn[ID_W-1:0] != slot_id) || (slot_flit.data[ID_W-1:0] != slot_id)))
         slot_bad[t] = 1'b1;
     end
@@ -542,7 +581,7 @@ module pbl_l2_mshr_formal
           (int'(cur_flight) + int'(u_dut.u_table.stage_valid_r) + remain)) begin
         stream_bad = 1'b1;
       end
-      if (u_dut.u_lists.cur_ptr_valid_r && (u_dut.u_lists.tgt_free_r[u_dut.u_lists.cur_ptr_r] ||
+      if (u_dut.u_lists.cur_ptr_valid_r && (!slot_live[u_dut.u_lists.cur_ptr_r] ||
                                     (owner_r[u_dut.u_lists.cur_ptr_r] != u_dut.u_table.cur_idx_r))) begin
         stream_bad = 1'b1;
       end
@@ -553,7 +592,7 @@ module pbl_l2_mshr_formal
            (stage_data[ID_W-1:0] != stage_id)))
         stream_bad = 1'b1;
       if (u_dut.u_lists.cur_ptr_valid_r &&
-          (POS_W'(pos_r[u_dut.u_lists.cur_ptr_r] - pos_r[u_dut.u_lists.head_r[u_dut.u_table.cur_idx_r]]) !=
+          (POS_W'(pos_r[u_dut.u_lists.cur_ptr_r] - pos_r[head_now[u_dut.u_table.cur_idx_r]]) !=
            POS_W'(cur_flight + POS_W'(u_dut.u_table.stage_valid_r))))
         stream_bad = 1'b1;
       if (u_dut.u_lists.place_r != POS_W'(cur_flight + POS_W'(u_dut.u_table.stage_valid_r)))
@@ -561,6 +600,13 @@ module pbl_l2_mshr_formal
     end else if (u_dut.u_table.stage_valid_r || u_dut.u_table.start_r) begin
       stream_bad = 1'b1;
     end
+
+    // An MSHR whose pop is still being applied is neither allocated again
+    // nor a stream that reads its head now
+    if (u_dut.u_lists.pop_valid_r &&
+        ((alloc_ok_r && (u_dut.u_table.free_idx_r == u_dut.u_lists.pop_mshr_r)) ||
+         (u_dut.u_table.start_r && (u_dut.u_table.cur_idx_r == u_dut.u_lists.pop_mshr_r))))
+      stream_bad = 1'b1;
 
     // Flight: each target in flight is the next of its MSHR in list order. A
     // released MSHR has exactly its head in flight, an MSHR not streaming none.

@@ -65,7 +65,6 @@ module pbl_l2_mshr
   logic       [       MSHR_W:0]             free_cnt;
   logic       [    TGT_IDX_W:0]             tgt_free_cnt;
   logic       [   NUM_PART-1:0][  MSHR_W:0] part_cnt;
-  logic                                     pop_last;
   logic                                     start;
   logic                                     cur_valid;
   logic       [     MSHR_W-1:0]             cur_idx;
@@ -83,6 +82,7 @@ module pbl_l2_mshr
   logic                                     stage_early;
   logic       [   L2_WAY_W-1:0]             stage_way;
   xreq_flit_t                               stage_flit;
+  logic       [     MSHR_W-1:0]             read_idx;
   logic       [     MSHR_W-1:0]             mrd_idx;
   logic       [ NUM_SECTOR-1:0]             mrd_fetch;
   logic       [ NUM_SECTOR-1:0]             mrd_dirty;
@@ -118,7 +118,6 @@ module pbl_l2_mshr
       .i_cmd          (i_cmd),
       .i_cmd_direct   (i_cmd_direct),
       .i_tok_arrive   (i_tok_arrive),
-      .i_pop_last     (pop_last),
       .o_start        (start),
       .o_cur_valid    (cur_valid),
       .o_cur_idx      (cur_idx),
@@ -135,6 +134,7 @@ module pbl_l2_mshr
       .o_stage_hc     (stage_hc),
       .o_stage_mark   (stage_mark),
       .i_stage_accept (i_stage_accept),
+      .o_read_idx     (read_idx),
       .o_mrd_valid    (o_mrd_valid),
       .o_mrd_idx      (mrd_idx),
       .o_mrd_fetch    (mrd_fetch),
@@ -168,7 +168,9 @@ module pbl_l2_mshr
       .i_alloc_way (i_cmd.way),
       .i_stage_idx (stage_idx),
       .o_stage_way (stage_way),
-      .i_read_idx  (mrd_idx),
+      .i_read_idx  (read_idx),
+      .i_read_valid(o_mrd_valid),
+      .i_read_ready(i_mrd_ready),
       .o_read_line (mrd_line),
       .o_read_way  (mrd_way)
   );
@@ -187,7 +189,6 @@ module pbl_l2_mshr
       .i_cmd          (i_cmd),
       .i_cmd_flit     (i_cmd_flit),
       .i_free_idx     (free_idx),
-      .o_pop_last     (pop_last),
       .i_query_idx    (MSHR_W'(i_query_mshr)),
       .o_query_last   (o_query_last),
       .o_tgt_free_cnt (tgt_free_cnt),

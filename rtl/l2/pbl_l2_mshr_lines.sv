@@ -26,8 +26,11 @@ module pbl_l2_mshr_lines
     // Way of the staged target
     input  logic [            MSHR_W-1:0] i_stage_idx,
     output logic [          L2_WAY_W-1:0] o_stage_way,
-    // Line and way of the next memory read
+    // Line and way of the next memory read, registered beside the request
+    // of the table
     input  logic [            MSHR_W-1:0] i_read_idx,
+    input  logic                          i_read_valid,
+    input  logic                          i_read_ready,
     output logic [       LINE_ADDR_W-1:0] o_read_line,
     output logic [          L2_WAY_W-1:0] o_read_way
 );
@@ -64,8 +67,22 @@ module pbl_l2_mshr_lines
   end
 
   assign o_stage_way = way_r[i_stage_idx];
-  assign o_read_line = line_r[i_read_idx];
-  assign o_read_way  = way_r[i_read_idx];
+
+  // Read request
+  // The register loads whenever the table's request register may load, so
+  // both take the same queue head in the same cycle
+  logic [LINE_ADDR_W-1:0] read_line_r;
+  logic [   L2_WAY_W-1:0] read_way_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_read_valid || i_read_ready) begin
+      read_line_r <= line_r[i_read_idx];
+      read_way_r  <= way_r[i_read_idx];
+    end
+  end
+
+  assign o_read_line = read_line_r;
+  assign o_read_way  = read_way_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -90,6 +107,17 @@ module pbl_l2_mshr_lines
 
   a_lines_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !line_clash);
+
+  // The registered line is that of the MSHR in the table's request
+  logic [MSHR_W-1:0] read_idx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_read_valid || i_read_ready) read_idx_r <= i_read_idx;
+  end
+
+  a_read_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_read_valid |-> ((read_line_r == line_r[read_idx_r]) && (read_way_r == way_r[read_idx_r])));
 `endif
 
 endmodule

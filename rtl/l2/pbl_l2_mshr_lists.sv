@@ -15,15 +15,14 @@ module pbl_l2_mshr_lists
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     input  logic       [NUM_MSHR-1:0] i_busy,
-    // Commands from T4, decoded here so that the pop result depends on no
-    // table output
+    // Commands from T4, decoded here so that no command path crosses the
+    // table first
     input  logic                      i_cmd_valid,
     // verilator lint_off UNUSEDSIGNAL
     input  mshr_cmd_t                 i_cmd,
     // verilator lint_on UNUSEDSIGNAL
     input  xreq_flit_t                i_cmd_flit,
     input  logic       [  MSHR_W-1:0] i_free_idx,
-    output logic                      o_pop_last,
     // Target count query at T3
     input  logic       [  MSHR_W-1:0] i_query_idx,
     output logic                      o_query_last,
@@ -63,6 +62,11 @@ module pbl_l2_mshr_lists
   logic [ NUM_MSHR-1:0]                count_two;
   logic                                tgt_take;
   logic [   TCNT_W-1:0]                tgt_free_cnt_r;
+
+  // Pop of the previous cycle, applied to the head and the pool now
+  logic                                pop_valid_r;
+  logic [   MSHR_W-1:0]                pop_mshr_r;
+  logic [TGT_IDX_W-1:0]                pop_slot;
 
   // Command decode
   logic                                cmd_alloc;
@@ -124,32 +128,49 @@ module pbl_l2_mshr_lists
     tgt_free_idx <= tgt_pick;
   end
 
+  // The count of a pop changes at once, because the table frees the MSHR
+  // from it. The head and the pool follow a cycle later, which keeps the two
+  // list lookups of a pop off the path from T4. No later read of the head
+  // needs it sooner, because an MSHR that pops starts no stream in the next
+  // cycle.
+  assign pop_slot = head_r[pop_mshr_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pop_valid_r <= 1'b0;
+    end else begin
+      pop_valid_r <= cmd_pop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cmd_pop) pop_mshr_r <= cmd_mshr;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tgt_free_r     <= '1;
       tgt_free_cnt_r <= TCNT_W'(NUM_TGT);
       for (int m = 0; m < NUM_MSHR; m++) tcount_r[m] <= '0;
     end else begin
+      tgt_free_cnt_r <= tgt_free_cnt_r - TCNT_W'(tgt_take) + TCNT_W'(pop_valid_r);
+      if (pop_valid_r) begin
+        head_r[pop_mshr_r]   <= next_r[pop_slot];
+        tgt_free_r[pop_slot] <= 1'b1;
+      end
       if (cmd_alloc) begin
         head_r[cmd_idx]          <= tgt_free_idx;
         tail_r[cmd_idx]          <= tgt_free_idx;
         tcount_r[cmd_idx]        <= TCNT_W'(1);
         tgt_free_r[tgt_free_idx] <= 1'b0;
-        tgt_free_cnt_r           <= tgt_free_cnt_r - 1'b1;
       end
       if (cmd_join) begin
         next_r[tail_r[cmd_idx]]  <= tgt_free_idx;
         tail_r[cmd_idx]          <= tgt_free_idx;
         tcount_r[cmd_idx]        <= tcount_r[cmd_idx] + 1'b1;
         tgt_free_r[tgt_free_idx] <= 1'b0;
-        tgt_free_cnt_r           <= tgt_free_cnt_r - 1'b1;
       end
-      if (cmd_pop) begin
-        head_r[cmd_idx]             <= next_r[head_r[cmd_idx]];
-        tcount_r[cmd_idx]           <= tcount_r[cmd_idx] - 1'b1;
-        tgt_free_r[head_r[cmd_idx]] <= 1'b1;
-        tgt_free_cnt_r              <= tgt_free_cnt_r + 1'b1;
-      end
+      if (cmd_pop) tcount_r[cmd_idx] <= tcount_r[cmd_idx] - 1'b1;
     end
   end
 
@@ -162,7 +183,6 @@ module pbl_l2_mshr_lists
     end
   end
 
-  assign o_pop_last = count_one[cmd_mshr];
   assign o_count_one = count_one;
   assign o_tgt_free_cnt = tgt_free_cnt_r;
 
@@ -300,7 +320,15 @@ module pbl_l2_mshr_lists
   ));
   a_tgt_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (int'(tgt_free_cnt_r) + int'(held_count)) == NUM_TGT);
+      (int'(tgt_free_cnt_r) + int'(held_count) + int'(pop_valid_r)) == NUM_TGT);
+  a_pop_slot_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_valid_r |-> !tgt_free_r[pop_slot]);
+  a_pop_before_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_start |-> !(pop_valid_r && (pop_mshr_r == i_cur_idx)));
+  a_pop_alloc_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (pop_valid_r && cmd_alloc) |-> (cmd_idx != pop_mshr_r));
   for (genvar m = 0; m < NUM_MSHR; m++) begin : g_tcount
     a_busy_has_target :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_busy[m] == (tcount_r[m] != '0));

@@ -25,7 +25,6 @@ module pbl_l2_mshr_table
     // verilator lint_on UNUSEDSIGNAL
     input  logic                                    i_cmd_direct,
     input  logic                                    i_tok_arrive,
-    input  logic                                    i_pop_last,
     // Stream state for the lists, all from flops except the marks
     output logic                                    o_start,
     output logic                                    o_cur_valid,
@@ -44,7 +43,8 @@ module pbl_l2_mshr_table
     output logic                                    o_stage_hc,
     output logic                                    o_stage_mark,
     input  logic                                    i_stage_accept,
-    // Memory reads and fills
+    // Memory reads and fills; the lines look up the head read themselves
+    output logic       [    MSHR_W-1:0]             o_read_idx,
     output logic                                    o_mrd_valid,
     output logic       [    MSHR_W-1:0]             o_mrd_idx,
     output logic       [NUM_SECTOR-1:0]             o_mrd_fetch,
@@ -111,6 +111,7 @@ module pbl_l2_mshr_table
   logic                                         cmd_stop;
   logic        [    MSHR_W-1:0]                 cmd_idx;
   logic        [    MSHR_W-1:0]                 cmd_mshr;
+  logic                                         pop_last;
   logic                                         free_now;
   logic        [    PART_W-1:0]                 free_part;
 
@@ -172,6 +173,15 @@ module pbl_l2_mshr_table
   logic                                         prefer_wide_r;
   logic                                         issue;
   logic        [    MSHR_W-1:0]                 issue_idx;
+  logic                                         mrd_want;
+  logic                                         mrd_free;
+
+  // Read request toward the memory port
+  logic                                         mrd_valid_r;
+  logic        [    MSHR_W-1:0]                 mrd_idx_r;
+  logic        [NUM_SECTOR-1:0]                 mrd_fetch_r;
+  logic        [NUM_SECTOR-1:0]                 mrd_dirty_r;
+  logic                                         mrd_hc_r;
 
   // Fill of this cycle; the port fields keep the full-size widths
   logic        [    MSHR_W-1:0]                 fill_idx;
@@ -249,7 +259,8 @@ module pbl_l2_mshr_table
   assign cmd_again = i_cmd_valid && (i_cmd.kind == MCMD_AGAIN);
   assign cmd_stop  = cmd_again || cmd_rearm;
   assign cmd_idx   = cmd_alloc ? free_idx_r : cmd_mshr;
-  assign free_now  = cmd_pop && i_pop_last;
+  assign pop_last  = i_count_one[cmd_mshr];
+  assign free_now  = cmd_pop && pop_last;
   assign free_part = part_r[cmd_mshr];
   assign o_freed   = free_now;
 
@@ -431,7 +442,7 @@ module pbl_l2_mshr_table
   // the last, and the MSHR queues again.
   assign cur_release = cur_valid_r && !start_r && !cur_end && !i_cur_ptr_valid &&
       i_count_one[cur_idx_r] && !(cmd_join && (cmd_mshr == cur_idx_r));
-  assign requeue = cmd_pop && !i_pop_last && release_r[cmd_mshr];
+  assign requeue = cmd_pop && !pop_last && release_r[cmd_mshr];
 
   // A staged target behind one that stops is dropped before T0 takes it
   assign stage_drop = stage_valid_r && cmd_stop && (cmd_mshr == stage_idx_r);
@@ -531,11 +542,14 @@ module pbl_l2_mshr_table
   // ---------------------------------------------------------------------------
   // An MSHR with sectors to send stands once in one of the two queues. A
   // widening that finds sectors already waiting adds to them, and one that
-  // finds none queues its MSHR a cycle after the grant.
+  // finds none queues its MSHR a cycle after the grant. A read counts as
+  // issued when it moves from its queue into the request register.
   assign mrdq_push  = (cmd_alloc || cmd_rearm) && !i_cmd_direct;
   assign take_wide  = !wideq_empty && (mrdq_empty || prefer_wide_r);
   assign issue_idx  = take_wide ? wideq_head : mrdq_head;
-  assign issue      = !(mrdq_empty && wideq_empty) && i_mrd_ready;
+  assign mrd_want   = !(mrdq_empty && wideq_empty);
+  assign mrd_free   = !mrd_valid_r || i_mrd_ready;
+  assign issue      = mrd_want && mrd_free;
   assign mrdq_pop   = issue && !take_wide;
   assign wideq_pop  = issue && take_wide;
   assign wideq_push = widen_push_r;
@@ -609,11 +623,33 @@ module pbl_l2_mshr_table
       .o_count()
   );
 
-  assign o_mrd_valid = !(mrdq_empty && wideq_empty);
-  assign o_mrd_idx   = issue_idx;
-  assign o_mrd_fetch = pend_r[issue_idx];
-  assign o_mrd_dirty = dirty_r[issue_idx] & pend_r[issue_idx];
-  assign o_mrd_hc    = hc_r[issue_idx];
+  // Request register
+  // The request leaves from flops because the line behind it is read from
+  // the lines part, which would otherwise put two part boundaries on the
+  // path from the read queues to the memory port.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mrd_valid_r <= 1'b0;
+    end else if (mrd_free) begin
+      mrd_valid_r <= mrd_want;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      mrd_idx_r   <= issue_idx;
+      mrd_fetch_r <= pend_r[issue_idx];
+      mrd_dirty_r <= dirty_r[issue_idx] & pend_r[issue_idx];
+      mrd_hc_r    <= hc_r[issue_idx];
+    end
+  end
+
+  assign o_read_idx  = issue_idx;
+  assign o_mrd_valid = mrd_valid_r;
+  assign o_mrd_idx   = mrd_idx_r;
+  assign o_mrd_fetch = mrd_fetch_r;
+  assign o_mrd_dirty = mrd_dirty_r;
+  assign o_mrd_hc    = mrd_hc_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -654,16 +690,33 @@ module pbl_l2_mshr_table
       ((cur_valid_r && (cmd_idx == cur_idx_r)) || release_r[cmd_idx]));
   a_requeue_released :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (cmd_pop && !i_pop_last) |-> ((cur_valid_r && (cmd_idx == cur_idx_r)) || release_r[cmd_idx]));
+      (cmd_pop && !pop_last) |-> ((cur_valid_r && (cmd_idx == cur_idx_r)) || release_r[cmd_idx]));
   a_staged_not_released :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       stage_valid_r |-> !release_r[stage_idx_r]);
   a_stage_accept_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stage_accept |-> stage_valid_r);
   a_direct_not_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mrd_valid |-> !direct_r[issue_idx]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mrd_want |-> !direct_r[issue_idx]);
+  a_mrd_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_mrd_valid && !i_mrd_ready) |=> (o_mrd_valid && $stable(
+      mrd_idx_r
+  ) && $stable(
+      mrd_fetch_r
+  ) && $stable(
+      mrd_dirty_r
+  ) && $stable(
+      mrd_hc_r
+  )));
+  a_mrd_fetching :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mrd_valid |-> ((state_r[mrd_idx_r] == MS_FETCH) && (rd_cnt_r[mrd_idx_r] != '0) &&
+      (mrd_fetch_r != '0) && ((mrd_fetch_r & (pend_r[mrd_idx_r] | arrived_r[mrd_idx_r])) == '0)));
   a_pop_last_frees :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (cmd_pop && i_pop_last) |-> free_now);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_now |=> (state_r[$past(
+      cmd_mshr
+  )] == MS_IDLE));
 
   // A fetch of no sector would leave the MSHR waiting outside both queues
   a_fetch_not_empty :
@@ -679,7 +732,7 @@ module pbl_l2_mshr_table
       widen |-> ((grant & fetch_r[cmd_mshr]) == '0));
   a_issue_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_mrd_valid |-> ((pend_r[issue_idx] != '0) && (state_r[issue_idx] == MS_FETCH)));
+      mrd_want |-> ((pend_r[issue_idx] != '0) && (state_r[issue_idx] == MS_FETCH)));
   a_complete_no_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_full |-> (rd_cnt_r[fill_idx] == '0));
   a_free_no_read :
