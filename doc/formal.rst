@@ -223,7 +223,9 @@ proved and is not claimed for the full-size build.
        answer. A line that is valid at the current epoch was opened after the
        last bump, so no epoch value is current again before the scrub has
        cleared every set of it. The phase and busy outputs match the fences
-       accepted.
+       accepted. A warp's release condition flag equals its generation wait
+       against the busy generations (``a_gen_clear``), and a waiting release
+       never waits for the current generation (``a_gen_wait_cur``).
    * - ``l2_mshr``
      - No two live MSHRs hold the same line, and a lookup matches at most
        one. Nothing is lost or duplicated: the free MSHR count plus the live
@@ -304,9 +306,10 @@ module. The table lists the constraints.
        requested and that has not yet arrived. Bumps, closes by stores,
        fill errors and answer grants come at any time.
    * - ``l1_fence``
-     - One request is accepted per cycle. A fence is accepted only when its
-       warp has none and, for a GPU or SYS release, when ``o_release_ok`` is
-       high. At most 3 loads per warp and phase and 2 stores are outstanding.
+     - One request is offered per cycle. A fence is offered in any cycle
+       (a GPU or SYS release only while ``o_release_ok`` is high), also to a
+       warp that has a fence, and the engine must take it only into a warp
+       with none. At most 3 loads per warp and phase and 2 stores are outstanding.
        A store is acknowledged after P3, a load answer names an outstanding
        load, and each token is answered once by each of NUM_SLICE slices.
        Lines are opened at the current epoch in any set, and carveout clears

@@ -1323,6 +1323,13 @@ buffers to about 230 loads, and ends at the victim after 15 logic cells.
 At 256 sets the tag RAM becomes ``fakeregfile_128x64`` tiles and the LRU
 select grows by two levels, which has not been laid out.
 
+The table is that of the ``l2_tag-D`` layout and has not been measured again
+since. T2 now registers a failing-way flag per way (``t3_bad_r``) in place of
+the corrected tag, and the back end picks the tag of the lowest failing way
+at T3 into ``t4_bad_tag_r``. The way mask, the frozen ways and the T4 set
+compare are taken at T1 into T2 registers, and the victim select is a tree
+of node decisions.
+
 8.2 Failing paths
 -----------------
 

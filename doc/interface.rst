@@ -1095,7 +1095,10 @@ keep running throughout.
        dirty byte back and waiting for each write's B response. Then the new
        ``WAY_MASK`` and ``QUOTA`` values are installed in one cycle and the
        ways are unfrozen. When no way moves, the freeze and the clean are
-       skipped and the values are installed at once.
+       skipped and the values are installed at once. A slice samples the
+       quota one cycle before its allocation check, so in the cycle of the
+       install a lowered ``QUOTA`` can be passed by one allocation per slice.
+       MSHRs held above a lowered quota are kept until they complete.
    * - 4
      - ``DRAIN``
      - The moving buckets are held at every crossbar input: their new requests

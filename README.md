@@ -167,14 +167,14 @@ seconds (the same verilated sources compiled side by side).
 `make test` runs every unit testbench, the 4 SM x 4 slice builds of both
 variants (`dv/top/d4x4`, `dv/top/i4x4`, without litmus parts 2 to 7) and, of
 the 16 SM x 16 slice build with 64 sets (128 KiB) per slice of variant D
-(`dv/top/d16x16s`), the tests `hit_bw`, `rand_small` and `litmus_mp_part1`.
+(`dv/top/d16x16s`), the tests `hit_bw` and `litmus_mp_part1`.
 Hierarchical verilation is not used; see the known issues. `make test-long`
 runs the following, in addition.
 
 | Bench | Tests in `make test-long` only | Last run |
 |---|---|---|
 | `dv/top/d4x4`, `dv/top/i4x4` | litmus parts 2 to 7 (30 each), and the `*_long` tests (317 each: 63 further parts of each litmus, `host_mp_long` and `reconf_rand_long`) | parts 2 to 7 passed in `make test` of the last 8-core `.ci/run`, on the RTL before the host port and sequencer changes of this landing; the `*_long` tests were not run on this RTL |
-| `dv/top/d16x16s` | `regs`, `directed`, `acq_storm`, `isolation`, `miss_bw`, `miss_bw_sector` (known: 35.9% against 80%) and litmus parts other than `litmus_mp_part1` (40) | `miss_bw`, `isolation` and 15 litmus parts (MP 2, 3, 5; SB, WRC, IRIW, CoRR 1 to 3) passed at `4263b4a`; the rest passed in `make test` of an earlier 8-core `.ci/run`, on earlier RTL |
+| `dv/top/d16x16s` | `rand_small` (moved out of CI for time, 326 CPU s at `9a8a1fd`), `regs`, `directed`, `acq_storm`, `isolation`, `miss_bw`, `miss_bw_sector` (known: 35.9% against 80%) and litmus parts other than `litmus_mp_part1` (40) | `miss_bw`, `isolation` and 15 litmus parts (MP 2, 3, 5; SB, WRC, IRIW, CoRR 1 to 3) passed at `4263b4a`; the rest passed in `make test` of an earlier 8-core `.ci/run`, on earlier RTL |
 | `dv/top/i16x16s` | all 40 | passed in `make test` of the last 8-core `.ci/run`, on the same earlier RTL |
 | `dv/top/d16x16`, `dv/top/i16x16` | full size, 324 and 325 (`sys_atomic` in `i16x16`) | 16 tests of `d16x16` and 19 of `i16x16` run alone at `ff72ed8`, all passed, see the known issues |
 | `dv/top/d1x1`, `dv/top/i1x1` | bring-up builds, 26 and 27 | all passed at `22c2b8e` (`dv/run.py top/d1x1 top/i1x1 --long`) |
@@ -233,7 +233,8 @@ Release 1.0 is held back by the following.
 - No gate-level `rand_small` with the crossbar, L1 or slice netlist has run
   to its end.
 - The sector stream (`miss_bw_sector`) reaches 35.9% of a memory port at
-  300 cycles from 16 SMs, against 80%.
+  300 cycles from 16 SMs, against 80%; the plan's pipeline bounds it at
+  about 39% (known issues, miss path), so 80% needs a change of the plan.
 
 ## Known issues
 
@@ -375,8 +376,10 @@ Each line gives the issue and its reason. The design is not ready for release.
   requires WRAP, which is fixed (`sys_atomic_ops` drives every atomic
   operation and size at every word and doubleword offset). The model's
   big-endian, AtomicStore, 1-, 2- and 32-byte paths are never exercised,
-  because the design sends none of them, and `AWLOCK`, `AWCACHE`, `AWDOMAIN`
-  and `AWPROT` are not checked by it. A SYS_ACQ answer is held while any
+  because the design sends none of them; the model fails on an AtomicStore
+  or a big-endian atomic, and checks `AxLOCK`, `AxCACHE`, `AxDOMAIN` and
+  `AxPROT` of every transaction kind against `doc/interface.rst`
+  (`sys_attrs`). A SYS_ACQ answer is held while any
   marked read is out (one flag for all marks), so under a steady acquire
   loop the 16-entry token queue can fill and send tokens back to their
   partition queue; no test reached that. The ReadOnce return RAM of each slice
@@ -394,12 +397,19 @@ Each line gives the issue and its reason. The design is not ready for release.
   one request left releases it. The stream start is registered between the
   MSHR table and the target lists, so a stream's first replay comes one
   cycle later and MSHRs with one target each replay one every two T0 slots,
-  not one per slot. In `miss_bw_sector` (one sector per SM per line) loads
-  take about 2.3 memory latencies at 150 cycles, and about 0.36 one-sector
-  loads per cycle reach the slice, with 4 SMs and with 16, well under what
-  the L1s allow; each such load takes a T4 slot to join or allocate and
-  another to replay, at the same-set spacing of its line, but the cause has
-  not been isolated by a run. The widened fetch is refused
+  not one per slot. In `miss_bw_sector` (one sector per SM per line) about
+  0.36 one-sector loads per cycle reach the slice, with 4 SMs and with 16.
+  A count of T0 slots by kind in a slice bench run (16 sources in four
+  groups, 6,000 cycles, not a committed test) found the 128-entry target
+  pool holding 126 targets on average at 150, 300 and 400 cycles: the
+  queue head parks on the full pool, the requests behind it are squashed
+  and the queue pauses, and the four loads of a line then often take
+  separate MSHRs and round trips. The plan bounds this traffic at about
+  min(50%, 128/(L+30)) of a port at latency L: 50%, because each one-sector
+  load takes one T0 slot to join or allocate and one to replay, and the
+  pool by Little's law (about 39% at 300 cycles). 80% needs a replay that
+  answers several targets in one slot and more than one T0 operation per
+  cycle, which is a change of the plan. The widened fetch is refused
   for a request whose line entry was lost to a tag error, for stores and for
   host-coherent stores and atomics, which fetch at replay as before.
 - The reference model lets an acquiring warp synchronise with releases it
