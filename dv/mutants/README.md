@@ -71,7 +71,8 @@ takes the way mask and the freeze from their T2 registers (`t2_mask_r`,
 `t2_frozen_r`), and its fault (the freeze not inverted) is unchanged. M10's line in
 `pbl_l2_mshr.sv` now indexes the error flags by `fill_idx`, the sized copy of
 the fill's MSHR number, so its old and new text name `fill_idx`; the fault
-(the flag cleared instead of set) is unchanged. M27's line lost the
+(the flag cleared instead of set) is unchanged. M40's line gained an alignment space before its `=` when
+the partition queue was reworked, and its old and new text follow it. M27's line lost the
 alignment spaces before its `=` when the RTL was formatted with Verible, and
 its old and new text follow it. M26's loop now counts to `NUM_MSHR`, the size parameter
 of `pbl_l1_mshr` that replaced the package constant `L1_MSHRS` there. M10's
