@@ -928,7 +928,8 @@ path is the worst setup path at the slow corner.
      - ``i_pop_valid`` to ``win_hdr_r[1][64]``
      - ``8e00038``
    * - ``l2_inq_store-D``
-     - placed (``3_place``); stopped in clock tree synthesis (RSZ-0060)
+     - passed clock tree synthesis at ``157b4f4``; global routing overflowed
+       (517 overflows); not run since at 15% utilization
      - 4,682
      - +196.3
      - not run
@@ -1060,16 +1061,16 @@ path is the worst setup path at the slow corner.
      - ``i_quiesced[1]`` to ``o_maint_cmd[21]``
      - ``4263b4a``
    * - ``sys_d-D``
-     - placed
-     - 15,929
-     - +408.8
-     - not run
-     - not run
-     - not run
+     - routed
+     - 21,622
+     - +162.8
+     - +607.8
+     - +20.3
+     - +8.1
      - 0
-     - not run
-     - ``i_wstrb[6]`` to ``u_rd.id_r[164]``
-     - ``3d72e3e``
+     - 0
+     - ``u_rd.cur_r[1]`` to ``u_rd.final_r[31]``
+     - ``157b4f4``
    * - ``sys_i-D``
      - routed
      - 8,722
@@ -1082,10 +1083,11 @@ path is the worst setup path at the slow corner.
      - ``i_slc_awvalid[1]`` to ``o_slc_awready[0]``
      - ``7a26e10``
 
-Eleven builds are routed (``xbar_alloc-D``, ``xbar_out-D``, ``xbar_in-D``,
-``reconfig-D``, ``reconfig-I``, ``regs-D``, ``regs-I``, ``sys_i-D``,
+Twelve builds are routed (``xbar_alloc-D``, ``xbar_out-D``, ``xbar_in-D``,
+``reconfig-D``, ``reconfig-I``, ``regs-D``, ``regs-I``, ``sys_d-D``, ``sys_i-D``,
 ``l2_inq_part-D``, ``l2_maint-D`` and ``l2_atomic-D``), and ``make pnr-report`` run on the build
-folder of each finds it clean at both corners.
+folder of each finds it clean at both corners. The RTL of ``sys_d-D`` is the
+same at ``157b4f4`` and at the head of the branch.
 ``l2_maint-D`` ran through the whole flow at ``15aee05``.
 ``xbar_alloc-D`` was routed at ``2391951`` with the port delays counted
 from the ideal clock edge, where it met with +276.6 ps of setup slack at the
@@ -1102,7 +1104,12 @@ twice the 40,000-cell limit. The MSHR table is now split into three layout
 builds, ``l2_mshr_table-D``, ``l2_mshr_lines-D`` and ``l2_mshr_lists-D``
 (26,280, 24,251 and 19,970 cells after synthesis by ``syn/synth.tcl`` at 64
 sets, before the replay stream release added 97 flip-flops), which have not
-been laid out. The split adds paths between the parts that were inside one
+been laid out apart from ``l2_mshr_table-D`` at ``157b4f4``. It passed
+clock tree synthesis with no hold violation and global routing with no
+overflow, and its detailed router was ended by the system at 12.3 GB, half
+way through its first pass with 2,742 violations open, while other jobs
+held the rest of the machine. The table's RTL has changed since
+(``470954b``). The split adds paths between the parts that were inside one
 unit: the list length of the commanded MSHR to its release, the stream
 control to the target RAM address, and the memory read index to the line
 read. The split
@@ -1118,7 +1125,12 @@ tree synthesis of ``l2_inq_store-D`` stopped when its hold repair reached the
 flow's buffer limit (RSZ-0060) after 942 buffers, with 32.7 ps of hold
 slack still missing at the write data inputs of the payload macros.
 ``l1_out-D`` (``3497535``) stopped in the same way after 3,389 buffers, 10.4
-ps short at the write data of the slot data macros.
+ps short at the write data of the slot data macros. With the higher limit
+(below) the hold repair of ``l2_inq_store-D`` at ``157b4f4`` inserted 3,089
+buffers and met, and global routing then ended with 517 overflows in the
+channel between the twelve macros and the die edge, with the layers used to
+17% overall. The twelve macros fill about half of the core at 30%
+utilization, so the build is now laid out at 15%, which has not been run.
 
 The cause is the macro library. Every input of a fakeram7 macro has a hold
 requirement of 50 ps, and where the write data comes straight from a port
@@ -1135,7 +1147,7 @@ routing and was stopped in detailed routing (30% done, 2,448 violations
 open, 7.3 GB) to free the machine. ``l1_pipe-D`` (``5396315``, 12%) ended
 global placement without reaching its routability target and was stopped in
 the congestion iterations of global routing (12 of 30). None of these has a
-routed result, and the new hold repair limit has not been used by a run.
+routed result.
 
 ``l1_data-D`` stopped in the power grid step (PDN-0179) while the fakeram7
 macros had a placement halo of 2 um. Macro placement then stacked the bank
