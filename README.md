@@ -214,7 +214,7 @@ says otherwise.
 | Requests for different sectors of one missing line in one memory round trip (widened fetch) | four loads of the four sectors a cycle apart at 400 cycles of latency answered within latency + 38 cycles (bound latency + 64), 25 cycles after the last R beat (bound 32); a 4-beat host read of a missing line in 455 cycles at 400 cycles of latency (1,694 before the widened fetch); `HOST_PART` holds of 553 and 174 cycles (about 1,500 before) | `dv/l2` `widen_four`, `dv/top/d4x4` `host_id_order`, `host_dr21` (`make test`) |
 | Sector stream, the four sectors of each line loaded by four SMs, 80% of one port at 300 cycles | not met: 38.3%, 35.9% and 28.3% at 150, 300 and 400 cycles from 16 SMs (four groups of four), where the L1 MSHRs allow 100%; 37.0%, 35.1% and 27.7% from 4 SMs, where 128 one-sector L1 MSHRs allow at most 43% at 300 cycles, which the test takes as its bound there | `miss_bw_sector` in `dv/top/d16x16s` (`make test-long`, run alone at `ed33b8f`, listed as known), `dv/top/d4x4` and `i4x4` (`make test`) |
 | Hc loads beside a warp looping on SYS acquires (variant I, DR-26) | worst 430 cycles at seed 1 (788 over seeds 1 to 12) against the bound of 1,000, every value checked | `sys_acq_loop` in `dv/top/i4x4`, `acq_loop_dr26` in `dv/l2i` (`make test`) |
-| 533 MHz on ASAP7 | not signed off: routed with no router DRC violation and no negative setup or hold slack at the slow and fast corners, `xbar_alloc-D` (setup +389.1 ps slow, hold +53.8 ps fast), `reconfig-D` (+491.9, +5.3), `reconfig-I` (+444.9, +3.5), `regs-I` (+98.0, +4.8), `xbar_out-D` (+37.6, +13.1), `l2_maint-D` (+516.4, +13.0), `l2_atomic-D` (+42.4, +5.7) and `regs-D` (+37.7, +9.9); every other build that was placed meets after placement (closest `l2_mem_axi-D`, +3.1 ps); several builds were timed only before placement | `make pnr`, `make pnr-report`; `make pnr-place-resized`, `make pnr-place-timing` (see `doc/implementation.rst` section 7) |
+| 533 MHz on ASAP7 | not signed off: routed with no router DRC violation and no negative setup or hold slack at the slow and fast corners, `xbar_alloc-D` (setup +389.1 ps slow, hold +53.8 ps fast), `reconfig-D` (+491.9, +5.3), `reconfig-I` (+444.9, +3.5), `regs-I` (+98.0, +4.8), `xbar_out-D` (+37.6, +13.1), `l2_maint-D` (+516.4, +13.0), `l2_atomic-D` (+42.4, +5.7), `sys_d-D` (+162.8, +8.1) and `regs-D` (+37.7, +9.9); every other build that was placed meets after placement (closest `l2_mem_axi-D`, +3.1 ps); several builds were timed only before placement | `make pnr`, `make pnr-report`; `make pnr-place-resized`, `make pnr-place-timing` (see `doc/implementation.rst` section 7) |
 
 Lists of `make test-long` were run in part, on the RTL before this run's L1,
 fence and tag pipeline changes; see the known issues.
@@ -223,7 +223,7 @@ fence and tag pipeline changes; see the known issues.
 
 Release 1.0 is held back by the following.
 
-- `make pnr`: 11 of the layout builds are routed clean at both corners; the
+- `make pnr`: 12 of the layout builds are routed clean at both corners; the
   others are placed only, failing or not run (`doc/implementation.rst`
   section 7).
 - `make synth-whole` fails, and it has not been run on the current L1 and
@@ -240,18 +240,19 @@ Release 1.0 is held back by the following.
 
 Each line gives the issue and its reason. The design is not ready for release.
 
-- Timing and layout: eleven reduced layout builds are routed with no router
+- Timing and layout: twelve reduced layout builds are routed with no router
   DRC violation and no negative setup or hold slack at the slow and fast
   corners (`xbar_alloc-D`, `xbar_out-D`, `xbar_in-D`, `reconfig-D`,
-  `reconfig-I`, `regs-D`, `regs-I`, `sys_i-D`, `l2_inq_part-D`,
+  `reconfig-I`, `regs-D`, `regs-I`, `sys_d-D`, `sys_i-D`, `l2_inq_part-D`,
   `l2_maint-D`, `l2_atomic-D`; `make pnr-report`). The other builds have placement
   timing or timing before placement only (`doc/implementation.rst` section
   7): `l1_out-D` meets after placement (+143.2 ps) and did not finish global
   routing, `l2_mem_axi-D` is routed and meets setup but misses hold at the
   fast corner by 2.2 ps at a macro address input, the input-queue bank build
-  `l2_inq_store-D` meets setup after placement (+196.3 ps), and its clock
-  tree synthesis stopped at the hold repair's buffer limit with 32.7 ps
-  missing at the payload macros' write data, `l1_lines`, `l1_mshr`,
+  `l2_inq_store-D` met hold after clock tree synthesis with the higher
+  buffer limit (3,089 buffers) and overflowed in global routing beside its
+  macros, and is now set to 15% utilization, not run; `l2_mshr_table-D`
+  was ended by the system for memory in detailed routing, `l1_lines`, `l1_mshr`,
   `l1_pipe`, `l2_data_bank`, `l2_sys` and the three parts of the L2 MSHR
   table were not placed on the current RTL, `l1_fence`, `l1_rsp` and
   `l1_data` were placed on earlier RTL only, and before placement `l2_mshr_table-D` misses
