@@ -1444,197 +1444,250 @@ sequence of the flow's floorplan step (``repair_timing -setup``).
 with its startpoint and slack. The target fails on a failing endpoint, a
 missing report or a line that it cannot parse.
 
-The table gives the result of each whole unit at ``5396315``. Cells and
-flip-flops are those of synthesis, before the fan-out trees. The rows marked
-as not sized come from the same script without the sizing step, because the
-sized run had not finished. In ``l1-D`` the sizing step cut the failing
-endpoints from 298 to 18 and the worst slack from -164.5 ps to -88.7 ps, so
-an unsized figure overstates the failures. The synthesis of ``l2_slice-I`` had not
-finished.
+The table gives each whole unit at ``157b4f4``, the first commit at which
+every build ran through the sizing step, and at ``b20866a``, after the
+changes listed in the next table. Cells and flip-flops are those of
+synthesis, before the fan-out trees. In the slice the sizing step ends with
+RSZ-0062 (not every violation repaired) after about 1,300 moves, and moved
+the worst slack of ``l2_slice-D`` at ``157b4f4`` from -275.7 ps to
+-191.4 ps (51 ps and 87 ps in ``l1-D`` and ``l1-I``). At ``b20866a`` it moved
+``l2_slice-D`` from -159.3 ps and 126 failing endpoints to -73.6 ps and 29.
 
 .. list-table:: Whole units at the reduced size
    :header-rows: 1
 
    * - Build
+     - Commit
      - Cells
      - Flip-flops
      - Macros
      - Worst slack (ps)
      - Failing endpoints
    * - ``l1-D``
-     - 125,761
-     - 15,072
+     - ``157b4f4``
+     - 128,501
+     - 16,122
      - 110
-     - -88.7
-     - 18
+     - -84.5
+     - 36
+   * - ``l1-D``
+     - ``b20866a``
+     - 129,286
+     - 16,122
+     - 110
+     - -68.7
+     - 1
    * - ``l1-I``
-     - 127,849
-     - 15,143
+     - ``157b4f4``
+     - 129,391
+     - 16,193
      - 110
-     - -71.7
-     - 88
+     - -80.8
+     - 68
+   * - ``l1-I``
+     - ``b20866a``
+     - 130,048
+     - 16,257
+     - 110
+     - -26.9
+     - 10
    * - ``xbar-D``
+     - ``157b4f4``
      - 227,993
      - 33,143
      - 52
-     - -317.8 (not sized)
-     - 954 (not sized)
+     - -215.7
+     - 859
+   * - ``xbar-D``
+     - ``b20866a``
+     - 228,720
+     - 33,163
+     - 52
+     - +128.5
+     - 0
    * - ``l2_slice-D``
-     - 396,304
-     - 63,692
+     - ``157b4f4``
+     - 432,515
+     - 67,682
      - 115
-     - -542.7 (not sized)
-     - 2,306 (not sized)
+     - -191.4
+     - 4,808
+   * - ``l2_slice-D``
+     - ``b20866a``
+     - 438,519
+     - 68,435
+     - 115
+     - -73.6
+     - 29
    * - ``l2_slice-I``
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - ``157b4f4``
+     - 497,995
+     - 75,888
+     - 125
+     - -446.7
+     - 7,691
+   * - ``l2_slice-I``
+     - ``b20866a``
+     - not finished
+     - not finished
+     - not finished
+     - not finished
+     - not finished
 
-The next table groups the failing endpoints by startpoint and endpoint
-registers. The synthesized netlist keeps no names inside a path, so the
-route between them is read from the RTL. Bits 1341 to 1346 of ``i_sm_req``
-are its warp field.
+The next table groups the failing endpoints of the sized runs at
+``157b4f4`` by startpoint and endpoint registers, with the worst slack in
+variant D and I (a dash where the group does not fail), and gives the change
+made after that run. The synthesized netlist keeps no names inside a path,
+so the route between the ends is read from the RTL. A register that
+synthesis renamed is given by the RTL register it holds. A figure given for
+a sub-unit alone comes from ``syn/whole_sta.tcl`` run on that sub-unit with
+the port budgets of the layout SDC, which is not a project target.
 
-.. list-table:: Failing paths of the whole units
+.. list-table:: Failing paths of the whole units at 157b4f4
    :header-rows: 1
 
    * - Build
-     - Startpoint
-     - Endpoint
+     - Path
+     - Worst slack D, I (ps)
+     - Change after 157b4f4
+   * - ``l1``
+     - ``i_sm_req`` (warp) through the fence-busy select of ``pbl_l1_pipe``
+       into the fence state of ``pbl_l1_fence`` (``fstate_r``)
+     - -84.5, -80.8
+     - The pipeline offers a fence without the busy select and the fence
+       engine takes it only into a warp with no fence (``fence_take``)
+   * - ``l1``
+     - ``i_sm_req`` (warp) through the fence-busy select to
+       ``o_sm_req_ready``
+     - -6.8, -36.1
+     - None. The ready still selects the busy bit of the warp
+   * - ``l1``
+     - ``wait_phase_r`` and ``gen_busy_r`` through the release condition
+       into ``fstate_r``, ``rsp_warp_r`` and ``mask_r`` of ``pbl_l1_fence``
+     - -1.2, -51.6
+     - A registered release condition per warp (``gen_clear_r``), and the
+       acquire bump takes the load flag directly
+   * - ``xbar``
+     - ``i_sm_part`` through the drain token of ``pbl_xbar_in``, the
+       arbiters of ``pbl_xbar_out`` and the grant back into every input
+       stage
+     - -215.7, (one build)
+     - The drain token takes its partition from a register
+       (``drain_part_r``), the grant skips the lane overlap check, and the
+       hold stall is registered (``held_stall_r``)
+   * - ``l2_slice``
+     - Read request at the head of the MSHR table's read queue through
+       ``pbl_l2_mem_axi`` (AR queue, read table, ``rd_dirty_r``,
+       ``rq_cnt_r``) and, in variant I, ``pbl_l2_sys``, back into the read
+       counts and queues of ``pbl_l2_mshr_table``
+     - -188.3, -446.7
+     - The read request leaves the table and the line store from registers
+       (``mrd_valid_r``, ``read_line_r``). ``l2_mem_axi-D`` alone meets
+       with +123.5 ps
+   * - ``l2_slice``
+     - ``i_mem_r`` through the fill-space check to ``o_mem_rready`` and
+       the beat registers of ``pbl_l2_mem_axi``
+     - -191.0, -293.1
+     - Beats enter a two-entry R buffer and RREADY follows its count
+   * - ``l2_slice``
+     - ``u_fadd32.s2_lz_r`` to ``o_sum`` (normalize and round) in the
+       atomic unit of each bank, and in ``pbl_l2_sys`` in variant I
+     - -185.9, -256.9
+     - None
+   * - ``l2_slice``
+     - Bank result ``st_r`` into stage 1 of the fp adders
+       (``s1_small_r``)
+     - -191.4, -172.0
+     - The adders take staged operands (``i_fp_old``), clamp both shifts
+       in parallel and take the sticky bit from a mask.
+       ``l2_data_bank-D`` alone meets with +67.9 ps
+   * - ``l2_slice``
+     - Bank result ``st_r`` into stage 1 of the integer ALU
+       (``s1_sum_hi1_r``, ``s1_sum_lo_r``)
+     - -188.0, -75.1
+     - None
+   * - ``l2_slice``
+     - ``finish_r`` of ``pbl_l2_sys`` into the entry state, error and
+       ready queue of ``pbl_l2_mshr_table``
+     - \-, -305.2
+     - None
+   * - ``l2_slice``
+     - Bank queue head ``q_rd_r`` into the bank's own state (``st_r``,
+       ``q_count_r``, ``fb_count_r``) and into ``closing_r`` and
+       ``queued_r`` of ``pbl_l2_slice``
+     - -180.0, -117.2
+     - The issue count leaves the bank from a register. The paths inside
+       the bank are unchanged
+   * - ``l2_slice``
+     - ``i_quota`` through the quota compare into the T4 decision
+     - -159.5, -295.4
+     - The quota is sampled at T2 (``t3_quota_r``). ``l2_tag`` alone
+       meets with +137.2 ps
+   * - ``l2_slice``
+     - ``i_way_mask`` into the victim select
+     - -125.6, \-
+     - The way mask and the frozen ways are sampled at T1
+   * - ``l2_slice``
+     - ``i_req_flit`` into the head windows and ``o_head_clear`` of
+       ``pbl_l2_inq_part``
+     - -119.0, -111.1
+     - Window slots and space are worked out from flip-flops, and each
+       queue compares its next heads with every head set before the grant.
+       ``l2_inq`` alone meets with +71.6 ps
+   * - ``l2_slice``
+     - T4 command into the list heads and counts of ``pbl_l2_mshr_lists``
+     - -94.9, -175.3
+     - List pops are applied a cycle later from registers
+       (``pop_valid_r``)
+
+The next table gives every failing endpoint group at ``b20866a``. The run
+of ``l2_slice-I`` at that commit had not finished.
+
+.. list-table:: Failing paths of the whole units at b20866a
+   :header-rows: 1
+
+   * - Build
+     - Path
      - Endpoints
      - Worst slack (ps)
-     - Route
    * - ``l1-D``, ``l1-I``
-     - ``i_sm_req`` (warp)
-     - ``o_sm_req_ready``
+     - ``i_sm_req`` (warp) through the fence-busy select to
+       ``o_sm_req_ready``
      - 1, 1
-     - -88.7, -45.4
-     - The fence-busy select of the warp in ``pbl_l1_pipe`` into the SM
-       ready
-   * - ``l1-D``, ``l1-I``
-     - ``i_sm_req`` (warp)
-     - ``u_fence.fstate_r``
-     - 14, 17
-     - -47.4, -71.7
-     - The same select through ``fence_ok`` and ``o_acc_fence`` of
-       ``pbl_l1_pipe`` into the fence state update of ``pbl_l1_fence``, two
-       boundaries in one cycle
-   * - ``l1-D``, ``l1-I``
-     - ``u_fence.gen_busy_r``
-     - ``u_fence.fstate_r``, ``u_fence.mask_r``, ``u_fence.rsp_warp_r``
-     - 2, 70
-     - -2.1, -69.4
-     - Inside ``pbl_l1_fence``, from the generation busy bits through the
-       bump eligibility
-   * - ``l1-D``
-     - ``u_fence.fstate_r``
-     - ``u_fence.fstate_r``
-     - 1
-     - -14.6
-     - Inside ``pbl_l1_fence``
-   * - ``xbar-D``
-     - ``i_sm_part[6]`` (partition of SM 2)
-     - ``g_in[*].u_in`` (``route_hdr_r``, ``route_dest_r``, FIFO counts and
-       pointers, ``free_r``), ``g_out[*].u_out.credit_r``, read enables of
-       the input payload RAMs
-     - 954
-     - -317.8
-     - The request of one ``pbl_xbar_in``, the grant of ``pbl_xbar_out`` and
-       the grant back into every input stage, two boundaries in one cycle
+     - -68.7, -10.4
+   * - ``l1-I``
+     - ``u_fence.fstate_r`` to ``u_fence.fstate_r`` (fence arbitration)
+     - 5
+     - -26.9
+   * - ``l1-I``
+     - ``u_fence.token_cnt_r`` to ``u_fence.fstate_r`` and
+       ``u_fence.rsp_warp_r``
+     - 4
+     - -19.0
    * - ``l2_slice-D``
-     - ``u_tag.u_back.o_mcmd`` (T4 command)
-     - ``u_mshr.u_lists`` (``cur_ptr_r``, ``o_cur_ptr_valid``,
-       ``head_r``, read address of the target RAM)
-     - 716
-     - -542.7
-     - The T4 command through ``pbl_l2_mshr_table`` into
-       ``pbl_l2_mshr_lists``
-   * - ``l2_slice-D``
-     - ``u_back.u_data.o_fill``
-     - ``u_mshr.u_lists.o_cur_one``
-     - 1
-     - -452.0
-     - The fill of ``pbl_l2_data`` into the stream state of
-       ``pbl_l2_mshr_lists``
-   * - ``l2_slice-D``
-     - ``u_back.u_data.g_bank[*].u_bank.st_r``
-     - ``u_atomic`` registers of the same bank (``u_fadd32.s1_small_r``)
-     - 236
-     - -364.5
-     - ``pbl_l2_data_bank`` into stage 1 of the fp adders of
-       ``pbl_l2_atomic``
-   * - ``l2_slice-D``
-     - ``i_mem_r``
-     - ``o_mem_rready``, ``u_back.u_mem.rd_sector_r``
-     - 177
-     - -287.2
-     - Inside ``pbl_l2_mem_axi``, the R channel through the fill-space check
-   * - ``l2_slice-D``
-     - ``i_way_mask``
-     - ``u_tag.u_front.o_t3_victim``
-     - 1
-     - -225.9
-     - The victim select of ``pbl_l2_tag_front``
-   * - ``l2_slice-D``
-     - ``i_quota``
-     - ``u_tag.u_back.o_t4_code``, ``o_t4_lru``, ``o_t4_act``
-     - 615
-     - -219.1
-     - The quota compare of ``pbl_l2_tag_back`` through
-       ``pbl_l2_tag_decide``
-   * - ``l2_slice-D``
-     - ``u_inq.g_queue[*].u_part.issue_index_r``
-     - ``u_inq.g_queue[*].u_part.o_head_clear``
-     - 7
-     - -183.0
-     - One partition queue to another through ``pbl_l2_inq``
-   * - ``l2_slice-D``
-     - ``u_back.u_wbb.u_arb.prio_r``
-     - ``u_back.u_mem.u_aw.mem_r``
-     - 92
-     - -125.5
-     - The write-back arbiter of ``pbl_l2_wbb`` into the AW queue of
-       ``pbl_l2_mem_axi``
-   * - ``l2_slice-D``
-     - ``i_req_flit``, ``i_req_valid``
-     - ``u_inq.g_queue[*].u_part.win_hdr_r``
-     - 240
-     - -97.5
-     - The crossbar lanes into the head windows of ``pbl_l2_inq_part``
-   * - ``l2_slice-D``
-     - Tag RAM of ``u_tag.u_front``
-     - ``u_tag.u_front.o_t3_bad_tag``
-     - 11
-     - -90.9
-     - Stage T2 of ``pbl_l2_tag_front`` (section 8.1)
-   * - ``l2_slice-D``
-     - ``u_back.u_data.g_bank[*].u_bank.q_rd_r``
-     - ``closing_r``, ``queued_r``
+     - Read data of the target RAM of ``pbl_l2_mshr_lists`` through the
+       replay offered to T0 and the T0 grant into ``o_head_clear`` of
+       ``pbl_l2_inq_part``
      - 6
-     - -82.7
-     - The bank queues into the sector counters of ``pbl_l2_slice``
+     - -73.6
    * - ``l2_slice-D``
-     - ``u_back.u_wbb.o_pw_valid``, ``u_back.u_wbb.t2_line_r``
-     - ``u_back.u_wbb`` (``pw_line_r``, ``pw_bucket_r``, ``t2_match_r``),
-       ``u_tag.u_front.o_t3_msel``
-     - 204
-     - -30.3
-     - Inside ``pbl_l2_wbb``, and into the maintenance select of
-       ``pbl_l2_tag_front``
+     - ``i_req_flit`` to ``o_head_clear`` of ``pbl_l2_inq_part``
+     - 1
+     - -36.4
+   * - ``l2_slice-D``
+     - ``u_fadd32.s2_lz_r`` to ``u_fadd32.o_sum`` in the atomic unit of a
+       bank
+     - 21
+     - -33.2
+   * - ``l2_slice-D``
+     - Bank result ``st_r`` to ``s1_sum_lo_r`` of the integer ALU
+     - 1
+     - -12.4
 
-The L1 answer path from ``i_sm_rsp_ready`` through ``pbl_l1_rsp`` into
-``pbl_l1_mshr`` meets in this run. Its worst path ends at
-``u_fence.load_zero_r`` with +285.2 ps in ``l1-D``. An earlier flow
-synthesis of the whole L1 (125,863 cells) missed on it by 518.8 ps with the
-same allowance. That run was not made by a project target, and the
-difference has not been traced.
-
-The paths inside ``pbl_l1_fence`` are also seen by the ``l1_fence`` builds,
-which met after placement (section 7). Placement sizes the gates with the
-wires in view, and this run cannot tell whether the same paths meet in the
-whole L1.
+The ready path of the L1 became worse after the fence offer (-6.8 ps to
+-68.7 ps in variant D), although its logic is the same. Synthesis now builds
+the busy select as a two-level decoder shared with the fence engine's
+per-warp take, with six gates after the select in place of two.
 
 8.4 Not run
 -----------

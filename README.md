@@ -226,8 +226,9 @@ Release 1.0 is held back by the following.
 - `make pnr`: 12 of the layout builds are routed clean at both corners; the
   others are placed only, failing or not run (`doc/implementation.rst`
   section 7).
-- `make synth-whole` fails, and it has not been run on the current L1 and
-  slice RTL.
+- `make synth-whole` fails at `b20866a`: the L1 by 68.7 ps (D) and 26.9 ps
+  (I) on 1 and 10 endpoints, the variant D slice by 73.6 ps on 29; the
+  crossbar meets; the variant I slice run had not finished.
 - The `make test-long` lists have not been run in full on one commit, and
   the full-size lists only in part.
 - No gate-level `rand_small` with the crossbar, L1 or slice netlist has run
@@ -265,19 +266,21 @@ Each line gives the issue and its reason. The design is not ready for release.
   inside both, so their split is not done. Paths that
   cross several sub-unit boundaries in one cycle are timed by
   `make synth-whole` (whole L1, slice at 64 sets and 4 x 4 crossbar through
-  the flow's synthesis, every delay raised by 1/0.7 for wires,
-  `doc/implementation.rst` section 8.3). It was run only at `5396315`,
-  before the L1 answer grant and the slice's stream start were registered,
-  and it fails: the L1 by 88.7 ps (D) and 71.7 ps (I) after sizing, on
-  `i_sm_req` through the fence-busy select of `pbl_l1_pipe` to its ready
-  and into `pbl_l1_fence`, and on paths inside `pbl_l1_fence`; the slice
-  (variant D, before sizing) by 542.7 ps on the T4 command into the target
-  lists and on about ten other paths listed there; the crossbar (before
-  sizing) by 317.8 ps from `i_sm_part`. The variant I slice and the sized
-  slice and crossbar runs did not finish. After the change, the path from
-  `i_sm_rsp_ready` into `pbl_l1_mshr` met by 988.0 ps with 30% for wires in
-  a whole-L1 flow synthesis timed by a script that is not a project
-  target; the slice after its change was not timed whole. The port
+  the flow's synthesis, every delay raised by 1/0.7 for wires, gates
+  sized, `doc/implementation.rst` section 8.3). At `157b4f4` it failed every
+  build: the L1 by 84.5 ps (D) and 80.8 ps (I), the crossbar by 215.7 ps
+  from `i_sm_part`, the slice by 191.4 ps (D, 4,808 endpoints) and 446.7 ps
+  (I, 7,691), on the MSHR read request through the memory port and back,
+  the R channel into RREADY, the fp adders, the quota and way-mask
+  compares, the input-queue windows and the T4 command into the target
+  lists. After the fixes of those paths, at `b20866a`, the crossbar meets
+  (+128.5 ps) and the failures left are the L1 ready path (-68.7 ps D,
+  -10.4 ps I, worse than before the fence offer although its logic is the
+  same), the variant I fence arbitration (-26.9 ps), and in the variant D
+  slice a target-RAM replay and a crossbar lane into a queue's head clear
+  (-73.6 ps, -36.4 ps), the normalize-and-round stage of the fp adders
+  (-33.2 ps) and one integer ALU bit (-12.4 ps). The variant I slice was
+  not timed whole at `b20866a`. The port
   budgets count from the clock pin of one flip-flop of each unit, and the
   skew of that flip-flop against the others is not budgeted. The macro
   libraries have one corner, used at both. Stage T2 of the tag pipeline
