@@ -199,21 +199,21 @@ in Icarus Verilog and checks its control outputs after reset, and
 ## Measured results
 
 The figures below were printed by the tests named, at seed 1, in the
-`make test` stage of the last `.ci/run` (at `9a8a1fd`), unless the row
+`make test` stage of the last `.ci/run` (at `3e4388d`), unless the row
 says otherwise.
 
 | Target (requirement) | Measured | Test (make target) |
 |---|---|---|
-| L2 hit bandwidth, 85% of 16 x 32 B/clk with 16 SMs | 93.7% (D) and 93.5% (I) of 16 x 32 B/clk with 16 SMs at full size; 92.2% (D) with 16 SMs and 64 sets per slice; 97.7% (D) and 97.5% (I) of 4 x 32 B/clk with 4 SMs; 93.7% (I) with 16 SMs in an earlier run | `hit_bw_long` in `dv/top/d16x16` and `i16x16` (`make test-long` lists, run alone at `ff72ed8`); `hit_bw` in `dv/top/d16x16s`, `d4x4`, `i4x4` (`make test`); `i16x16s` (`make test-long`, not run on this RTL) |
+| L2 hit bandwidth, 85% of 16 x 32 B/clk with 16 SMs | 93.7% (D) and 93.5% (I) of 16 x 32 B/clk with 16 SMs at full size (at `ff72ed8`); 92.1% (D) with 16 SMs and 64 sets per slice at `3e4388d`; 97.5% (D and I) of 4 x 32 B/clk with 4 SMs; 93.7% (I) with 16 SMs in an earlier run | `hit_bw_long` in `dv/top/d16x16` and `i16x16` (`make test-long` lists, run alone at `ff72ed8`); `hit_bw` in `dv/top/d16x16s`, `d4x4`, `i4x4` (`make test`); `i16x16s` (`make test-long`, not run on this RTL) |
 | Crossbar response network alone, uniform traffic | 98.8% of 4 x 32 B/clk; 96.0% of 16 x 32 B/clk in an earlier run | `dv/xbar` `tb_4x4` `uniform` (`make test`); `dv/xbar` `uniform` at 16 x 16 (`make test-long`, not run on this RTL) |
-| Miss path, 80% of one port at 300 cycles | into one slice at 150, 300 and 400 cycles: 100.0%, 100.0% and 90.0% from 4 SMs in `dv/top/d4x4`, and 100.0%, 100.0% and 90.2% from 4 and from 8 SMs in `dv/top/d16x16s` and at full size before the widened fetch in `dv/top/d16x16` and `i16x16` (the 96 MSHRs bound it at 400 cycles, with 90.7 lines in flight on average); the slice alone delivers 0.999, 1.000 and 0.882 R beats per cycle; variant I 100.0%, 100.0% and 90.0% from 4 SMs in `dv/top/i4x4` | `miss_bw` in `dv/top/d4x4`, `i4x4` (`make test`) and `dv/top/d16x16s` (`make test-long`, run at `4263b4a`); `miss_bw_long` in `dv/top/d16x16` and `i16x16` (run alone at `ff72ed8`); `dv/l2` `stream_bw` (`make test`) |
+| Miss path, 80% of one port at 300 cycles | into one slice at 150, 300 and 400 cycles: 100.0%, 100.0% and 89.5% from 4 SMs in `dv/top/d4x4`, and 100.0%, 100.0% and 90.2% from 4 and from 8 SMs in `dv/top/d16x16s` and at full size before the widened fetch in `dv/top/d16x16` and `i16x16` (the 96 MSHRs bound it at 400 cycles, with 90.7 lines in flight on average); the slice alone delivers 1.000, 1.000 and 0.881 R beats per cycle; variant I 100.0%, 100.0% and 89.5% from 4 SMs in `dv/top/i4x4` | `miss_bw` in `dv/top/d4x4`, `i4x4` (`make test`) and `dv/top/d16x16s` (`make test-long`, run at `4263b4a`); `miss_bw_long` in `dv/top/d16x16` and `i16x16` (run alone at `ff72ed8`); `dv/l2` `stream_bw` (`make test`) |
 | GPU acquire, 4 cycles or fewer | worst 2; 4 under an acquire storm, also with 16 SMs; SYS acquire in variant I worst 106 cycles | `acq_latency`, `acq_storm` (`make test`); every `dv/l1` test checks it |
 | Release, 10 cycles or fewer after the last write ack | worst 1 at the top level; worst 5 in `dv/l1` `dr19` under a hit stream | `rel_latency`, `dv/l1` `dr19` (`make test`) |
-| Isolation: partition 1 keeps 90% while partition 0 shrinks from 8 to 4 ways, shrink within 12,000 cycles | full size (16 slices of 512 KiB, 16,384 dirty lines, 65,536 write-back beats): 100.1% (D) and 100.0% (I) kept, shrink in 7,125 (D) and 7,083 (I) cycles; 100.1% kept and shrink in 2,025 cycles in both variants at 4 slices of 64 sets; 99.8% kept and shrink in 2,223 cycles at 16 slices of 64 sets | `isolation_long` in `dv/top/d16x16` and `i16x16` (`make test-long` lists, run alone at `ff72ed8`); `isolation` in `dv/top/d4x4`, `i4x4` (`make test`) and `dv/top/d16x16s` (`make test-long`, run at `4263b4a`) |
+| Isolation: partition 1 keeps 90% while partition 0 shrinks from 8 to 4 ways, shrink within 12,000 cycles | full size (16 slices of 512 KiB, 16,384 dirty lines, 65,536 write-back beats): 100.1% (D) and 100.0% (I) kept, shrink in 7,125 (D) and 7,083 (I) cycles; 100.0% (D) and 100.1% (I) kept and shrink in 2,043 and 2,055 cycles at 4 slices of 64 sets; 99.8% kept and shrink in 2,223 cycles at 16 slices of 64 sets | `isolation_long` in `dv/top/d16x16` and `i16x16` (`make test-long` lists, run alone at `ff72ed8`); `isolation` in `dv/top/d4x4`, `i4x4` (`make test`) and `dv/top/d16x16s` (`make test-long`, run at `4263b4a`) |
 | Replay of 16 waiting loads after a fill, last answer within 40 cycles | 29 cycles | `dv/l2` `replay_burst_dr20` (`make test`) |
-| Requests for different sectors of one missing line in one memory round trip (widened fetch) | four loads of the four sectors a cycle apart at 400 cycles of latency answered within latency + 38 cycles (bound latency + 64), 25 cycles after the last R beat (bound 32); a 4-beat host read of a missing line in 455 cycles at 400 cycles of latency (1,694 before the widened fetch); `HOST_PART` holds of 553 and 174 cycles (about 1,500 before) | `dv/l2` `widen_four`, `dv/top/d4x4` `host_id_order`, `host_dr21` (`make test`) |
-| Sector stream, the four sectors of each line loaded by four SMs, 80% of one port at 300 cycles | not met: 38.3%, 35.9% and 28.3% at 150, 300 and 400 cycles from 16 SMs (four groups of four), where the L1 MSHRs allow 100%; 37.0%, 35.1% and 27.7% from 4 SMs, where 128 one-sector L1 MSHRs allow at most 43% at 300 cycles, which the test takes as its bound there | `miss_bw_sector` in `dv/top/d16x16s` (`make test-long`, run alone at `ed33b8f`, listed as known), `dv/top/d4x4` and `i4x4` (`make test`) |
-| Hc loads beside a warp looping on SYS acquires (variant I, DR-26) | worst 430 cycles at seed 1 (788 over seeds 1 to 12) against the bound of 1,000, every value checked | `sys_acq_loop` in `dv/top/i4x4`, `acq_loop_dr26` in `dv/l2i` (`make test`) |
+| Requests for different sectors of one missing line in one memory round trip (widened fetch) | four loads of the four sectors a cycle apart at 400 cycles of latency answered within latency + 40 cycles (bound latency + 64), 26 cycles after the last R beat (bound 32); a 4-beat host read of a missing line in 457 cycles at 400 cycles of latency (1,694 before the widened fetch); `HOST_PART` holds of 553 and 178 cycles (about 1,500 before) | `dv/l2` `widen_four`, `dv/top/d4x4` `host_id_order`, `host_dr21` (`make test`) |
+| Sector stream, the four sectors of each line loaded by four SMs, 80% of one port at 300 cycles | not met: 38.3%, 35.9% and 28.3% at 150, 300 and 400 cycles from 16 SMs (four groups of four), where the L1 MSHRs allow 100%; 37.5%, 35.0% and 27.5% from 4 SMs, where 128 one-sector L1 MSHRs allow at most 43% at 300 cycles, which the test takes as its bound there; the slice's 128-entry target pool bounds it at about 39% at 300 cycles and each one-sector load's two T0 slots at 50% (known issues, miss path) | `miss_bw_sector` in `dv/top/d16x16s` (`make test-long`, run alone at `ed33b8f`, listed as known), `dv/top/d4x4` and `i4x4` (`make test`) |
+| Hc loads beside a warp looping on SYS acquires (variant I, DR-26) | worst 587 cycles at seed 1 (788 over seeds 1 to 12 at `9a8a1fd`) against the bound of 1,000, every value checked | `sys_acq_loop` in `dv/top/i4x4`, `acq_loop_dr26` in `dv/l2i` (`make test`) |
 | 533 MHz on ASAP7 | not signed off: routed with no router DRC violation and no negative setup or hold slack at the slow and fast corners, `xbar_alloc-D` (setup +389.1 ps slow, hold +53.8 ps fast), `reconfig-D` (+491.9, +5.3), `reconfig-I` (+444.9, +3.5), `regs-I` (+98.0, +4.8), `xbar_out-D` (+37.6, +13.1), `l2_maint-D` (+516.4, +13.0), `l2_atomic-D` (+42.4, +5.7), `sys_d-D` (+162.8, +8.1) and `regs-D` (+37.7, +9.9); every other build that was placed meets after placement (closest `l2_mem_axi-D`, +3.1 ps); several builds were timed only before placement | `make pnr`, `make pnr-report`; `make pnr-place-resized`, `make pnr-place-timing` (see `doc/implementation.rst` section 7) |
 
 Lists of `make test-long` were run in part, on the RTL before this run's L1,
