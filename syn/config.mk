@@ -124,8 +124,9 @@ export DESIGN_NAME        = pbl_l1_fence
 export VERILOG_TOP_PARAMS = VARIANT VARIANT_$(PBL_VARIANT) NUM_SLICE 4
 else ifeq ($(PBL_UNIT),l1_rsp)
 export DESIGN_NAME        = pbl_l1_rsp
-# 6,286 port bits need a die perimeter of 603 um, against 534 um at 30%
-PBL_UTILIZATION          := 20
+# 6,286 port bits need a die perimeter of 603 um, against 534 um at 30%.
+# At 20% global routing overflowed on M6 above the pin rows at the edges.
+PBL_UTILIZATION          := 14
 endif
 
 export DESIGN_NICKNAME = pbl_$(PBL_UNIT)_$(PBL_VARIANT)
