@@ -8,29 +8,32 @@ module pbl_l2_inq
 #(
     parameter int SLICE_SETS = 256
 ) (
-    input  logic                                i_clk,
-    input  logic                                i_rst_n,
+    input  logic                                              i_clk,
+    input  logic                                              i_rst_n,
     // Crossbar lanes
-    input  logic       [       SLICE_LANES-1:0] i_push_valid,
-    input  xreq_flit_t [       SLICE_LANES-1:0] i_push_flit,
-    output logic       [          NUM_PART-1:0] o_req_credit,
+    input  logic       [       SLICE_LANES-1:0]               i_push_valid,
+    input  xreq_flit_t [       SLICE_LANES-1:0]               i_push_flit,
+    output logic       [          NUM_PART-1:0]               o_req_credit,
     // Oldest unissued entry of each queue
-    output logic       [          NUM_PART-1:0] o_head_valid,
-    output xreq_hdr_t  [          NUM_PART-1:0] o_head_hdr,
-    output logic       [          NUM_PART-1:0] o_head_clear,
+    output logic       [          NUM_PART-1:0]               o_head_valid,
+    output xreq_hdr_t  [          NUM_PART-1:0]               o_head_hdr,
+    // Same-set results of each head, by the source issued in the last cycle
+    output logic       [          NUM_PART-1:0][NUM_PART-1:0] o_head_same,
+    output logic       [          NUM_PART-1:0]               o_replay_same,
+    output logic       [          NUM_PART-1:0]               o_walk_same,
     // Issue at T0, payload one cycle later
-    input  logic                                i_issue_valid,
-    input  logic       [            PART_W-1:0] i_issue_part,
-    output logic       [          SECTOR_W-1:0] o_issue_data,
-    // Other operation issued at T0 that uses a set (replay or walk)
-    input  logic                                i_other_valid,
-    input  logic       [$clog2(SLICE_SETS)-1:0] i_other_set,
+    input  logic                                              i_issue_valid,
+    input  logic       [            PART_W-1:0]               i_issue_part,
+    output logic       [          SECTOR_W-1:0]               o_issue_data,
+    // Sets of the replay offered at T0 and of the set walker
+    input  logic       [$clog2(SLICE_SETS)-1:0]               i_replay_set,
+    input  logic       [$clog2(SLICE_SETS)-1:0]               i_walk_set,
     // Pop and rewind from T4
-    input  logic                                i_pop_valid,
-    input  logic       [            PART_W-1:0] i_pop_part,
-    input  logic                                i_rewind_valid,
-    input  logic       [            PART_W-1:0] i_rewind_part,
-    output logic       [          NUM_PART-1:0] o_nonempty
+    input  logic                                              i_pop_valid,
+    input  logic       [            PART_W-1:0]               i_pop_part,
+    input  logic                                              i_rewind_valid,
+    input  logic       [            PART_W-1:0]               i_rewind_part,
+    output logic       [          NUM_PART-1:0]               o_nonempty
 );
 
   // Six head entries cover the four issued operations in T1 to T4, the one
@@ -80,15 +83,17 @@ module pbl_l2_inq
         .o_head_hdr    (o_head_hdr[p]),
         .o_head_set    (head_set[p]),
         .o_head_token  (head_token[p]),
-        .o_head_clear  (o_head_clear[p]),
         .o_issue_slot  (issue_slot_all[p]),
         .o_issue_bank  (issue_bank[p]),
+        .o_head_same   (o_head_same[p]),
+        .o_replay_same (o_replay_same[p]),
+        .o_walk_same   (o_walk_same[p]),
         .i_issue_valid (i_issue_valid),
         .i_issue_part  (i_issue_part),
         .i_head_sets   (head_set),
         .i_head_tokens (head_token),
-        .i_other_valid (i_other_valid),
-        .i_other_set   (i_other_set),
+        .i_replay_set  (i_replay_set),
+        .i_walk_set    (i_walk_set),
         .i_pop_valid   (i_pop_valid),
         .i_pop_part    (i_pop_part),
         .i_rewind_valid(i_rewind_valid),
@@ -140,8 +145,6 @@ module pbl_l2_inq
 `ifndef SYNTHESIS
   a_credit_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_req_credit));
-  a_one_issue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_issue_valid && i_other_valid));
 `endif
 
 endmodule

@@ -25,16 +25,19 @@ module pbl_l2_inq_part
     output xreq_hdr_t                              o_head_hdr,
     output logic      [      SET_W-1:0]            o_head_set,
     output logic                                   o_head_token,
-    output logic                                   o_head_clear,
     output logic      [     SLOT_W-1:0]            o_issue_slot,
     output logic                                   o_issue_bank,
-    // Issue at T0, the heads of every queue and the other operation issued
+    // Same-set results for the head of this cycle, by the source issued last
+    output logic      [   NUM_PART-1:0]            o_head_same,
+    output logic                                   o_replay_same,
+    output logic                                   o_walk_same,
+    // Issue at T0, the heads of every queue and the sets a replay or walk uses
     input  logic                                   i_issue_valid,
     input  logic      [     PART_W-1:0]            i_issue_part,
     input  logic      [   NUM_PART-1:0][SET_W-1:0] i_head_sets,
     input  logic      [   NUM_PART-1:0]            i_head_tokens,
-    input  logic                                   i_other_valid,
-    input  logic      [      SET_W-1:0]            i_other_set,
+    input  logic      [      SET_W-1:0]            i_replay_set,
+    input  logic      [      SET_W-1:0]            i_walk_set,
     // Pop and rewind from T4
     input  logic                                   i_pop_valid,
     input  logic      [     PART_W-1:0]            i_pop_part,
@@ -103,12 +106,12 @@ module pbl_l2_inq_part
   logic                        land;
   logic      [     HEAD_W-1:0] stay_index;
   logic      [     HEAD_W-1:0] step_index;
-  logic      [   NUM_PART-1:0] stay_same;
-  logic                        stay_other;
-  logic                        step_same;
-  logic      [   NUM_PART-1:0] issue_grant;
-  logic                        conflict;
-  logic                        clear_r;
+  logic      [   NUM_PART-1:0] head_same;
+  logic                        replay_same;
+  logic                        walk_same;
+  logic      [   NUM_PART-1:0] head_same_r;
+  logic                        replay_same_r;
+  logic                        walk_same_r;
   logic                        stay_room;
   logic                        step_room;
   logic                        stay_head_valid;
@@ -208,9 +211,9 @@ module pbl_l2_inq_part
 
   // The head of the next cycle is the entry at the head index if this queue
   // does not issue now (at the first entry after a rewind), or the entry after
-  // it if it does. Each is compared with every set that may issue now, and the
-  // issue grant, which comes late from T0, only selects the result. The
-  // result is registered, so that T0 arbitrates on flops.
+  // it if it does. Both are compared with every set that may issue now and
+  // the results are registered. The tag pipeline registers its own grant and
+  // picks the result a cycle later, so no compare waits for the T0 grant.
   assign stay_index      = rewind ? win_first_r : issue_index_r;
   assign step_index      = head_index(issue_index_r, HEAD_CNT_W'(1));
 
@@ -238,39 +241,30 @@ module pbl_l2_inq_part
         (land && (i_land_index == index));
   endfunction
 
+  // Entry PART of the head results holds the entry after the head, which
+  // follows this queue's own issue
   always_comb begin
     logic [SET_W:0] stay_key;
     logic [SET_W:0] step_key;
     stay_key = next_key(stay_index);
     step_key = next_key(step_index);
     for (int p = 0; p < NUM_PART; p++) begin
-      stay_same[p] = !i_head_tokens[p] && !stay_key[SET_W] && (stay_key[SET_W-1:0] == i_head_sets[p]);
+      head_same[p] = !i_head_tokens[p] && !stay_key[SET_W] && (stay_key[SET_W-1:0] == i_head_sets[p]);
     end
-    stay_other = !stay_key[SET_W] && (stay_key[SET_W-1:0] == i_other_set);
-    step_same  = !o_head_token && !step_key[SET_W] && (step_key[SET_W-1:0] == o_head_set);
-  end
-
-  // The grant is decoded and ANDed with the results rather than used as a
-  // select, because synthesis turns a select of compare results into a
-  // compare of selected sets, which puts the compare behind the grant
-  always_comb begin
-    for (int p = 0; p < NUM_PART; p++) issue_grant[p] = i_issue_part == PART_W'(p);
-    if (issue) conflict = step_same;
-    else if (i_issue_valid) conflict = ((stay_same & issue_grant) != '0);
-    else conflict = i_other_valid && stay_other;
+    head_same[PART] = !o_head_token && !step_key[SET_W] && (step_key[SET_W-1:0] == o_head_set);
+    replay_same = !stay_key[SET_W] && (stay_key[SET_W-1:0] == i_replay_set);
+    walk_same = !stay_key[SET_W] && (stay_key[SET_W-1:0] == i_walk_set);
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      clear_r <= 1'b1;
-    end else begin
-      clear_r <= !conflict;
-    end
+    head_same_r   <= head_same;
+    replay_same_r <= replay_same;
+    walk_same_r   <= walk_same;
   end
 
   // Head valid of the next cycle, selected by the issue in the same way
-  assign stay_room       = rewind || ((issued_r - CNT_W'(pop)) < CNT_W'(HEAD_DEPTH));
-  assign step_room       = (issued_r + CNT_W'(1) - CNT_W'(pop)) < CNT_W'(HEAD_DEPTH);
+  assign stay_room = rewind || ((issued_r - CNT_W'(pop)) < CNT_W'(HEAD_DEPTH));
+  assign step_room = (issued_r + CNT_W'(1) - CNT_W'(pop)) < CNT_W'(HEAD_DEPTH);
   assign stay_head_valid = stay_room && next_valid(stay_index);
   assign step_head_valid = step_room && next_valid(step_index);
 
@@ -282,12 +276,14 @@ module pbl_l2_inq_part
     end
   end
 
-  assign o_head_clear = clear_r;
-  assign o_nonempty   = (count_r != '0);
-  assign o_req_credit = pop;
-  assign o_issue_bank = bank_r[issue_slot];
-  assign o_tail       = tail_r;
-  assign o_issue_slot = issue_slot;
+  assign o_head_same   = head_same_r;
+  assign o_replay_same = replay_same_r;
+  assign o_walk_same   = walk_same_r;
+  assign o_nonempty    = (count_r != '0);
+  assign o_req_credit  = pop;
+  assign o_issue_bank  = bank_r[issue_slot];
+  assign o_tail        = tail_r;
+  assign o_issue_slot  = issue_slot;
 
   // ---------------------------------------------------------------------------
   // Assertions

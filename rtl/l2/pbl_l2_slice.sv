@@ -74,10 +74,12 @@ module pbl_l2_slice
   // Input queues
   logic       [          NUM_PART-1:0]                  head_valid;
   xreq_hdr_t  [          NUM_PART-1:0]                  head_hdr;
-  logic       [          NUM_PART-1:0]                  head_clear;
+  logic       [          NUM_PART-1:0][   NUM_PART-1:0] head_same;
+  logic       [          NUM_PART-1:0]                  replay_same;
+  logic       [          NUM_PART-1:0]                  walk_same;
   logic       [          SECTOR_W-1:0]                  issue_data;
-  logic                                                 other_valid;
-  logic       [$clog2(SLICE_SETS)-1:0]                  other_set;
+  logic       [$clog2(SLICE_SETS)-1:0]                  replay_set;
+  logic       [$clog2(SLICE_SETS)-1:0]                  walk_set;
   logic                                                 issue_valid;
   logic       [            PART_W-1:0]                  issue_part;
   logic                                                 pop_valid;
@@ -153,6 +155,10 @@ module pbl_l2_slice
   // ---------------------------------------------------------------------------
   // Units
   // ---------------------------------------------------------------------------
+  // The queues take the replay set from the MSHR stage and not from T0, so
+  // the target RAM read reaches their set compares through no other unit
+  assign replay_set = stage_op.hdr.line[$clog2(SLICE_SETS)-1:0];
+
   pbl_l2_inq #(
       .SLICE_SETS(SLICE_SETS)
   ) u_inq (
@@ -163,12 +169,14 @@ module pbl_l2_slice
       .o_req_credit  (o_req_credit),
       .o_head_valid  (head_valid),
       .o_head_hdr    (head_hdr),
-      .o_head_clear  (head_clear),
+      .o_head_same   (head_same),
+      .o_replay_same (replay_same),
+      .o_walk_same   (walk_same),
       .i_issue_valid (issue_valid),
       .i_issue_part  (issue_part),
       .o_issue_data  (issue_data),
-      .i_other_valid (other_valid),
-      .i_other_set   (other_set),
+      .i_replay_set  (replay_set),
+      .i_walk_set    (walk_set),
       .i_pop_valid   (pop_valid),
       .i_pop_part    (pop_part),
       .i_rewind_valid(rewind_valid),
@@ -185,12 +193,13 @@ module pbl_l2_slice
       .i_slice_id      (i_slice_id),
       .i_head_valid    (head_valid),
       .i_head_hdr      (head_hdr),
-      .i_head_clear    (head_clear),
+      .i_head_same     (head_same),
+      .i_replay_same   (replay_same),
+      .i_walk_same     (walk_same),
       .i_issue_data    (issue_data),
       .o_issue_valid   (issue_valid),
       .o_issue_part    (issue_part),
-      .o_other_valid   (other_valid),
-      .o_other_set     (other_set),
+      .o_walk_set      (walk_set),
       .o_pop_valid     (pop_valid),
       .o_pop_part      (pop_part),
       .o_rewind_valid  (rewind_valid),

@@ -9,85 +9,86 @@ module pbl_l2_tag_front
 #(
     parameter int SLICE_SETS = 256
 ) (
-    input  logic                                             i_clk,
-    input  logic                                             i_rst_n,
+    input  logic                                              i_clk,
+    input  logic                                              i_rst_n,
     // Input queues
-    input  logic       [          NUM_PART-1:0]              i_head_valid,
-    input  xreq_hdr_t  [          NUM_PART-1:0]              i_head_hdr,
-    input  logic       [          NUM_PART-1:0]              i_head_clear,
-    input  logic       [          SECTOR_W-1:0]              i_issue_data,
-    output logic                                             o_issue_valid,
-    output logic       [            PART_W-1:0]              o_issue_part,
-    output logic                                             o_other_valid,
-    output logic       [$clog2(SLICE_SETS)-1:0]              o_other_set,
+    input  logic       [          NUM_PART-1:0]               i_head_valid,
+    input  xreq_hdr_t  [          NUM_PART-1:0]               i_head_hdr,
+    input  logic       [          NUM_PART-1:0][NUM_PART-1:0] i_head_same,
+    input  logic       [          NUM_PART-1:0]               i_replay_same,
+    input  logic       [          NUM_PART-1:0]               i_walk_same,
+    input  logic       [          SECTOR_W-1:0]               i_issue_data,
+    output logic                                              o_issue_valid,
+    output logic       [            PART_W-1:0]               o_issue_part,
+    output logic       [$clog2(SLICE_SETS)-1:0]               o_walk_set,
     // MSHRs
-    output logic       [       LINE_ADDR_W-1:0]              o_look_line,
-    input  logic       [          L2_MSHRS-1:0]              i_look_match,
-    output logic       [$clog2(SLICE_SETS)-1:0]              o_look_set,
-    input  logic       [           L2_WAYS-1:0]              i_look_ways,
-    input  logic       [         L2_MSHR_W-1:0]              i_free_idx,
-    input  logic       [           L2_MSHR_W:0]              i_free_cnt,
-    input  logic       [         TGT_CNT_W-1:0]              i_tgt_free_cnt,
-    input  logic       [          NUM_PART-1:0][L2_MSHR_W:0] i_part_cnt,
-    input  logic                                             i_freed,
-    input  logic                                             i_stage_valid,
-    input  op_t                                              i_stage_op,
-    input  logic       [          SECTOR_W-1:0]              i_stage_data,
-    output logic                                             o_stage_accept,
+    output logic       [       LINE_ADDR_W-1:0]               o_look_line,
+    input  logic       [          L2_MSHRS-1:0]               i_look_match,
+    output logic       [$clog2(SLICE_SETS)-1:0]               o_look_set,
+    input  logic       [           L2_WAYS-1:0]               i_look_ways,
+    input  logic       [         L2_MSHR_W-1:0]               i_free_idx,
+    input  logic       [           L2_MSHR_W:0]               i_free_cnt,
+    input  logic       [         TGT_CNT_W-1:0]               i_tgt_free_cnt,
+    input  logic       [          NUM_PART-1:0][ L2_MSHR_W:0] i_part_cnt,
+    input  logic                                              i_freed,
+    input  logic                                              i_stage_valid,
+    input  op_t                                               i_stage_op,
+    input  logic       [          SECTOR_W-1:0]               i_stage_data,
+    output logic                                              o_stage_accept,
     // Back end
-    input  logic       [        NUM_SECTOR-1:0]              i_bank_afull,
-    input  logic                                             i_drsp_afull,
-    input  logic       [           WBB_IDX_W:0]              i_wb_free_cnt,
-    input  logic                                             i_pw_release,
+    input  logic       [        NUM_SECTOR-1:0]               i_bank_afull,
+    input  logic                                              i_drsp_afull,
+    input  logic       [           WBB_IDX_W:0]               i_wb_free_cnt,
+    input  logic                                              i_pw_release,
     // Partition configuration
-    input  logic       [          NUM_PART-1:0][L2_WAYS-1:0] i_way_mask,
-    input  logic       [          NUM_PART-1:0][QUOTA_W-1:0] i_quota,
-    input  logic       [           L2_WAYS-1:0]              i_frozen_ways,
+    input  logic       [          NUM_PART-1:0][ L2_WAYS-1:0] i_way_mask,
+    input  logic       [          NUM_PART-1:0][ QUOTA_W-1:0] i_quota,
+    input  logic       [           L2_WAYS-1:0]               i_frozen_ways,
     // Maintenance command
-    input  logic                                             i_maint_start,
-    input  maint_cmd_t                                       i_maint_cmd,
-    output logic                                             o_maint_busy,
-    input  logic       [          PW_DEPTH-1:0]              i_pw_valid,
-    input  logic                                             i_answer_hold,
+    input  logic                                              i_maint_start,
+    input  maint_cmd_t                                        i_maint_cmd,
+    output logic                                              o_maint_busy,
+    input  logic       [          PW_DEPTH-1:0]               i_pw_valid,
+    input  logic                                              i_answer_hold,
     // Stage T3 to the decision
-    output logic                                             o_t3_valid,
-    output op_t                                              o_t3_op,
-    output logic       [          L2_MSHRS-1:0]              o_t3_match,
-    output tag_row_t                                         o_t3_row,
-    output logic                                             o_t3_corr,
-    output logic       [           L2_WAYS-1:0]              o_t3_uncorr,
-    output logic       [            SYND_W-1:0]              o_t3_synd,
-    output logic       [           L2_WAYS-1:0]              o_t3_bad,
-    output logic       [           L2_WAYS-1:0]              o_t3_hit,
-    output logic                                             o_t3_victim_valid,
-    output logic       [          L2_WAY_W-1:0]              o_t3_victim,
-    output logic       [             LRU_W-1:0]              o_t3_lru,
-    output logic       [           L2_WAYS-1:0]              o_t3_msel,
-    output logic       [           L2_WAYS-1:0]              o_t3_owned,
-    output logic       [           QUOTA_W-1:0]              o_t3_quota,
-    output maint_act_e                                       o_maint_act,
-    output logic                                             o_wait_valid,
-    output logic       [           L2_WAYS-1:0]              o_wait_ways,
-    output logic       [         TOK_CNT_W-1:0]              o_tok_count,
-    output logic       [             SRC_W-1:0]              o_tok_dst,
-    output logic       [            XTXN_W-1:0]              o_tok_txn,
+    output logic                                              o_t3_valid,
+    output op_t                                               o_t3_op,
+    output logic       [          L2_MSHRS-1:0]               o_t3_match,
+    output tag_row_t                                          o_t3_row,
+    output logic                                              o_t3_corr,
+    output logic       [           L2_WAYS-1:0]               o_t3_uncorr,
+    output logic       [            SYND_W-1:0]               o_t3_synd,
+    output logic       [           L2_WAYS-1:0]               o_t3_bad,
+    output logic       [           L2_WAYS-1:0]               o_t3_hit,
+    output logic                                              o_t3_victim_valid,
+    output logic       [          L2_WAY_W-1:0]               o_t3_victim,
+    output logic       [             LRU_W-1:0]               o_t3_lru,
+    output logic       [           L2_WAYS-1:0]               o_t3_msel,
+    output logic       [           L2_WAYS-1:0]               o_t3_owned,
+    output logic       [           QUOTA_W-1:0]               o_t3_quota,
+    output maint_act_e                                        o_maint_act,
+    output logic                                              o_wait_valid,
+    output logic       [           L2_WAYS-1:0]               o_wait_ways,
+    output logic       [         TOK_CNT_W-1:0]               o_tok_count,
+    output logic       [             SRC_W-1:0]               o_tok_dst,
+    output logic       [            XTXN_W-1:0]               o_tok_txn,
     // Stage T4 from the decision
-    input  logic                                             i_t4_valid,
+    input  logic                                              i_t4_valid,
     // Only some fields of the T4 operation and action are read here
     // verilator lint_off UNUSEDSIGNAL
-    input  op_t                                              i_t4_op,
-    input  t4_act_t                                          i_t4_act,
+    input  op_t                                               i_t4_op,
+    input  t4_act_t                                           i_t4_act,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic       [             LRU_W-1:0]              i_t4_lru,
-    input  logic       [             ROW_W-1:0]              i_t4_code,
-    output logic       [          SECTOR_W-1:0]              o_t4_data,
-    input  logic                                             i_squash,
-    input  logic       [            PART_W-1:0]              i_squash_part,
-    input  logic                                             i_walk_squash,
-    input  logic                                             i_replay_squash,
+    input  logic       [             LRU_W-1:0]               i_t4_lru,
+    input  logic       [             ROW_W-1:0]               i_t4_code,
+    output logic       [          SECTOR_W-1:0]               o_t4_data,
+    input  logic                                              i_squash,
+    input  logic       [            PART_W-1:0]               i_squash_part,
+    input  logic                                              i_walk_squash,
+    input  logic                                              i_replay_squash,
     // Status
-    output logic                                             o_init_done,
-    output logic       [          NUM_PART-1:0]              o_paused
+    output logic                                              o_init_done,
+    output logic       [          NUM_PART-1:0]               o_paused
 );
 
   localparam int SET_W = $clog2(SLICE_SETS);
@@ -228,6 +229,10 @@ module pbl_l2_tag_front
   logic                issue_walk;
   logic                stage_set_ok;
   logic [NUM_PART-1:0] eligible;
+  logic [NUM_PART-1:0] head_clear;
+  logic [NUM_PART-1:0] issued_part_r;
+  logic                issued_replay_r;
+  logic                issued_walk_r;
   logic [  PART_W-1:0] part_idx;
   logic                part_any;
   logic                issue_mshr;
@@ -252,12 +257,15 @@ module pbl_l2_tag_front
   assign can_issue = !init_busy_r && (i_bank_afull == '0) && !i_drsp_afull;
   assign stage_set_ok = set_clear(i_stage_op.hdr.line, 1'b0) || replay_follow;
 
-  // The queues check their heads against the operation issued last cycle
-  // themselves and hand over the result in a flop (i_head_clear), which
-  // keeps the set compare off the path from the heads to the issue outputs
+  // The queues compare their heads with every set that may issue and
+  // register the results, and the grant registered here picks one. The set
+  // compares therefore stay off the path from the replay offer and the T0
+  // grant back into the queues.
   always_comb begin
     for (int p = 0; p < NUM_PART; p++) begin
-      eligible[p] = i_head_valid[p] && i_head_clear[p] && !paused[p] &&
+      head_clear[p] = ((issued_part_r & i_head_same[p]) == '0) &&
+          !(issued_replay_r && i_replay_same[p]) && !(issued_walk_r && i_walk_same[p]);
+      eligible[p] = i_head_valid[p] && head_clear[p] && !paused[p] &&
           !(i_squash && (i_squash_part == PART_W'(p)));
     end
   end
@@ -284,9 +292,23 @@ module pbl_l2_tag_front
   assign o_issue_valid = issue_queue;
   assign o_issue_part = part_idx;
 
-  // Replays and walk passes issued now, for the queues' same-set check
-  assign o_other_valid = issue_mshr || (issue_walk && !walk_answer_want);
-  assign o_other_set = issue_mshr ? set_of(i_stage_op.hdr.line) : walk_set;
+  // Source issued now, for the same-set check of the next cycle. A walk
+  // answer is a token and uses no set.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issued_part_r   <= '0;
+      issued_replay_r <= 1'b0;
+      issued_walk_r   <= 1'b0;
+    end else begin
+      for (int p = 0; p < NUM_PART; p++) begin
+        issued_part_r[p] <= issue_queue && (part_idx == PART_W'(p));
+      end
+      issued_replay_r <= issue_mshr;
+      issued_walk_r   <= issue_walk && !walk_answer_want;
+    end
+  end
+
+  assign o_walk_set = walk_set;
 
   always_comb begin
     t0_op     = '0;
@@ -576,14 +598,19 @@ module pbl_l2_tag_front
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // The queues' registered same-set result equals the check made here
+  // The result picked from the queues' registered compares equals the check
+  // made here
   for (genvar p = 0; p < NUM_PART; p++) begin : g_head_clear
     a_head_clear :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_head_valid[p] |-> (i_head_clear[p] == set_clear(
+        i_head_valid[p] |-> (head_clear[p] == set_clear(
         i_head_hdr[p].line, i_head_hdr[p].kind == XREQ_TOKEN
     )));
   end
+  a_one_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {issue_mshr, issue_walk, issue_queue}
+  ));
   // The set compare made at T1 against T3 matches the operation now in T4
   a_near_t4 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
