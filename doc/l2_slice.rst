@@ -140,10 +140,16 @@ exempt from this rule. A target replay is also exempt when the operation
 ahead of it is a load replayed from the same MSHR (section 8). For the
 partition queues the rule is checked one cycle early. A queue can present
 two heads in the next cycle: its present head (its oldest entry after a
-rewind), if it does not issue now, or the entry after it, if it does. Each queue compares the first with the head
-set of every queue and with the replay or walk set, and the second with its
-own head set. The T0 grant then selects one result, which is registered
-together with the head valid bit, so that T0 arbitrates on flip-flops only.
+rewind), if it does not issue now, or the entry after it, if it does. Each
+queue compares the first with the head set of every other queue, with the
+set of the replay offered by the MSHRs and with the walk set, and the second
+with its own head set. The replay set is taken from the MSHR stage whether or
+not the replay issues. T0 registers which source it issued (one queue, the
+replay or the walk), and in the next cycle this register selects one of the
+registered results of each queue through an AND-OR. The compares therefore
+wait neither for the replay decision nor for the T0 grant, and the T0
+arbitration starts from flip-flops. The head valid bit is registered with the
+grant already applied.
 
 The way mask and the frozen ways of an operation are sampled in T1 and its
 quota in T2, one cycle before the stage that uses them, so a change reaches
