@@ -85,7 +85,8 @@ frees, and requests behind it wait too. Nothing waits after P0.
      - A GPU or SYS release waits at the port
    * - Fences in progress per warp
      - 1
-     - A second fence of that warp waits at the port
+     - Not checked at the port, because the SM issues nothing on the warp
+       until the fence is answered
 
 2. Ports
 ========
@@ -470,9 +471,11 @@ between bumps it always is.
 7.3 Ordering
 ------------
 
-The L1 orders a fence only after requests accepted before it. It does not hold
-back a warp's requests accepted after an unanswered fence, so the SM must wait
-for the fence response before it issues requests that must follow the fence.
+The L1 orders a fence only after requests accepted before it. The SM issues no
+request on a warp between a fence and its response (interface specification,
+Memory model, Fences), and the L1 does not check this at the port. A fence
+that arrives on a warp with a fence in progress is dropped without a response,
+and an assertion in the fence engine (``a_fence_warp_idle``) reports it.
 Apart from fences, responses of one warp may return in any order: a hit can
 overtake a miss, and store, atomic and load responses are independent.
 
@@ -629,16 +632,24 @@ free. Two short port-to-port paths remain by design: the SM request to
 ``o_sm_req_ready`` and to the acceptance inputs of the fence engine, and the
 MSHR state through the P3 merge decision to the MSHR commands.
 
-The pipeline offers a fence to the fence engine (``o_fence_offer``) with every
-ready term except the busy bit of its warp. The engine takes it only into a
-warp with no fence in progress, which is the condition that the ready adds. The
-fence table is therefore written from the decoded warp and the state of each
-warp, and the warp select of the busy bits feeds only ``o_sm_req_ready`` and
-the generation advance of a release. A GPU or SYS release waiting in the fence
-table reads a registered flag (``gen_clear_r``) that is set while none of the
-generations it waits for holds a store. The flag is computed from the
-acknowledges alone, because stores enter only the current generation and a
-waiting release never waits for it.
+The pipeline offers a fence to the fence engine (``o_fence_offer``) with the
+ready terms of a fence, and neither the ready nor the offer selects the fence
+state of the warp. The engine writes the fence table from the decoded warp and
+the state of each warp. Each warp's fence state is one-hot (``fstate_r``), and
+every per-warp condition that the response arbitration reads is a registered
+flag, computed from the next value of its counter:
+
+* ``load_zero_r`` and ``store_zero_r``, set while the waiting phase of the
+  warp has no load or store outstanding.
+* ``tok_done_r``, set when a SYS acquire in variant I has all its token
+  answers.
+* ``gen_clear_r``, set while none of the generations that a waiting GPU or SYS
+  release waits for holds a store. It is computed from the acknowledges alone,
+  because stores enter only the current generation and a waiting release
+  never waits for it.
+
+These flags add no cycle to any fence, because each is written on the edge
+that also writes its counter.
 
 Concurrent assertions at the end of each module check the handshakes, queue
 and counter bounds, that every response flit matches an outstanding request,

@@ -50,22 +50,21 @@ module pbl_l1_fence_formal
   localparam logic [1:0] ACC_STORE = 2'd2;
   localparam logic [1:0] ACC_FENCE = 2'd3;
 
-  // Fence states of the engine
-  localparam logic [2:0] F_IDLE = 3'd0;
-  localparam logic [2:0] F_WAIT = 3'd1;
-  localparam logic [2:0] F_BUMP = 3'd2;
-  localparam logic [2:0] F_TOKEN = 3'd3;
-  localparam logic [2:0] F_TOKWAIT = 3'd4;
-  localparam logic [2:0] F_DONE = 3'd5;
-  localparam logic [2:0] F_SENT = 3'd6;
-  localparam logic [2:0] F_TOKSENT = 3'd7;
+  // Fence state bits of the engine
+  localparam int F_IDLE = 0;
+  localparam int F_WAIT = 1;
+  localparam int F_BUMP = 2;
+  localparam int F_TOKEN = 3;
+  localparam int F_TOKWAIT = 4;
+  localparam int F_DONE = 5;
+  localparam int F_SENT = 6;
+  localparam int F_TOKSENT = 7;
 
   logic                        acc_load;
   logic                        acc_store;
   logic                        fence_offer;
   logic                        acc_fence;
   logic    [   WARP_COUNT-1:0] phase;
-  logic    [   WARP_COUNT-1:0] fence_busy;
   logic                        release_ok;
   logic    [        GEN_W-1:0] cur_gen;
   logic                        store_p3;
@@ -219,7 +218,6 @@ module pbl_l1_fence_formal
       .i_acc_scope      (i_acc_scope),
       .i_acc_type       (i_acc_type),
       .o_phase          (phase),
-      .o_fence_busy     (fence_busy),
       .o_release_ok     (release_ok),
       .o_cur_gen        (cur_gen),
       .i_store_p3       (store_p3),
@@ -342,7 +340,7 @@ module pbl_l1_fence_formal
       assert (!(fence_fire && pend_acq_r[rsp_warp] && !pend_cta_r[rsp_warp]) ||
               (bumped_r[rsp_warp] && (answers_due_r[rsp_warp] == '0)));
       a_phase : assert (phase == ref_phase_r);
-      a_busy : assert (fence_busy == pend_r);
+      a_busy : assert (u_dut.busy == pend_r);
     end
   end
 
@@ -382,13 +380,13 @@ module pbl_l1_fence_formal
       for (int warp = 0; warp < WARP_COUNT; warp++) begin
         if (slot_valid_r[slot] && slot_older_r[slot][warp] && pend_r[warp] &&
             !pend_acq_r[warp] && !pend_cta_r[warp] &&
-            (u_dut.fstate_r[warp] == F_WAIT) && !u_dut.gen_wait_r[warp][slot_gen_r[slot]])
+            u_dut.fstate_r[warp][F_WAIT] && !u_dut.gen_wait_r[warp][slot_gen_r[slot]])
           gen_wait_good[warp] = 1'b0;
       end
     end
     for (int warp = 0; warp < WARP_COUNT; warp++) begin
-      sent[warp]     = (u_dut.fstate_r[warp] == F_SENT);
-      tok_sent[warp] = (u_dut.fstate_r[warp] == F_TOKSENT);
+      sent[warp]     = u_dut.fstate_r[warp][F_SENT];
+      tok_sent[warp] = u_dut.fstate_r[warp][F_TOKSENT];
     end
   end
 
@@ -454,10 +452,7 @@ module pbl_l1_fence_formal
       always_comb begin
         if (check) begin
           a_load_count : assert (u_dut.load_cnt_r[warp][ph] == LOAD_CNT_W'(loads_r[warp][ph]));
-          a_load_zero : assert (u_dut.load_zero_r[warp][ph] == (u_dut.load_cnt_r[warp][ph] == '0));
           a_store_count : assert (u_dut.store_cnt_r[warp][ph] == stores_before_p3[warp][ph]);
-          a_store_zero :
-          assert (u_dut.store_zero_r[warp][ph] == (u_dut.store_cnt_r[warp][ph] == '0));
         end
       end
     end
@@ -465,6 +460,13 @@ module pbl_l1_fence_formal
     always_comb begin
       if (check) begin
         a_wait_phase : assert (!pend_r[warp] || (u_dut.wait_phase_r[warp] == !ref_phase_r[warp]));
+        // zero flags of the waiting phase
+        a_load_zero :
+        assert (u_dut.load_zero_r[warp] ==
+                (u_dut.load_cnt_r[warp][u_dut.wait_phase_r[warp]] == '0));
+        a_store_zero :
+        assert (u_dut.store_zero_r[warp] ==
+                (u_dut.store_cnt_r[warp][u_dut.wait_phase_r[warp]] == '0));
         a_kind :
         assert (!pend_r[warp] || ((u_dut.acq_r[warp] == pend_acq_r[warp]) &&
                                   (u_dut.cta_r[warp] == pend_cta_r[warp]) &&
@@ -482,36 +484,37 @@ module pbl_l1_fence_formal
                 (u_dut.gen_clear_r[warp] == ((u_dut.gen_wait_r[warp] & u_dut.gen_busy_r) == '0)));
         a_done_clear :
         assert (!(pend_r[warp] && !pend_acq_r[warp] && !pend_cta_r[warp] &&
-                  ((u_dut.fstate_r[warp] == F_DONE) || (u_dut.fstate_r[warp] == F_SENT))) ||
+                  (u_dut.fstate_r[warp][F_DONE] || u_dut.fstate_r[warp][F_SENT])) ||
                 !older_unacked[warp]);
         a_cta_done_clear :
         assert (!(pend_r[warp] && !pend_acq_r[warp] && pend_cta_r[warp] &&
-                  ((u_dut.fstate_r[warp] == F_DONE) || (u_dut.fstate_r[warp] == F_SENT))) ||
+                  (u_dut.fstate_r[warp][F_DONE] || u_dut.fstate_r[warp][F_SENT])) ||
                 !older_before_p3[warp]);
         a_loads_done :
-        assert (!(pend_r[warp] && (u_dut.fstate_r[warp] != F_WAIT)) ||
+        assert (!(pend_r[warp] && !u_dut.fstate_r[warp][F_WAIT]) ||
                 (loads_r[warp][!ref_phase_r[warp]] == '0));
         a_acq_bumped :
         assert (!(pend_r[warp] && pend_acq_r[warp] && !pend_cta_r[warp] &&
-                  ((u_dut.fstate_r[warp] == F_DONE) || (u_dut.fstate_r[warp] == F_SENT))) ||
+                  (u_dut.fstate_r[warp][F_DONE] || u_dut.fstate_r[warp][F_SENT])) ||
                 (bumped_r[warp] && (answers_due_r[warp] == '0)));
         a_states :
-        assert (HAS_TOKEN || ((u_dut.fstate_r[warp] != F_TOKEN) &&
-                              (u_dut.fstate_r[warp] != F_TOKSENT) &&
-                              (u_dut.fstate_r[warp] != F_TOKWAIT)));
+        assert (HAS_TOKEN || (!u_dut.fstate_r[warp][F_TOKEN] &&
+                              !u_dut.fstate_r[warp][F_TOKSENT] &&
+                              !u_dut.fstate_r[warp][F_TOKWAIT]));
         a_token_kind :
         assert (!(pend_r[warp] && pend_token_r[warp]) || (pend_acq_r[warp] && !pend_cta_r[warp]));
         a_no_token : assert (!pend_r[warp] || HAS_TOKEN || !u_dut.sys_token_r[warp]);
         a_token_state :
-        assert (!((u_dut.fstate_r[warp] == F_TOKEN) || (u_dut.fstate_r[warp] == F_TOKSENT) ||
-                  (u_dut.fstate_r[warp] == F_TOKWAIT)) || (pend_r[warp] && pend_token_r[warp]));
+        assert (!(u_dut.fstate_r[warp][F_TOKEN] || u_dut.fstate_r[warp][F_TOKSENT] ||
+                  u_dut.fstate_r[warp][F_TOKWAIT]) || (pend_r[warp] && pend_token_r[warp]));
         a_token_count :
-        assert (!(u_dut.fstate_r[warp] == F_TOKWAIT) ||
-                (u_dut.token_cnt_r[warp] == answers_due_r[warp]));
-        a_answers_idle :
-        assert ((u_dut.fstate_r[warp] == F_TOKWAIT) || (answers_due_r[warp] == '0));
+        assert (!u_dut.fstate_r[warp][F_TOKWAIT] ||
+                ((u_dut.token_cnt_r[warp] == answers_due_r[warp]) &&
+                 (u_dut.tok_done_r[warp] == (answers_due_r[warp] == '0))));
+        a_one_state : assert ($countones(u_dut.fstate_r[warp]) == 1);
+        a_answers_idle : assert (u_dut.fstate_r[warp][F_TOKWAIT] || (answers_due_r[warp] == '0));
         a_bump_state :
-        assert (!(u_dut.fstate_r[warp] == F_BUMP) ||
+        assert (!u_dut.fstate_r[warp][F_BUMP] ||
                 (pend_r[warp] && pend_acq_r[warp] && !pend_cta_r[warp]));
       end
     end

@@ -47,7 +47,6 @@ module pbl_l1
   logic       [       L1_WAY_W:0] carve_ways;
 
   logic       [     NUM_WARP-1:0] phase;
-  logic       [     NUM_WARP-1:0] fence_busy;
   logic                           release_ok;
   logic       [        GEN_W-1:0] cur_gen;
   logic                           acc_load;
@@ -176,7 +175,6 @@ module pbl_l1
       .i_quiesced       (quiesced_r),
       .o_carve_ways     (carve_ways),
       .i_phase          (phase),
-      .i_fence_busy     (fence_busy),
       .i_release_ok     (release_ok),
       .o_acc_load       (acc_load),
       .o_acc_store      (acc_store),
@@ -414,7 +412,6 @@ module pbl_l1
       .i_acc_scope      (i_sm_req.scope),
       .i_acc_type       (i_sm_req.fence),
       .o_phase          (phase),
-      .o_fence_busy     (fence_busy),
       .o_release_ok     (release_ok),
       .o_cur_gen        (cur_gen),
       .i_store_p3       (store_p3),

@@ -23,7 +23,6 @@ module pbl_l1_fence
     input  scope_e                      i_acc_scope,
     input  fence_e                      i_acc_type,
     output logic    [   WARP_COUNT-1:0] o_phase,
-    output logic    [   WARP_COUNT-1:0] o_fence_busy,
     output logic                        o_release_ok,
     output logic    [        GEN_W-1:0] o_cur_gen,
     // Progress of earlier requests
@@ -63,21 +62,23 @@ module pbl_l1_fence
   localparam int ARB_OTHER = 1;
   localparam int ARB_TOKEN = 2;
 
-  typedef enum logic [2:0] {
-    F_IDLE    = 3'd0,
-    F_WAIT    = 3'd1,
-    F_BUMP    = 3'd2,
-    F_TOKEN   = 3'd3,
-    F_TOKWAIT = 3'd4,
-    F_DONE    = 3'd5,
-    F_SENT    = 3'd6,
-    F_TOKSENT = 3'd7
-  } fstate_e;
+  // Fence states, one-hot by bit position
+  localparam int NUM_FSTATE = 8;
+  localparam int F_IDLE = 0;
+  localparam int F_WAIT = 1;
+  localparam int F_BUMP = 2;
+  localparam int F_TOKEN = 3;
+  localparam int F_TOKWAIT = 4;
+  localparam int F_DONE = 5;
+  localparam int F_SENT = 6;
+  localparam int F_TOKSENT = 7;
+
+  typedef logic [NUM_FSTATE-1:0] fstate_t;
 
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  fstate_e [   WARP_COUNT-1:0]                                    fstate_r;
+  fstate_t [   WARP_COUNT-1:0]                                    fstate_r;
   logic    [   WARP_COUNT-1:0]                                    phase_r;
   logic    [   WARP_COUNT-1:0]                                    wait_phase_r;
   logic    [   WARP_COUNT-1:0][   REQ_TAG_W-1:0]                  ftag_r;
@@ -88,10 +89,11 @@ module pbl_l1_fence
   logic    [   WARP_COUNT-1:0][     NUM_GEN-1:0]                  gen_wait_r;
   logic    [   WARP_COUNT-1:0]                                    gen_clear_r;
   logic    [   WARP_COUNT-1:0][ SLICE_CNT_W-1:0]                  token_cnt_r;
+  logic    [   WARP_COUNT-1:0]                                    tok_done_r;
   logic    [   WARP_COUNT-1:0][             1:0][ LOAD_CNT_W-1:0] load_cnt_r;
   logic    [   WARP_COUNT-1:0][             1:0][STORE_CNT_W-1:0] store_cnt_r;
-  logic    [   WARP_COUNT-1:0][             1:0]                  load_zero_r;
-  logic    [   WARP_COUNT-1:0][             1:0]                  store_zero_r;
+  logic    [   WARP_COUNT-1:0]                                    load_zero_r;
+  logic    [   WARP_COUNT-1:0]                                    store_zero_r;
   logic    [      NUM_GEN-1:0][   GEN_CNT_W-1:0]                  gen_cnt_r;
   logic    [      NUM_GEN-1:0]                                    gen_busy_r;
   logic    [        GEN_W-1:0]                                    cur_gen_r;
@@ -109,11 +111,13 @@ module pbl_l1_fence
   logic    [   WARP_IDX_W-1:0]                                    tok_warp_r;
 
   logic    [   WARP_COUNT-1:0]                                    fence_take;
+  logic    [   WARP_COUNT-1:0]                                    busy;
+  fstate_t [   WARP_COUNT-1:0]                                    fstate_nxt;
+  logic    [   WARP_COUNT-1:0][ SLICE_CNT_W-1:0]                  token_cnt_nxt;
   logic                                                           acc_fence;
   logic    [   WARP_COUNT-1:0][     NUM_GEN-1:0]                  gen_wait_nxt;
   logic    [      NUM_GEN-1:0]                                    gen_drain_nxt;
-  logic    [   WARP_COUNT-1:0]                                    load_zero;
-  logic    [   WARP_COUNT-1:0]                                    store_zero;
+  logic    [   WARP_COUNT-1:0]                                    wait_phase_nxt;
   logic    [   WARP_COUNT-1:0]                                    fast;
   logic    [   WARP_COUNT-1:0]                                    cond_met;
   logic    [   WARP_COUNT-1:0]                                    bump_eligible;
@@ -185,46 +189,46 @@ module pbl_l1_fence
   // ---------------------------------------------------------------------------
   // Fence acceptance
   // ---------------------------------------------------------------------------
-  // The pipeline offers a fence before the busy check of its warp, and only a
-  // warp with no fence takes it. Each warp decides from its own state, so the
-  // warp select of the busy bits stays off the fence table.
+  // The pipeline offers a fence without checking its warp, because the SM
+  // issues nothing on a warp whose fence is unanswered. A warp takes a fence
+  // only when idle, so a fence that breaks the rule is dropped and leaves the
+  // table intact.
   always_comb begin
     for (int warp = 0; warp < WARP_COUNT; warp++) begin
       fence_take[warp] = i_fence_offer && (i_acc_warp == WARP_IDX_W'(warp)) &&
-          (fstate_r[warp] == F_IDLE);
+          fstate_r[warp][F_IDLE];
     end
   end
 
-  assign acc_fence = i_fence_offer && !o_fence_busy[i_acc_warp];
+  assign acc_fence = (fence_take != '0);
 
   // ---------------------------------------------------------------------------
   // Per-warp conditions
   // ---------------------------------------------------------------------------
-  // The zero flags and the generation clear flags are registered copies of
-  // their counters, to keep the counter compares off the response arbitration.
+  // The zero flags of the waiting phase, the token flags and the generation
+  // clear flags are registered copies of their counters, to keep the counter
+  // compares and the phase select off the response arbitration.
   always_comb begin
     for (int warp = 0; warp < WARP_COUNT; warp++) begin
-      load_zero[warp]  = load_zero_r[warp][wait_phase_r[warp]];
-      store_zero[warp] = store_zero_r[warp][wait_phase_r[warp]];
-      fast[warp]       = gpu_acq_r[warp] || sys_token_r[warp];
+      fast[warp] = gpu_acq_r[warp] || sys_token_r[warp];
       if (acq_r[warp]) begin
-        cond_met[warp] = load_zero[warp];
+        cond_met[warp] = load_zero_r[warp];
       end else if (cta_r[warp]) begin
-        cond_met[warp] = load_zero[warp] && store_zero[warp];
+        cond_met[warp] = load_zero_r[warp] && store_zero_r[warp];
       end else begin
-        cond_met[warp] = load_zero[warp] && gen_clear_r[warp];
+        cond_met[warp] = load_zero_r[warp] && gen_clear_r[warp];
       end
       // A GPU acquire waits for its loads only, so its bump takes the load
       // flag directly rather than the condition select.
-      bump_eligible[warp] = (fstate_r[warp] == F_BUMP) ||
-          (HAS_TOKEN && (fstate_r[warp] == F_TOKWAIT) && (token_cnt_r[warp] == '0)) ||
-          ((fstate_r[warp] == F_WAIT) && gpu_acq_r[warp] && load_zero[warp]);
+      bump_eligible[warp] = fstate_r[warp][F_BUMP] ||
+          (HAS_TOKEN && fstate_r[warp][F_TOKWAIT] && tok_done_r[warp]) ||
+          (fstate_r[warp][F_WAIT] && gpu_acq_r[warp] && load_zero_r[warp]);
       // An eligible acquire requests in the cycle of its bump, because the
       // epoch register changes on the edge that captures the response.
-      done_req[warp] = (fstate_r[warp] == F_DONE) || (bump_eligible[warp] && bump_allowed_r) ||
-          ((fstate_r[warp] == F_WAIT) && cond_met[warp] && !fast[warp]);
-      token_req[warp] = HAS_TOKEN && (fstate_r[warp] == F_TOKEN);
-      o_fence_busy[warp] = (fstate_r[warp] != F_IDLE);
+      done_req[warp] = fstate_r[warp][F_DONE] || (bump_eligible[warp] && bump_allowed_r) ||
+          (fstate_r[warp][F_WAIT] && cond_met[warp] && !fast[warp]);
+      token_req[warp] = HAS_TOKEN && fstate_r[warp][F_TOKEN];
+      busy[warp] = !fstate_r[warp][F_IDLE];
     end
   end
 
@@ -331,68 +335,73 @@ module pbl_l1_fence
   // Fence table
   // ---------------------------------------------------------------------------
   // F_SENT and F_TOKSENT each hold at most the one warp in their register, so
-  // a port grant needs no warp compare.
+  // a port grant needs no warp compare. A grant overrides the state terms
+  // below, which stay off the arbitration.
+  always_comb begin
+    for (int warp = 0; warp < WARP_COUNT; warp++) begin
+      logic wait_go;
+      logic acq_go;
+      wait_go = fstate_r[warp][F_WAIT] && cond_met[warp];
+      acq_go  = (wait_go && gpu_acq_r[warp]) || fstate_r[warp][F_BUMP] ||
+          (fstate_r[warp][F_TOKWAIT] && tok_done_r[warp]);
+
+      fstate_nxt[warp] = '0;
+      if (rsp_load && rsp_grant[warp]) begin
+        fstate_nxt[warp][F_SENT] = 1'b1;
+      end else if (tok_load && arb_grant[ARB_TOKEN][warp]) begin
+        fstate_nxt[warp][F_TOKSENT] = 1'b1;
+      end else begin
+        fstate_nxt[warp][F_IDLE] = (fstate_r[warp][F_IDLE] && !fence_take[warp]) ||
+            (fstate_r[warp][F_SENT] && i_rsp_grant);
+        fstate_nxt[warp][F_WAIT] = fence_take[warp] || (fstate_r[warp][F_WAIT] && !cond_met[warp]);
+        fstate_nxt[warp][F_BUMP] = acq_go && !bump_allowed_r;
+        fstate_nxt[warp][F_TOKEN] = (wait_go && sys_token_r[warp]) || fstate_r[warp][F_TOKEN];
+        fstate_nxt[warp][F_TOKWAIT] = (fstate_r[warp][F_TOKSENT] && i_tok_ready) ||
+            (fstate_r[warp][F_TOKWAIT] && !tok_done_r[warp]);
+        fstate_nxt[warp][F_DONE] = (acq_go && bump_allowed_r) || fstate_r[warp][F_DONE] ||
+            (wait_go && !gpu_acq_r[warp] && !sys_token_r[warp]);
+        fstate_nxt[warp][F_SENT] = fstate_r[warp][F_SENT] && !i_rsp_grant;
+        fstate_nxt[warp][F_TOKSENT] = fstate_r[warp][F_TOKSENT] && !i_tok_ready;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int warp = 0; warp < WARP_COUNT; warp++) begin
-        fstate_r[warp] <= F_IDLE;
+        fstate_r[warp] <= fstate_t'(1) << F_IDLE;
       end
-      phase_r <= '0;
+      phase_r      <= '0;
+      wait_phase_r <= '0;
     end else begin
-      for (int warp = 0; warp < WARP_COUNT; warp++) begin
-        if (rsp_load && rsp_grant[warp]) begin
-          fstate_r[warp] <= F_SENT;
-        end else if (tok_load && arb_grant[ARB_TOKEN][warp]) begin
-          fstate_r[warp] <= F_TOKSENT;
-        end else begin
-          case (fstate_r[warp])
-            F_WAIT: begin
-              if (cond_met[warp]) begin
-                if (gpu_acq_r[warp]) begin
-                  fstate_r[warp] <= bump_allowed_r ? F_DONE : F_BUMP;
-                end else if (sys_token_r[warp]) begin
-                  fstate_r[warp] <= F_TOKEN;
-                end else begin
-                  fstate_r[warp] <= F_DONE;
-                end
-              end
-            end
-            F_BUMP: begin
-              if (bump_allowed_r) fstate_r[warp] <= F_DONE;
-            end
-            F_TOKSENT: begin
-              if (i_tok_ready) fstate_r[warp] <= F_TOKWAIT;
-            end
-            F_TOKWAIT: begin
-              if (token_cnt_r[warp] == '0) fstate_r[warp] <= bump_allowed_r ? F_DONE : F_BUMP;
-            end
-            F_SENT: begin
-              if (i_rsp_grant) fstate_r[warp] <= F_IDLE;
-            end
-            F_IDLE: begin
-              if (fence_take[warp]) fstate_r[warp] <= F_WAIT;
-            end
-            default: begin
-            end
-          endcase
-        end
-      end
+      fstate_r     <= fstate_nxt;
+      wait_phase_r <= wait_phase_nxt;
       for (int warp = 0; warp < WARP_COUNT; warp++) begin
         if (fence_take[warp]) phase_r[warp] <= !phase_r[warp];
       end
     end
   end
 
+  // Token answers
+  // The done flag is registered from the next count, so the count compare
+  // stays off the bump eligibility.
+  always_comb begin
+    for (int warp = 0; warp < WARP_COUNT; warp++) begin
+      token_cnt_nxt[warp] = token_cnt_r[warp];
+      if (fstate_r[warp][F_TOKSENT] && i_tok_ready) begin
+        token_cnt_nxt[warp] = SLICE_CNT_W'(NUM_SLICE);
+      end else if (i_tok_answer && (i_tok_answer_warp == WARP_IDX_W'(warp))) begin
+        token_cnt_nxt[warp] = token_cnt_r[warp] - 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int warp = 0; warp < WARP_COUNT; warp++) begin
-      gen_wait_r[warp] <= gen_wait_nxt[warp];
-      if ((fstate_r[warp] == F_TOKSENT) && i_tok_ready) begin
-        token_cnt_r[warp] <= SLICE_CNT_W'(NUM_SLICE);
-      end else if (i_tok_answer && (i_tok_answer_warp == WARP_IDX_W'(warp))) begin
-        token_cnt_r[warp] <= token_cnt_r[warp] - 1'b1;
-      end
+      gen_wait_r[warp]  <= gen_wait_nxt[warp];
+      token_cnt_r[warp] <= token_cnt_nxt[warp];
+      tok_done_r[warp]  <= (token_cnt_nxt[warp] == '0);
       if (fence_take[warp]) begin
-        wait_phase_r[warp] <= phase_r[warp];
         ftag_r[warp] <= i_acc_tag;
         acq_r[warp] <= (i_acc_type == FENCE_ACQ);
         cta_r[warp] <= (i_acc_scope == SCOPE_CTA);
@@ -420,6 +429,7 @@ module pbl_l1_fence
             - STORE_CNT_W'(i_store_p3 && (i_store_p3_warp == WARP_IDX_W'(warp)) &&
                            (i_store_p3_phase == 1'(ph)));
       end
+      wait_phase_nxt[warp] = fence_take[warp] ? phase_r[warp] : wait_phase_r[warp];
     end
   end
 
@@ -433,10 +443,8 @@ module pbl_l1_fence
       load_cnt_r  <= load_cnt_nxt;
       store_cnt_r <= store_cnt_nxt;
       for (int warp = 0; warp < WARP_COUNT; warp++) begin
-        for (int ph = 0; ph < 2; ph++) begin
-          load_zero_r[warp][ph]  <= (load_cnt_nxt[warp][ph] == '0);
-          store_zero_r[warp][ph] <= (store_cnt_nxt[warp][ph] == '0);
-        end
+        load_zero_r[warp]  <= (load_cnt_nxt[warp][wait_phase_nxt[warp]] == '0);
+        store_zero_r[warp] <= (store_cnt_nxt[warp][wait_phase_nxt[warp]] == '0);
       end
     end
   end
@@ -554,7 +562,7 @@ module pbl_l1_fence
   assign o_rsp.counted  = 1'b0;
   assign o_rsp.phase    = 1'b0;
 
-  assign o_idle         = (o_fence_busy == '0);
+  assign o_idle         = (busy == '0);
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -564,31 +572,40 @@ module pbl_l1_fence
   logic [WARP_COUNT-1:0] tok_sent;
   logic                  zero_flags_ok;
   logic                  gen_clear_ok;
+  logic                  states_ok;
 
   always_comb begin
     zero_flags_ok = 1'b1;
     gen_clear_ok  = 1'b1;
+    states_ok     = 1'b1;
     for (int warp = 0; warp < WARP_COUNT; warp++) begin
-      sent[warp]     = (fstate_r[warp] == F_SENT);
-      tok_sent[warp] = (fstate_r[warp] == F_TOKSENT);
-      if ((fstate_r[warp] != F_IDLE) && !acq_r[warp] && !cta_r[warp] &&
+      sent[warp]     = fstate_r[warp][F_SENT];
+      tok_sent[warp] = fstate_r[warp][F_TOKSENT];
+      if (!$onehot(fstate_r[warp])) states_ok = 1'b0;
+      if (fstate_r[warp][F_TOKWAIT] && (tok_done_r[warp] != (token_cnt_r[warp] == '0)))
+        states_ok = 1'b0;
+      if (busy[warp] && !acq_r[warp] && !cta_r[warp] &&
           (gen_clear_r[warp] != ((gen_wait_r[warp] & gen_busy_r) == '0)))
         gen_clear_ok = 1'b0;
-      for (int ph = 0; ph < 2; ph++) begin
-        if ((load_zero_r[warp][ph] != (load_cnt_r[warp][ph] == '0)) ||
-            (store_zero_r[warp][ph] != (store_cnt_r[warp][ph] == '0)))
-          zero_flags_ok = 1'b0;
-      end
+      if ((load_zero_r[warp] != (load_cnt_r[warp][wait_phase_r[warp]] == '0)) ||
+          (store_zero_r[warp] != (store_cnt_r[warp][wait_phase_r[warp]] == '0)))
+        zero_flags_ok = 1'b0;
     end
     for (int gen = 0; gen < NUM_GEN; gen++) begin
       if (gen_busy_r[gen] != (gen_cnt_r[gen] != '0)) zero_flags_ok = 1'b0;
     end
   end
 
+  // SM rule: no fence on a warp whose fence is unanswered
+  a_fence_warp_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fence_offer |-> fstate_r[i_acc_warp][F_IDLE]);
+  a_fence_states :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) states_ok);
   a_fence_one_per_warp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       fence_take
-  ) && ((fence_take != '0) == acc_fence) && (!acc_fence || (fstate_r[i_acc_warp] == F_IDLE)));
+  ) && (!acc_fence || fstate_r[i_acc_warp][F_IDLE]));
   a_gen_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) gen_clear_ok);
   a_load_no_underflow :
@@ -604,7 +621,7 @@ module pbl_l1_fence
   assert property (@(posedge i_clk) disable iff (!i_rst_n) gen_advance |-> !gen_busy_r[next_gen]);
   a_token_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_tok_answer |-> ((fstate_r[i_tok_answer_warp] == F_TOKWAIT) &&
+      i_tok_answer |-> (fstate_r[i_tok_answer_warp][F_TOKWAIT] &&
                         (token_cnt_r[i_tok_answer_warp] != '0)));
   a_bump_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bump |=> !bump);
@@ -685,7 +702,7 @@ module pbl_l1_fence
     answers_ok = 1'b1;
     for (int warp = 0; warp < WARP_COUNT; warp++) begin
       if (fence_answered[warp]) begin
-        if (!load_zero_r[warp][wait_phase_r[warp]]) answers_ok = 1'b0;
+        if (!load_zero_r[warp]) answers_ok = 1'b0;
         if (older_left_r[warp] != '0) answers_ok = 1'b0;
         if (acq_r[warp] && !cta_r[warp] && !bumped_r[warp]) answers_ok = 1'b0;
       end

@@ -20,7 +20,6 @@ module pbl_l1_pipe
     output logic       [      L1_WAY_W:0] o_carve_ways,
     // Fence engine
     input  logic       [    NUM_WARP-1:0] i_phase,
-    input  logic       [    NUM_WARP-1:0] i_fence_busy,
     input  logic                          i_release_ok,
     output logic                          o_acc_load,
     output logic                          o_acc_store,
@@ -203,7 +202,6 @@ module pbl_l1_pipe
   logic                          store_ok;
   logic                          atomic_ok;
   logic                          fence_cond;
-  logic                          fence_ok;
   logic                          fence_checked;
   logic                          p1_slot;
   logic       [      SLOT_W-1:0] slot_next;
@@ -265,7 +263,6 @@ module pbl_l1_pipe
   assign atomic_ok = (atomic_used != ATOMIC_USE_W'(NUM_ATOMIC));
   assign fence_checked = (req.op == SM_FENCE) && !req_scope_bad;
   assign fence_cond = (req.fence == FENCE_ACQ) || (req.scope == SCOPE_CTA) || i_release_ok;
-  assign fence_ok = !i_fence_busy[req.warp] && fence_cond;
 
   assign req_needs_rsp = req_malformed || (req.op == SM_LOAD);
   assign req_needs_outq = !req_malformed && (req.op != SM_FENCE);
@@ -273,6 +270,9 @@ module pbl_l1_pipe
   // Ready does not wait for the malformed decode, whose byte-mask reduction is
   // too deep for the SM port. A load, store or atomic also holds what a
   // malformed one needs (a response entry), so only a fence checks the scope.
+  // A fence is not checked for a fence of its warp in progress, because the SM
+  // issues nothing on a warp until its fence is answered. The fence engine
+  // asserts that rule.
   assign load_res_ok = mshr_ok && outq_ok && rsp_ok;
   assign store_res_ok = outq_ok && slot_ok && store_ok && rsp_ok;
   assign atomic_res_ok = outq_ok && slot_ok && atomic_ok && rsp_ok;
@@ -282,7 +282,7 @@ module pbl_l1_pipe
       SM_LOAD:   req_resource_ok = load_res_ok;
       SM_STORE:  req_resource_ok = store_res_ok;
       SM_ATOMIC: req_resource_ok = atomic_res_ok;
-      default:   req_resource_ok = req_scope_bad ? rsp_ok : fence_ok;
+      default:   req_resource_ok = req_scope_bad ? rsp_ok : fence_cond;
     endcase
   end
 
@@ -330,9 +330,7 @@ module pbl_l1_pipe
 
   // Acceptance side effects
   // Fences wait for loads and atomics by op, so a malformed one still counts.
-  // Each output repeats the ready terms of its own ops. The fence is offered
-  // without the busy select of its warp, because the fence engine takes it
-  // only into a warp with no fence, which is the same condition.
+  // Each output repeats the ready terms of its own ops.
   assign o_acc_load = i_sm_req_valid && port_free &&
       (((req.op == SM_LOAD) && load_res_ok) || ((req.op == SM_ATOMIC) && atomic_res_ok));
   assign o_acc_store = i_sm_req_valid && port_free && (req.op == SM_STORE) && store_res_ok &&
@@ -904,8 +902,7 @@ module pbl_l1_pipe
       (o_acc_load == (accept && ((req.op == SM_LOAD) || (req.op == SM_ATOMIC)))) &&
       (o_acc_store == (accept && (req.op == SM_STORE) && !req_scope_bad &&
                        (req.byte_mask != '0))) &&
-      ((o_fence_offer && !i_fence_busy[req.warp]) ==
-       (accept && (req.op == SM_FENCE) && !req_scope_bad)));
+      (o_fence_offer == (accept && (req.op == SM_FENCE) && !req_scope_bad)));
   a_inst_open_flop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (p3_valid_r && (p3_op_r.op == OP_INSTALL)) |->
