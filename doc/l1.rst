@@ -651,6 +651,12 @@ flag, computed from the next value of its counter:
 These flags add no cycle to any fence, because each is written on the edge
 that also writes its counter.
 
+The acquire class is arbitrated twice in every cycle, once with the warps
+that are eligible for a bump and once without them. The registered bump
+permission (``bump_allowed_r``) then selects one grant, so it drives a final
+multiplexer rather than the request of every warp. The grant is the same as
+that of a single arbiter whose requests include the permission.
+
 Concurrent assertions at the end of each module check the handshakes, queue
 and counter bounds, that every response flit matches an outstanding request,
 that at most one MSHR per line is open, that every MSHR answer reaches the

@@ -57,10 +57,11 @@ module pbl_l1_fence
   localparam int AGE_W = 3;
   localparam int NUM_AGE = 1 << AGE_W;
   localparam bit HAS_TOKEN = (VARIANT == VARIANT_I);
-  localparam int NUM_ARB = 3;
+  localparam int NUM_ARB = 4;
   localparam int ARB_ACQ = 0;
   localparam int ARB_OTHER = 1;
   localparam int ARB_TOKEN = 2;
+  localparam int ARB_HELD = 3;
 
   // Fence states, one-hot by bit position
   localparam int NUM_FSTATE = 8;
@@ -104,7 +105,7 @@ module pbl_l1_fence
   logic    [SCRUB_GROUP_W-1:0]                                    scrub_group_r;
   logic    [   WARP_COUNT-1:0][       AGE_W-1:0]                  age_r;
   logic    [   WARP_COUNT-1:0]                                    age_plane      [AGE_W];
-  logic    [      NUM_ARB-1:0][  WARP_COUNT-1:0]                  mask_r;
+  logic    [      ARB_TOKEN:0][  WARP_COUNT-1:0]                  mask_r;
   logic                                                           rsp_valid_r;
   logic    [   WARP_COUNT-1:0]                                    rsp_warp_r;
   logic                                                           tok_valid_r;
@@ -122,12 +123,16 @@ module pbl_l1_fence
   logic    [   WARP_COUNT-1:0]                                    cond_met;
   logic    [   WARP_COUNT-1:0]                                    bump_eligible;
   logic    [   WARP_COUNT-1:0]                                    done_req;
+  logic    [   WARP_COUNT-1:0]                                    done_held;
   logic    [   WARP_COUNT-1:0]                                    token_req;
   logic    [      NUM_ARB-1:0][  WARP_COUNT-1:0]                  arb_req;
   logic    [      NUM_ARB-1:0][  WARP_COUNT-1:0]                  arb_grant;
   logic    [      NUM_ARB-1:0][  WARP_COUNT-1:0]                  mask_nxt;
   logic    [      NUM_ARB-1:0]                                    arb_any;
   logic    [   WARP_COUNT-1:0]                                    rsp_grant;
+  logic    [   WARP_COUNT-1:0]                                    acq_grant;
+  logic    [   WARP_COUNT-1:0]                                    acq_mask_nxt;
+  logic                                                           acq_any;
   logic                                                           rsp_load;
   logic                                                           tok_load;
   logic    [    REQ_TAG_W-1:0]                                    rsp_tag;
@@ -225,8 +230,9 @@ module pbl_l1_fence
           (fstate_r[warp][F_WAIT] && gpu_acq_r[warp] && load_zero_r[warp]);
       // An eligible acquire requests in the cycle of its bump, because the
       // epoch register changes on the edge that captures the response.
-      done_req[warp] = fstate_r[warp][F_DONE] || (bump_eligible[warp] && bump_allowed_r) ||
+      done_held[warp] = fstate_r[warp][F_DONE] ||
           (fstate_r[warp][F_WAIT] && cond_met[warp] && !fast[warp]);
+      done_req[warp] = done_held[warp] || (bump_eligible[warp] && bump_allowed_r);
       token_req[warp] = HAS_TOKEN && fstate_r[warp][F_TOKEN];
       busy[warp] = !fstate_r[warp][F_IDLE];
     end
@@ -256,19 +262,25 @@ module pbl_l1_fence
     end
   end
 
-  assign arb_req[ARB_ACQ]   = oldest(done_req & fast, age_plane);
-  assign arb_req[ARB_OTHER] = oldest(done_req & ~fast, age_plane);
+  // The acquire class is arbitrated both with and without the bump-eligible
+  // warps, and the bump permission picks one at the end. It fans out to every
+  // warp, which put it at the head of the arbitration path.
+  assign arb_req[ARB_ACQ]   = oldest((done_held | bump_eligible) & fast, age_plane);
+  assign arb_req[ARB_OTHER] = oldest(done_held & ~fast, age_plane);
   assign arb_req[ARB_TOKEN] = token_req;
+  assign arb_req[ARB_HELD]  = oldest(done_held & fast, age_plane);
 
   always_comb begin
     for (int arb = 0; arb < NUM_ARB; arb++) begin
       logic [WARP_COUNT-1:0] masked_seen;
       logic [WARP_COUNT-1:0] plain_seen;
-      masked_seen  = prefix_or(arb_req[arb] & mask_r[arb]);
+      logic [WARP_COUNT-1:0] mask;
+      mask         = mask_r[(arb==ARB_HELD)?ARB_ACQ : arb];
+      masked_seen  = prefix_or(arb_req[arb] & mask);
       plain_seen   = prefix_or(arb_req[arb]);
       arb_any[arb] = plain_seen[WARP_COUNT-1];
       if (masked_seen[WARP_COUNT-1]) begin
-        arb_grant[arb] = arb_req[arb] & mask_r[arb] & ~(masked_seen << 1);
+        arb_grant[arb] = arb_req[arb] & mask & ~(masked_seen << 1);
         mask_nxt[arb]  = masked_seen << 1;
       end else begin
         arb_grant[arb] = arb_req[arb] & ~(plain_seen << 1);
@@ -277,7 +289,10 @@ module pbl_l1_fence
     end
   end
 
-  assign rsp_grant = arb_any[ARB_ACQ] ? arb_grant[ARB_ACQ] : arb_grant[ARB_OTHER];
+  assign acq_any      = bump_allowed_r ? arb_any[ARB_ACQ] : arb_any[ARB_HELD];
+  assign acq_grant    = bump_allowed_r ? arb_grant[ARB_ACQ] : arb_grant[ARB_HELD];
+  assign acq_mask_nxt = bump_allowed_r ? mask_nxt[ARB_ACQ] : mask_nxt[ARB_HELD];
+  assign rsp_grant    = acq_any ? acq_grant : arb_grant[ARB_OTHER];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -309,9 +324,9 @@ module pbl_l1_fence
       mask_r      <= '1;
     end else begin
       if (rsp_load) begin
-        rsp_valid_r <= arb_any[ARB_ACQ] || arb_any[ARB_OTHER];
-        if (arb_any[ARB_ACQ]) begin
-          mask_r[ARB_ACQ] <= mask_nxt[ARB_ACQ];
+        rsp_valid_r <= acq_any || arb_any[ARB_OTHER];
+        if (acq_any) begin
+          mask_r[ARB_ACQ] <= acq_mask_nxt;
         end else if (arb_any[ARB_OTHER]) begin
           mask_r[ARB_OTHER] <= mask_nxt[ARB_OTHER];
         end
@@ -639,8 +654,10 @@ module pbl_l1_fence
       arb_grant[ARB_OTHER]
   ) && $onehot0(
       arb_grant[ARB_TOKEN]
-  ) && ((arb_grant & ~arb_req) == '0) &&
-      (arb_any == {(arb_grant[2] != '0), (arb_grant[1] != '0), (arb_grant[0] != '0)}));
+  ) && $onehot0(
+      arb_grant[ARB_HELD]
+  ) && ((arb_grant & ~arb_req) == '0) && (arb_any == {(arb_grant[3] != '0), (arb_grant[2] != '0),
+                                                      (arb_grant[1] != '0), (arb_grant[0] != '0)}));
   a_rsp_register :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (sent == (rsp_valid_r ? rsp_warp_r : '0)) && (!rsp_valid_r || $onehot(
