@@ -23,7 +23,6 @@ module pbl_l1_fence
     input  scope_e                      i_acc_scope,
     input  fence_e                      i_acc_type,
     output logic    [   WARP_COUNT-1:0] o_phase,
-    output logic    [   WARP_COUNT-1:0] o_fence_busy,
     output logic                        o_release_ok,
     output logic    [        GEN_W-1:0] o_cur_gen,
     // Progress of earlier requests
@@ -58,26 +57,29 @@ module pbl_l1_fence
   localparam int AGE_W = 3;
   localparam int NUM_AGE = 1 << AGE_W;
   localparam bit HAS_TOKEN = (VARIANT == VARIANT_I);
-  localparam int NUM_ARB = 3;
+  localparam int NUM_ARB = 4;
   localparam int ARB_ACQ = 0;
   localparam int ARB_OTHER = 1;
   localparam int ARB_TOKEN = 2;
+  localparam int ARB_HELD = 3;
 
-  typedef enum logic [2:0] {
-    F_IDLE    = 3'd0,
-    F_WAIT    = 3'd1,
-    F_BUMP    = 3'd2,
-    F_TOKEN   = 3'd3,
-    F_TOKWAIT = 3'd4,
-    F_DONE    = 3'd5,
-    F_SENT    = 3'd6,
-    F_TOKSENT = 3'd7
-  } fstate_e;
+  // Fence states, one-hot by bit position
+  localparam int NUM_FSTATE = 8;
+  localparam int F_IDLE = 0;
+  localparam int F_WAIT = 1;
+  localparam int F_BUMP = 2;
+  localparam int F_TOKEN = 3;
+  localparam int F_TOKWAIT = 4;
+  localparam int F_DONE = 5;
+  localparam int F_SENT = 6;
+  localparam int F_TOKSENT = 7;
+
+  typedef logic [NUM_FSTATE-1:0] fstate_t;
 
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  fstate_e [   WARP_COUNT-1:0]                                    fstate_r;
+  fstate_t [   WARP_COUNT-1:0]                                    fstate_r;
   logic    [   WARP_COUNT-1:0]                                    phase_r;
   logic    [   WARP_COUNT-1:0]                                    wait_phase_r;
   logic    [   WARP_COUNT-1:0][   REQ_TAG_W-1:0]                  ftag_r;
@@ -88,10 +90,11 @@ module pbl_l1_fence
   logic    [   WARP_COUNT-1:0][     NUM_GEN-1:0]                  gen_wait_r;
   logic    [   WARP_COUNT-1:0]                                    gen_clear_r;
   logic    [   WARP_COUNT-1:0][ SLICE_CNT_W-1:0]                  token_cnt_r;
+  logic    [   WARP_COUNT-1:0]                                    tok_done_r;
   logic    [   WARP_COUNT-1:0][             1:0][ LOAD_CNT_W-1:0] load_cnt_r;
   logic    [   WARP_COUNT-1:0][             1:0][STORE_CNT_W-1:0] store_cnt_r;
-  logic    [   WARP_COUNT-1:0][             1:0]                  load_zero_r;
-  logic    [   WARP_COUNT-1:0][             1:0]                  store_zero_r;
+  logic    [   WARP_COUNT-1:0]                                    load_zero_r;
+  logic    [   WARP_COUNT-1:0]                                    store_zero_r;
   logic    [      NUM_GEN-1:0][   GEN_CNT_W-1:0]                  gen_cnt_r;
   logic    [      NUM_GEN-1:0]                                    gen_busy_r;
   logic    [        GEN_W-1:0]                                    cur_gen_r;
@@ -102,28 +105,34 @@ module pbl_l1_fence
   logic    [SCRUB_GROUP_W-1:0]                                    scrub_group_r;
   logic    [   WARP_COUNT-1:0][       AGE_W-1:0]                  age_r;
   logic    [   WARP_COUNT-1:0]                                    age_plane      [AGE_W];
-  logic    [      NUM_ARB-1:0][  WARP_COUNT-1:0]                  mask_r;
+  logic    [      ARB_TOKEN:0][  WARP_COUNT-1:0]                  mask_r;
   logic                                                           rsp_valid_r;
   logic    [   WARP_COUNT-1:0]                                    rsp_warp_r;
   logic                                                           tok_valid_r;
   logic    [   WARP_IDX_W-1:0]                                    tok_warp_r;
 
   logic    [   WARP_COUNT-1:0]                                    fence_take;
+  logic    [   WARP_COUNT-1:0]                                    busy;
+  fstate_t [   WARP_COUNT-1:0]                                    fstate_nxt;
+  logic    [   WARP_COUNT-1:0][ SLICE_CNT_W-1:0]                  token_cnt_nxt;
   logic                                                           acc_fence;
   logic    [   WARP_COUNT-1:0][     NUM_GEN-1:0]                  gen_wait_nxt;
   logic    [      NUM_GEN-1:0]                                    gen_drain_nxt;
-  logic    [   WARP_COUNT-1:0]                                    load_zero;
-  logic    [   WARP_COUNT-1:0]                                    store_zero;
+  logic    [   WARP_COUNT-1:0]                                    wait_phase_nxt;
   logic    [   WARP_COUNT-1:0]                                    fast;
   logic    [   WARP_COUNT-1:0]                                    cond_met;
   logic    [   WARP_COUNT-1:0]                                    bump_eligible;
   logic    [   WARP_COUNT-1:0]                                    done_req;
+  logic    [   WARP_COUNT-1:0]                                    done_held;
   logic    [   WARP_COUNT-1:0]                                    token_req;
   logic    [      NUM_ARB-1:0][  WARP_COUNT-1:0]                  arb_req;
   logic    [      NUM_ARB-1:0][  WARP_COUNT-1:0]                  arb_grant;
   logic    [      NUM_ARB-1:0][  WARP_COUNT-1:0]                  mask_nxt;
   logic    [      NUM_ARB-1:0]                                    arb_any;
   logic    [   WARP_COUNT-1:0]                                    rsp_grant;
+  logic    [   WARP_COUNT-1:0]                                    acq_grant;
+  logic    [   WARP_COUNT-1:0]                                    acq_mask_nxt;
+  logic                                                           acq_any;
   logic                                                           rsp_load;
   logic                                                           tok_load;
   logic    [    REQ_TAG_W-1:0]                                    rsp_tag;
@@ -185,46 +194,47 @@ module pbl_l1_fence
   // ---------------------------------------------------------------------------
   // Fence acceptance
   // ---------------------------------------------------------------------------
-  // The pipeline offers a fence before the busy check of its warp, and only a
-  // warp with no fence takes it. Each warp decides from its own state, so the
-  // warp select of the busy bits stays off the fence table.
+  // The pipeline offers a fence without checking its warp, because the SM
+  // issues nothing on a warp whose fence is unanswered. A warp takes a fence
+  // only when idle, so a fence that breaks the rule is dropped and leaves the
+  // table intact.
   always_comb begin
     for (int warp = 0; warp < WARP_COUNT; warp++) begin
       fence_take[warp] = i_fence_offer && (i_acc_warp == WARP_IDX_W'(warp)) &&
-          (fstate_r[warp] == F_IDLE);
+          fstate_r[warp][F_IDLE];
     end
   end
 
-  assign acc_fence = i_fence_offer && !o_fence_busy[i_acc_warp];
+  assign acc_fence = (fence_take != '0);
 
   // ---------------------------------------------------------------------------
   // Per-warp conditions
   // ---------------------------------------------------------------------------
-  // The zero flags and the generation clear flags are registered copies of
-  // their counters, to keep the counter compares off the response arbitration.
+  // The zero flags of the waiting phase, the token flags and the generation
+  // clear flags are registered copies of their counters, to keep the counter
+  // compares and the phase select off the response arbitration.
   always_comb begin
     for (int warp = 0; warp < WARP_COUNT; warp++) begin
-      load_zero[warp]  = load_zero_r[warp][wait_phase_r[warp]];
-      store_zero[warp] = store_zero_r[warp][wait_phase_r[warp]];
-      fast[warp]       = gpu_acq_r[warp] || sys_token_r[warp];
+      fast[warp] = gpu_acq_r[warp] || sys_token_r[warp];
       if (acq_r[warp]) begin
-        cond_met[warp] = load_zero[warp];
+        cond_met[warp] = load_zero_r[warp];
       end else if (cta_r[warp]) begin
-        cond_met[warp] = load_zero[warp] && store_zero[warp];
+        cond_met[warp] = load_zero_r[warp] && store_zero_r[warp];
       end else begin
-        cond_met[warp] = load_zero[warp] && gen_clear_r[warp];
+        cond_met[warp] = load_zero_r[warp] && gen_clear_r[warp];
       end
       // A GPU acquire waits for its loads only, so its bump takes the load
       // flag directly rather than the condition select.
-      bump_eligible[warp] = (fstate_r[warp] == F_BUMP) ||
-          (HAS_TOKEN && (fstate_r[warp] == F_TOKWAIT) && (token_cnt_r[warp] == '0)) ||
-          ((fstate_r[warp] == F_WAIT) && gpu_acq_r[warp] && load_zero[warp]);
+      bump_eligible[warp] = fstate_r[warp][F_BUMP] ||
+          (HAS_TOKEN && fstate_r[warp][F_TOKWAIT] && tok_done_r[warp]) ||
+          (fstate_r[warp][F_WAIT] && gpu_acq_r[warp] && load_zero_r[warp]);
       // An eligible acquire requests in the cycle of its bump, because the
       // epoch register changes on the edge that captures the response.
-      done_req[warp] = (fstate_r[warp] == F_DONE) || (bump_eligible[warp] && bump_allowed_r) ||
-          ((fstate_r[warp] == F_WAIT) && cond_met[warp] && !fast[warp]);
-      token_req[warp] = HAS_TOKEN && (fstate_r[warp] == F_TOKEN);
-      o_fence_busy[warp] = (fstate_r[warp] != F_IDLE);
+      done_held[warp] = fstate_r[warp][F_DONE] ||
+          (fstate_r[warp][F_WAIT] && cond_met[warp] && !fast[warp]);
+      done_req[warp] = done_held[warp] || (bump_eligible[warp] && bump_allowed_r);
+      token_req[warp] = HAS_TOKEN && fstate_r[warp][F_TOKEN];
+      busy[warp] = !fstate_r[warp][F_IDLE];
     end
   end
 
@@ -252,19 +262,25 @@ module pbl_l1_fence
     end
   end
 
-  assign arb_req[ARB_ACQ]   = oldest(done_req & fast, age_plane);
-  assign arb_req[ARB_OTHER] = oldest(done_req & ~fast, age_plane);
+  // The acquire class is arbitrated both with and without the bump-eligible
+  // warps, and the bump permission picks one at the end. It fans out to every
+  // warp, which put it at the head of the arbitration path.
+  assign arb_req[ARB_ACQ]   = oldest((done_held | bump_eligible) & fast, age_plane);
+  assign arb_req[ARB_OTHER] = oldest(done_held & ~fast, age_plane);
   assign arb_req[ARB_TOKEN] = token_req;
+  assign arb_req[ARB_HELD]  = oldest(done_held & fast, age_plane);
 
   always_comb begin
     for (int arb = 0; arb < NUM_ARB; arb++) begin
       logic [WARP_COUNT-1:0] masked_seen;
       logic [WARP_COUNT-1:0] plain_seen;
-      masked_seen  = prefix_or(arb_req[arb] & mask_r[arb]);
+      logic [WARP_COUNT-1:0] mask;
+      mask         = mask_r[(arb==ARB_HELD)?ARB_ACQ : arb];
+      masked_seen  = prefix_or(arb_req[arb] & mask);
       plain_seen   = prefix_or(arb_req[arb]);
       arb_any[arb] = plain_seen[WARP_COUNT-1];
       if (masked_seen[WARP_COUNT-1]) begin
-        arb_grant[arb] = arb_req[arb] & mask_r[arb] & ~(masked_seen << 1);
+        arb_grant[arb] = arb_req[arb] & mask & ~(masked_seen << 1);
         mask_nxt[arb]  = masked_seen << 1;
       end else begin
         arb_grant[arb] = arb_req[arb] & ~(plain_seen << 1);
@@ -273,7 +289,10 @@ module pbl_l1_fence
     end
   end
 
-  assign rsp_grant = arb_any[ARB_ACQ] ? arb_grant[ARB_ACQ] : arb_grant[ARB_OTHER];
+  assign acq_any      = bump_allowed_r ? arb_any[ARB_ACQ] : arb_any[ARB_HELD];
+  assign acq_grant    = bump_allowed_r ? arb_grant[ARB_ACQ] : arb_grant[ARB_HELD];
+  assign acq_mask_nxt = bump_allowed_r ? mask_nxt[ARB_ACQ] : mask_nxt[ARB_HELD];
+  assign rsp_grant    = acq_any ? acq_grant : arb_grant[ARB_OTHER];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -305,9 +324,9 @@ module pbl_l1_fence
       mask_r      <= '1;
     end else begin
       if (rsp_load) begin
-        rsp_valid_r <= arb_any[ARB_ACQ] || arb_any[ARB_OTHER];
-        if (arb_any[ARB_ACQ]) begin
-          mask_r[ARB_ACQ] <= mask_nxt[ARB_ACQ];
+        rsp_valid_r <= acq_any || arb_any[ARB_OTHER];
+        if (acq_any) begin
+          mask_r[ARB_ACQ] <= acq_mask_nxt;
         end else if (arb_any[ARB_OTHER]) begin
           mask_r[ARB_OTHER] <= mask_nxt[ARB_OTHER];
         end
@@ -331,68 +350,73 @@ module pbl_l1_fence
   // Fence table
   // ---------------------------------------------------------------------------
   // F_SENT and F_TOKSENT each hold at most the one warp in their register, so
-  // a port grant needs no warp compare.
+  // a port grant needs no warp compare. A grant overrides the state terms
+  // below, which stay off the arbitration.
+  always_comb begin
+    for (int warp = 0; warp < WARP_COUNT; warp++) begin
+      logic wait_go;
+      logic acq_go;
+      wait_go = fstate_r[warp][F_WAIT] && cond_met[warp];
+      acq_go  = (wait_go && gpu_acq_r[warp]) || fstate_r[warp][F_BUMP] ||
+          (fstate_r[warp][F_TOKWAIT] && tok_done_r[warp]);
+
+      fstate_nxt[warp] = '0;
+      if (rsp_load && rsp_grant[warp]) begin
+        fstate_nxt[warp][F_SENT] = 1'b1;
+      end else if (tok_load && arb_grant[ARB_TOKEN][warp]) begin
+        fstate_nxt[warp][F_TOKSENT] = 1'b1;
+      end else begin
+        fstate_nxt[warp][F_IDLE] = (fstate_r[warp][F_IDLE] && !fence_take[warp]) ||
+            (fstate_r[warp][F_SENT] && i_rsp_grant);
+        fstate_nxt[warp][F_WAIT] = fence_take[warp] || (fstate_r[warp][F_WAIT] && !cond_met[warp]);
+        fstate_nxt[warp][F_BUMP] = acq_go && !bump_allowed_r;
+        fstate_nxt[warp][F_TOKEN] = (wait_go && sys_token_r[warp]) || fstate_r[warp][F_TOKEN];
+        fstate_nxt[warp][F_TOKWAIT] = (fstate_r[warp][F_TOKSENT] && i_tok_ready) ||
+            (fstate_r[warp][F_TOKWAIT] && !tok_done_r[warp]);
+        fstate_nxt[warp][F_DONE] = (acq_go && bump_allowed_r) || fstate_r[warp][F_DONE] ||
+            (wait_go && !gpu_acq_r[warp] && !sys_token_r[warp]);
+        fstate_nxt[warp][F_SENT] = fstate_r[warp][F_SENT] && !i_rsp_grant;
+        fstate_nxt[warp][F_TOKSENT] = fstate_r[warp][F_TOKSENT] && !i_tok_ready;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int warp = 0; warp < WARP_COUNT; warp++) begin
-        fstate_r[warp] <= F_IDLE;
+        fstate_r[warp] <= fstate_t'(1) << F_IDLE;
       end
-      phase_r <= '0;
+      phase_r      <= '0;
+      wait_phase_r <= '0;
     end else begin
-      for (int warp = 0; warp < WARP_COUNT; warp++) begin
-        if (rsp_load && rsp_grant[warp]) begin
-          fstate_r[warp] <= F_SENT;
-        end else if (tok_load && arb_grant[ARB_TOKEN][warp]) begin
-          fstate_r[warp] <= F_TOKSENT;
-        end else begin
-          case (fstate_r[warp])
-            F_WAIT: begin
-              if (cond_met[warp]) begin
-                if (gpu_acq_r[warp]) begin
-                  fstate_r[warp] <= bump_allowed_r ? F_DONE : F_BUMP;
-                end else if (sys_token_r[warp]) begin
-                  fstate_r[warp] <= F_TOKEN;
-                end else begin
-                  fstate_r[warp] <= F_DONE;
-                end
-              end
-            end
-            F_BUMP: begin
-              if (bump_allowed_r) fstate_r[warp] <= F_DONE;
-            end
-            F_TOKSENT: begin
-              if (i_tok_ready) fstate_r[warp] <= F_TOKWAIT;
-            end
-            F_TOKWAIT: begin
-              if (token_cnt_r[warp] == '0) fstate_r[warp] <= bump_allowed_r ? F_DONE : F_BUMP;
-            end
-            F_SENT: begin
-              if (i_rsp_grant) fstate_r[warp] <= F_IDLE;
-            end
-            F_IDLE: begin
-              if (fence_take[warp]) fstate_r[warp] <= F_WAIT;
-            end
-            default: begin
-            end
-          endcase
-        end
-      end
+      fstate_r     <= fstate_nxt;
+      wait_phase_r <= wait_phase_nxt;
       for (int warp = 0; warp < WARP_COUNT; warp++) begin
         if (fence_take[warp]) phase_r[warp] <= !phase_r[warp];
       end
     end
   end
 
+  // Token answers
+  // The done flag is registered from the next count, so the count compare
+  // stays off the bump eligibility.
+  always_comb begin
+    for (int warp = 0; warp < WARP_COUNT; warp++) begin
+      token_cnt_nxt[warp] = token_cnt_r[warp];
+      if (fstate_r[warp][F_TOKSENT] && i_tok_ready) begin
+        token_cnt_nxt[warp] = SLICE_CNT_W'(NUM_SLICE);
+      end else if (i_tok_answer && (i_tok_answer_warp == WARP_IDX_W'(warp))) begin
+        token_cnt_nxt[warp] = token_cnt_r[warp] - 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int warp = 0; warp < WARP_COUNT; warp++) begin
-      gen_wait_r[warp] <= gen_wait_nxt[warp];
-      if ((fstate_r[warp] == F_TOKSENT) && i_tok_ready) begin
-        token_cnt_r[warp] <= SLICE_CNT_W'(NUM_SLICE);
-      end else if (i_tok_answer && (i_tok_answer_warp == WARP_IDX_W'(warp))) begin
-        token_cnt_r[warp] <= token_cnt_r[warp] - 1'b1;
-      end
+      gen_wait_r[warp]  <= gen_wait_nxt[warp];
+      token_cnt_r[warp] <= token_cnt_nxt[warp];
+      tok_done_r[warp]  <= (token_cnt_nxt[warp] == '0);
       if (fence_take[warp]) begin
-        wait_phase_r[warp] <= phase_r[warp];
         ftag_r[warp] <= i_acc_tag;
         acq_r[warp] <= (i_acc_type == FENCE_ACQ);
         cta_r[warp] <= (i_acc_scope == SCOPE_CTA);
@@ -420,6 +444,7 @@ module pbl_l1_fence
             - STORE_CNT_W'(i_store_p3 && (i_store_p3_warp == WARP_IDX_W'(warp)) &&
                            (i_store_p3_phase == 1'(ph)));
       end
+      wait_phase_nxt[warp] = fence_take[warp] ? phase_r[warp] : wait_phase_r[warp];
     end
   end
 
@@ -433,10 +458,8 @@ module pbl_l1_fence
       load_cnt_r  <= load_cnt_nxt;
       store_cnt_r <= store_cnt_nxt;
       for (int warp = 0; warp < WARP_COUNT; warp++) begin
-        for (int ph = 0; ph < 2; ph++) begin
-          load_zero_r[warp][ph]  <= (load_cnt_nxt[warp][ph] == '0);
-          store_zero_r[warp][ph] <= (store_cnt_nxt[warp][ph] == '0);
-        end
+        load_zero_r[warp]  <= (load_cnt_nxt[warp][wait_phase_nxt[warp]] == '0);
+        store_zero_r[warp] <= (store_cnt_nxt[warp][wait_phase_nxt[warp]] == '0);
       end
     end
   end
@@ -554,7 +577,7 @@ module pbl_l1_fence
   assign o_rsp.counted  = 1'b0;
   assign o_rsp.phase    = 1'b0;
 
-  assign o_idle         = (o_fence_busy == '0);
+  assign o_idle         = (busy == '0);
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -564,31 +587,40 @@ module pbl_l1_fence
   logic [WARP_COUNT-1:0] tok_sent;
   logic                  zero_flags_ok;
   logic                  gen_clear_ok;
+  logic                  states_ok;
 
   always_comb begin
     zero_flags_ok = 1'b1;
     gen_clear_ok  = 1'b1;
+    states_ok     = 1'b1;
     for (int warp = 0; warp < WARP_COUNT; warp++) begin
-      sent[warp]     = (fstate_r[warp] == F_SENT);
-      tok_sent[warp] = (fstate_r[warp] == F_TOKSENT);
-      if ((fstate_r[warp] != F_IDLE) && !acq_r[warp] && !cta_r[warp] &&
+      sent[warp]     = fstate_r[warp][F_SENT];
+      tok_sent[warp] = fstate_r[warp][F_TOKSENT];
+      if (!$onehot(fstate_r[warp])) states_ok = 1'b0;
+      if (fstate_r[warp][F_TOKWAIT] && (tok_done_r[warp] != (token_cnt_r[warp] == '0)))
+        states_ok = 1'b0;
+      if (busy[warp] && !acq_r[warp] && !cta_r[warp] &&
           (gen_clear_r[warp] != ((gen_wait_r[warp] & gen_busy_r) == '0)))
         gen_clear_ok = 1'b0;
-      for (int ph = 0; ph < 2; ph++) begin
-        if ((load_zero_r[warp][ph] != (load_cnt_r[warp][ph] == '0)) ||
-            (store_zero_r[warp][ph] != (store_cnt_r[warp][ph] == '0)))
-          zero_flags_ok = 1'b0;
-      end
+      if ((load_zero_r[warp] != (load_cnt_r[warp][wait_phase_r[warp]] == '0)) ||
+          (store_zero_r[warp] != (store_cnt_r[warp][wait_phase_r[warp]] == '0)))
+        zero_flags_ok = 1'b0;
     end
     for (int gen = 0; gen < NUM_GEN; gen++) begin
       if (gen_busy_r[gen] != (gen_cnt_r[gen] != '0)) zero_flags_ok = 1'b0;
     end
   end
 
+  // SM rule: no fence on a warp whose fence is unanswered
+  a_fence_warp_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fence_offer |-> fstate_r[i_acc_warp][F_IDLE]);
+  a_fence_states :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) states_ok);
   a_fence_one_per_warp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       fence_take
-  ) && ((fence_take != '0) == acc_fence) && (!acc_fence || (fstate_r[i_acc_warp] == F_IDLE)));
+  ) && (!acc_fence || fstate_r[i_acc_warp][F_IDLE]));
   a_gen_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) gen_clear_ok);
   a_load_no_underflow :
@@ -604,7 +636,7 @@ module pbl_l1_fence
   assert property (@(posedge i_clk) disable iff (!i_rst_n) gen_advance |-> !gen_busy_r[next_gen]);
   a_token_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_tok_answer |-> ((fstate_r[i_tok_answer_warp] == F_TOKWAIT) &&
+      i_tok_answer |-> (fstate_r[i_tok_answer_warp][F_TOKWAIT] &&
                         (token_cnt_r[i_tok_answer_warp] != '0)));
   a_bump_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bump |=> !bump);
@@ -622,8 +654,10 @@ module pbl_l1_fence
       arb_grant[ARB_OTHER]
   ) && $onehot0(
       arb_grant[ARB_TOKEN]
-  ) && ((arb_grant & ~arb_req) == '0) &&
-      (arb_any == {(arb_grant[2] != '0), (arb_grant[1] != '0), (arb_grant[0] != '0)}));
+  ) && $onehot0(
+      arb_grant[ARB_HELD]
+  ) && ((arb_grant & ~arb_req) == '0) && (arb_any == {(arb_grant[3] != '0), (arb_grant[2] != '0),
+                                                      (arb_grant[1] != '0), (arb_grant[0] != '0)}));
   a_rsp_register :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (sent == (rsp_valid_r ? rsp_warp_r : '0)) && (!rsp_valid_r || $onehot(
@@ -685,7 +719,7 @@ module pbl_l1_fence
     answers_ok = 1'b1;
     for (int warp = 0; warp < WARP_COUNT; warp++) begin
       if (fence_answered[warp]) begin
-        if (!load_zero_r[warp][wait_phase_r[warp]]) answers_ok = 1'b0;
+        if (!load_zero_r[warp]) answers_ok = 1'b0;
         if (older_left_r[warp] != '0) answers_ok = 1'b0;
         if (acq_r[warp] && !cta_r[warp] && !bumped_r[warp]) answers_ok = 1'b0;
       end
