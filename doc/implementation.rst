@@ -1533,6 +1533,13 @@ the worst slack of ``l2_slice-D`` at ``157b4f4`` from -275.7 ps to
      - not finished
      - not finished
      - not finished
+   * - ``l2_slice-I``
+     - ``ff2cda0``
+     - 498,125
+     - 76,642
+     - 125
+     - -148.2
+     - 3,457
 
 The next table groups the failing endpoints of the sized runs at
 ``157b4f4`` by startpoint and endpoint registers, with the worst slack in
@@ -1641,7 +1648,8 @@ the port budgets of the layout SDC, which is not a project target.
        (``pop_valid_r``)
 
 The next table gives every failing endpoint group at ``b20866a``. The run
-of ``l2_slice-I`` at that commit had not finished.
+of ``l2_slice-I`` at that commit had not finished, and its groups at
+``ff2cda0`` are given in the table after it.
 
 .. list-table:: Failing paths of the whole units at b20866a
    :header-rows: 1
@@ -1683,6 +1691,41 @@ of ``l2_slice-I`` at that commit had not finished.
      - Bank result ``st_r`` to ``s1_sum_lo_r`` of the integer ALU
      - 1
      - -12.4
+
+.. list-table:: Failing paths of the variant I slice at ff2cda0
+   :header-rows: 1
+
+   * - Path
+     - Endpoints
+     - Worst slack (ps)
+   * - ``finish_r`` of ``pbl_l2_sys`` through the completion select into
+       the ready queue, entry state, fetch, dirty, error and pending masks
+       of ``pbl_l2_mshr_table``
+     - 2,526
+     - -148.2
+   * - ``u_fadd32.s2_lz_r`` to ``u_fadd32.o_sum`` in the atomic unit of a
+       bank
+     - 107
+     - -147.3
+   * - A flip-flop that synthesis renamed into ``rq_mask_r``,
+       ``rq_cnt_r`` and ``rd_sector_r`` of ``pbl_l2_mem_axi``
+     - 796
+     - -104.9
+   * - ``u_fadd32.s2_lz_r`` to ``u_fadd32.o_sum`` in ``pbl_l2_sys``
+     - 23
+     - -76.2
+   * - Bank queue head ``q_rd_r`` to ``fb_count_r`` and ``q_count_r`` of
+       the bank
+     - 4
+     - -27.5
+   * - ``i_req_flit`` to ``o_head_clear`` of ``pbl_l2_inq_part``
+     - 1
+     - -21.8
+
+The sub-unit ``l2_sys-D`` alone meets at ff2cda0 with +106.2 ps
+(54,346 cells, 7,445 flip-flops), so every failing path of the variant I
+slice crosses more than one sub-unit boundary or lies outside
+``pbl_l2_sys``.
 
 The ready path of the L1 became worse after the fence offer (-6.8 ps to
 -68.7 ps in variant D), although its logic is the same. Synthesis now builds
