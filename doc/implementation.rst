@@ -1722,7 +1722,9 @@ of ``l2_slice-I`` at that commit had not finished, and its groups at
      - 1
      - -21.8
 
-The sub-unit ``l2_sys-D`` alone meets at ff2cda0 with +106.2 ps
+The input queue's ``o_head_clear`` was replaced after ``ff2cda0`` by same-set
+results that the queues register, so the last group no longer exists in
+that form. The sub-unit ``l2_sys-D`` alone meets at ``ff2cda0`` with +106.2 ps
 (54,346 cells, 7,445 flip-flops), so every failing path of the variant I
 slice crosses more than one sub-unit boundary or lies outside
 ``pbl_l2_sys``.
