@@ -64,6 +64,9 @@ module tb
   logic                                      init_done;
   l2_evt_t                                   evt;
   logic       [ NUM_BUCKET-1:0]              bucket_busy;
+  logic                                      maint_start;
+  maint_cmd_t                                maint_cmd;
+  logic                                      maint_busy;
 
   pbl_l2_slice #(
       .VARIANT   (VARIANT_I),
@@ -108,9 +111,9 @@ module tb
       .i_sys_rvalid (sys_rvalid),
       .i_sys_r      (sys_r),
       .o_sys_rready (sys_rready),
-      .i_maint_start(1'b0),
-      .i_maint_cmd  ('0),
-      .o_maint_busy (),
+      .i_maint_start(maint_start),
+      .i_maint_cmd  (maint_cmd),
+      .o_maint_busy (maint_busy),
       .i_way_mask   (way_mask),
       .i_quota      (quota),
       .i_frozen_ways('0),
@@ -1890,6 +1893,270 @@ module tb
   endtask
 
   // ===========================================================================
+  // Maintenance walk held by a host-coherent fill
+  // ===========================================================================
+  // Loads of several sector masks, write-through stores and TOKEN_SYS_ACQ of
+  // every source meet on one missing host-coherent line while a maintenance
+  // command selects it. Another token arrives while the walk waits.
+  localparam int MAINT_BOUND = 5000;
+
+  typedef struct {
+    int                key;
+    int                src;
+    logic [3:0]        mask;
+    longint            floor;
+    logic [LINE_W-1:0] own;
+  } walk_load_t;
+
+  walk_load_t walk_loads     [$];
+  int         walk_others    [$];
+  longint     walk_set = -1;
+  int         walk_waits = 0;
+
+  // Walk passes held at the set of the line
+  always @(posedge clk) begin
+    if (rst_n && u_slice.u_tag.u_back.t4_valid_r && u_slice.u_tag.u_back.t4_act_r.walk_wait &&
+        (u_slice.u_tag.u_back.t4_act_r.wait_ways != '0) &&
+        (longint'(u_slice.u_tag.u_back.t4_op_r.hdr.line[SET_W-1:0]) == walk_set))
+      walk_waits++;
+  end
+
+  // Own bytes follow the source's stores; host bytes are no older than the
+  // last host write made before the source's last acquire was sent
+  function automatic void check_walk_load(walk_load_t load, longint line, logic [LINE_W-1:0] data);
+    for (int s = 0; s < NUM_SECTOR; s++) begin
+      if (!load.mask[s]) continue;
+      for (int idx = 0; idx < SECTOR_BYTES; idx++) begin
+        longint       addr;
+        longint       word;
+        byte unsigned got;
+        bit           ok;
+        int           low;
+        addr = line * LINE_BYTES + s * SECTOR_BYTES + idx;
+        got  = data[8*(s*SECTOR_BYTES+idx)+:8];
+        if (owner_of(addr) == load.src) begin
+          checks++;
+          if (got != load.own[8*(s*SECTOR_BYTES+idx)+:8])
+            fail($sformatf(
+                 "source %0d own byte %h: got %h, expected %h",
+                 load.src,
+                 addr,
+                 got,
+                 load.own[8*(s*SECTOR_BYTES+idx)+:8]
+                 ));
+        end else if (owner_of(addr) == HOST_OWNER) begin
+          word = (addr / 8) * 8;
+          low  = -1;
+          for (int n = 0; n < host_hist_at[word].size(); n++) begin
+            if (host_hist_at[word][n] < load.floor) low = n;
+          end
+          ok = (low < 0) && (got == u_host.init_byte(addr));
+          for (int n = (low < 0) ? 0 : low; n < host_hist_at[word].size(); n++) begin
+            if (host_hist_val[word][n][8*(addr-word)+:8] == got) ok = 1'b1;
+          end
+          checks++;
+          if (!ok)
+            fail($sformatf(
+                 "source %0d read host byte %h = %h, older than its acquire", load.src, addr, got));
+        end
+      end
+    end
+  endfunction
+
+  task automatic walk_load(int src, longint line, logic [3:0] mask);
+    xreq_flit_t flit;
+    walk_load_t load;
+    flit       = load_flit(src, line, mask, 1'b1);
+    load.key   = key_of(flit);
+    load.src   = src;
+    load.mask  = mask;
+    load.floor = acq_at[src];
+    load.own   = '0;
+    for (int idx = 0; idx < LINE_BYTES; idx++)
+      load.own[8*idx+:8] = model_byte(line * LINE_BYTES + idx, 1'b1);
+    walk_loads.push_back(load);
+    send(flit);
+  endtask
+
+  // One byte of a word that the source owns
+  task automatic walk_store(int src, longint line);
+    xreq_flit_t                flit;
+    logic       [SECTOR_W-1:0] value;
+    longint                    addr;
+    int                        offset;
+    do begin
+      offset = rnd(LINE_BYTES);
+      addr   = line * LINE_BYTES + offset;
+    end while (owner_of(
+        addr
+    ) != src);
+    value = SECTOR_W'({rnd64(), rnd64(), rnd64(), rnd64()});
+    model[addr] = value[8*(offset%SECTOR_BYTES)+:8];
+    flit = store_flit(src, line, offset / SECTOR_BYTES, 32'(1) << (offset % SECTOR_BYTES), value,
+                      1'b1);
+    walk_others.push_back(key_of(flit));
+    send(flit);
+  endtask
+
+  task automatic walk_host_writes(longint line);
+    for (int word = 0; word < LINE_BYTES / 8; word++) begin
+      longint        addr;
+      logic   [63:0] value;
+      addr = line * LINE_BYTES + 8 * word;
+      if (owner_of(addr) != HOST_OWNER) continue;
+      value = rnd64();
+      u_host.host_write(addr, 8, value);
+      host_hist_at[addr].push_back(cycle);
+      host_hist_val[addr].push_back(value);
+    end
+  endtask
+
+  task automatic test_maint_wait_acq();
+    logic [3:0] masks[4];
+    masks = '{4'h5, 4'hA, 4'h9, 4'hF};
+    u_host.lat_min = 10;
+    u_host.lat_max = 50;
+    for (int src = 0; src < NSRC; src++) acq_at[src] = -1;
+    for (int round = 0; round < 8; round++) begin
+      longint     line;
+      longint     start;
+      longint     deadline;
+      longint     sent;
+      maint_cmd_t cmd;
+      xreq_flit_t tflit;
+      xrsp_flit_t rsp;
+      longint     at;
+      line = hc_line(90 + round, 44 + round);
+      walk_set = longint'(line[SET_W-1:0]);
+      walk_waits = 0;
+      walk_loads.delete();
+      walk_others.delete();
+      cmd = '0;
+      cmd.act = maint_act_e'(round / 2 % 2);
+      if (round % 2 == 0) begin
+        cmd.sel  = MSEL_PART;
+        cmd.part = '0;
+      end else begin
+        cmd.sel     = MSEL_RANGE;
+        cmd.line_lo = LINE_ADDR_W'(line - rnd(4));
+        cmd.line_hi = LINE_ADDR_W'(line + rnd(4));
+      end
+      start = cycle;
+
+      // Three requests of each source; a token is its source's last
+      for (int src = 0; src < NSRC; src++) begin
+        walk_load(src, line, masks[(src+round)%4]);
+        if ((src + round) % 2 == 0) walk_store(src, line);
+        else walk_load(src, line, masks[(src+round+1)%4]);
+        if (src % 2 == 1) begin
+          tflit = token_flit(src);
+          walk_others.push_back(key_of(tflit));
+          send(tflit);
+        end else begin
+          walk_store(src, line);
+        end
+      end
+
+      // Command 0 to 15 cycles after the first ReadOnce of the line
+      while (!sys_ar_line.exists(
+          line
+      ) || sys_ar_line[line].size() == 0) begin
+        if (cycle > start + MAINT_BOUND) fail("no ReadOnce of the line");
+        @(posedge clk);
+      end
+      settle(rnd(16));
+      maint_cmd   <= cmd;
+      maint_start <= 1'b1;
+      @(posedge clk);
+      maint_start <= 1'b0;
+      @(posedge clk);
+
+      // The host rewrites its words and source 0 acquires while the walk
+      // waits on the line; its next load must see the host writes
+      while (walk_waits == 0 && maint_busy) begin
+        if (cycle > start + MAINT_BOUND) fail("maintenance walk never reached the line");
+        @(posedge clk);
+      end
+      if (walk_waits == 0) fail("maintenance walk passed the line without waiting on it");
+      walk_host_writes(line);
+      tflit = token_flit(0);
+      sent  = cycle;
+      send(tflit);
+      deadline = start + MAINT_BOUND;
+      while (!(rsp_log.exists(
+          key_of(tflit)
+      ) && rsp_log[key_of(
+          tflit
+      )].size() >= 1)) begin
+        if (cycle > deadline) fail("token sent during the walk wait not answered");
+        @(posedge clk);
+      end
+      if (rsp_log[key_of(tflit)][0].hdr.kind != XRSP_TOKEN)
+        fail("token answered with another kind");
+      acq_at[0] = sent;
+      walk_load(0, line, 4'hF);
+
+      // Every request answered and the command ended within the bound
+      foreach (walk_loads[n]) begin
+        logic [LINE_W-1:0] data;
+        for (int k = 1; k <= $countones(walk_loads[n].mask); k++) begin
+          while (!(rsp_log.exists(
+              walk_loads[n].key
+          ) && rsp_log[walk_loads[n].key].size() >= k)) begin
+            if (cycle > deadline)
+              fail($sformatf(
+                   "round %0d: load of source %0d mask %b not answered",
+                   round,
+                   walk_loads[n].src,
+                   walk_loads[n].mask
+                   ));
+            @(posedge clk);
+          end
+          rsp = rsp_log[walk_loads[n].key][k-1];
+          if (rsp.hdr.kind != XRSP_DATA) fail("load answered with another kind");
+          if (rsp.hdr.err != ERR_NONE) fail("load answered with an error");
+          if (!walk_loads[n].mask[rsp.hdr.sector])
+            fail("load answered with a sector it did not ask for");
+          data[SECTOR_W*rsp.hdr.sector+:SECTOR_W] = rsp.data;
+        end
+        check_walk_load(walk_loads[n], line, data);
+      end
+      foreach (walk_others[n]) begin
+        while (!(rsp_log.exists(
+            walk_others[n]
+        ) && rsp_log[walk_others[n]].size() >= 1)) begin
+          if (cycle > deadline)
+            fail($sformatf(
+                 "round %0d: store or token of source %0d txn %0d not answered",
+                 round,
+                 walk_others[n] / TXN_COUNT,
+                 walk_others[n] % TXN_COUNT
+                 ));
+          @(posedge clk);
+        end
+        rsp = rsp_log[walk_others[n]][0];
+        checks++;
+        if (rsp.hdr.err != ERR_NONE) fail("store or token answered with an error");
+      end
+      while (maint_busy) begin
+        if (cycle > deadline) fail($sformatf("round %0d: maintenance command still busy", round));
+        @(posedge clk);
+      end
+      $display("round %0d: %s %s, %0d waits on the set, done after %0d cycles", round,
+               cmd.sel.name(), cmd.act.name(), walk_waits, cycle - start);
+      quiesce();
+
+      // Host memory holds every stored byte
+      foreach (model[addr]) begin
+        checks++;
+        if (u_host.peek(addr) != model[addr])
+          fail($sformatf(
+               "host byte %h holds %h, last written %h", addr, u_host.peek(addr), model[addr]));
+      end
+    end
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
   initial begin
@@ -1911,6 +2178,8 @@ module tb
     quota = '0;
     quota[0] = QUOTA_W'(L2_MSHRS);
     req_flit = '0;
+    maint_start = 1'b0;
+    maint_cmd = '0;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -1930,6 +2199,7 @@ module tb
       "dr23_r_ready": test_dr23_r_ready();
       "widen_acq": test_widen_acq();
       "acq_loop_dr26": test_acq_loop();
+      "maint_wait_acq": test_maint_wait_acq();
       "rand_hc", "rand_hc_b": begin
         u_host.ready_pct = 40 + rnd(60);
         u_host.valid_pct = 40 + rnd(60);
