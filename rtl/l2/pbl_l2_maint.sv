@@ -44,6 +44,8 @@ module pbl_l2_maint
     input  logic       [    SET_W-1:0]              i_look_set,
     output logic                                    o_wait_valid,
     output logic       [  L2_WAYS-1:0]              o_wait_ways,
+    input  logic                                    i_sweep,
+    output logic                                    o_swept,
     input  logic                                    i_pass,
     input  logic       [   WALK_N-1:0]              i_pass_walk
 );
@@ -76,6 +78,8 @@ module pbl_l2_maint
   logic                                     wait_valid_r;
   logic       [       SET_W-1:0]            wait_set_r;
   logic       [     L2_WAYS-1:0]            wait_ways_r;
+  logic                                     swept_valid_r;
+  logic       [       SET_W-1:0]            swept_set_r;
 
   // System acquire tokens
   sys_state_e                               sys_state_r;
@@ -197,6 +201,25 @@ module pbl_l2_maint
 
   assign o_wait_valid = wait_valid_r && (i_look_set == wait_set_r);
   assign o_wait_ways  = wait_ways_r;
+
+  // A system acquire walk clears the pending host-coherent lines of a set at
+  // its first visit only. A set is visited again only through a restart,
+  // which squashes every later pass, so the last swept set is enough.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      swept_valid_r <= 1'b0;
+    end else if ((sys_state_r == SYS_IDLE) && !tok_empty) begin
+      swept_valid_r <= 1'b0;
+    end else if (i_sweep) begin
+      swept_valid_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_sweep) swept_set_r <= i_again_set;
+  end
+
+  assign o_swept = swept_valid_r && (i_look_set == swept_set_r);
 
   // ---------------------------------------------------------------------------
   // System acquire

@@ -105,6 +105,7 @@ module pbl_l2_tag
   maint_act_e                                  maint_act;
   logic                                        wait_valid;
   logic       [   L2_WAYS-1:0]                 wait_ways;
+  logic                                        sys_swept;
   logic       [ TOK_CNT_W-1:0]                 tok_count;
   logic       [     SRC_W-1:0]                 tok_dst;
   logic       [    XTXN_W-1:0]                 tok_txn;
@@ -194,6 +195,7 @@ module pbl_l2_tag
       .o_maint_act      (maint_act),
       .o_wait_valid     (wait_valid),
       .o_wait_ways      (wait_ways),
+      .o_sys_swept      (sys_swept),
       .o_tok_count      (tok_count),
       .o_tok_dst        (tok_dst),
       .o_tok_txn        (tok_txn),
@@ -239,6 +241,7 @@ module pbl_l2_tag
       .i_maint_act      (maint_act),
       .i_wait_valid     (wait_valid),
       .i_wait_ways      (wait_ways),
+      .i_sys_swept      (sys_swept),
       .i_tok_count      (tok_count),
       .i_tok_dst        (tok_dst),
       .i_tok_txn        (tok_txn),

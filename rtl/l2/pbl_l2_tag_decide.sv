@@ -30,6 +30,7 @@ module pbl_l2_tag_decide
     input  maint_act_e                i_mact,
     input  logic                      i_wait_valid,
     input  logic       [ L2_WAYS-1:0] i_wait_ways,
+    input  logic                      i_sys_swept,
     input  logic       [ L2_WAYS-1:0] i_owned,
     output t4_act_t                   o_act,
     output tag_row_t                  o_row,
@@ -191,8 +192,12 @@ module pbl_l2_tag_decide
       end
       for (int w = 0; w < L2_WAYS; w++) begin
         if (drop[w] && !write[w]) o_row[w] = '0;
-        // host-coherent: a pending line keeps its way but loses its data
-        if (i_op.walk[WALK_SYS] && i_row[w].lv && i_row[w].hc && i_row[w].pend) begin
+        // A pending host-coherent line keeps its way and loses its valid
+        // sectors, at the first visit of each system acquire walk only. A
+        // walk held at this set comes back on every retry, and clearing the
+        // line each time would undo the refetches that the hold waits for.
+        if (i_op.walk[WALK_SYS] && !i_sys_swept && i_row[w].lv && i_row[w].hc &&
+            i_row[w].pend) begin
           o_row[w].valid = '0;
           stale[w]       = 1'b1;
         end

@@ -69,6 +69,7 @@ module pbl_l2_tag_front
     output maint_act_e                                        o_maint_act,
     output logic                                              o_wait_valid,
     output logic       [           L2_WAYS-1:0]               o_wait_ways,
+    output logic                                              o_sys_swept,
     output logic       [         TOK_CNT_W-1:0]               o_tok_count,
     output logic       [             SRC_W-1:0]               o_tok_dst,
     output logic       [            XTXN_W-1:0]               o_tok_txn,
@@ -156,6 +157,7 @@ module pbl_l2_tag_front
   logic                      tok_push;
   logic                      tok_pop;
   logic                      t4_walk_pass;
+  logic                      t4_sys_sweep;
   maint_cmd_t                maint_cmd;
   logic       [   SET_W-1:0] t4_set;
   tag_row_t                  t4_row;
@@ -340,6 +342,10 @@ module pbl_l2_tag_front
   assign t4_walk_pass = i_t4_valid && (i_t4_op.src == OPSRC_WALK) &&
       (i_t4_op.hdr.kind != XREQ_TOKEN) && !i_t4_act.walk_again;
 
+  // A tag scrub pass leaves the lines of its set as they were
+  assign t4_sys_sweep = i_t4_valid && (i_t4_op.src == OPSRC_WALK) && i_t4_op.walk[WALK_SYS] &&
+      !i_t4_act.tag_corr && !i_t4_act.tag_uncorr;
+
   pbl_l2_maint #(
       .SLICE_SETS(SLICE_SETS)
   ) u_maint (
@@ -373,6 +379,8 @@ module pbl_l2_tag_front
       .i_look_set   (set_of(t3_op_r.hdr.line)),
       .o_wait_valid (o_wait_valid),
       .o_wait_ways  (o_wait_ways),
+      .i_sweep      (t4_sys_sweep),
+      .o_swept      (o_sys_swept),
       .i_pass       (t4_walk_pass),
       .i_pass_walk  (i_t4_op.walk)
   );
