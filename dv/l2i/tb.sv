@@ -1903,6 +1903,7 @@ module tb
   typedef struct {
     int                key;
     int                src;
+    longint            line;
     logic [3:0]        mask;
     longint            floor;
     logic [LINE_W-1:0] own;
@@ -1921,9 +1922,9 @@ module tb
       walk_waits++;
   end
 
-  // Own bytes follow the source's stores; host bytes are no older than the
-  // last host write made before the source's last acquire was sent
-  function automatic void check_walk_load(walk_load_t load, longint line, logic [LINE_W-1:0] data);
+  // Own bytes must follow the source's stores, and host bytes must be no
+  // older than the last host write made before the source's last acquire
+  function automatic void check_walk_load(walk_load_t load, logic [LINE_W-1:0] data);
     for (int s = 0; s < NUM_SECTOR; s++) begin
       if (!load.mask[s]) continue;
       for (int idx = 0; idx < SECTOR_BYTES; idx++) begin
@@ -1932,7 +1933,7 @@ module tb
         byte unsigned got;
         bit           ok;
         int           low;
-        addr = line * LINE_BYTES + s * SECTOR_BYTES + idx;
+        addr = load.line * LINE_BYTES + s * SECTOR_BYTES + idx;
         got  = data[8*(s*SECTOR_BYTES+idx)+:8];
         if (owner_of(addr) == load.src) begin
           checks++;
@@ -1969,6 +1970,7 @@ module tb
     flit       = load_flit(src, line, mask, 1'b1);
     load.key   = key_of(flit);
     load.src   = src;
+    load.line  = line;
     load.mask  = mask;
     load.floor = acq_at[src];
     load.own   = '0;
@@ -2019,18 +2021,24 @@ module tb
     for (int src = 0; src < NSRC; src++) acq_at[src] = -1;
     for (int round = 0; round < 8; round++) begin
       longint     line;
+      longint     other;
       longint     start;
       longint     deadline;
       longint     sent;
+      bit         early_tokens;
       maint_cmd_t cmd;
       xreq_flit_t tflit;
       xrsp_flit_t rsp;
       longint     at;
       line = hc_line(90 + round, 44 + round);
+      other = hc_line(110 + round, 44 + round);
       walk_set = longint'(line[SET_W-1:0]);
       walk_waits = 0;
       walk_loads.delete();
       walk_others.delete();
+      // Without early tokens the token sent during the wait starts the
+      // system acquire walk at the held set
+      early_tokens = (round < 4);
       cmd = '0;
       cmd.act = maint_act_e'(round / 2 % 2);
       if (round % 2 == 0) begin
@@ -2043,12 +2051,17 @@ module tb
       end
       start = cycle;
 
-      // Three requests of each source; a token is its source's last
+      // A second line of the set, outside a range command, stays pending
+      // behind its write-throughs after the walk passes the set
+      walk_load(1, other, 4'hF);
+      for (int n = 0; n < 12; n++) walk_store(2, other);
+
+      // Three requests of each source, with any token last
       for (int src = 0; src < NSRC; src++) begin
         walk_load(src, line, masks[(src+round)%4]);
         if ((src + round) % 2 == 0) walk_store(src, line);
         else walk_load(src, line, masks[(src+round+1)%4]);
-        if (src % 2 == 1) begin
+        if (early_tokens && (src % 2 == 1)) begin
           tflit = token_flit(src);
           walk_others.push_back(key_of(tflit));
           send(tflit);
@@ -2071,14 +2084,16 @@ module tb
       maint_start <= 1'b0;
       @(posedge clk);
 
-      // The host rewrites its words and source 0 acquires while the walk
-      // waits on the line; its next load must see the host writes
+      // The host rewrites its words of both lines and source 0 acquires
+      // while the walk waits, so its next loads must see the host writes
       while (walk_waits == 0 && maint_busy) begin
         if (cycle > start + MAINT_BOUND) fail("maintenance walk never reached the line");
         @(posedge clk);
       end
       if (walk_waits == 0) fail("maintenance walk passed the line without waiting on it");
       walk_host_writes(line);
+      walk_host_writes(other);
+      @(posedge clk);
       tflit = token_flit(0);
       sent  = cycle;
       send(tflit);
@@ -2095,6 +2110,7 @@ module tb
         fail("token answered with another kind");
       acq_at[0] = sent;
       walk_load(0, line, 4'hF);
+      walk_load(0, other, 4'hF);
 
       // Every request answered and the command ended within the bound
       foreach (walk_loads[n]) begin
@@ -2119,7 +2135,7 @@ module tb
             fail("load answered with a sector it did not ask for");
           data[SECTOR_W*rsp.hdr.sector+:SECTOR_W] = rsp.data;
         end
-        check_walk_load(walk_loads[n], line, data);
+        check_walk_load(walk_loads[n], data);
       end
       foreach (walk_others[n]) begin
         while (!(rsp_log.exists(
@@ -2142,8 +2158,8 @@ module tb
         if (cycle > deadline) fail($sformatf("round %0d: maintenance command still busy", round));
         @(posedge clk);
       end
-      $display("round %0d: %s %s, %0d waits on the set, done after %0d cycles", round,
-               cmd.sel.name(), cmd.act.name(), walk_waits, cycle - start);
+      $display("round %0d: %s %s, early tokens %0d, %0d waits on the set, done after %0d cycles",
+               round, cmd.sel.name(), cmd.act.name(), early_tokens, walk_waits, cycle - start);
       quiesce();
 
       // Host memory holds every stored byte
