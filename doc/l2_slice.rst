@@ -669,7 +669,12 @@ began is answered with one ``XRSP_TOKEN`` flit, oldest first. Tokens queued
 during a walk are answered after the next walk. The answer therefore follows
 every write-back of a host-coherent line that the slice held when the token
 reached T4. A host-coherent line with a fill pending keeps its way but
-loses its valid bits. In the cycle the token pops, every MSHR of a
+loses its valid bits at the first visit of its set in each walk. A visit that
+only scrubs a tag error does not count. Later visits of the same walk, made
+when the walk restarts at that set (section 12.1), leave the line as it is,
+so the fill and the target replays that a held set waits for can complete.
+The walk that answers a token arriving during such a hold clears the line
+again at its own first visit. In the cycle the token pops, every MSHR of a
 host-coherent line that holds a read, arrived data not yet installed, or
 targets waiting for either is marked. A marked MSHR installs nothing, refuses
 widening and answers only its targets that joined before the token from the

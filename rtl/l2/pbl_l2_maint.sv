@@ -314,6 +314,8 @@ module pbl_l2_maint
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (mnt_state_r == MNT_IDLE));
   a_pass_or_again :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_pass && i_again));
+  a_sweep_in_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sweep |-> active[WALK_SYS]);
   for (genvar walk = 0; walk < WALK_N; walk++) begin : g_walk_check
     a_pass_in_walk :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

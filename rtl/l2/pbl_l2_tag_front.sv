@@ -342,7 +342,7 @@ module pbl_l2_tag_front
   assign t4_walk_pass = i_t4_valid && (i_t4_op.src == OPSRC_WALK) &&
       (i_t4_op.hdr.kind != XREQ_TOKEN) && !i_t4_act.walk_again;
 
-  // A tag scrub pass leaves the lines of its set as they were
+  // A tag scrub pass clears no pending line, so it is not the set's visit
   assign t4_sys_sweep = i_t4_valid && (i_t4_op.src == OPSRC_WALK) && i_t4_op.walk[WALK_SYS] &&
       !i_t4_act.tag_corr && !i_t4_act.tag_uncorr;
 
