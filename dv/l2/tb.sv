@@ -1572,6 +1572,59 @@ module tb
     check_memory();
   endtask
 
+  // One-cycle resets under backpressure. Handshakes held at the reset edge
+  // are counted so that the test shows it reached them.
+  bit reset_watch = 1'b0;
+  int held_at_reset[string];
+
+  always @(posedge clk) begin
+    if (reset_watch && !rst_n) begin
+      if (rsp_valid && !rsp_ready) held_at_reset["response"]++;
+      if (mem_arvalid && !mem_arready) held_at_reset["AR"]++;
+      if (mem_awvalid && !mem_awready) held_at_reset["AW"]++;
+      if (mem_wvalid && !mem_wready) held_at_reset["W"]++;
+    end
+  end
+
+  task automatic test_reset_one_cycle();
+    int    sets    [$];
+    string channels[4];
+    channels = '{"response", "AR", "AW", "W"};
+    held_at_reset.delete();
+    foreach (channels[idx]) held_at_reset[channels[idx]] = 0;
+    reset_watch = 1'b1;
+    for (int round = 0; round < 24; round++) begin
+      pick_sets(6, sets);
+      rsp_stall_pct = 60;
+      u_mem.ready_pct = 10;
+      stop_traffic = 1'b0;
+      fork
+        random_traffic(100000, 4, 64'hF00 + 64 * round, 30, sets, 50, 40, 0);
+      join_none
+      repeat (400 + rnd(800)) @(posedge clk);
+      stop_traffic = 1'b1;
+      do_reset(1);
+      wait_init();
+    end
+    reset_watch = 1'b0;
+    foreach (channels[idx]) begin
+      $display("%s held at a reset edge in %0d rounds", channels[idx],
+               held_at_reset[channels[idx]]);
+      if (held_at_reset[channels[idx]] == 0)
+        fail($sformatf("no reset met a held %s handshake", channels[idx]));
+    end
+
+    // Traffic after the last reset
+    rsp_stall_pct = 20;
+    u_mem.ready_pct = 70;
+    stop_traffic = 1'b0;
+    pick_sets(6, sets);
+    random_traffic(800, 4, 64'hE40, 30, sets, 50, 40, 0);
+    wait_all();
+    flush_by_eviction();
+    check_memory();
+  endtask
+
   // ===========================================================================
   // Random mixes
   // ===========================================================================
@@ -3544,6 +3597,7 @@ module tb
       "mem_read_err":               test_mem_err();
       "init_access":                test_init_access();
       "reset_mid":                  test_reset_mid();
+      "reset_one_cycle":            test_reset_one_cycle();
       "rand_mix", "rand_mix_b":     test_random(3000, 40, 8, 0);
       "rand_mix_amo":               test_random(3000, 40, 8, 10);
       "rand_hot": begin

@@ -2173,6 +2173,92 @@ module tb
   endtask
 
   // ===========================================================================
+  // One-cycle resets under host backpressure
+  // ===========================================================================
+  // Handshakes held at the reset edge are counted so that the test shows it
+  // reached them
+  bit reset_watch = 1'b0;
+  int held_at_reset[string];
+
+  always @(posedge clk) begin
+    if (reset_watch && !rst_n) begin
+      if (rsp_valid && !rsp_ready) held_at_reset["response"]++;
+      if (sys_arvalid && !sys_arready) held_at_reset["AR"]++;
+      if (sys_awvalid && !sys_awready) held_at_reset["AW"]++;
+      if (sys_wvalid && !sys_wready) held_at_reset["W"]++;
+    end
+  end
+
+  task automatic test_reset_one_cycle_hc();
+    string               channels[4];
+    logic   [LINE_W-1:0] data;
+    err_e                err;
+    longint              at;
+    channels = '{"response", "AR", "AW", "W"};
+    held_at_reset.delete();
+    foreach (channels[idx]) held_at_reset[channels[idx]] = 0;
+    reset_watch = 1'b1;
+    for (int round = 0; round < 32; round++) begin
+      u_host.ready_pct = 10;
+      rsp_stall_pct = 60;
+      for (int n = 0; n < 16; n++) begin
+        longint line;
+        int     src;
+        line = hc_line(100 + rnd(4), rnd(8));
+        src  = rnd(NSRC);
+        if (rnd(2) == 0) begin
+          send(load_flit(src, line, 4'(1 + rnd(15)), 1'b1));
+        end else begin
+          send(store_flit(
+               src,
+               line,
+               rnd(
+                   NUM_SECTOR
+               ),
+               32'(rnd(
+                   32'hFFFF_FFFF
+               )) | 32'h1,
+               SECTOR_W'({
+                 rnd64(), rnd64(), rnd64(), rnd64()
+               }),
+               1'b1
+               ));
+        end
+      end
+      settle(20 + rnd(150));
+      send_q.delete();
+      rst_n <= 1'b0;
+      @(posedge clk);
+      rst_n <= 1'b1;
+      @(posedge clk);
+      while (!init_done) @(posedge clk);
+    end
+    reset_watch = 1'b0;
+    foreach (channels[idx]) begin
+      $display("%s held at a reset edge in %0d rounds", channels[idx],
+               held_at_reset[channels[idx]]);
+      checks++;
+      if (held_at_reset[channels[idx]] == 0)
+        fail($sformatf("no reset met a held %s handshake", channels[idx]));
+    end
+
+    // Loads and stores of the same lines after the last reset
+    u_host.ready_pct = 70;
+    rsp_stall_pct = 0;
+    for (int n = 0; n < 8; n++) begin
+      longint line;
+      line = hc_line(100 + n % 4, n);
+      do_load(n % NSRC, line, 4'hF, 1'b1, data, err);
+      if (err != ERR_NONE) fail("load after a reset answered with an error");
+      check_line(data, line, 4'hF, "load after a reset");
+      do_store(n % NSRC, line, n % NUM_SECTOR, 32'h0000_00FF, SECTOR_W'(rnd64()), 1'b1, err, at);
+      if (err != ERR_NONE) fail("store after a reset answered with an error");
+      do_load((n + 1) % NSRC, line, 4'hF, 1'b1, data, err);
+      check_line(data, line, 4'hF, "load after a store after a reset");
+    end
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
   initial begin
@@ -2216,6 +2302,7 @@ module tb
       "widen_acq": test_widen_acq();
       "acq_loop_dr26": test_acq_loop();
       "maint_wait_acq": test_maint_wait_acq();
+      "reset_one_cycle_hc": test_reset_one_cycle_hc();
       "rand_hc", "rand_hc_b": begin
         u_host.ready_pct = 40 + rnd(60);
         u_host.valid_pct = 40 + rnd(60);
