@@ -148,13 +148,18 @@ module pbl_l2_data_rsp
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Reset at the previous edge
+  logic past_rst_n;
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   a_drsp_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_drsp_valid |-> (drsp_count < DRSP_CNT_W'(DRSP_DEPTH)));
   a_push_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) m1_valid_r |-> !out_full);
   a_rsp_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (o_rsp_valid && !i_rsp_ready) |=> (o_rsp_valid && $stable(
       o_rsp_flit
   )));

@@ -446,18 +446,23 @@ module pbl_l2_mem_axi
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Reset at the previous edge
+  logic past_rst_n;
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   a_ar_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (o_mem_arvalid && !i_mem_arready) |=> (o_mem_arvalid && $stable(
       o_mem_ar
   )));
   a_aw_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (o_mem_awvalid && !i_mem_awready) |=> (o_mem_awvalid && $stable(
       o_mem_aw
   )));
   a_w_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (o_mem_wvalid && !i_mem_wready) |=> (o_mem_wvalid && $stable(
       o_mem_w
   )));

@@ -655,6 +655,11 @@ module pbl_l2_mshr_table
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Reset at the previous edge
+  logic past_rst_n;
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   a_readyq_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ready_push |-> !ready_full);
   a_againq_no_overflow :
@@ -699,7 +704,7 @@ module pbl_l2_mshr_table
   a_direct_not_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mrd_want |-> !direct_r[issue_idx]);
   a_mrd_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (o_mrd_valid && !i_mrd_ready) |=> (o_mrd_valid && $stable(
       mrd_idx_r
   ) && $stable(
@@ -714,7 +719,7 @@ module pbl_l2_mshr_table
       o_mrd_valid |-> ((state_r[mrd_idx_r] == MS_FETCH) && (rd_cnt_r[mrd_idx_r] != '0) &&
       (mrd_fetch_r != '0) && ((mrd_fetch_r & (pend_r[mrd_idx_r] | arrived_r[mrd_idx_r])) == '0)));
   a_pop_last_frees :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_now |=> (state_r[$past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) free_now |=> (state_r[$past(
       cmd_mshr
   )] == MS_IDLE));
 

@@ -819,6 +819,11 @@ module pbl_l2_sys
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Reset at the previous edge
+  logic past_rst_n;
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   a_opq_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_op_valid |-> !opq_full);
   a_r_slot_busy :
@@ -835,17 +840,17 @@ module pbl_l2_sys
   a_r_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (r_take && !r_is_fill) |-> i_sys_r.last);
   a_ar_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (o_sys_arvalid && !i_sys_arready) |=> (o_sys_arvalid && $stable(
       o_sys_ar
   )));
   a_aw_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (o_sys_awvalid && !i_sys_awready) |=> (o_sys_awvalid && $stable(
       o_sys_aw
   )));
   a_w_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (o_sys_wvalid && !i_sys_wready) |=> (o_sys_wvalid && $stable(
       o_sys_w
   )));

@@ -325,6 +325,11 @@ module pbl_l2_wbb
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Reset at the previous edge
+  logic past_rst_n;
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   a_alloc_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> (o_free_cnt != '0));
   a_alloc_sectors :
@@ -387,7 +392,7 @@ module pbl_l2_wbb
       pw_next_r
   ) && ((pw_next_r & pw_valid_r) == '0) && ((pw_next_r != '0) == (pw_free_r != '0)));
   a_wr_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (o_wr_valid && !i_wr_ready) |=> (o_wr_valid && $stable(
       o_wr
   )));
