@@ -617,7 +617,9 @@ the transaction that each kind of request makes on the system port.
    * - Load that misses in L2
      - ReadOnce (``ARSNOOP = 0000``)
      - AR, R
-     - ``ARSIZE = 5``, INCR from the lowest to the highest missing sector
+     - ``ARSIZE = 5``, INCR from the lowest to the highest sector it
+       fetches. A load that joins a pending fill sends its own ReadOnce for
+       the sectors it adds.
    * - Store
      - WriteUniqueFull (``AWSNOOP = 0001``) when all 32 strobes are set,
        else WriteUniquePtl (``AWSNOOP = 0000``)
@@ -734,9 +736,12 @@ takes every R beat in the cycle it is offered, whatever the state of the
 slice's fill path or responses. R data of one slice never waits behind
 another slice.
 
-A slice has at most one transaction per line on the system port: a read, a
-write-through or an atomic. Later requests to the line wait in L2 behind the
-outstanding one. No order is kept between transactions to different lines.
+A slice can have up to four ReadOnce of one line outstanding at once, with
+disjoint sectors, because a load that joins a pending fill sends a ReadOnce
+of its own for the sectors it adds. A write-through or an atomic is never
+outstanding beside another transaction of its line, and later requests to
+the line wait in L2 until it completes. No order is kept between
+transactions to different lines.
 
 5.6.3 Outcomes
 ^^^^^^^^^^^^^^

@@ -308,8 +308,11 @@ were settled by those runs and are part of this specification.
      - A write-through or host atomic holds the line's MSHR and reserves its
        way until the host answers. Every later request to the line joins the
        target list, and a store or atomic in the list is sent to the host only
-       when it replays, so a slice never has two system-port transactions on
-       one line.
+       when it replays, after the fill of the line has completed. A
+       write-through or host atomic is therefore never outstanding beside
+       another system-port transaction of its line. A fill can have up to
+       four ReadOnce of disjoint sectors outstanding, because a load that
+       joins it sends its own ReadOnce for the sectors it adds.
    * - Host-coherent atomics (I)
      - Every atomic to a host-coherent line is performed by the host, at any
        scope, because an atomic performed in L2 would leave a dirty

@@ -20,14 +20,17 @@ The rules that the slice follows for host-coherent lines are these:
 * a line is backed by the system port when the request that reaches it has
   ``hc`` set, and by the memory port otherwise;
 * a read miss fetches the missing sectors with one ReadOnce, which returns
-  through the fill path of the memory port;
+  through the fill path of the memory port, and a load that joins the
+  pending fill sends its own ReadOnce for the sectors it adds, so up to four
+  ReadOnce of disjoint sectors of one line can be outstanding;
 * a store is written through, and its acknowledge leaves only after the B
   response, so a host-coherent line is never dirty in L2;
 * an atomic is performed by the host after the slice has dropped its copy of
   the sector, whatever the atomic's scope;
-* every one of these holds an MSHR on the line until the host answers, so a
-  slice never has two system-port transactions on one line, and later
-  requests to the line wait in the MSHR's target list.
+* every one of these holds an MSHR on the line until the host answers, and
+  later requests to the line wait in the MSHR's target list. A write-through
+  or atomic is sent when it replays, after the fill of the line has
+  completed, so it is never beside another transaction of its line.
 
 The modules are listed below.
 
