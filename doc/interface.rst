@@ -968,8 +968,9 @@ When several slices report in one cycle, the lowest-numbered slice is logged.
 
 ``STATUS.BUSY`` is set from the cycle after a ``COMMIT`` or ``MAINT_CMD`` write
 that is accepted until the command has ended, and ``STATUS.STEP`` then names the
-step in progress. The steps are listed below in the order a commit runs them. A
-commit skips every step that it has nothing to do in.
+step in progress. The steps are listed below in the order a commit runs them.
+A commit passes through every step from 1 to 6, and a step in which it has no
+work is shown in ``STEP`` for one to four cycles.
 
 .. list-table:: STATUS.STEP values
    :header-rows: 1
@@ -1155,7 +1156,8 @@ Software sees the following during a commit.
   remains visible.
 * A partition whose ways move may park its misses while it has no allocatable
   way in a set; they resume when the masks are installed.
-* A commit in which nothing differs runs no step and ends within a few cycles.
+* A commit in which nothing differs changes no live register, and ``STEP``
+  still shows the values 1 to 6 in turn.
 * In variant D a commit that changes ``HOST_PART`` holds the host port from
   step 1 to step 8 (section 5.5.1). No host request is in flight when
   ``LIVE_HOST_PART`` changes, so none can be left in the old partition when
