@@ -547,11 +547,14 @@ The table gives the sizes that bound the traffic in flight.
 ``AWREADY`` is low while 16 write bursts await their B or the write address
 queue is full, and ``ARREADY`` while the read address queue is full. Both are
 also low while a commit holds the port idle (section 5.5.1). A read burst
-longer than the buffer streams through it. When sectors hit in L2 and
-``RREADY`` is high, R beats stream at one per cycle. ``WREADY`` is high only
-while the burst that the next W beat belongs to has been accepted on AW, so a
-W beat sent ahead of its AW waits. One request enters the crossbar per cycle,
-and read and write beats share it round-robin.
+longer than the buffer streams through it. With ``RREADY`` high and no other
+traffic, the 256 beats of an INCR read whose sectors all hit in L2 are
+returned within 268 cycles from the first beat to the last. The rate stays
+below one beat per cycle because beats that meet in one slice, or that
+return from different slices at different times, leave idle cycles.
+``WREADY`` is high only while the burst that the next W beat belongs to has
+been accepted on AW, so a W beat sent ahead of its AW waits. One request
+enters the crossbar per cycle, and read and write beats share it round-robin.
 
 While ``i_rst_n`` is low and until the tag init walks have ended
 (``STATUS[0]``), ``o_host_awready``, ``o_host_wready`` and ``o_host_arready``
