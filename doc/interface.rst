@@ -600,12 +600,14 @@ presented in its first open cycle is accepted and answered normally.
 5.6 ACE5-Lite master (variant I)
 --------------------------------
 
-Every line has a host-coherent attribute, taken from the ``hc`` bit of the
-request. In ``pbl_top_i`` a line with ``hc`` set is backed by host memory
-through the system port, and every other line by device memory through the
-memory ports. Software must give every access to one page the same ``hc``
-value; mixing the two on one line leaves its contents undefined. In
-``pbl_top_d`` the ``hc`` bit is ignored.
+Every line has a host-coherent attribute, the ``hc`` bit of the request that
+allocated it, which the line keeps until it leaves L2. In ``pbl_top_i`` a line
+with ``hc`` set is backed by host memory through the system port, and every
+other line by device memory through the memory ports. Software must give
+every access to one page the same ``hc`` value; mixing the two on one line
+leaves its contents undefined. In ``pbl_top_d`` the bit only marks the line
+for a maintenance command with ``SEL`` = 2 (section 6.5), and host requests
+carry it clear.
 
 Host-coherent lines are write-through and never dirty in L2. The table gives
 the transaction that each kind of request makes on the system port.
@@ -1180,10 +1182,10 @@ A write to ``MAINT_CMD`` starts a maintenance command in every slice. The
 command selects lines by partition (the lines in the ways of ``PART``'s live
 way mask), by address range (every line from ``MAINT_LO`` to ``MAINT_HI``
 inclusive; a range with ``MAINT_LO`` above ``MAINT_HI`` selects nothing) or by
-the host-coherent attribute. A clean writes the dirty bytes of every selected
-line back to memory and leaves the line valid and clean. A clean-invalidate
-also invalidates it. ``MAINT_LO_*`` and ``MAINT_HI_*`` must be written before
-``MAINT_CMD``.
+the host-coherent attribute (section 5.6), in either variant. A clean writes
+the dirty bytes of every selected line back to memory and leaves the line
+valid and clean. A clean-invalidate also invalidates it. ``MAINT_LO_*`` and
+``MAINT_HI_*`` must be written before ``MAINT_CMD``.
 
 ``STATUS.BUSY`` is set and ``STATUS.STEP`` reads 7 until every slice has ended
 the command, which includes the B response of every write-back it issued. Then
