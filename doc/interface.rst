@@ -335,13 +335,17 @@ Every burst is INCR with 32 B beats (``AxSIZE = 5``) inside one 128 B line, so
 ``AxLEN`` is at most 3. A read fetches the sectors that a miss needs, from the
 lowest to the highest. A write-back writes the dirty sectors of one line, from
 the lowest to the highest, and ``WSTRB`` marks exactly the dirty bytes, so a
-byte that was never written is never written to memory. Read and write IDs are
-distinct. A line can have up to four reads outstanding at once under one ID,
-its first read and reads that add sectors for later requests, and no sector is
-requested by two of them. A read's burst runs from its lowest to its highest
-requested sector, and the beats of the sectors between that it did not request
-are taken and dropped, so a sector that one read only spans can be requested
-by a later read of the same ID. As AXI4 requires, the fabric returns the reads of one ID in the
+byte that was never written is never written to memory. AR and AW use their
+IDs independently (``ARID`` is the MSHR index, ``AWID`` the pending-write
+entry), so one value can be in use on both channels at once. A line can have
+up to four reads outstanding at once under one ID, its first read and reads
+that add sectors for later requests, and no sector is requested by two of
+them. A read's burst runs from its lowest to its highest requested sector,
+and the beats of the sectors between that it did not request are taken and
+dropped, so a sector that one read only spans can be requested by a later
+read of the same ID. An error on a beat that a read only spans is dropped
+with the beat and is not logged. The sector is read again when a request
+needs it. As AXI4 requires, the fabric returns the reads of one ID in the
 order of their AR handshakes. It may return R beats of different IDs
 interleaved and in any order across IDs. A write-back and a later read of the same line are ordered by
 the slice: the read is issued only after the write's B response. A write
@@ -786,7 +790,9 @@ agent of the coherent fabric, made visible there.
        of them as valid; the loads waiting on them are answered from a new
        ReadOnce issued after the token
    * - ReadOnce with SLVERR or DECERR
-     - The sectors are not installed; the waiting loads get ``ERR_DATA``
+     - The sectors are not installed; the waiting loads get ``ERR_DATA``. An
+       error on a beat that the ReadOnce only spans is dropped with the beat
+       and is not logged.
    * - Write-through with a B error
      - The store response carries ``ERR_DATA``, the L2 copy is not updated,
        the error is logged in ``MEM_*`` as a write error and raises
