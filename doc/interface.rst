@@ -948,7 +948,8 @@ The register map is given below.
      - ``MEM_ADDR_LO``, ``MEM_ADDR_HI``
      - RO
      - 0
-     - Address of the first memory-port error
+     - Byte address of the first memory-port error (bits 31:0, then 39:32):
+       the failing sector for a read error, the line for a write (B) error
    * - 0x118
      - ``MEM_INFO``
      - RW
@@ -958,12 +959,12 @@ The register map is given below.
      - ``HIT_COUNT[p]``
      - RO
      - 0
-     - L2 hits of partition p, wrapping
+     - L2 hits of partition p, wrapping, counted as stated after the table
    * - 0x204 + 8p
      - ``MISS_COUNT[p]``
      - RO
      - 0
-     - L2 misses of partition p, wrapping
+     - L2 misses of partition p, wrapping, counted as stated after the table
    * - 0x420 to 0x4BC
      - ``LIVE_*``
      - RO
@@ -973,6 +974,13 @@ The register map is given below.
 
 The first-error logs keep the first error after their valid bit was cleared.
 When several slices report in one cycle, the lowest-numbered slice is logged.
+
+``HIT_COUNT`` and ``MISS_COUNT`` count every load, store and atomic flit once,
+in the partition of its queue, when it acts in the slice. It is a hit when
+the line is present with every sector that the request reads and no MSHR
+holds the line, so a store to such a line is a hit. Otherwise it is a miss:
+it allocates an MSHR, joins one or writes an absent line. In variant I every
+host-coherent store or atomic is a miss. Replays are not counted.
 
 6.3 Status and error codes
 --------------------------
