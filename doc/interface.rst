@@ -132,7 +132,10 @@ each operation are listed below; fields not listed are ignored.
      - ``addr`` is the byte address of the word and must be aligned to 8 bytes
        when ``amo_64`` is set and to 4 bytes otherwise. ``AMO_FADD32`` and
        ``AMO_FADD16X2`` are 32-bit only. ``amo_op`` values above
-       ``AMO_FADD16X2`` are malformed. 32-bit operands sit in bits 31:0.
+       ``AMO_FADD16X2`` are malformed. 32-bit operands sit in bits 31:0. An
+       fp32 add whose sum is a NaN stores the canonical quiet NaN
+       0x7FC00000, and an fp16x2 add stores 0x7E00 in each half whose sum is
+       a NaN.
    * - ``SM_FENCE``
      - ``warp``, ``tag``, ``scope``, ``fence``
      - ``fence`` selects acquire or release.
@@ -1163,9 +1166,13 @@ Software sees the following during a commit.
 * An SM that changes partition sees ``o_sm_idle_req`` high from step 1 until
   step 7 ends. An SM that changes only its carveout sees it during step 7. The
   SM must stop issuing new requests while ``o_sm_idle_req`` is high and answer
-  with ``i_sm_idle_ack``. Its outstanding requests are answered normally. The
-  carveout ways of an SM whose carveout changes lose their contents
-  (section 2.4).
+  with ``i_sm_idle_ack``. A request already presented when ``o_sm_idle_req``
+  rises stays valid and is accepted and answered, and the SM raises
+  ``i_sm_idle_ack`` only while it presents no request. The SM holds
+  ``i_sm_idle_ack`` high until ``o_sm_idle_req`` falls, because the L1 counts
+  as quiesced only while the acknowledge is high. Its outstanding requests
+  are answered normally. The carveout ways of an SM whose carveout changes
+  lose their contents (section 2.4).
 * Requests of every source to a moving bucket are held from step 4 until step 6
   and are then performed in order at the new slice; none is lost or
   duplicated. A source whose hold queue is full (8 flits) stalls until the
