@@ -17,16 +17,23 @@ rising edge of ``i_clk`` with ``i_rst_n`` low, so one cycle of reset is enough.
 The host port is synchronous to ``i_clk``; the clock crossing to the host fabric
 lives outside the block.
 
-While ``i_rst_n`` is low no port accepts a transfer, and memory-port and
-system-port outputs are idle (every valid low). After reset each L1 and each L2
-slice clears its tag array by an init walk. ``o_sm_req_ready`` of an SM stays
-low until that SM's L1 walk has ended, 128 cycles after reset. A slice accepts
-crossbar flits into its input queues during its walk (``SLICE_SETS`` cycles)
-but performs none until the walk ends, so early requests are delayed, never
-lost. ``STATUS[0]`` rises when every walk has ended. The first request
-presented in the cycle after ``o_sm_req_ready`` rises is accepted and answered
-normally. Note that in the first cycle of a synchronous reset the outputs still
-show the state from before the edge.
+Every ready and accept output is low in every cycle in which ``i_rst_n`` is
+low (``o_sm_req_ready``, ``o_apb_pready``, the host-port AWREADY, WREADY and
+ARREADY, and the RREADY and BREADY of the memory and system ports), so no
+transfer is accepted in a reset cycle. The other outputs come from
+registers, and in the first cycle of a reset they can still show the state
+from before the reset edge. These are the valid outputs of every port with
+their payloads (memory-port AW, W and AR, system-port AR, AW and W, host-port
+B and R, SM responses), ``o_sm_idle_req`` and ``o_irq``. From the second
+cycle of a reset every valid output is low.
+
+After reset each L1 and each L2 slice clears its tag array by an init walk.
+``o_sm_req_ready`` of an SM stays low until that SM's L1 walk has ended, 128
+cycles after reset. A slice accepts crossbar flits into its input queues
+during its walk (``SLICE_SETS`` cycles) but performs none until the walk
+ends, so early requests are delayed, never lost. ``STATUS[0]`` rises when
+every walk has ended. The first request presented in the cycle after
+``o_sm_req_ready`` rises is accepted and answered normally.
 
 The top parameters below select the build.
 
@@ -567,9 +574,10 @@ While ``i_rst_n`` is low and until the tag init walks have ended
 (``STATUS[0]``), ``o_host_awready``, ``o_host_wready`` and ``o_host_arready``
 are low. They can rise in the cycle after ``STATUS[0]`` rises, and a transfer
 presented in that cycle is accepted and answered normally. ``o_host_bvalid``
-and ``o_host_rvalid`` are low during reset. A reset in the middle of traffic
-abandons every transfer in flight: no B or R follows for it, and the bytes of
-an unfinished write burst may or may not have been written.
+and ``o_host_rvalid`` are low from the second cycle of a reset (section 1). A
+reset in the middle of traffic abandons every transfer in flight: no B or R
+follows for it, and the bytes of an unfinished write burst may or may not have
+been written.
 
 5.5.1 Idle during a commit
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
