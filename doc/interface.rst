@@ -1235,7 +1235,10 @@ absent, so a load returns the written-back bytes from memory. After a clean a
 load of a valid sector hits, and a store, an atomic or a load that must fetch
 waits for the B response. A selected line with a fill outstanding holds the
 walk until the fill and the requests waiting on it are done, and is then
-cleaned.
+cleaned. In variant I a SYS acquire invalidates every host-coherent line of
+the slice once, a line with a fill outstanding included, and a walk that
+waits for a pending line ends once the fill and the requests waiting on it
+are done.
 
 6.6 Interrupt
 -------------
