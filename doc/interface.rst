@@ -798,8 +798,10 @@ agent of the coherent fabric, made visible there.
    * - SYS-scope acquire while a ReadOnce of the slice is outstanding
      - The slice answers the acquire token only after every ReadOnce that
        was outstanding when the token arrived has returned, and installs none
-       of them as valid; the loads waiting on them are answered from a new
-       ReadOnce issued after the token
+       of them as valid. Loads that joined the fill before the token are
+       answered from its data. A load that joined after the token and needs
+       a sector that is not valid waits for a new ReadOnce issued after the
+       token.
    * - ReadOnce with SLVERR or DECERR
      - The sectors are not installed; the waiting loads get ``ERR_DATA``. An
        error on a beat that the ReadOnce only spans is dropped with the beat
