@@ -30,6 +30,7 @@ module pbl_l2_mshr_fetch_formal
     input maint_act_e                i_mact,
     input logic                      i_wait_valid,
     input logic       [ L2_WAYS-1:0] i_wait_ways,
+    input logic                      i_sys_swept,
     input logic       [ L2_WAYS-1:0] i_owned
 );
 
@@ -63,6 +64,7 @@ module pbl_l2_mshr_fetch_formal
       .i_mact        (i_mact),
       .i_wait_valid  (i_wait_valid),
       .i_wait_ways   (i_wait_ways),
+      .i_sys_swept   (i_sys_swept),
       .i_owned       (i_owned),
       .o_act         (act),
       .o_row         (row),
