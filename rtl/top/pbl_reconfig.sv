@@ -61,7 +61,7 @@ module pbl_reconfig
 
   typedef enum logic [3:0] {
     S_IDLE        = 4'd0,
-    S_CHECK       = 4'd1,
+    S_START       = 4'd1,
     S_QUIESCE     = 4'd2,
     S_WAY_FREEZE  = 4'd3,
     S_WAY_MAINT   = 4'd4,
@@ -163,6 +163,7 @@ module pbl_reconfig
   // Conditions
   // ---------------------------------------------------------------------------
   logic                 request;
+  logic                 check_ok;
   logic                 maint_sel_ok;
   logic                 maint_done;
   logic                 quiesce_done;
@@ -176,6 +177,10 @@ module pbl_reconfig
   logic [  SLICE_W-1:0] drain_pick_idx;
 
   assign request      = i_commit_req || i_maint_req;
+  // The check stage samples the shadow set in every cycle. A shadow write ends
+  // at least one cycle (the setup phase) before the COMMIT access, so the
+  // result registered in that cycle covers the set being committed.
+  assign check_ok     = (check_code == RC_OK);
   assign maint_sel_ok = (32'(i_maint.sel) <= SW_SEL_MAX);
   assign maint_done   = (maint_start_r == '0) && (i_maint_busy == '0);
   assign quiesce_done = ((quiesce_r & ~i_quiesced) == '0);
@@ -207,13 +212,13 @@ module pbl_reconfig
     state_nxt = state_r;
     case (state_r)
       S_IDLE: begin
-        if (i_commit_req) state_nxt = S_CHECK;
-        else if (i_maint_req && maint_sel_ok) state_nxt = S_MAINT_START;
+        if (i_commit_req) begin
+          if (check_ok) state_nxt = S_START;
+        end else if (i_maint_req && maint_sel_ok) begin
+          state_nxt = S_MAINT_START;
+        end
       end
-      S_CHECK: begin
-        if (check_code != RC_OK) state_nxt = S_IDLE;
-        else state_nxt = S_QUIESCE;
-      end
+      S_START: state_nxt = S_QUIESCE;
       S_QUIESCE: begin
         if (start_done) state_nxt = S_WAY_FREEZE;
       end
@@ -283,11 +288,9 @@ module pbl_reconfig
   always_comb begin
     err_nxt = err_r;
     reject  = 1'b0;
-    if (state_r == S_CHECK) begin
+    if (state_r == S_IDLE && i_commit_req) begin
       err_nxt = check_code;
-      reject  = (check_code != RC_OK);
-    end else if (state_r == S_IDLE && i_commit_req) begin
-      err_nxt = RC_OK;
+      reject  = !check_ok;
     end else if (state_r == S_IDLE && i_maint_req) begin
       err_nxt = maint_sel_ok ? RC_OK : RC_MAINT_SEL;
       reject  = !maint_sel_ok;
@@ -315,7 +318,7 @@ module pbl_reconfig
       old_slices_r   <= '0;
       sm_move_r      <= '0;
       sm_carve_r     <= '0;
-    end else if (state_r == S_CHECK) begin
+    end else if (state_r == S_START) begin
       move_ways_r    <= check_ways;
       move_buckets_r <= check_buckets;
       old_slices_r   <= check_old_slices;
@@ -428,7 +431,7 @@ module pbl_reconfig
       seen_cnt_r <= '0;
     end else begin
       for (int slice = 0; slice < NUM_SLICE; slice++) begin
-        if (state_r == S_CHECK) begin
+        if (state_r == S_START) begin
           seen_cnt_r[slice] <= '0;
         end else if (drain_seen_r[slice]) begin
           seen_cnt_r[slice] <= seen_cnt_r[slice] + 1'b1;
@@ -491,7 +494,7 @@ module pbl_reconfig
       quiesce_r  <= '0;
       released_r <= '0;
     end else begin
-      if (state_r == S_CHECK && check_code == RC_OK) begin
+      if (state_r == S_START) begin
         quiesce_r <= check_sm_move;
       end else if (state_r == S_BKT_EMPTY && state_nxt == S_SM_QUIESCE) begin
         quiesce_r <= quiesce_r | sm_carve_r;
@@ -509,7 +512,7 @@ module pbl_reconfig
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       host_hold_r <= 1'b0;
-    end else if (state_r == S_CHECK && check_code == RC_OK) begin
+    end else if (state_r == S_START) begin
       host_hold_r <= check_host_move;
     end else if (commit_done) begin
       host_hold_r <= 1'b0;
@@ -521,7 +524,7 @@ module pbl_reconfig
   // ---------------------------------------------------------------------------
   always_comb begin
     case (state_r)
-      S_QUIESCE:                                o_step = STEP_QUIESCE;
+      S_START, S_QUIESCE:                       o_step = STEP_QUIESCE;
       S_WAY_FREEZE, S_WAY_MAINT, S_WAY_INSTALL: o_step = STEP_WAYS;
       S_BKT_DRAIN:                              o_step = STEP_DRAIN;
       S_BKT_MAINT, S_BKT_IDLE:                  o_step = STEP_BUCKET_CLEAN;
@@ -554,9 +557,13 @@ module pbl_reconfig
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Reset at the previous edge
+  logic past_rst_n;
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   // Requests are at least two cycles apart on APB
-  a_no_request_in_check :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == S_CHECK) |-> !request);
+  a_no_request_in_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == S_START) |-> !request);
   a_one_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_commit_req && i_maint_req));
 
@@ -569,13 +576,16 @@ module pbl_reconfig
     assert property (@(posedge i_clk) disable iff (!i_rst_n) seen_cnt_r[slice] <= SEEN_W'(NUM_SRC));
   end
   a_cmd_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_maint_busy != '0) |-> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
+      (i_maint_busy != '0) |-> $stable(
       maint_cmd_r
   ));
 
   // Crossbar hold and drain
   a_one_drain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_req_r |-> !$past(drain_pending_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) drain_req_r |-> !$past(
+      drain_pending_r
+  ));
   a_hold_before_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       drain_req_r |-> ((hold_mask_r & move_buckets_r) == move_buckets_r) && (hold_mask_r != '0));
@@ -589,7 +599,8 @@ module pbl_reconfig
   // The table changes only for held buckets
   for (genvar bucket = 0; bucket < NUM_BUCKET; bucket++) begin : g_bucket_assert
     a_flip_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) (cfg_r.bucket_slice[bucket] != $past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
+        (cfg_r.bucket_slice[bucket] != $past(
         cfg_r.bucket_slice[bucket]
     )) |-> $past(
         hold_mask_r[bucket]
@@ -607,9 +618,10 @@ module pbl_reconfig
   if (HOST_PORT) begin : g_host_assert
     a_host_hold_in_commit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        host_hold_r |-> o_commit_busy && (state_r != S_CHECK));
+        host_hold_r |-> o_commit_busy && (state_r != S_START));
     a_host_part_while_idle :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) (cfg_r.host_part != $past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
+        (cfg_r.host_part != $past(
         cfg_r.host_part
     )) |-> $past(
         host_hold_r && i_host_idle
@@ -628,7 +640,7 @@ module pbl_reconfig
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         sm_apply && (sm_move_r[sm] || sm_carve_r[sm]) |-> i_quiesced[sm] && quiesce_r[sm]);
     a_hold_after_apply :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) $past(
         sm_apply
     ) && quiesce_r[sm] |=> quiesce_r[sm]);
   end

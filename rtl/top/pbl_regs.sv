@@ -197,7 +197,7 @@ module pbl_regs
   logic [          31:0] maint_lo_word;
   logic [          31:0] maint_hi_word;
 
-  assign access    = i_apb_psel && i_apb_penable && ready_r;
+  assign access    = i_apb_psel && i_apb_penable && o_apb_pready;
   assign wr_access = access && i_apb_pwrite;
   assign rd_access = access && !i_apb_pwrite;
 
@@ -326,7 +326,7 @@ module pbl_regs
   assign wr_ok         = wr_access && !wr_refused;
   assign wdata_merged  = i_apb_pwdata & wmask;
 
-  assign o_apb_pready  = ready_r;
+  assign o_apb_pready  = ready_r && i_rst_n;
   assign o_apb_prdata  = rd_access ? rdata_r : '0;
   assign o_apb_pslverr = access && (!addr_hit || (i_apb_pwrite && wr_refused));
 
@@ -638,19 +638,29 @@ module pbl_regs
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Reset at the previous edge
+  logic past_rst_n;
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   a_apb_setup_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_apb_psel && i_apb_penable) |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
+      (i_apb_psel && i_apb_penable) |-> $past(
       i_apb_psel
   ));
   a_apb_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (i_apb_psel && !i_apb_penable) |=> (i_apb_paddr == $past(
       i_apb_paddr
   )));
+
+  // Ready is low in every reset cycle and high from the second cycle after it
+  a_pready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_apb_pready);
   a_pready_after_reset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> o_apb_pready);
+  assert property (@(posedge i_clk) i_rst_n && past_rst_n |-> o_apb_pready);
+
   a_shadow_frozen_in_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) $past(
       i_commit_busy
   ) |-> $stable(
       shadow_r
