@@ -202,7 +202,9 @@ module pbl_rc_env
       o_drain_seen  <= '0;
       o_quiesced    <= '0;
       o_host_idle   <= 1'b0;
-      cfg_prev = i_cfg;
+      // The live configuration still shows the state before the edge, so the
+      // next cycle is compared with the reset values
+      cfg_prev = rc::cfg_of(rc::conf_default());
       hold_prev = '0;
       quiesce_prev = '0;
     end else begin

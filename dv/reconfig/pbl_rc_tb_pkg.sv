@@ -107,6 +107,11 @@ package pbl_rc_tb_pkg;
   localparam logic [11:0] REG_HIT_COUNT = 12'h200;
   localparam logic [11:0] LIVE = 12'h400;
 
+  localparam logic [31:0] STATUS_INIT_DONE = 32'h001;
+  localparam logic [31:0] STATUS_BUSY = 32'h002;
+  // A legal commit reads STEP 1 (QUIESCE) from its first busy cycle
+  localparam logic [31:0] STATUS_FIRST_STEP = 32'h010;
+
   localparam int IRQ_COMMIT_DONE = 4;
   localparam int IRQ_MAINT_DONE = 5;
   localparam int IRQ_REJECT = 6;
@@ -130,11 +135,14 @@ package pbl_rc_tb_pkg;
   // ---------------------------------------------------------------------------
   // APB requests, performed one at a time by the testbench top
   // ---------------------------------------------------------------------------
+  // A chained request starts its setup phase in the cycle after the access
+  // phase of the one before it, with no idle cycle between them
   typedef struct {
     bit          write;
     logic [11:0] addr;
     logic [31:0] wdata;
     logic [3:0]  strb;
+    bit          chain;
   } apb_req_t;
 
   apb_req_t apb_q[$];
@@ -187,12 +195,40 @@ package pbl_rc_tb_pkg;
       req.addr  = addr;
       req.wdata = wdata;
       req.strb  = strb;
+      req.chain = 0;
       apb_q.push_back(req);
       apb_issued++;
       ticket = apb_issued;
       wait (apb_done == ticket);
       rdata = apb_rdata;
       err   = apb_err;
+    endtask
+
+    // A write, then a read whose setup phase is in the cycle after the
+    // access phase of the write
+    static task wr_rd(input logic [11:0] waddr, input logic [31:0] wdata, input logic [11:0] raddr,
+                      output logic [31:0] rdata);
+      apb_req_t req;
+      int       ticket;
+      req.write = 1;
+      req.addr  = waddr;
+      req.wdata = wdata;
+      req.strb  = 4'hF;
+      req.chain = 0;
+      apb_q.push_back(req);
+      req.write = 0;
+      req.addr  = raddr;
+      req.wdata = '0;
+      req.strb  = '0;
+      req.chain = 1;
+      apb_q.push_back(req);
+      apb_issued += 2;
+      ticket = apb_issued;
+      wait (apb_done == ticket - 1);
+      if (apb_err) tb_error($sformatf("write 0x%03x: PSLVERR 1, expected 0", waddr));
+      wait (apb_done == ticket);
+      rdata = apb_rdata;
+      if (apb_err) tb_error($sformatf("read 0x%03x: PSLVERR 1, expected 0", raddr));
     endtask
 
     static task wr(input logic [11:0] addr, input logic [31:0] data, input bit expect_err = 0,
@@ -385,18 +421,29 @@ package pbl_rc_tb_pkg;
         expect_moves(ref_live, conf);
         commit_open = 1;
       end
-      wr(REG_COMMIT, 32'h1);
+      // The first read after the write shows the outcome
+      wr_rd(REG_COMMIT, 32'h1, REG_STATUS, data);
       start = cycle;
-      read_status(busy, step, err);
+      busy  = int'(data[1]);
+      step  = int'(data[7:4]);
+      err   = int'(data[11:8]);
       if (code != E_OK) begin
-        if (busy != 0 || err != code)
+        if (data != (32'(code) << 8 | STATUS_INIT_DONE))
           tb_error($sformatf(
-                   "illegal set: STATUS busy %0d error %0d, expected error %0d", busy, err, code));
+                   "illegal set: first STATUS %08x, expected %08x",
+                   data,
+                   32'(code) << 8 | STATUS_INIT_DONE
+                   ));
         expect_rd(REG_IRQ_STATUS, 32'(1 << IRQ_REJECT), 32'h70);
         check_regs(ref_live, LIVE);
         return;
       end
-      if (err != E_OK) tb_error($sformatf("legal set rejected with error %0d", err));
+      if (data != (STATUS_FIRST_STEP | STATUS_BUSY | STATUS_INIT_DONE))
+        tb_error($sformatf(
+                 "legal set: first STATUS %08x, expected %08x",
+                 data,
+                 STATUS_FIRST_STEP | STATUS_BUSY | STATUS_INIT_DONE
+                 ));
       last_step = 0;
       while (busy != 0 && cycle - start < limit) begin
         if (poll_steps) begin
@@ -449,6 +496,7 @@ package pbl_rc_tb_pkg;
       int busy;
       int step;
       int err;
+      logic [31:0] data;
       longint start;
       wr(REG_MAINT_LO_LO, 32'(lo << 7));
       wr(REG_MAINT_LO_HI, 32'(lo >> 25));
@@ -463,11 +511,15 @@ package pbl_rc_tb_pkg;
       exp_maint.line_hi = LINE_ADDR_W'(hi);
       maint_open        = (expect_code == E_OK);
       maint_starts      = 0;
-      wr(REG_MAINT_CMD, 32'(sel) | 32'(act << 4) | 32'(part << 8));
+      wr_rd(REG_MAINT_CMD, 32'(sel) | 32'(act << 4) | 32'(part << 8), REG_STATUS, data);
       start = cycle;
-      read_status(busy, step, err);
+      busy  = int'(data[1]);
+      step  = int'(data[7:4]);
+      err   = int'(data[11:8]);
       if (err != expect_code)
         tb_error($sformatf("MAINT_CMD error %0d, expected %0d", err, expect_code));
+      if (expect_code == E_OK && (!busy || step != 7))
+        tb_error($sformatf("first STATUS %08x after MAINT_CMD, expected BUSY and STEP 7", data));
       if (expect_code != E_OK) begin
         if (busy != 0) tb_error("refused maintenance command shows busy");
         expect_rd(REG_IRQ_STATUS, 32'(1 << IRQ_REJECT), 32'h70);

@@ -377,13 +377,13 @@ task automatic test_busy();
   rc::read_status(busy, step, err);
   if (!busy) tb_error("commit not running");
 
-  rc::wr(REG_COMMIT, 32'h1);
-  rc::read_status(busy, step, err);
-  if (!busy || err != E_COMMIT_BUSY) tb_error($sformatf("commit while busy: error %0d", err));
+  rc::wr_rd(REG_COMMIT, 32'h1, REG_STATUS, data);
+  if (!data[1] || data[11:8] != 4'(E_COMMIT_BUSY))
+    tb_error($sformatf("commit while busy: first STATUS %08x", data));
   rc::expect_rd(REG_IRQ_STATUS, 32'(1 << IRQ_REJECT), 32'h70);
-  rc::wr(REG_MAINT_CMD, 32'h10);
-  rc::read_status(busy, step, err);
-  if (!busy || err != E_MAINT_BUSY) tb_error($sformatf("maintenance while busy: error %0d", err));
+  rc::wr_rd(REG_MAINT_CMD, 32'h10, REG_STATUS, data);
+  if (!data[1] || data[11:8] != 4'(E_MAINT_BUSY))
+    tb_error($sformatf("maintenance while busy: first STATUS %08x", data));
   rc::wr(REG_WAY_MASK + 8, 32'h1, 1);
   rc::wr(REG_CARVEOUT0, 32'h1, 1);
   rc::wr(REG_BUCKET, 32'h0, 1);
@@ -404,17 +404,14 @@ task automatic test_busy();
   rc::wr(REG_MAINT_HI_HI, 32'h0);
   maint_open   = 1;
   maint_starts = 0;
-  rc::wr(REG_MAINT_CMD, 32'h100);
+  rc::wr_rd(REG_MAINT_CMD, 32'h100, REG_STATUS, data);
+  if (data != 32'h073) tb_error($sformatf("maintenance command: first STATUS %08x", data));
+  rc::wr_rd(REG_COMMIT, 32'h1, REG_STATUS, data);
+  if (data != 32'h173) tb_error($sformatf("commit during maintenance: first STATUS %08x", data));
+  rc::wr_rd(REG_MAINT_CMD, 32'h102, REG_STATUS, data);
+  if (data != 32'h873)
+    tb_error($sformatf("maintenance during maintenance: first STATUS %08x", data));
   rc::read_status(busy, step, err);
-  if (!busy || step != 7 || err != E_OK) tb_error("maintenance command not running");
-  rc::wr(REG_COMMIT, 32'h1);
-  rc::read_status(busy, step, err);
-  if (!busy || err != E_COMMIT_BUSY)
-    tb_error($sformatf("commit during maintenance: error %0d", err));
-  rc::wr(REG_MAINT_CMD, 32'h102);
-  rc::read_status(busy, step, err);
-  if (!busy || err != E_MAINT_BUSY)
-    tb_error($sformatf("maintenance during maintenance: error %0d", err));
   // Shadow registers stay writable while only maintenance runs
   rc::wr(REG_QUOTA + 28, 32'd5);
   rc::expect_rd(REG_QUOTA + 28, 32'd5);
@@ -679,6 +676,245 @@ task automatic test_reset_mid();
   rc::commit(conf);
   drain_traffic();
   host_traffic = 0;
+endtask
+
+// =============================================================================
+// Outcome of a COMMIT in the first read after the write
+// =============================================================================
+bit watch_busy = 0;
+bit busy_seen = 0;
+
+always @(negedge clk) if (watch_busy && rc_busy) busy_seen = 1;
+
+// A set that breaks one rule: the read right after the COMMIT write and the
+// read after it show the code, and BUSY never rises
+task automatic reject_at_once(conf_t conf, int code, string what);
+  logic [31:0] first;
+  logic [31:0] second;
+  logic [31:0] expected;
+  if (rc::ref_code(conf) != code) begin
+    tb_error($sformatf("%s: set gives code %0d, not %0d", what, rc::ref_code(conf), code));
+    return;
+  end
+  expected = 32'(code) << 8 | STATUS_INIT_DONE;
+  rc::write_shadow(conf);
+  rc::clear_irq();
+  busy_seen  = 0;
+  watch_busy = 1;
+  rc::wr_rd(REG_COMMIT, 32'h1, REG_STATUS, first);
+  rc::rd(REG_STATUS, second);
+  watch_busy = 0;
+  $display("%s: STATUS %08x then %08x", what, first, second);
+  if (first != expected)
+    tb_error($sformatf("%s: first STATUS %08x, expected %08x", what, first, expected));
+  if (second != expected)
+    tb_error($sformatf("%s: second STATUS %08x, expected %08x", what, second, expected));
+  if (busy_seen) tb_error($sformatf("%s: BUSY rose for a rejected commit", what));
+  rc::expect_rd(REG_IRQ_STATUS, 32'(1 << IRQ_REJECT), 32'h70);
+  rc::check_regs(conf, 0);
+  rc::check_regs(ref_live, LIVE);
+endtask
+
+task automatic test_reject_first();
+  conf_t        conf;
+  logic  [31:0] data;
+
+  conf = rc::conf_default();
+  conf.carve[1] = 4;
+  reject_at_once(conf, E_CARVEOUT_CODE, "carveout code 4");
+  conf.carve[1] = 15;
+  reject_at_once(conf, E_CARVEOUT_CODE, "carveout code 15");
+
+  conf = rc::conf_default();
+  conf.quota[3] = 97;
+  reject_at_once(conf, E_QUOTA_RANGE, "quota 97");
+
+  conf = rc::conf_default();
+  conf.sm_part[NUM_SM-1] = 5;
+  conf.quota[5] = 10;
+  reject_at_once(conf, E_EMPTY_MASK, "owner without ways");
+
+  conf = rc::conf_default();
+  conf.way_mask[0] = 'hFF00;
+  conf.way_mask[1] = 'h00FF;
+  conf.sm_part[0] = 1;
+  conf.quota[1] = 0;
+  reject_at_once(conf, E_QUOTA_ZERO, "owner with quota 0");
+
+  conf = rc::conf_default();
+  conf.way_mask[2] = 'h8000;
+  reject_at_once(conf, E_WAY_OVERLAP, "way overlap");
+
+  if (NUM_SLICE < 16) begin
+    conf = rc::conf_default();
+    conf.slice_of[NUM_BUCKET-1] = NUM_SLICE;
+    reject_at_once(conf, E_BUCKET_SLICE, "bucket slice NUM_SLICE");
+  end
+
+  if (HOST_PORT) begin
+    conf = rc::conf_default();
+    conf.host_part = 3;
+    conf.quota[3] = 10;
+    reject_at_once(conf, E_HOST_EMPTY, "host partition without ways");
+    conf = rc::conf_default();
+    conf.way_mask[0] = 'hFF00;
+    conf.way_mask[1] = 'h00FF;
+    conf.host_part = 1;
+    reject_at_once(conf, E_HOST_EMPTY, "host partition with quota 0");
+  end
+
+  // A legal commit shows BUSY and its first step at once; rc::commit checks
+  // the first read
+  rc::write_shadow(rc::conf_default());
+  rc::commit(conf_move_buckets(conf_split(ref_live), 3));
+  rc::commit(conf_move_buckets(ref_live, 2));
+  rc::commit(ref_live);
+
+  // Rejections that do not depend on the shadow set
+  rc::maint(3, 0, 0, 0, 0, E_MAINT_SEL);
+  rc::write_shadow(ref_live);
+  walk_min = 400;
+  walk_max = 600;
+  conf = conf_split(ref_live);
+  rc::commit_start(conf);
+  rc::wr_rd(REG_COMMIT, 32'h1, REG_STATUS, data);
+  if (!data[1] || data[11:8] != 4'(E_COMMIT_BUSY))
+    tb_error($sformatf("commit while busy: first STATUS %08x", data));
+  rc::wr_rd(REG_MAINT_CMD, 32'h0, REG_STATUS, data);
+  if (!data[1] || data[11:8] != 4'(E_MAINT_BUSY))
+    tb_error($sformatf("maintenance while busy: first STATUS %08x", data));
+  rc::commit_finish(conf);
+endtask
+
+// =============================================================================
+// APB access phase in a reset cycle
+// =============================================================================
+// Drives the pins itself while the request queue is empty
+task automatic apb_in_reset(logic [11:0] addr, logic [31:0] wdata, int reset_cycles);
+  @(posedge clk);
+  psel    <= 1'b1;
+  penable <= 1'b0;
+  pwrite  <= 1'b1;
+  paddr   <= addr;
+  pwdata  <= wdata;
+  pstrb   <= 4'hF;
+  @(posedge clk);
+  penable <= 1'b1;
+  rst_n   <= 1'b0;
+  for (int k = 0; k < reset_cycles; k++) begin
+    @(negedge clk);
+    if (pready !== 1'b0 || pslverr !== 1'b0 || commit_req !== 1'b0 || maint_req !== 1'b0)
+      tb_error($sformatf(
+               "reset cycle %0d of %0d: ready %0d error %0d commit %0d maint %0d",
+               k + 1,
+               reset_cycles,
+               pready,
+               pslverr,
+               commit_req,
+               maint_req
+               ));
+    @(posedge clk);
+  end
+  rst_n   <= 1'b1;
+  psel    <= 1'b0;
+  penable <= 1'b0;
+  pwrite  <= 1'b0;
+  commit_open = 0;
+  maint_open  = 0;
+  ref_live    = rc::conf_default();
+  ref_shadow  = rc::conf_default();
+endtask
+
+task automatic test_apb_reset();
+  conf_t conf;
+
+  // The write of 7 to QUOTA[1] whose access phase is in reset is not performed
+  for (int cycles = 1; cycles <= 3; cycles++) begin
+    rc::wr(REG_QUOTA + 4, 32'd3);
+    apb_in_reset(REG_QUOTA + 4, 32'd7, cycles);
+    rc::expect_rd(REG_QUOTA + 4, 32'd0);
+    rc::expect_rd(REG_STATUS, 32'h1);
+    rc::expect_rd(REG_IRQ_STATUS, 32'h0);
+  end
+
+  // Neither does a COMMIT of a legal set that moves buckets
+  conf = conf_move_buckets(rc::conf_default(), 4);
+  rc::write_shadow(conf);
+  apb_in_reset(REG_COMMIT, 32'h1, 1);
+  rc::wait_cycles(4);
+  if (rc_busy) tb_error("commit started by an access phase in reset");
+  rc::check_regs(rc::conf_default(), 0);
+  rc::check_regs(rc::conf_default(), LIVE);
+
+  // Nor a maintenance command
+  apb_in_reset(REG_MAINT_CMD, 32'h10, 1);
+  rc::wait_cycles(4);
+  if (rc_busy) tb_error("maintenance started by an access phase in reset");
+  rc::expect_rd(REG_MAINT_CMD, 32'h0);
+
+  // The block works after it
+  rc::commit(conf);
+endtask
+
+// =============================================================================
+// One-cycle reset during a commit and just after one
+// =============================================================================
+task automatic reset_one_cycle();
+  @(posedge clk);
+  rst_n   <= 1'b0;
+  psel    <= 1'b0;
+  penable <= 1'b0;
+  @(posedge clk);
+  rst_n <= 1'b1;
+  commit_open = 0;
+  maint_open  = 0;
+  ref_live    = rc::conf_default();
+  ref_shadow  = rc::conf_default();
+endtask
+
+// Moves SMs, ways, buckets, a carveout and, in variant D, HOST_PART
+function automatic conf_t conf_move_all(conf_t base);
+  conf_t conf;
+  conf = conf_move_buckets(conf_split(base), 4);
+  conf.carve[0] = 2;
+  conf.host_part = 1;
+  return conf;
+endfunction
+
+// Reset a few cycles after the COMMIT write
+task automatic test_reset_in_commit();
+  conf_t conf;
+  walk_min = 20;
+  walk_max = 60;
+  for (int delay = 0; delay <= 5; delay++) begin
+    conf = conf_move_all(ref_live);
+    rc::commit_start(conf);
+    rc::wait_cycles(delay);
+    $display("one-cycle reset %0d cycles after the COMMIT access, cycle %0d", delay, cycle);
+    reset_one_cycle();
+    rc::expect_rd(REG_STATUS, 32'h1);
+    rc::check_regs(rc::conf_default(), 0);
+    rc::check_regs(rc::conf_default(), LIVE);
+  end
+  rc::commit(conf_move_all(ref_live));
+endtask
+
+// Reset shortly after a commit has ended
+task automatic test_reset_after_commit();
+  conf_t conf;
+  walk_min = 20;
+  walk_max = 60;
+  for (int gap = 5; gap <= 25; gap += 5) begin
+    conf = conf_move_all(ref_live);
+    rc::commit(conf);
+    rc::wait_cycles(gap);
+    $display("one-cycle reset %0d cycles after a commit, cycle %0d", gap, cycle);
+    reset_one_cycle();
+    rc::expect_rd(REG_STATUS, 32'h1);
+    rc::check_regs(rc::conf_default(), 0);
+    rc::check_regs(rc::conf_default(), LIVE);
+  end
+  rc::commit(conf_move_all(ref_live));
 endtask
 
 // =============================================================================
@@ -1143,23 +1379,27 @@ initial begin
   if (test_name.len() > 6 && test_name.substr(0, 6) == "random_") test_name_base = "random";
   else test_name_base = test_name;
   case (test_name_base)
-    "regs_reset":     test_regs_reset();
-    "errors":         test_errors();
-    "busy":           test_busy();
-    "nothing":        test_nothing();
-    "ways":           test_ways();
-    "buckets":        test_buckets();
-    "sms":            test_sms();
-    "mixed":          test_mixed();
-    "maint":          test_maint();
-    "reset_mid":      test_reset_mid();
-    "random":         test_random();
-    "host_idle":      test_host_idle();
-    "host_dr21":      test_host_dr21();
-    "host_reject":    test_host_reject();
-    "host_reset_mid": test_host_reset_mid();
-    "slice_events":   test_slice_events();
-    default:          tb_error($sformatf("unknown test %s", test_name));
+    "regs_reset":         test_regs_reset();
+    "errors":             test_errors();
+    "busy":               test_busy();
+    "nothing":            test_nothing();
+    "ways":               test_ways();
+    "buckets":            test_buckets();
+    "sms":                test_sms();
+    "mixed":              test_mixed();
+    "maint":              test_maint();
+    "reset_mid":          test_reset_mid();
+    "random":             test_random();
+    "host_idle":          test_host_idle();
+    "host_dr21":          test_host_dr21();
+    "host_reject":        test_host_reject();
+    "host_reset_mid":     test_host_reset_mid();
+    "slice_events":       test_slice_events();
+    "reject_first":       test_reject_first();
+    "apb_reset":          test_apb_reset();
+    "reset_in_commit":    test_reset_in_commit();
+    "reset_after_commit": test_reset_after_commit();
+    default:              tb_error($sformatf("unknown test %s", test_name));
   endcase
   rc::wait_cycles(20);
   if (commit_open) tb_error("a commit was left open");

@@ -185,37 +185,44 @@ module tb;
 
   // One process performs the transfers, so a call site waits on a count
   // instead of holding a copy of the handshake
-
-
   always begin
     apb_req_t req;
     int       waited;
+    bit       chained;
     wait (apb_q.size() != 0);
     req = apb_q.pop_front();
     @(posedge clk);
-    psel    <= 1'b1;
-    penable <= 1'b0;
-    pwrite  <= req.write;
-    paddr   <= req.addr;
-    pwdata  <= req.write ? req.wdata : '0;
-    pstrb   <= req.write ? req.strb : '0;
-    @(posedge clk);
-    penable <= 1'b1;
-    waited = 0;
-    @(negedge clk);
-    while (!pready && waited < 100) begin
+    chained = 1'b1;
+    while (chained) begin
+      psel    <= 1'b1;
+      penable <= 1'b0;
+      pwrite  <= req.write;
+      paddr   <= req.addr;
+      pwdata  <= req.write ? req.wdata : '0;
+      pstrb   <= req.write ? req.strb : '0;
+      @(posedge clk);
+      penable <= 1'b1;
+      waited = 0;
       @(negedge clk);
-      waited++;
-    end
-    if (!pready) tb_error($sformatf("APB access to 0x%03x never completed", req.addr));
-    apb_rdata = prdata;
-    apb_err   = pslverr;
-    @(posedge clk);
-    psel    <= 1'b0;
-    penable <= 1'b0;
-    apb_done++;
-  end
+      while (!pready && waited < 100) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (!pready) tb_error($sformatf("APB access to 0x%03x never completed", req.addr));
+      apb_rdata = prdata;
+      apb_err   = pslverr;
 
+      // A chained request takes the next cycle as its setup phase
+      chained   = (apb_q.size() != 0) && apb_q[0].chain;
+      if (chained) req = apb_q.pop_front();
+      @(posedge clk);
+      if (!chained) begin
+        psel    <= 1'b0;
+        penable <= 1'b0;
+      end
+      apb_done++;
+    end
+  end
 
   // ===========================================================================
   // Order of events in a commit
@@ -252,15 +259,19 @@ module tb;
     return ((NUM_SM'(set) & ~quiesced) == '0) && ((NUM_SM'(set) & ~quiesce_req) == '0);
   endfunction
 
+  // Reset as seen at the previous falling edge
+  logic rst_n_q = 1'b0;
+
   always @(negedge clk) begin
     if (!rst_n) begin
-      cfg_q        = cfg;
+      // The first cycle of a reset still shows the state before the edge, and
+      // the next cycle is compared with the reset values
+      cfg_q        = rc::cfg_of(rc::conf_default());
       hold_q       = '0;
       frozen_q     = '0;
       quiesce_q    = '0;
       maint_busy_q = '0;
-      // The first cycle of a reset still shows the state before the edge
-      if (host_hold && !host_hold_q) tb_error("host port held in reset");
+      if (host_hold && !rst_n_q) tb_error("host port held in reset");
       host_hold_q   = 1'b0;
       commit_done_q = 1'b0;
     end else begin
@@ -421,6 +432,7 @@ module tb;
       host_hold_q   = host_hold;
       commit_done_q = rc_commit_done;
     end
+    rst_n_q = rst_n;
   end
 
   `include "pbl_rc_tests.svh"
