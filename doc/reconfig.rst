@@ -80,13 +80,19 @@ buckets are registered at the boundary, since they come from every slice.
 lowest code broken. In the same stage it compares the shadow set with the live
 one and registers the moving ways (any way whose bit differs in some
 partition's mask), the moving buckets, the old slices of those buckets, the
-SMs that change partition and the SMs that change carveout. A commit spends one
-cycle in its check state and takes the registered results there. Shadow
-writes complete with ``PSLVERR`` from that cycle on, so the sets stay those of
-the accepted shadow set until the commit ends. In variant D the partition
-named by ``HOST_PART`` must have a way and an MSHR (code 10), and a change of
-``HOST_PART`` is registered as a host move. Variant I has no host port and
-checks neither.
+SMs that change partition and the SMs that change carveout. In variant D the
+partition named by ``HOST_PART`` must have a way and an MSHR (code 10), and a
+change of ``HOST_PART`` is registered as a host move. Variant I has no host
+port and checks neither.
+
+The last shadow write ends no later than the cycle before the setup phase of
+the ``COMMIT`` write, so the code registered at the end of the setup phase
+covers the set being committed. The sequencer therefore decides in the cycle
+of the ``COMMIT`` access. A rejected set leaves the state idle, records the
+code and pulses ``o_reject``, so ``BUSY`` never rises and the next access
+shows the code. A legal set moves to ``S_START``, which takes the registered
+moving sets. Shadow writes complete with ``PSLVERR`` from that cycle on, so
+the sets stay those of the accepted shadow set until the commit ends.
 
 3. Step sequence
 ================
@@ -103,10 +109,14 @@ which the crossbar accepts one at a time.
    * - State
      - Action
      - Leaves when
-   * - ``S_CHECK``
-     - Take the check results. On an error, record the code and pulse
-       ``o_reject``. Otherwise raise ``o_quiesce_req`` for the SMs that
-       change partition and, on a host move, ``o_host_hold``.
+   * - ``S_IDLE``
+     - On a ``COMMIT`` write, record the registered code, and on an error
+       pulse ``o_reject`` and stay
+     - a legal ``COMMIT`` or a ``MAINT_CMD`` with a known selector
+   * - ``S_START``
+     - Take the moving sets, raise ``o_quiesce_req`` for the SMs that change
+       partition and, on a host move, ``o_host_hold``. ``STATUS.STEP`` reads
+       1 (``QUIESCE``).
      - next cycle
    * - ``S_QUIESCE``
      - Wait; in the last cycle apply the host partition
@@ -196,14 +206,25 @@ with its busy code, and the running command is unaffected.
 
 Every register of the sequencer and of ``pbl_regs`` is reset, the shadow and
 live configuration included. A reset during a commit therefore drops the
-holds, the freeze, the quiesce requests and the host port hold at once and leaves the block in the
-reset configuration. The crossbar, the slices and the L1s are reset by the same
-signal, so no held flit, frozen way or drain is left behind.
+holds, the freeze, the quiesce requests and the host port hold at once and
+leaves the block in the reset configuration. The crossbar, the slices and the
+L1s are reset by the same signal, so no held flit, frozen way or drain is left
+behind.
+
+``o_apb_pready`` is the AND of a ready register with ``i_rst_n``. It is low in
+every reset cycle, so no access phase completes and no request reaches the
+sequencer while ``i_rst_n`` is low. The register is cleared by the reset, so
+ready is also low in the first cycle after it, and an access whose setup
+phase is in that cycle completes in the next one.
 
 5. Assertions
 =============
 
-The table lists the assertions at the end of each module.
+The table lists the assertions at the end of each module. A property that
+looks one edge back (``$past``, ``$stable`` or ``|=>``) is also disabled in the
+first cycle after a reset, because ``$past`` then still returns the state from
+before the reset while the registers hold their reset values. A simulation-only
+register in each module keeps ``i_rst_n`` of the previous edge for this.
 
 .. list-table:: Assertions
    :header-rows: 1
@@ -211,7 +232,7 @@ The table lists the assertions at the end of each module.
    * - Module
      - Checks
    * - ``pbl_reconfig``
-     - No request in the check cycle and never two at once; a maintenance
+     - No request in the start cycle and never two at once; a maintenance
        start only at an idle slice; the command stable while a slice is busy;
        one drain at a time, with the hold in place and the slice in range; no
        release while a drain is pending; a table entry changes only for a held
@@ -226,9 +247,9 @@ The table lists the assertions at the end of each module.
        partition a way, and in variant D the host partition a way and an
        MSHR
    * - ``pbl_regs``
-     - APB setup before access and stable address; ``PREADY`` after reset;
-       shadow unchanged while a commit runs; requests only from accepted
-       writes
+     - APB setup before access and stable address; ``PREADY`` low in every
+       reset cycle and high from the second cycle after reset; shadow
+       unchanged while a commit runs; requests only from accepted writes
 
 6. Verification
 ===============
@@ -242,6 +263,9 @@ model stops issuing while held and reports idle 0 to 20 cycles after its
 last request is answered. The testbench computes the
 expected error codes and moving sets from the register values it wrote, and
 checks the order of the events of each commit as they are seen at the ports.
+Every commit and maintenance command reads ``STATUS`` with its setup phase in
+the cycle after the access phase of the write, and checks that this first read
+shows the outcome.
 The checks that guard SR-4 and DR-04 in :doc:`design_review` are: no SM
 or host request is outstanding in a partition without ways, the host
 partition changes only with no host request in flight, the masks change only
@@ -306,6 +330,23 @@ slices (``tb_16.f``) and variant I with 4 SMs and 4 slices (``tb_i.f``).
    * - ``host_reset_mid``
      - Reset while the host is held, before and after it is idle; the host
        model must issue in the first cycle after reset, then a full commit
+   * - ``reject_first``
+     - One set for each rejection rule (codes 2 to 7 and, in variant D, 10);
+       the first and second reads of ``STATUS`` show the code, ``BUSY``
+       never rises and the shadow and live registers are unchanged; legal
+       commits show ``BUSY`` and ``STEP`` 1 at once; codes 1, 8 and 9 show at
+       once
+   * - ``apb_reset``
+     - The access phase of a write to ``QUOTA[1]``, of a ``COMMIT`` and of a
+       ``MAINT_CMD`` held in reset for one to three cycles; ``PREADY``,
+       ``PSLVERR`` and the requests to the sequencer stay low and nothing is
+       performed
+   * - ``reset_in_commit``
+     - A one-cycle reset 0 to 5 cycles after the ``COMMIT`` write of a commit
+       that moves SMs, ways, buckets, a carveout and ``HOST_PART``
+   * - ``reset_after_commit``
+     - The same commit runs to its end, and a one-cycle reset follows 5 to 25
+       cycles later
 
 The four ``host_*`` tests were also run on the sequencer and registers from
 before the host hold, with the hold port added as a stub that stays low.
