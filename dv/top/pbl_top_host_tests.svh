@@ -233,7 +233,10 @@ task automatic host_mp_thread(int inst, int role, int sm, int warp, scope_e scop
   x = hmp_x[inst];
   y = hmp_y[inst];
   if (inst < 3 && role == 0) begin
-    wait_cycles($urandom_range(40));
+    // The agent of variant I writes host memory at once, so its writes are
+    // spread over a ReadOnce round trip to land after the warming fill in
+    // some rounds and leave a stale copy in L2
+    wait_cycles($urandom_range(VARIANT == 0 ? 40 : 400));
     if (VARIANT == 0) begin
       host_write_byte(inst, x, new_value(x));
       host_fence(inst, FENCE_REL);
@@ -256,7 +259,9 @@ task automatic host_mp_thread(int inst, int role, int sm, int warp, scope_e scop
     fence(sm, warp, scope, FENCE_REL);
     store_byte(sm, warp, y, new_value(y), scope);
   end else begin
-    wait_cycles($urandom_range(120));
+    // The agent of variant I reads at once and the SM's stores are written
+    // through, so its reads are spread past two write-through round trips
+    wait_cycles($urandom_range(VARIANT == 0 ? 120 : 600));
     if (VARIANT == 0) begin
       host_read_byte_d(inst, y, hmp_flag[inst]);
       host_fence(inst, FENCE_ACQ);
@@ -300,7 +305,14 @@ task automatic test_host_mp(int rounds);
     join_none
     wait fork;
     for (int inst = 0; inst < 6; inst++) begin
-      string outcome;
+      string  outcome;
+      scope_e scope;
+      bit     ordered;
+      scope = scope_e'(inst % 3);
+
+      // A GPU acquire keeps the host-coherent copies in the L2 of variant I,
+      // so only host-to-SM passing at GPU scope there may read old data
+      ordered = scope == SCOPE_SYS || (scope == SCOPE_GPU && !(VARIANT != 0 && inst < 3));
       outcome = $sformatf(
           "%0d%0d",
           hmp_flag[inst] == new_value(
@@ -310,9 +322,8 @@ task automatic test_host_mp(int rounds);
               hmp_x[inst]
           )
       );
-      record($sformatf(
-             "%s mp %s", inst < 3 ? "host-to-sm" : "sm-to-host", scope_text(scope_e'(inst % 3))),
-             outcome, outcome == "10" && inst % 3 == int'(SCOPE_SYS));
+      record($sformatf("%s mp %s", inst < 3 ? "host-to-sm" : "sm-to-host", scope_text(scope)),
+             outcome, outcome == "10" && ordered);
     end
   end
   quiesce();
