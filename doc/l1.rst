@@ -100,11 +100,13 @@ at each group of ports.
    * - Ports
      - Behaviour
    * - ``i_sm_req_valid``, ``i_sm_req``, ``o_sm_req_ready``
-     - One request is accepted per cycle. ``o_sm_req_ready`` is low until
-       ``o_init_done`` and while ``o_quiesced`` is high. It depends
+     - One request is accepted per cycle. ``o_sm_req_ready`` is low while
+       ``i_rst_n`` is low, until ``o_init_done`` and while ``o_quiesced`` is
+       high. It depends
        combinationally on ``i_sm_req`` (``op``, ``warp``, ``scope`` and
        ``fence`` only) because admission checks the resources of the
-       presented request, and on registered state only otherwise. It does
+       presented request, and on registered state and ``i_rst_n`` only
+       otherwise. It does
        not depend on ``i_sm_rsp_ready``. The SM must hold a request stable while it is not
        accepted.
    * - ``o_sm_rsp_valid``, ``o_sm_rsp``, ``i_sm_rsp_ready``
@@ -115,7 +117,7 @@ at each group of ports.
      - At most one flit per cycle, each using one credit. ``src``, ``part``
        and ``bucket`` are sent as zero for the crossbar to fill in.
    * - ``i_xrsp_valid``, ``i_xrsp``, ``o_xrsp_ready``
-     - ``o_xrsp_ready`` equals ``o_init_done``. Every response flit lands in
+     - ``o_xrsp_ready`` is ``o_init_done`` ANDed with ``i_rst_n``. Every response flit lands in
        space reserved when its request was issued, so it is never lowered
        after the init walk. Flits are registered before they are decoded.
    * - ``i_smem_*``, ``o_smem_rdata``
@@ -559,9 +561,13 @@ acknowledgement for the store response and for releases.
 credits (to ``XBAR_IN_DEPTH``), fence engine, epoch (0) and line-valid bits. The
 init walk then writes every tag RAM row to zero over 128 cycles, after which
 ``o_init_done`` rises and requests are accepted. A request presented in the
-cycle after ``o_init_done`` rises is handled normally. ``o_xreq_valid`` and
-``o_sm_rsp_valid`` are low during reset and the init walk. The shared-memory
-contents and line data are not reset.
+cycle after ``o_init_done`` rises is handled normally.
+
+``o_sm_req_ready`` and ``o_xrsp_ready`` are ANDed with ``i_rst_n``, so they are
+low in every cycle in which ``i_rst_n`` is low and nothing presented in such a
+cycle is taken. ``o_xreq_valid`` and ``o_sm_rsp_valid`` come from registers.
+They are low from the second cycle of reset to the end of the init walk. The
+shared-memory contents and line data are not reset.
 
 11. Implementation notes
 ========================

@@ -81,7 +81,7 @@ port               dir    description
 ``i_req_credit``   in     one credit returned by the crossbar input
 ``i_rsp_valid``    in     response flit for the host
 ``i_rsp``          in     response flit (``xrsp_flit_t``)
-``o_rsp_ready``    out    always high
+``o_rsp_ready``    out    equal to ``i_rst_n``
 ================== ====== ===================================================
 
 4. Request flits
@@ -212,9 +212,10 @@ last R or B handshake.
 ``i_rst_n`` clears the address queues, beat generators, slot and table
 pointers, filled bits, credits and output valid bits. Slot and table
 contents are not reset, since a slot is read only when filled and an entry
-only when live. The ready signals are the AND of ``i_rst_n`` with a register
-of ``i_init_done``, so they are low in every cycle of a reset, including the
-first, and rise in the cycle after ``i_init_done`` rises.
+only when live. The AXI ready signals are the AND of ``i_rst_n`` with a
+register of ``i_init_done``, so they are low in every cycle of a reset,
+including the first, and rise in the cycle after ``i_init_done`` rises.
+``o_rsp_ready`` faces the crossbar and is high in every cycle outside reset.
 
 10. Assertions
 ==============

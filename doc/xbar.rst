@@ -423,11 +423,12 @@ measured there. Those runs were not made with this crossbar.
 ``i_rst_n`` resets every counter, pointer, valid bit and credit. After reset
 each source holds 8 credits, each slice partition has 16 credits, every
 destination buffer is empty and all hold queues are empty. Queue contents are
-not reset. From the second cycle of reset on, ``o_src_credit``,
-``o_slice_valid``, ``o_dst_valid`` and ``o_drain_sent`` are low and
-``o_hold_empty`` is high. ``o_rsp_ready`` is low while ``i_rst_n`` is low and
-in the first cycle after reset. A request flit may be sent in the first cycle
-after reset, and a response flit from the second.
+not reset. ``o_src_credit`` and ``o_rsp_ready`` are ANDed with ``i_rst_n``, so
+they are low in every cycle of reset, and ``o_rsp_ready`` is also low in the
+first cycle after reset. From the second cycle of reset on, ``o_slice_valid``,
+``o_dst_valid`` and ``o_drain_sent`` are low and ``o_hold_empty`` is high. A
+request flit may be sent in the first cycle after reset, and a response flit
+from the second.
 
 10. Assertions
 ==============

@@ -850,13 +850,16 @@ module tb;
       test_fail($sformatf("cycle watchdog at %0d cycles", max_cycles));
 
     if (!rst_n) begin
-      // the synchronous reset takes effect at its first edge
-      if (in_reset && (sm_req_ready || sm_rsp_valid || xreq_valid))
+      // Readies are low in every cycle of a reset. The valids are registered
+      // and the reset takes effect at its first edge, so they are checked from
+      // the second cycle on.
+      if (sm_req_ready || xrsp_ready)
         test_fail($sformatf(
-                  "port active in reset: sm_req_ready %0d sm_rsp_valid %0d xreq_valid %0d",
-                  sm_req_ready,
-                  sm_rsp_valid,
-                  xreq_valid
+                  "port ready in reset: sm_req_ready %0d xrsp_ready %0d", sm_req_ready, xrsp_ready
+                  ));
+      if (in_reset && (sm_rsp_valid || xreq_valid))
+        test_fail($sformatf(
+                  "port active in reset: sm_rsp_valid %0d xreq_valid %0d", sm_rsp_valid, xreq_valid
                   ));
       model_reset();
       reset_end <= cycle;
@@ -2435,6 +2438,43 @@ module tb;
     drain();
   endtask
 
+  // One-cycle resets under traffic, each in a cycle in which a request is
+  // presented to a ready port. The request must wait out the reset and the
+  // init walk, and then be answered once.
+  task automatic test_reset_first(int rounds);
+    int key;
+    int waited;
+    bp_on  = 1;
+    bp_pct = 30;
+    start(2'(rng.range(0, 3)));
+    for (int round = 0; round < rounds; round++) begin
+      run_random(rng.range(20, 400));
+
+      // present requests until one meets a ready port
+      random_on = 1;
+      waited    = 0;
+      while (!(sm_req_valid && sm_req_ready)) begin
+        step();
+        if (++waited > 5000) test_fail("no request met a ready port");
+      end
+      random_on = 0;
+      key = key_of(int'(sm_req.warp), int'(sm_req.tag));
+      done_rsp.delete(key);
+
+      // reset for exactly the next edge
+      rst_n = 1'b0;
+      step();
+      rst_n = 1'b1;
+      resets_done++;
+      first_pending = 1;
+
+      while (!init_seen) step();
+      wait_key(key);
+      run_random(rng.range(100, 600));
+    end
+    drain();
+  endtask
+
   // ===========================================================================
   // Report
   // ===========================================================================
@@ -2649,6 +2689,7 @@ module tb;
         test_random(6000, 0, 0);
         if (n_errors == 0) test_fail("no load met an injected error");
       end
+      "reset_first":              test_reset_first(12);
       "rand_reset": begin
         smem_on  = 1;
         smem_pct = 20;

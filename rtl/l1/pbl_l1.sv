@@ -470,7 +470,7 @@ module pbl_l1
 
   // Fills, acks, atomic results and token answers all land in reserved space,
   // so the port is ready whenever the L1 is out of reset.
-  assign o_xrsp_ready = o_init_done;
+  assign o_xrsp_ready = o_init_done && i_rst_n;
 
   // ---------------------------------------------------------------------------
   // Quiesce

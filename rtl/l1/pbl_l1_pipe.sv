@@ -292,7 +292,7 @@ module pbl_l1_pipe
   assign sel_inst       = slot_free && i_inst_valid;
   assign sel_tok        = slot_free && !i_inst_valid && i_tok_valid && outq_ok;
   assign port_free      = slot_free && !i_inst_valid && !i_tok_valid;
-  assign o_sm_req_ready = port_free && req_resource_ok;
+  assign o_sm_req_ready = port_free && req_resource_ok && i_rst_n;
   assign accept         = i_sm_req_valid && o_sm_req_ready;
   assign o_inst_pop     = sel_inst;
   assign o_tok_ready    = sel_tok;

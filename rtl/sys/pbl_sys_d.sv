@@ -252,7 +252,7 @@ module pbl_sys_d
   // ---------------------------------------------------------------------------
   // Every load has a reserved buffer slot and every store a burst table
   // entry, so the port never holds the crossbar back
-  assign o_rsp_ready = 1'b1;
+  assign o_rsp_ready = i_rst_n;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -58,6 +58,7 @@ module pbl_xbar
   logic       [NUM_SLICE-1:0][            NUM_SRC-1:0]            slice_grant;
   logic       [  NUM_SRC-1:0]                                     drain_pending;
   logic       [  NUM_SRC-1:0]                                     hold_empty;
+  logic       [  NUM_SRC-1:0]                                     src_credit;
   logic                                                           drain_active_r;
   logic                                                           drain_sent_r;
 
@@ -97,7 +98,7 @@ module pbl_xbar
         .i_valid        (i_src_valid[src]),
         .i_flit         (i_src_flit[src]),
         .i_part         (part),
-        .o_credit       (o_src_credit[src]),
+        .o_credit       (src_credit[src]),
         .i_bucket_slice (i_bucket_slice),
         .i_hold_mask    (i_hold_mask),
         .i_drain_req    (i_drain_req),
@@ -158,6 +159,9 @@ module pbl_xbar
     end
   end
 
+  // The input credit is a register, so it is cut with i_rst_n to keep the
+  // sources from seeing a return in the first cycle of a reset.
+  assign o_src_credit = src_credit & {NUM_SRC{i_rst_n}};
   assign o_drain_sent = drain_sent_r;
   assign o_hold_empty = (hold_empty == '1);
 

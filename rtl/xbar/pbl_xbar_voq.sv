@@ -62,9 +62,10 @@ module pbl_xbar_voq
   xrsp_hdr_t [  LANES-1:0]               out_hdr_r;
   logic      [  LANES-1:0][SECTOR_W-1:0] out_data;
 
-  // Ready is registered so that neither the reset input nor the free count
-  // reaches the slice through logic. It is low in the first cycle after reset.
-  assign o_ready  = ready_r;
+  // Ready is registered so that the free count does not reach the slice
+  // through logic. The AND with i_rst_n holds it low in the first cycle of a
+  // reset, and the register holds it low in the first cycle after.
+  assign o_ready  = ready_r && i_rst_n;
   assign push     = i_valid && o_ready;
   assign push_idx = free_r[free_rd_r];
 
