@@ -670,3 +670,7 @@ response select once and in order, that no carveout way is installed, that
 a bump only uses a free epoch value, that every operation in P3 has the
 resources it was admitted with (no replay), that P1 to P4 move every cycle, and
 that the merge write of a partial store meets an empty P3.
+They are disabled while ``i_rst_n`` is low. Those that look back a cycle
+(``$past``, ``$stable`` or ``|=>``) are also disabled in the first cycle after
+reset, because the sampled history then still holds the state from before the
+reset.

@@ -220,8 +220,11 @@ including the first, and rise in the cycle after ``i_init_done`` rises.
 10. Assertions
 ==============
 
-Each module ends with concurrent assertions under ``ifndef SYNTHESIS``. The
-table lists what they check.
+Each module ends with concurrent assertions under ``ifndef SYNTHESIS``.
+They are disabled while ``i_rst_n`` is low. Those that look back a cycle
+(``$past``, ``$stable`` or ``|=>``) are also disabled in the first cycle after
+reset, because the sampled history then still holds the state from before the
+reset. The table lists what they check.
 
 =================== =========================================================
 module              checks

@@ -306,8 +306,9 @@ then releases held flits ahead of the drain token.
 
 Each slice has one response buffer of 64 entries shared by all destination
 ports. A flit is accepted when ``i_rsp_valid`` and ``o_rsp_ready`` are both
-high. ``o_rsp_ready`` is registered. It is low while the buffer is full, in
-reset and in the first cycle after reset.
+high. ``o_rsp_ready`` is a register ANDed with ``i_rst_n``. It is low while
+the buffer is full, in every cycle of reset and in the first cycle after
+reset.
 
 The buffer is organized as one linked list per destination port (per
 destination linked lists, not fixed segments). A free list hands out entries,
@@ -433,8 +434,11 @@ from the second.
 10. Assertions
 ==============
 
-Each module ends with concurrent assertions under ``ifndef SYNTHESIS``. The
-table lists what they check.
+Each module ends with concurrent assertions under ``ifndef SYNTHESIS``.
+They are disabled while ``i_rst_n`` is low. Those that look back a cycle
+(``$past``, ``$stable`` or ``|=>``) are also disabled in the first cycle after
+reset, because the sampled history then still holds the state from before the
+reset. The table lists what they check.
 
 .. list-table:: Assertions
    :header-rows: 1

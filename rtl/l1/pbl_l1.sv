@@ -493,6 +493,10 @@ module pbl_l1
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Reset at the previous edge
+  logic past_rst_n;
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   // Requests accepted and not yet answered, to check one response per request
   logic [9:0] outstanding_r;
 
@@ -515,7 +519,7 @@ module pbl_l1
   a_xreq_no_x :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_xreq_valid));
   a_rsp_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (o_sm_rsp_valid && !i_sm_rsp_ready) |=> (o_sm_rsp_valid && $stable(
       o_sm_rsp
   )));

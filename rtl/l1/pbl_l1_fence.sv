@@ -583,6 +583,10 @@ module pbl_l1_fence
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Reset at the previous edge
+  logic past_rst_n;
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   logic [WARP_COUNT-1:0] sent;
   logic [WARP_COUNT-1:0] tok_sent;
   logic                  zero_flags_ok;
@@ -639,7 +643,7 @@ module pbl_l1_fence
       i_tok_answer |-> (fstate_r[i_tok_answer_warp][F_TOKWAIT] &&
                         (token_cnt_r[i_tok_answer_warp] != '0)));
   a_bump_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bump |=> !bump);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) bump |=> !bump);
   a_epoch_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bump |-> (visited_r[next_epoch] == '1));
   a_bump_allowed :
@@ -668,12 +672,12 @@ module pbl_l1_fence
       tok_sent
   ) && ((tok_sent != '0) == tok_valid_r) && (!tok_valid_r || tok_sent[tok_warp_r]));
   a_rsp_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (o_rsp_valid && !i_rsp_grant) |=> (o_rsp_valid && $stable(
       o_rsp
   )));
   a_tok_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (o_tok_valid && !i_tok_ready) |=> (o_tok_valid && $stable(
       o_tok_warp
   )));

@@ -464,6 +464,10 @@ module pbl_l1_mshr
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Reset at the previous edge
+  logic past_rst_n;
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> !valid_r[i_alloc_idx]);
   a_alloc_merge_excl :
@@ -492,7 +496,7 @@ module pbl_l1_mshr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_fill_valid && fill_last) |->
       (!done_full && !inst_full));
   a_ans_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (a1_valid_r && !i_ans_grant) |=> (a1_valid_r && $stable(
       o_ans
   )));

@@ -392,6 +392,10 @@ module pbl_l1_out
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Reset at the previous edge
+  logic past_rst_n;
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   a_q_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       queue_push |-> (queue_cnt_r != QUEUE_CNT_W'(OUTQ_DEPTH)));
@@ -412,7 +416,7 @@ module pbl_l1_out
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (head_valid && (head.kind == XREQ_STORE)) |-> (head.sector_mask != '0));
   a_data_slot_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (send && !pop) |=> (queue_rd_r == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) (send && !pop) |=> (queue_rd_r == $past(
       queue_rd_r
   )));
 `endif

@@ -845,6 +845,10 @@ module pbl_l1_pipe
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Reset at the previous edge
+  logic past_rst_n;
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   // Nothing is replayed or dropped after P0: whatever an operation reaches P3
   // with, it can act on in that cycle.
   logic p3_resources_ok;
@@ -854,17 +858,17 @@ module pbl_l1_pipe
   a_no_replay :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p3_valid_r |-> p3_resources_ok);
   a_p1_moves :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p1_valid_r |=> p2_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) p1_valid_r |=> p2_valid_r);
   a_p2_moves :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p2_valid_r |=> p3_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) p2_valid_r |=> p3_valid_r);
   a_p3_moves :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p3_valid_r |=> p4_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) p3_valid_r |=> p4_valid_r);
   a_ready_after_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sm_req_ready |-> init_done_r);
   a_alloc_has_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_valid |-> i_mshr_free_valid);
   a_req_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (i_sm_req_valid && !o_sm_req_ready) |=> i_sm_req_valid);
   a_no_carve_victim :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -874,7 +878,7 @@ module pbl_l1_pipe
   a_merge_slot_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p4_merge_wr |-> !p3_valid_r);
   a_bubble_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bubble_r |=> !p1_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) bubble_r |=> !p1_valid_r);
   a_outq_resv_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (outq_resv_r <= OUTQ_CNT_W'(OUTQ_DEPTH)) &&

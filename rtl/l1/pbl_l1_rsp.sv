@@ -189,6 +189,10 @@ module pbl_l1_rsp
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Reset at the previous edge
+  logic past_rst_n;
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {o_fence_grant, o_atomic_grant, o_store_grant, o_ans_grant, pop, bypass}
@@ -197,13 +201,13 @@ module pbl_l1_rsp
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (load && sel_valid) == (o_atomic_grant || o_store_grant || o_ans_grant || pop || bypass));
   a_fence_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (i_fence_valid && out_valid_r && i_sm_rsp_ready) |=> !out_valid_r);
   a_buffer_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       push |-> (cnt_r != RSP_CNT_W'(RSP_DEPTH)));
   a_rsp_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (o_sm_rsp_valid && !i_sm_rsp_ready) |=> (o_sm_rsp_valid && $stable(
       o_sm_rsp
   )));

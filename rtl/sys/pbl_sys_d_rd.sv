@@ -325,6 +325,10 @@ module pbl_sys_d_rd
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Reset at the previous edge
+  logic past_rst_n;
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   // One head and one tail per ID with live slots
   function automatic int heads_of(input logic [HOST_ID_W-1:0] id);
     int count;
@@ -382,9 +386,9 @@ module pbl_sys_d_rd
       beat_id
   ) <= 1));
   a_rvalid_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_rvalid && !i_rready) |=> o_rvalid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) (o_rvalid && !i_rready) |=> o_rvalid);
   a_r_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_rvalid && !i_rready) |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) (o_rvalid && !i_rready) |=> $stable(
       {o_rid, o_rdata, o_rresp, o_rlast}
   ));
   a_ar_count :

@@ -283,6 +283,10 @@ module pbl_sys_d_wr
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Reset at the previous edge
+  logic past_rst_n;
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   // One head and one tail per ID with live entries
   function automatic int heads_of(input logic [HOST_ID_W-1:0] id);
     int count;
@@ -345,9 +349,9 @@ module pbl_sys_d_wr
       i_awid
   ) <= 1));
   a_bvalid_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_bvalid && !i_bready) |=> o_bvalid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) (o_bvalid && !i_bready) |=> o_bvalid);
   a_b_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_bvalid && !i_bready) |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) (o_bvalid && !i_bready) |=> $stable(
       {o_bid, o_bresp}
   ));
 `endif

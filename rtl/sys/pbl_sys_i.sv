@@ -300,15 +300,19 @@ module pbl_sys_i
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Reset at the previous edge
+  logic past_rst_n;
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   a_ar_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (o_sys_arvalid && !i_sys_arready) |=> (o_sys_arvalid && $stable(
       o_sys_araddr
   ) && $stable(
       o_sys_arid
   )));
   a_aw_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (o_sys_awvalid && !i_sys_awready) |=> (o_sys_awvalid && $stable(
       o_sys_awaddr
   ) && $stable(
@@ -317,7 +321,7 @@ module pbl_sys_i
       o_sys_awatop
   )));
   a_w_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (o_sys_wvalid && !i_sys_wready) |=> (o_sys_wvalid && $stable(
       o_sys_wdata
   ) && $stable(

@@ -255,6 +255,10 @@ module pbl_xbar
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Reset at the previous edge
+  logic past_rst_n;
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   for (genvar dst = 0; dst < NUM_DST; dst++) begin : g_dst_check
     a_one_flit_per_dst :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(dst_match[dst]));
@@ -265,7 +269,7 @@ module pbl_xbar
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_rsp_valid[slice] |-> (int'(rsp_dst[slice]) < NUM_DST));
     a_rsp_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
         (i_rsp_valid[slice] && !o_rsp_ready[slice]) |=> i_rsp_valid[slice]);
   end
 
@@ -279,7 +283,9 @@ module pbl_xbar
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_drain_req |-> (int'(i_drain_slice) < NUM_SLICE));
   a_drain_sent_after_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_drain_sent |-> $past(drain_active_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) o_drain_sent |-> $past(
+      drain_active_r
+  ));
 `endif
 
 endmodule
