@@ -171,6 +171,7 @@ module tb
     init_d  <= init_done && rst_n;
     if ((awready || wready || arready) && !(rst_n && rst_d_n && init_d))
       tb_error("host port ready while in reset or before init done");
+    if (rsp_ready && !rst_n) tb_error("crossbar response ready while in reset");
     if (rst_n && init_d && first_open < 0) first_open = cycle;
     if (awvalid && awready && first_aw < 0) first_aw = cycle;
     if (arvalid && arready && first_ar < 0) first_ar = cycle;

@@ -499,21 +499,24 @@ module tb;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n) begin
-      if (rst_seen && (src_credit != '0 || slice_valid != '0 || dst_valid != '0))
+      // Readies and credits are low in every cycle of a reset. The valids are
+      // registered, so they are checked from the second cycle on.
+      if (rsp_ready != '0 || src_credit != '0)
+        test_fail($sformatf("o_rsp_ready %b o_src_credit %b in reset", rsp_ready, src_credit));
+      if (rst_seen && (slice_valid != '0 || dst_valid != '0))
         test_fail($sformatf(
-                  "crossbar port active in reset: credit %b slice valid %0d dst valid %b",
-                  src_credit,
+                  "crossbar port active in reset: slice valid %0d dst valid %b",
                   slice_valid != '0,
                   dst_valid
                   ));
-      if (rst_seen && rsp_ready != '0 && strict_reset)
-        test_fail($sformatf("o_rsp_ready %b in reset", rsp_ready));
       rst_seen = 1;
       clear_models();
       src_valid    <= '0;
       slice_credit <= '0;
       rsp_valid    <= '0;
     end else begin
+      if (rst_seen && strict_reset && rsp_ready != '0)
+        test_fail($sformatf("o_rsp_ready %b in the first cycle after reset", rsp_ready));
       rst_seen = 0;
 
       // credits back to sources
