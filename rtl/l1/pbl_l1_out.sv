@@ -416,7 +416,8 @@ module pbl_l1_out
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (head_valid && (head.kind == XREQ_STORE)) |-> (head.sector_mask != '0));
   a_data_slot_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) (send && !pop) |=> (queue_rd_r == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
+      (send && !pop) |=> (queue_rd_r == $past(
       queue_rd_r
   )));
 `endif

@@ -858,11 +858,14 @@ module pbl_l1_pipe
   a_no_replay :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p3_valid_r |-> p3_resources_ok);
   a_p1_moves :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) p1_valid_r |=> p2_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
+      p1_valid_r |=> p2_valid_r);
   a_p2_moves :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) p2_valid_r |=> p3_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
+      p2_valid_r |=> p3_valid_r);
   a_p3_moves :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) p3_valid_r |=> p4_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
+      p3_valid_r |=> p4_valid_r);
   a_ready_after_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sm_req_ready |-> init_done_r);
   a_alloc_has_free :

@@ -386,9 +386,11 @@ module pbl_sys_d_rd
       beat_id
   ) <= 1));
   a_rvalid_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) (o_rvalid && !i_rready) |=> o_rvalid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
+      (o_rvalid && !i_rready) |=> o_rvalid);
   a_r_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) (o_rvalid && !i_rready) |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
+      (o_rvalid && !i_rready) |=> $stable(
       {o_rid, o_rdata, o_rresp, o_rlast}
   ));
   a_ar_count :

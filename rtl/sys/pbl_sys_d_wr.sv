@@ -349,9 +349,11 @@ module pbl_sys_d_wr
       i_awid
   ) <= 1));
   a_bvalid_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) (o_bvalid && !i_bready) |=> o_bvalid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
+      (o_bvalid && !i_bready) |=> o_bvalid);
   a_b_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) (o_bvalid && !i_bready) |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
+      (o_bvalid && !i_bready) |=> $stable(
       {o_bid, o_bresp}
   ));
 `endif

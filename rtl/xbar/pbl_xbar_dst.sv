@@ -109,9 +109,11 @@ module pbl_xbar_dst
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !fifo_full);
   a_valid_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) (o_valid && !i_ready) |=> o_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
+      (o_valid && !i_ready) |=> o_valid);
   a_flit_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) (o_valid && !i_ready) |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
+      (o_valid && !i_ready) |=> $stable(
       o_flit
   ));
   a_pointers_match_count :
