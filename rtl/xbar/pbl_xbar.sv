@@ -58,6 +58,7 @@ module pbl_xbar
   logic       [NUM_SLICE-1:0][            NUM_SRC-1:0]            slice_grant;
   logic       [  NUM_SRC-1:0]                                     drain_pending;
   logic       [  NUM_SRC-1:0]                                     hold_empty;
+  logic       [  NUM_SRC-1:0]                                     src_credit;
   logic                                                           drain_active_r;
   logic                                                           drain_sent_r;
 
@@ -97,7 +98,7 @@ module pbl_xbar
         .i_valid        (i_src_valid[src]),
         .i_flit         (i_src_flit[src]),
         .i_part         (part),
-        .o_credit       (o_src_credit[src]),
+        .o_credit       (src_credit[src]),
         .i_bucket_slice (i_bucket_slice),
         .i_hold_mask    (i_hold_mask),
         .i_drain_req    (i_drain_req),
@@ -158,6 +159,9 @@ module pbl_xbar
     end
   end
 
+  // The input credit is a register, so it is cut with i_rst_n to keep the
+  // sources from seeing a return in the first cycle of a reset.
+  assign o_src_credit = src_credit & {NUM_SRC{i_rst_n}};
   assign o_drain_sent = drain_sent_r;
   assign o_hold_empty = (hold_empty == '1);
 
@@ -251,6 +255,10 @@ module pbl_xbar
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Reset at the previous edge
+  logic past_rst_n;
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   for (genvar dst = 0; dst < NUM_DST; dst++) begin : g_dst_check
     a_one_flit_per_dst :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(dst_match[dst]));
@@ -261,7 +269,7 @@ module pbl_xbar
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_rsp_valid[slice] |-> (int'(rsp_dst[slice]) < NUM_DST));
     a_rsp_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
         (i_rsp_valid[slice] && !o_rsp_ready[slice]) |=> i_rsp_valid[slice]);
   end
 
@@ -275,7 +283,9 @@ module pbl_xbar
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_drain_req |-> (int'(i_drain_slice) < NUM_SLICE));
   a_drain_sent_after_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_drain_sent |-> $past(drain_active_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) o_drain_sent |-> $past(
+      drain_active_r
+  ));
 `endif
 
 endmodule
