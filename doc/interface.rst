@@ -823,8 +823,9 @@ A SYS-scope release behaves as a GPU-scope release, because every store to an
 6.1 Access
 ----------
 
-The APB4 slave has a 12-bit address and 32-bit data. ``o_apb_pready`` is high
-in every cycle after reset, so every access takes two cycles. A read returns
+The APB4 slave has a 12-bit address and 32-bit data. ``o_apb_pready`` is low
+in every cycle in which ``i_rst_n`` is low and in the first cycle after reset,
+and high from then on, so every access takes two cycles. A read returns
 the register's value in the setup phase, the cycle before the access phase.
 ``PSTRB`` selects
 the bytes written. An access to an address not in the map, a write to a
@@ -1002,7 +1003,9 @@ host-coherent store or atomic is a miss. Replays are not counted.
 that is accepted until the command has ended, and ``STATUS.STEP`` then names the
 step in progress. The steps are listed below in the order a commit runs them.
 A commit passes through every step from 1 to 6, and a step in which it has no
-work is shown in ``STEP`` for one to four cycles.
+work is shown in ``STEP`` for one to four cycles. ``STEP`` reads 1 from the
+first cycle of a commit and 7 from the first cycle of a maintenance command,
+so it never reads 0 while ``BUSY`` is set.
 
 .. list-table:: STATUS.STEP values
    :header-rows: 1
@@ -1093,9 +1096,11 @@ mask gives code 3. The codes are listed below.
        for the partition named by the shadow ``HOST_PART``. Variant I never
        returns it.
 
-A rejected request sets ``IRQ_STATUS.REJECT``. Software can read the outcome in
-any access after the write, because the check takes one cycle and ``BUSY`` or
-``ERROR`` is updated before the next access can complete.
+A rejected request sets ``IRQ_STATUS.REJECT`` and leaves ``BUSY`` low. Software
+can read the outcome in any access after the write. The check of the shadow
+set is registered in every cycle, so the sequencer decides a ``COMMIT`` in the
+access phase of the write, and ``BUSY`` or ``ERROR`` is updated by the setup
+phase of the next access, in which a read takes its data (section 6.1).
 
 6.4 Commit sequence
 -------------------
@@ -1192,8 +1197,9 @@ Software sees the following during a commit.
   remains visible.
 * A partition whose ways move may park its misses while it has no allocatable
   way in a set; they resume when the masks are installed.
-* A commit in which nothing differs changes no live register, and ``STEP``
-  still shows the values 1 to 6 in turn.
+* A commit in which nothing differs changes no live register. ``STEP`` still
+  shows the values 1 to 6 in turn, and ``BUSY`` is set for 11 cycles, so it
+  reads 0 again from the 12th cycle after the ``COMMIT`` access.
 * In variant D a commit that changes ``HOST_PART`` holds the host port from
   step 1 to step 8 (section 5.5.1). No host request is in flight when
   ``LIVE_HOST_PART`` changes, so none can be left in the old partition when

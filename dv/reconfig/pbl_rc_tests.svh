@@ -443,6 +443,9 @@ task automatic test_nothing();
   rc::read_status(busy, step, err);
   while (busy) rc::read_status(busy, step, err);
   if (cycle - start > 40) tb_error($sformatf("empty commit took %0d cycles", cycle - start));
+  $display("empty commit: BUSY set for %0d cycles after the COMMIT access", busy_cycles);
+  if (busy_cycles != 11)
+    tb_error($sformatf("empty commit busy for %0d cycles, expected 11", busy_cycles));
   rc::expect_rd(REG_IRQ_STATUS, 32'(1 << IRQ_COMMIT_DONE), 32'h70);
   if (commit_open) tb_error("empty commit gave no done event");
   commit_open = 0;

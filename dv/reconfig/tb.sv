@@ -239,9 +239,17 @@ module tb;
   // Clock edges since the access phase of the latest COMMIT write
   int                      since_commit = 1000;
 
+  // Cycles with BUSY set since that access
+  int                      busy_cycles = 0;
+
   always @(posedge clk) begin
     if (psel && penable && pready && pwrite && paddr == REG_COMMIT && pwdata[0]) since_commit <= 0;
     else if (since_commit < 1000) since_commit <= since_commit + 1;
+  end
+
+  always @(posedge clk) begin
+    if (psel && penable && pready && pwrite && paddr == REG_COMMIT && pwdata[0]) busy_cycles <= 0;
+    else if (rc_busy) busy_cycles <= busy_cycles + 1;
   end
 
   function automatic void log_event(event_e ev);
