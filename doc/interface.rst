@@ -20,12 +20,13 @@ lives outside the block.
 Every ready and accept output is low in every cycle in which ``i_rst_n`` is
 low (``o_sm_req_ready``, ``o_apb_pready``, the host-port AWREADY, WREADY and
 ARREADY, and the RREADY and BREADY of the memory and system ports), so no
-transfer is accepted in a reset cycle. The other outputs come from
-registers, and in the first cycle of a reset they can still show the state
-from before the reset edge. These are the valid outputs of every port with
-their payloads (memory-port AW, W and AR, system-port AR, AW and W, host-port
-B and R, SM responses), ``o_sm_idle_req`` and ``o_irq``. From the second
-cycle of a reset every valid output is low.
+transfer is accepted in a reset cycle. The valid outputs of the AXI and
+ACE5-Lite ports (memory-port AW, W and AR, system-port AR, AW and W, host-port
+B and R) are also low in every such cycle, as AXI requires. The other outputs
+come from registers, and in the first cycle of a reset they can still show
+the state from before the reset edge. These are the SM response valids with
+their payloads, ``o_sm_idle_req`` and ``o_irq``. From the second cycle of a
+reset every valid output is low.
 
 After reset each L1 and each L2 slice clears its tag array by an init walk.
 ``o_sm_req_ready`` of an SM stays low until that SM's L1 walk has ended, 128
@@ -574,7 +575,7 @@ While ``i_rst_n`` is low and until the tag init walks have ended
 (``STATUS[0]``), ``o_host_awready``, ``o_host_wready`` and ``o_host_arready``
 are low. They can rise in the cycle after ``STATUS[0]`` rises, and a transfer
 presented in that cycle is accepted and answered normally. ``o_host_bvalid``
-and ``o_host_rvalid`` are low from the second cycle of a reset (section 1). A
+and ``o_host_rvalid`` are low in every cycle of a reset (section 1). A
 reset in the middle of traffic abandons every transfer in flight: no B or R
 follows for it, and the bytes of an unfinished write burst may or may not have
 been written.

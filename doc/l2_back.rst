@@ -421,8 +421,9 @@ B with SLVERR or DECERR                    ``mem_wr_err``, the pending write sti
 ``i_rst_n`` is synchronous and active low. It clears every queue, buffer,
 pending-write entry, MSHR read state and valid bit. RAM contents are not
 reset and need no initialization, since a sector is never read before it is
-written (``sector_valid`` decides). While ``i_rst_n`` is low, the memory
-port drives AWVALID, WVALID and ARVALID low and RREADY and BREADY low, and
+written (``sector_valid`` decides). In every cycle in which ``i_rst_n`` is
+low, the first included, the memory port drives AWVALID, WVALID and ARVALID
+low (each is ANDed with ``i_rst_n``) and RREADY and BREADY low, and
 ``o_mrd_ready`` is low. Transfers in flight at reset are abandoned, so the
 memory model must be reset together with the slice. The first command may
 be pushed in the first cycle after reset.

@@ -138,8 +138,8 @@ ended a burst and a candidate is waiting. Otherwise the candidate is read and
 its list becomes current. R bursts therefore leave whole where they can, and
 a burst whose next beat has not arrived gives way to other IDs, whose beats
 then interleave with it. The read slot's next slot becomes the head of its
-list. The RAM output is held under back-pressure, so R beats stream at one
-per cycle. A read burst longer than 64 beats streams through the buffer.
+list. The RAM output is held under back-pressure, so beats already in the
+buffer leave at one per cycle. A read burst longer than 64 beats streams through the buffer.
 
 The per-ID lists cost 9 flops per slot (list head, list tail and a 6-bit
 next index beside the live bit) and 80 flops of choice and status
@@ -210,7 +210,9 @@ last R or B handshake.
 =================
 
 ``i_rst_n`` clears the address queues, beat generators, slot and table
-pointers, filled bits, credits and output valid bits. Slot and table
+pointers, filled bits, credits and output valid bits. RVALID and BVALID are
+also ANDed with ``i_rst_n``, so they are low in the first cycle of a reset
+too. Slot and table
 contents are not reset, since a slot is read only when filled and an entry
 only when live. The AXI ready signals are the AND of ``i_rst_n`` with a
 register of ``i_init_done``, so they are low in every cycle of a reset,

@@ -316,9 +316,9 @@ error in the fp add loop        ``XRSP_ATOMIC`` with ``ERR_DATA``
 7. Reset
 ========
 
-The block master and the engines drive every ready low in every cycle in
-which ``i_rst_n`` is low, and every valid low from the second cycle of a
-reset, once slot, queue and buffer state has been cleared. Transactions in
+The block master and the engines drive every ready and every valid low in
+every cycle in which ``i_rst_n`` is low, and slot, queue and buffer state is
+cleared. Transactions in
 flight are abandoned, so the host fabric model must be reset with the block.
 
 8. Verification Status

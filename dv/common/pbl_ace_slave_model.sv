@@ -110,7 +110,6 @@ module pbl_ace_slave_model
   int     r_index = -1;
   int     r_beat;
   longint r_due_min = NEVER;
-  logic   rst_d_n = 1'b1;
 
   // Outstanding responses per AXI ID: a read or plain write holds one until
   // it completes, an atomic one for its B and one for its R
@@ -448,10 +447,8 @@ module pbl_ace_slave_model
   // Channels
   // ===========================================================================
   always @(posedge i_clk) begin
-    rst_d_n <= i_rst_n;
     if (!i_rst_n) begin
-      if (!rst_d_n && (i_awvalid || i_wvalid || i_arvalid))
-        tb_error("system port request valid while in reset");
+      if (i_awvalid || i_wvalid || i_arvalid) tb_error("system port request valid while in reset");
       aw_q.delete();
       b_q.delete();
       ar_q.delete();

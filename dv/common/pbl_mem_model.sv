@@ -71,7 +71,6 @@ module pbl_mem_model
   int                               r_held = 0;
   bit                               flood_open = 0;
   longint                           r_due_min = NEVER;
-  logic                             rst_d_n = 1'b1;
   logic                             aw_held;
   logic                             w_held;
   logic                             ar_held;
@@ -184,10 +183,9 @@ module pbl_mem_model
   // Channels
   // ---------------------------------------------------------------------------
   always @(posedge i_clk) begin
-    rst_d_n <= i_rst_n;
     if (!i_rst_n) begin
-      // Outputs of the block must be idle from the first edge in reset
-      if (!rst_d_n && (i_awvalid || i_wvalid || i_arvalid))
+      // Outputs of the block must be idle in every reset cycle
+      if (i_awvalid || i_wvalid || i_arvalid)
         tb_error($sformatf("port %0d memory request valid while in reset", PORT));
       aw_q.delete();
       b_q.delete();

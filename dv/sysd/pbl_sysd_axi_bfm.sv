@@ -270,6 +270,7 @@ module pbl_sysd_axi_bfm
   // ---------------------------------------------------------------------------
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
+      if (i_rvalid || i_bvalid) tb_error("host response valid while in reset");
       o_awvalid <= 1'b0;
       o_wvalid  <= 1'b0;
       o_arvalid <= 1'b0;

@@ -121,7 +121,7 @@ module pbl_l2_mem_axi
       .o_count()
   );
 
-  assign o_mem_arvalid = !ar_empty;
+  assign o_mem_arvalid = !ar_empty && i_rst_n;
 
   // ===========================================================================
   // R buffer
@@ -338,7 +338,7 @@ module pbl_l2_mem_axi
   );
 
   // The W beats of a burst start only after its AW handshake
-  assign o_mem_awvalid = !aw_empty && !wjob_full;
+  assign o_mem_awvalid = !aw_empty && !wjob_full && i_rst_n;
   assign o_mem_aw      = aw_head.ax;
   assign aw_fire       = o_mem_awvalid && i_mem_awready;
 
@@ -429,7 +429,7 @@ module pbl_l2_mem_axi
       .o_count(wout_count)
   );
 
-  assign o_mem_wvalid = !wout_empty;
+  assign o_mem_wvalid = !wout_empty && i_rst_n;
   assign o_mem_w      = wout_head.beat;
   assign o_sent_valid = o_mem_wvalid && i_mem_wready && wout_head.beat.last;
   assign o_sent_idx   = wout_head.idx;
@@ -487,6 +487,8 @@ module pbl_l2_mem_axi
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_mem_rvalid && o_mem_rready) |-> !r_full);
   a_r_ready_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_mem_rready);
+  a_valid_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !(o_mem_arvalid || o_mem_awvalid || o_mem_wvalid));
   a_b_id_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_mem_bvalid |-> (int'(i_mem_b.id) < PW_DEPTH));

@@ -314,7 +314,7 @@ module pbl_sys_d_rd
     end
   end
 
-  assign o_rvalid = out_valid_r;
+  assign o_rvalid = out_valid_r && i_rst_n;
   assign o_rid    = out_id_r;
   assign o_rresp  = out_err_r ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
   assign o_rlast  = out_last_r;
@@ -385,6 +385,8 @@ module pbl_sys_d_rd
   ) <= 1) && (tails_of(
       beat_id
   ) <= 1));
+  a_rvalid_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_rvalid);
   a_rvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (o_rvalid && !i_rready) |=> o_rvalid);

@@ -273,7 +273,7 @@ module pbl_sys_d_wr
     end
   end
 
-  assign o_bvalid = b_valid_r;
+  assign o_bvalid = b_valid_r && i_rst_n;
   assign o_bid    = b_id_r;
   assign o_bresp  = b_err_r ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
 
@@ -348,6 +348,8 @@ module pbl_sys_d_wr
   ) <= 1) && (tails_of(
       i_awid
   ) <= 1));
+  a_bvalid_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_bvalid);
   a_bvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (o_bvalid && !i_bready) |=> o_bvalid);

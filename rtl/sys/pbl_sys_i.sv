@@ -146,7 +146,7 @@ module pbl_sys_i
       .o_count()
   );
 
-  assign o_sys_arvalid  = !ar_empty;
+  assign o_sys_arvalid  = !ar_empty && i_rst_n;
   assign o_sys_arid     = ar_head.id;
   assign o_sys_araddr   = ar_head.addr;
   assign o_sys_arlen    = ar_head.len;
@@ -205,7 +205,7 @@ module pbl_sys_i
       .o_count()
   );
 
-  assign o_sys_awvalid  = !aw_empty;
+  assign o_sys_awvalid  = !aw_empty && i_rst_n;
   assign o_sys_awid     = aw_head.id;
   assign o_sys_awaddr   = aw_head.addr;
   assign o_sys_awlen    = aw_head.len;
@@ -266,7 +266,7 @@ module pbl_sys_i
       .o_count()
   );
 
-  assign o_sys_wvalid = !w_empty;
+  assign o_sys_wvalid = !w_empty && i_rst_n;
   assign o_sys_wdata  = w_head.data;
   assign o_sys_wstrb  = w_head.strb;
   assign o_sys_wlast  = w_head.last;
@@ -339,6 +339,8 @@ module pbl_sys_i
   a_r_slice_exists :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_sys_rvalid |-> (int'(r_slice) < NUM_SLICE));
+  a_valid_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !(o_sys_arvalid || o_sys_awvalid || o_sys_wvalid));
   // Every slice reserves the return space of its reads and atomics at issue,
   // so the shared R channel never waits
   a_r_never_waits :
