@@ -503,7 +503,9 @@ registered and is high while ``i_quiesce_req``, ``o_sm_idle_req`` and
 ``i_sm_idle_ack`` are high and the L1 holds nothing: no operation in the
 pipeline, reservation, MSHR, unanswered or buffered response, queued or unsent
 flit, store or atomic waiting for L2, fence in progress, and every crossbar
-credit returned. While ``o_quiesced`` is high ``o_sm_req_ready`` is low.
+credit returned. While ``o_quiesced`` is high ``o_sm_req_ready`` is low. The
+SM must raise ``i_sm_idle_ack`` only while it presents no request, because
+``o_quiesced`` is decided from the state of the previous cycle.
 
 The reconfiguration sequencer changes the carveout in this order:
 

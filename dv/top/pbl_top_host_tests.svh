@@ -550,7 +550,7 @@ int fp_vectors_run;
 int fp_vectors_wrong;
 
 // Vector v runs on SM v % NUM_SM, at word v % 16 of that SM's own line. A
-// slice holds one system-port transaction per line, so streams that shared
+// slice sends the atomics of one line one at a time, so streams that shared
 // a line would run one after another.
 task automatic fp_vector_stream(int sm, longint line);
   foreach (fp_vectors[v]) begin
