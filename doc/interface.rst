@@ -988,7 +988,9 @@ The register map is given below.
        (``LIVE_HOST_PART``, ``LIVE_SM_PART0`` and so on)
 
 The first-error logs keep the first error after their valid bit was cleared.
-When several slices report in one cycle, the lowest-numbered slice is logged.
+When several slices report in one cycle, the lowest-numbered slice is logged,
+and when one slice reports a read and a write error in one cycle, the read
+error is logged.
 
 ``HIT_COUNT`` and ``MISS_COUNT`` count every load, store and atomic flit once,
 in the partition of its queue, when it acts in the slice. It is a hit when

@@ -343,9 +343,10 @@ module pbl_l2_back
     o_evt.ecc_syndrome = ecc.syndrome;
     o_evt.mem_rd_err   = rd_err || sys_rd_err;
     o_evt.mem_wr_err   = wr_err || sys_wr_err;
-    if (wr_err) o_evt.mem_err_addr = wr_err_addr;
-    else if (sys_wr_err) o_evt.mem_err_addr = sys_err_addr;
-    else if (rd_err) o_evt.mem_err_addr = rd_err_addr;
+    // A read error wins, as in the register log's read/write flag
+    if (rd_err) o_evt.mem_err_addr = rd_err_addr;
+    else if (sys_rd_err) o_evt.mem_err_addr = sys_err_addr;
+    else if (wr_err) o_evt.mem_err_addr = wr_err_addr;
     else o_evt.mem_err_addr = sys_err_addr;
   end
 
