@@ -1572,18 +1572,26 @@ module tb
     check_memory();
   endtask
 
-  // One-cycle resets under backpressure. Handshakes held at the reset edge
-  // are counted so that the test shows it reached them.
-  bit reset_watch = 1'b0;
-  int held_at_reset[string];
+  // One-cycle resets under backpressure. Handshakes held in the cycle before
+  // a reset are counted so that the test shows it reached them; the memory
+  // port's valids are already low in the reset cycle itself.
+  bit       reset_watch = 1'b0;
+  int       held_at_reset      [string];
+  bit [3:0] held_before;
 
   always @(posedge clk) begin
     if (reset_watch && !rst_n) begin
-      if (rsp_valid && !rsp_ready) held_at_reset["response"]++;
-      if (mem_arvalid && !mem_arready) held_at_reset["AR"]++;
-      if (mem_awvalid && !mem_awready) held_at_reset["AW"]++;
-      if (mem_wvalid && !mem_wready) held_at_reset["W"]++;
+      if (held_before[0]) held_at_reset["response"]++;
+      if (held_before[1]) held_at_reset["AR"]++;
+      if (held_before[2]) held_at_reset["AW"]++;
+      if (held_before[3]) held_at_reset["W"]++;
     end
+    held_before <= {
+      mem_wvalid && !mem_wready,
+      mem_awvalid && !mem_awready,
+      mem_arvalid && !mem_arready,
+      rsp_valid && !rsp_ready
+    };
   end
 
   task automatic test_reset_one_cycle();
