@@ -88,6 +88,23 @@ module pbl_apb_bfm
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Pin-level phases
+  // ---------------------------------------------------------------------------
+  // Sets the pins for the cycle after the current rising edge, for tests
+  // that place phases back to back or against a reset. The request server
+  // must be idle while a test drives the pins.
+  task automatic drive_pins(input bit sel, input bit enable, input bit write,
+                            input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] wdata);
+    o_psel    <= sel;
+    o_penable <= enable;
+    o_pwrite  <= write;
+    o_paddr   <= addr;
+    o_pwdata  <= write ? wdata : '0;
+    o_pstrb   <= write ? '1 : '0;
+    o_pprot   <= 3'b000;
+  endtask
+
   task automatic write(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] data,
                        input bit expect_err = 0);
     pbl_tb_seq::apb_write(addr, data, expect_err);
