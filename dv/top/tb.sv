@@ -669,5 +669,6 @@ module tb
   `include "pbl_top_cover_tests.svh"
   `include "pbl_top_order_tests.svh"
   `include "pbl_top_edge_tests.svh"
+  `include "pbl_top_reset_tests.svh"
 
 endmodule
