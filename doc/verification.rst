@@ -578,6 +578,53 @@ tests below are listed in each build's ``tests.txt``.
        an upper word, and an fp32 and an fp16x2 add, all on host-coherent
        lines. Every kind of section 3.3 must have passed the attribute and
        shape checks of the fabric model at least once
+   * - ``commit_outcome``
+     - Each rejection cause of a commit is written to ``COMMIT`` and read
+       back by four ``STATUS`` reads at the pins, the first set up in the
+       cycle after the write's access phase: a carveout code above 3, a
+       ``QUOTA`` above 96, an empty way mask and a zero quota for the
+       partition of every SM and for a partition that owns one SM, a bucket
+       on a slice at or above ``NUM_SLICE``, and in D a host partition
+       without ways or with a zero quota. The first read must give the code
+       with ``INIT_DONE`` alone and no read may show ``BUSY``; then
+       ``IRQ_STATUS.REJECT``, the live and the shadow registers are
+       checked. A legal commit of dirty ways must show ``BUSY`` in its first
+       read, and a ``COMMIT`` and a ``MAINT_CMD`` written while it runs must
+       show codes 1 and 8 in theirs. ``MAINT_CMD`` with ``SEL`` 3 must show
+       code 9 at once, and a clean by partition ``BUSY`` with ``STEP`` 7
+   * - ``reset_commit_edge``
+     - Six rounds under traffic from every SM, alternating two cases. In the
+       first, ``i_rst_n`` is low for one cycle 2 to 4 cycles after the
+       ``COMMIT`` write of a commit that moves an SM, ways 4 to 7, four
+       buckets, a carveout and ``HOST_PART``. In the second, the same commit
+       runs to its end, seen on ``o_irq``, and the one-cycle reset comes 5 to
+       25 cycles later. No assertion may fire. Loads presented from the first
+       cycle after reset must be answered, every register must read its
+       reset value, and random traffic on fresh lines is checked. A commit
+       runs after the last round
+   * - ``ready_in_reset``
+     - Four rounds with random traffic on all SMs but one. An APB write of 7
+       to ``QUOTA[1]`` has its setup phase in cycle t, and ``i_rst_n`` is low
+       from t+1 for 1 to 4 cycles (one in the first round) while the idle SM
+       presents a GPU load in t+1. ``PREADY`` and every ``o_sm_req_ready``
+       must be low in each cycle with ``i_rst_n`` low, sampled at the falling
+       clock edge. An APB read of ``QUOTA[1]`` set up in the first cycle
+       after reset must complete in its access phase and return 0, loads
+       presented from that cycle must be answered, the load presented in
+       reset must get no response, and traffic afterwards is checked
+   * - ``sys_acq_maint`` (I)
+     - 12 rounds (``_long``: 64) with the fabric answering in 10 to 50
+       cycles. In cycles 0 to 3 every SM issues three requests, one per warp,
+       to one new host-coherent line: loads of sector mask 0x5, 0xA, 0x9 or
+       0xF at CTA, GPU or SYS scope, one-byte stores at any scope and SYS
+       acquires, with one of each kind from SM 0. ``MAINT_CMD`` is written 0
+       to 13 cycles after cycle 0 with a clean or a clean-invalidate, by
+       partition 0 or by a range around the line. Each load needs at most
+       two system-port round trips and each store one, taken one at a time
+       on the line, and the walks visit every set, so every request must be
+       answered and ``BUSY`` must fall within 6 x ``NUM_SM`` round trips of
+       the maximum fabric latency plus 100 cycles, plus 32 cycles per set.
+       The reference model checks every load
    * - ``reconf_edge``
      - Section 7
    * - ``host_commit_rand``, ``host_dr21``, ``host_reject``,
@@ -789,6 +836,9 @@ The table lists the corner cases and the tests that cover them.
      - Reset during a shrink of four dirty ways, a load from every SM
        presented from the first cycle after reset, reset values checked, a
        new commit and traffic
+   * - One-cycle reset just after a ``COMMIT`` write or the end of a commit
+     - ``reset_commit_edge``
+     - Section 4
    * - DR-04
      - ``reconf_dr04``
      - Dirty lines of a bucket evicted just before the bucket moves, the old
