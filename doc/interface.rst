@@ -17,16 +17,23 @@ rising edge of ``i_clk`` with ``i_rst_n`` low, so one cycle of reset is enough.
 The host port is synchronous to ``i_clk``; the clock crossing to the host fabric
 lives outside the block.
 
-While ``i_rst_n`` is low no port accepts a transfer, and memory-port and
-system-port outputs are idle (every valid low). After reset each L1 and each L2
-slice clears its tag array by an init walk. ``o_sm_req_ready`` of an SM stays
-low until that SM's L1 walk has ended, 128 cycles after reset. A slice accepts
-crossbar flits into its input queues during its walk (``SLICE_SETS`` cycles)
-but performs none until the walk ends, so early requests are delayed, never
-lost. ``STATUS[0]`` rises when every walk has ended. The first request
-presented in the cycle after ``o_sm_req_ready`` rises is accepted and answered
-normally. Note that in the first cycle of a synchronous reset the outputs still
-show the state from before the edge.
+Every ready and accept output is low in every cycle in which ``i_rst_n`` is
+low (``o_sm_req_ready``, ``o_apb_pready``, the host-port AWREADY, WREADY and
+ARREADY, and the RREADY and BREADY of the memory and system ports), so no
+transfer is accepted in a reset cycle. The other outputs come from
+registers, and in the first cycle of a reset they can still show the state
+from before the reset edge. These are the valid outputs of every port with
+their payloads (memory-port AW, W and AR, system-port AR, AW and W, host-port
+B and R, SM responses), ``o_sm_idle_req`` and ``o_irq``. From the second
+cycle of a reset every valid output is low.
+
+After reset each L1 and each L2 slice clears its tag array by an init walk.
+``o_sm_req_ready`` of an SM stays low until that SM's L1 walk has ended, 128
+cycles after reset. A slice accepts crossbar flits into its input queues
+during its walk (``SLICE_SETS`` cycles) but performs none until the walk
+ends, so early requests are delayed, never lost. ``STATUS[0]`` rises when
+every walk has ended. The first request presented in the cycle after
+``o_sm_req_ready`` rises is accepted and answered normally.
 
 The top parameters below select the build.
 
@@ -132,7 +139,10 @@ each operation are listed below; fields not listed are ignored.
      - ``addr`` is the byte address of the word and must be aligned to 8 bytes
        when ``amo_64`` is set and to 4 bytes otherwise. ``AMO_FADD32`` and
        ``AMO_FADD16X2`` are 32-bit only. ``amo_op`` values above
-       ``AMO_FADD16X2`` are malformed. 32-bit operands sit in bits 31:0.
+       ``AMO_FADD16X2`` are malformed. 32-bit operands sit in bits 31:0. An
+       fp32 add whose sum is a NaN stores the canonical quiet NaN
+       0x7FC00000, and an fp16x2 add stores 0x7E00 in each half whose sum is
+       a NaN.
    * - ``SM_FENCE``
      - ``warp``, ``tag``, ``scope``, ``fence``
      - ``fence`` selects acquire or release.
@@ -335,13 +345,17 @@ Every burst is INCR with 32 B beats (``AxSIZE = 5``) inside one 128 B line, so
 ``AxLEN`` is at most 3. A read fetches the sectors that a miss needs, from the
 lowest to the highest. A write-back writes the dirty sectors of one line, from
 the lowest to the highest, and ``WSTRB`` marks exactly the dirty bytes, so a
-byte that was never written is never written to memory. Read and write IDs are
-distinct. A line can have up to four reads outstanding at once under one ID,
-its first read and reads that add sectors for later requests, and no sector is
-requested by two of them. A read's burst runs from its lowest to its highest
-requested sector, and the beats of the sectors between that it did not request
-are taken and dropped, so a sector that one read only spans can be requested
-by a later read of the same ID. As AXI4 requires, the fabric returns the reads of one ID in the
+byte that was never written is never written to memory. AR and AW use their
+IDs independently (``ARID`` is the MSHR index, ``AWID`` the pending-write
+entry), so one value can be in use on both channels at once. A line can have
+up to four reads outstanding at once under one ID, its first read and reads
+that add sectors for later requests, and no sector is requested by two of
+them. A read's burst runs from its lowest to its highest requested sector,
+and the beats of the sectors between that it did not request are taken and
+dropped, so a sector that one read only spans can be requested by a later
+read of the same ID. An error on a beat that a read only spans is dropped
+with the beat and is not logged. The sector is read again when a request
+needs it. As AXI4 requires, the fabric returns the reads of one ID in the
 order of their AR handshakes. It may return R beats of different IDs
 interleaved and in any order across IDs. A write-back and a later read of the same line are ordered by
 the slice: the read is issued only after the write's B response. A write
@@ -547,19 +561,23 @@ The table gives the sizes that bound the traffic in flight.
 ``AWREADY`` is low while 16 write bursts await their B or the write address
 queue is full, and ``ARREADY`` while the read address queue is full. Both are
 also low while a commit holds the port idle (section 5.5.1). A read burst
-longer than the buffer streams through it. When sectors hit in L2 and
-``RREADY`` is high, R beats stream at one per cycle. ``WREADY`` is high only
-while the burst that the next W beat belongs to has been accepted on AW, so a
-W beat sent ahead of its AW waits. One request enters the crossbar per cycle,
-and read and write beats share it round-robin.
+longer than the buffer streams through it. With ``RREADY`` high and no other
+traffic, the 256 beats of an INCR read whose sectors all hit in L2 are
+returned within 268 cycles from the first beat to the last. The rate stays
+below one beat per cycle because beats that meet in one slice, or that
+return from different slices at different times, leave idle cycles.
+``WREADY`` is high only while the burst that the next W beat belongs to has
+been accepted on AW, so a W beat sent ahead of its AW waits. One request
+enters the crossbar per cycle, and read and write beats share it round-robin.
 
 While ``i_rst_n`` is low and until the tag init walks have ended
 (``STATUS[0]``), ``o_host_awready``, ``o_host_wready`` and ``o_host_arready``
 are low. They can rise in the cycle after ``STATUS[0]`` rises, and a transfer
 presented in that cycle is accepted and answered normally. ``o_host_bvalid``
-and ``o_host_rvalid`` are low during reset. A reset in the middle of traffic
-abandons every transfer in flight: no B or R follows for it, and the bytes of
-an unfinished write burst may or may not have been written.
+and ``o_host_rvalid`` are low from the second cycle of a reset (section 1). A
+reset in the middle of traffic abandons every transfer in flight: no B or R
+follows for it, and the bytes of an unfinished write burst may or may not have
+been written.
 
 5.5.1 Idle during a commit
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -597,12 +615,14 @@ presented in its first open cycle is accepted and answered normally.
 5.6 ACE5-Lite master (variant I)
 --------------------------------
 
-Every line has a host-coherent attribute, taken from the ``hc`` bit of the
-request. In ``pbl_top_i`` a line with ``hc`` set is backed by host memory
-through the system port, and every other line by device memory through the
-memory ports. Software must give every access to one page the same ``hc``
-value; mixing the two on one line leaves its contents undefined. In
-``pbl_top_d`` the ``hc`` bit is ignored.
+Every line has a host-coherent attribute, the ``hc`` bit of the request that
+allocated it, which the line keeps until it leaves L2. In ``pbl_top_i`` a line
+with ``hc`` set is backed by host memory through the system port, and every
+other line by device memory through the memory ports. Software must give
+every access to one page the same ``hc`` value; mixing the two on one line
+leaves its contents undefined. In ``pbl_top_d`` the bit only marks the line
+for a maintenance command with ``SEL`` = 2 (section 6.5), and host requests
+carry it clear.
 
 Host-coherent lines are write-through and never dirty in L2. The table gives
 the transaction that each kind of request makes on the system port.
@@ -617,7 +637,9 @@ the transaction that each kind of request makes on the system port.
    * - Load that misses in L2
      - ReadOnce (``ARSNOOP = 0000``)
      - AR, R
-     - ``ARSIZE = 5``, INCR from the lowest to the highest missing sector
+     - ``ARSIZE = 5``, INCR from the lowest to the highest sector it
+       fetches. A load that joins a pending fill sends its own ReadOnce for
+       the sectors it adds.
    * - Store
      - WriteUniqueFull (``AWSNOOP = 0001``) when all 32 strobes are set,
        else WriteUniquePtl (``AWSNOOP = 0000``)
@@ -734,9 +756,12 @@ takes every R beat in the cycle it is offered, whatever the state of the
 slice's fill path or responses. R data of one slice never waits behind
 another slice.
 
-A slice has at most one transaction per line on the system port: a read, a
-write-through or an atomic. Later requests to the line wait in L2 behind the
-outstanding one. No order is kept between transactions to different lines.
+A slice can have up to four ReadOnce of one line outstanding at once, with
+disjoint sectors, because a load that joins a pending fill sends a ReadOnce
+of its own for the sectors it adds. A write-through or an atomic is never
+outstanding beside another transaction of its line, and later requests to
+the line wait in L2 until it completes. No order is kept between
+transactions to different lines.
 
 5.6.3 Outcomes
 ^^^^^^^^^^^^^^
@@ -773,10 +798,14 @@ agent of the coherent fabric, made visible there.
    * - SYS-scope acquire while a ReadOnce of the slice is outstanding
      - The slice answers the acquire token only after every ReadOnce that
        was outstanding when the token arrived has returned, and installs none
-       of them as valid; the loads waiting on them are answered from a new
-       ReadOnce issued after the token
+       of them as valid. Loads that joined the fill before the token are
+       answered from its data. A load that joined after the token and needs
+       a sector that is not valid waits for a new ReadOnce issued after the
+       token.
    * - ReadOnce with SLVERR or DECERR
-     - The sectors are not installed; the waiting loads get ``ERR_DATA``
+     - The sectors are not installed; the waiting loads get ``ERR_DATA``. An
+       error on a beat that the ReadOnce only spans is dropped with the beat
+       and is not logged.
    * - Write-through with a B error
      - The store response carries ``ERR_DATA``, the L2 copy is not updated,
        the error is logged in ``MEM_*`` as a write error and raises
@@ -932,7 +961,8 @@ The register map is given below.
      - ``MEM_ADDR_LO``, ``MEM_ADDR_HI``
      - RO
      - 0
-     - Address of the first memory-port error
+     - Byte address of the first memory-port error (bits 31:0, then 39:32):
+       the failing sector for a read error, the line for a write (B) error
    * - 0x118
      - ``MEM_INFO``
      - RW
@@ -942,12 +972,12 @@ The register map is given below.
      - ``HIT_COUNT[p]``
      - RO
      - 0
-     - L2 hits of partition p, wrapping
+     - L2 hits of partition p, wrapping, counted as stated after the table
    * - 0x204 + 8p
      - ``MISS_COUNT[p]``
      - RO
      - 0
-     - L2 misses of partition p, wrapping
+     - L2 misses of partition p, wrapping, counted as stated after the table
    * - 0x420 to 0x4BC
      - ``LIVE_*``
      - RO
@@ -958,13 +988,21 @@ The register map is given below.
 The first-error logs keep the first error after their valid bit was cleared.
 When several slices report in one cycle, the lowest-numbered slice is logged.
 
+``HIT_COUNT`` and ``MISS_COUNT`` count every load, store and atomic flit once,
+in the partition of its queue, when it acts in the slice. It is a hit when
+the line is present with every sector that the request reads and no MSHR
+holds the line, so a store to such a line is a hit. Otherwise it is a miss:
+it allocates an MSHR, joins one or writes an absent line. In variant I every
+host-coherent store or atomic is a miss. Replays are not counted.
+
 6.3 Status and error codes
 --------------------------
 
 ``STATUS.BUSY`` is set from the cycle after a ``COMMIT`` or ``MAINT_CMD`` write
 that is accepted until the command has ended, and ``STATUS.STEP`` then names the
-step in progress. The steps are listed below in the order a commit runs them. A
-commit skips every step that it has nothing to do in.
+step in progress. The steps are listed below in the order a commit runs them.
+A commit passes through every step from 1 to 6, and a step in which it has no
+work is shown in ``STEP`` for one to four cycles.
 
 .. list-table:: STATUS.STEP values
    :header-rows: 1
@@ -1138,9 +1176,13 @@ Software sees the following during a commit.
 * An SM that changes partition sees ``o_sm_idle_req`` high from step 1 until
   step 7 ends. An SM that changes only its carveout sees it during step 7. The
   SM must stop issuing new requests while ``o_sm_idle_req`` is high and answer
-  with ``i_sm_idle_ack``. Its outstanding requests are answered normally. The
-  carveout ways of an SM whose carveout changes lose their contents
-  (section 2.4).
+  with ``i_sm_idle_ack``. A request already presented when ``o_sm_idle_req``
+  rises stays valid and is accepted and answered, and the SM raises
+  ``i_sm_idle_ack`` only while it presents no request. The SM holds
+  ``i_sm_idle_ack`` high until ``o_sm_idle_req`` falls, because the L1 counts
+  as quiesced only while the acknowledge is high. Its outstanding requests
+  are answered normally. The carveout ways of an SM whose carveout changes
+  lose their contents (section 2.4).
 * Requests of every source to a moving bucket are held from step 4 until step 6
   and are then performed in order at the new slice; none is lost or
   duplicated. A source whose hold queue is full (8 flits) stalls until the
@@ -1150,7 +1192,8 @@ Software sees the following during a commit.
   remains visible.
 * A partition whose ways move may park its misses while it has no allocatable
   way in a set; they resume when the masks are installed.
-* A commit in which nothing differs runs no step and ends within a few cycles.
+* A commit in which nothing differs changes no live register, and ``STEP``
+  still shows the values 1 to 6 in turn.
 * In variant D a commit that changes ``HOST_PART`` holds the host port from
   step 1 to step 8 (section 5.5.1). No host request is in flight when
   ``LIVE_HOST_PART`` changes, so none can be left in the old partition when
@@ -1170,10 +1213,10 @@ A write to ``MAINT_CMD`` starts a maintenance command in every slice. The
 command selects lines by partition (the lines in the ways of ``PART``'s live
 way mask), by address range (every line from ``MAINT_LO`` to ``MAINT_HI``
 inclusive; a range with ``MAINT_LO`` above ``MAINT_HI`` selects nothing) or by
-the host-coherent attribute. A clean writes the dirty bytes of every selected
-line back to memory and leaves the line valid and clean. A clean-invalidate
-also invalidates it. ``MAINT_LO_*`` and ``MAINT_HI_*`` must be written before
-``MAINT_CMD``.
+the host-coherent attribute (section 5.6), in either variant. A clean writes
+the dirty bytes of every selected line back to memory and leaves the line
+valid and clean. A clean-invalidate also invalidates it. ``MAINT_LO_*`` and
+``MAINT_HI_*`` must be written before ``MAINT_CMD``.
 
 ``STATUS.BUSY`` is set and ``STATUS.STEP`` reads 7 until every slice has ended
 the command, which includes the B response of every write-back it issued. Then
@@ -1194,7 +1237,10 @@ absent, so a load returns the written-back bytes from memory. After a clean a
 load of a valid sector hits, and a store, an atomic or a load that must fetch
 waits for the B response. A selected line with a fill outstanding holds the
 walk until the fill and the requests waiting on it are done, and is then
-cleaned.
+cleaned. In variant I a SYS acquire invalidates every host-coherent line of
+the slice once, a line with a fill outstanding included, and a walk that
+waits for a pending line ends once the fill and the requests waiting on it
+are done.
 
 6.6 Interrupt
 -------------
