@@ -17,6 +17,23 @@ always @(negedge clk) begin
     if (apb_pready) tb_error("PREADY high in a cycle with i_rst_n low");
     if (sm_req_ready != '0)
       tb_error($sformatf("o_sm_req_ready %b high in a cycle with i_rst_n low", sm_req_ready));
+    if (mem_rready != '0 || mem_bready != '0)
+      tb_error(
+          $sformatf(
+          "memory RREADY %b or BREADY %b high in a cycle with i_rst_n low", mem_rready, mem_bready
+          ));
+  end
+end
+
+if (VARIANT == 0) begin : g_reset_ready_d
+  always @(negedge clk) begin
+    if (reset_ready_check && !rst_n && (host_awready || host_wready || host_arready))
+      tb_error("host AWREADY, WREADY or ARREADY high in a cycle with i_rst_n low");
+  end
+end else begin : g_reset_ready_i
+  always @(negedge clk) begin
+    if (reset_ready_check && !rst_n && (g_variant_i.sys_rready || g_variant_i.sys_bready))
+      tb_error("system-port RREADY or BREADY high in a cycle with i_rst_n low");
   end
 end
 
