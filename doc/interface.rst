@@ -20,12 +20,13 @@ lives outside the block.
 Every ready and accept output is low in every cycle in which ``i_rst_n`` is
 low (``o_sm_req_ready``, ``o_apb_pready``, the host-port AWREADY, WREADY and
 ARREADY, and the RREADY and BREADY of the memory and system ports), so no
-transfer is accepted in a reset cycle. The other outputs come from
-registers, and in the first cycle of a reset they can still show the state
-from before the reset edge. These are the valid outputs of every port with
-their payloads (memory-port AW, W and AR, system-port AR, AW and W, host-port
-B and R, SM responses), ``o_sm_idle_req`` and ``o_irq``. From the second
-cycle of a reset every valid output is low.
+transfer is accepted in a reset cycle. The valid outputs of the AXI and
+ACE5-Lite ports (memory-port AW, W and AR, system-port AR, AW and W, host-port
+B and R) are also low in every such cycle, as AXI requires. The other outputs
+come from registers, and in the first cycle of a reset they can still show
+the state from before the reset edge. These are the SM response valids with
+their payloads, ``o_sm_idle_req`` and ``o_irq``. From the second cycle of a
+reset every valid output is low.
 
 After reset each L1 and each L2 slice clears its tag array by an init walk.
 ``o_sm_req_ready`` of an SM stays low until that SM's L1 walk has ended, 128
@@ -574,7 +575,7 @@ While ``i_rst_n`` is low and until the tag init walks have ended
 (``STATUS[0]``), ``o_host_awready``, ``o_host_wready`` and ``o_host_arready``
 are low. They can rise in the cycle after ``STATUS[0]`` rises, and a transfer
 presented in that cycle is accepted and answered normally. ``o_host_bvalid``
-and ``o_host_rvalid`` are low from the second cycle of a reset (section 1). A
+and ``o_host_rvalid`` are low in every cycle of a reset (section 1). A
 reset in the middle of traffic abandons every transfer in flight: no B or R
 follows for it, and the bytes of an unfinished write burst may or may not have
 been written.
@@ -823,8 +824,9 @@ A SYS-scope release behaves as a GPU-scope release, because every store to an
 6.1 Access
 ----------
 
-The APB4 slave has a 12-bit address and 32-bit data. ``o_apb_pready`` is high
-in every cycle after reset, so every access takes two cycles. A read returns
+The APB4 slave has a 12-bit address and 32-bit data. ``o_apb_pready`` is low
+in every cycle in which ``i_rst_n`` is low and in the first cycle after reset,
+and high from then on, so every access takes two cycles. A read returns
 the register's value in the setup phase, the cycle before the access phase.
 ``PSTRB`` selects
 the bytes written. An access to an address not in the map, a write to a
@@ -986,7 +988,9 @@ The register map is given below.
        (``LIVE_HOST_PART``, ``LIVE_SM_PART0`` and so on)
 
 The first-error logs keep the first error after their valid bit was cleared.
-When several slices report in one cycle, the lowest-numbered slice is logged.
+When several slices report in one cycle, the lowest-numbered slice is logged,
+and when one slice reports a read and a write error in one cycle, the read
+error is logged.
 
 ``HIT_COUNT`` and ``MISS_COUNT`` count every load, store and atomic flit once,
 in the partition of its queue, when it acts in the slice. It is a hit when
@@ -1002,7 +1006,9 @@ host-coherent store or atomic is a miss. Replays are not counted.
 that is accepted until the command has ended, and ``STATUS.STEP`` then names the
 step in progress. The steps are listed below in the order a commit runs them.
 A commit passes through every step from 1 to 6, and a step in which it has no
-work is shown in ``STEP`` for one to four cycles.
+work is shown in ``STEP`` for one to four cycles. ``STEP`` reads 1 from the
+first cycle of a commit and 7 from the first cycle of a maintenance command,
+so it never reads 0 while ``BUSY`` is set.
 
 .. list-table:: STATUS.STEP values
    :header-rows: 1
@@ -1093,9 +1099,11 @@ mask gives code 3. The codes are listed below.
        for the partition named by the shadow ``HOST_PART``. Variant I never
        returns it.
 
-A rejected request sets ``IRQ_STATUS.REJECT``. Software can read the outcome in
-any access after the write, because the check takes one cycle and ``BUSY`` or
-``ERROR`` is updated before the next access can complete.
+A rejected request sets ``IRQ_STATUS.REJECT`` and leaves ``BUSY`` low. Software
+can read the outcome in any access after the write. The check of the shadow
+set is registered in every cycle, so the sequencer decides a ``COMMIT`` in the
+access phase of the write, and ``BUSY`` or ``ERROR`` is updated by the setup
+phase of the next access, in which a read takes its data (section 6.1).
 
 6.4 Commit sequence
 -------------------
@@ -1192,8 +1200,9 @@ Software sees the following during a commit.
   remains visible.
 * A partition whose ways move may park its misses while it has no allocatable
   way in a set; they resume when the masks are installed.
-* A commit in which nothing differs changes no live register, and ``STEP``
-  still shows the values 1 to 6 in turn.
+* A commit in which nothing differs changes no live register. ``STEP`` still
+  shows the values 1 to 6 in turn, and ``BUSY`` is set for 11 cycles, so it
+  reads 0 again from the 12th cycle after the ``COMMIT`` access.
 * In variant D a commit that changes ``HOST_PART`` holds the host port from
   step 1 to step 8 (section 5.5.1). No host request is in flight when
   ``LIVE_HOST_PART`` changes, so none can be left in the old partition when
