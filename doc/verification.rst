@@ -606,11 +606,9 @@ tests below are listed in each build's ``tests.txt``.
      - Four rounds with random traffic on all SMs but one. An APB write of 7
        to ``QUOTA[1]`` has its setup phase in cycle t, and ``i_rst_n`` is low
        from t+1 for 1 to 4 cycles (one in the first round) while the idle SM
-       presents a GPU load in t+1. ``PREADY``, every ``o_sm_req_ready``, the
-       RREADY and BREADY of every memory port, and the host-port AWREADY,
-       WREADY and ARREADY (D) or the system-port RREADY and BREADY (I) must
-       be low in each cycle with ``i_rst_n`` low, sampled at the falling
-       clock edge. An APB read of ``QUOTA[1]`` set up in the first cycle
+       presents a GPU load in t+1. ``PREADY``, every ``o_sm_req_ready`` and
+       the other ready outputs must be low in each cycle with ``i_rst_n``
+       low (the port check below the table). An APB read of ``QUOTA[1]`` set up in the first cycle
        after reset must complete in its access phase and return 0, loads
        presented from that cycle must be answered, the load presented in
        reset must get no response, and traffic afterwards is checked
@@ -640,8 +638,10 @@ tests below are listed in each build's ``tests.txt``.
      - Section 7
 
 The D builds also offer a transfer on the host port from reset until the SM
-ports open and fail if it is taken, and every build fails if ``o_apb_pready``
-is high in reset.
+ports open and fail if it is taken. Every test fails if a ready output, or a
+valid output of an AXI or ACE5-Lite port, is high in a cycle with ``i_rst_n``
+low. The check samples at the falling clock edge, so it covers the first cycle
+of every reset.
 
 5. Litmus tests
 ===============

@@ -4,15 +4,16 @@
 // =============================================================================
 
 // ===========================================================================
-// Ready checks in reset
+// Ports in reset
 // ===========================================================================
-// Sampled at the falling edge, when the values of the cycle have settled,
-// so the first cycle of a reset is checked like every other
-bit reset_ready_check;
+// Every ready output and every AXI and ACE5-Lite valid must be low in each
+// cycle with i_rst_n low, in every test. The check samples at the falling
+// edge, when the values of the cycle have settled, so the first cycle of a
+// reset is checked like every other.
 int reset_cycles_checked;
 
 always @(negedge clk) begin
-  if (reset_ready_check && !rst_n) begin
+  if (!rst_n) begin
     reset_cycles_checked++;
     if (apb_pready) tb_error("PREADY high in a cycle with i_rst_n low");
     if (sm_req_ready != '0)
@@ -22,18 +23,24 @@ always @(negedge clk) begin
           $sformatf(
           "memory RREADY %b or BREADY %b high in a cycle with i_rst_n low", mem_rready, mem_bready
           ));
+    if (mem_awvalid != '0 || mem_wvalid != '0 || mem_arvalid != '0)
+      tb_error("memory AW, W or AR valid high in a cycle with i_rst_n low");
   end
 end
 
-if (VARIANT == 0) begin : g_reset_ready_d
+if (VARIANT == 0) begin : g_reset_ports_d
   always @(negedge clk) begin
-    if (reset_ready_check && !rst_n && (host_awready || host_wready || host_arready))
+    if (!rst_n && (host_awready || host_wready || host_arready))
       tb_error("host AWREADY, WREADY or ARREADY high in a cycle with i_rst_n low");
+    if (!rst_n && (host_bvalid || host_rvalid))
+      tb_error("host BVALID or RVALID high in a cycle with i_rst_n low");
   end
-end else begin : g_reset_ready_i
+end else begin : g_reset_ports_i
   always @(negedge clk) begin
-    if (reset_ready_check && !rst_n && (g_variant_i.sys_rready || g_variant_i.sys_bready))
+    if (!rst_n && (g_variant_i.sys_rready || g_variant_i.sys_bready))
       tb_error("system-port RREADY or BREADY high in a cycle with i_rst_n low");
+    if (!rst_n && (g_variant_i.sys_awvalid || g_variant_i.sys_wvalid || g_variant_i.sys_arvalid))
+      tb_error("system-port AW, W or AR valid high in a cycle with i_rst_n low");
   end
 end
 
@@ -586,10 +593,8 @@ endtask
 
 task automatic test_ready_in_reset();
   wait_init_done();
-  reset_ready_check = 1;
   for (int round = 0; round < 4; round++) ready_reset_round(round == 0 ? 1 : $urandom_range(4, 1));
-  $display("%0d reset cycles checked for PREADY and o_sm_req_ready", reset_cycles_checked);
-  if (reset_cycles_checked == 0) tb_error("no reset cycle was checked");
+  $display("%0d reset cycles checked at the ports", reset_cycles_checked);
 endtask
 
 // ===========================================================================

@@ -90,17 +90,14 @@ module tb
   // Reset-time port checks
   // ===========================================================================
   logic                                        ports_open;
-  logic                                        rst_seen = 1'b0;
   logic                                        reset_armed = 1'b0;
   int                                          since_reset = 0;
 
   always @(posedge clk) begin
     since_reset <= !rst_n ? 0 : since_reset + 1;
-    rst_seen <= !rst_n;
     if (!rst_n) reset_armed <= 1'b1;
     if (!rst_n) ports_open <= 1'b0;
     else if (sm_req_ready != '0) ports_open <= 1'b1;
-    if (!rst_n && rst_seen && apb_pready) tb_error("APB PREADY high while in reset");
   end
 
   // ===========================================================================
