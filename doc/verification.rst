@@ -476,8 +476,9 @@ tests below are listed in each build's ``tests.txt``.
    * - ``host_mp``
      - Message passing from the host to an SM and from an SM to the host, at
        each SM scope, with background SM traffic; histogram printed; the
-       outcome 1 0 fails when the SM side uses SYS scope (``_long``: 200
-       rounds)
+       outcome 1 0 fails at SYS scope, and at GPU scope except from the host
+       to an SM in variant I, where a GPU acquire leaves the host-coherent
+       copy in L2 (``_long``: 200 rounds)
    * - ``host_partial`` (D)
      - An SM store leaves partial dirty bytes, a random host burst writes over
        part of the line (its B awaited or not, sometimes with another SM

@@ -51,7 +51,6 @@ module pbl_sm_bfm
   int      stall_run;
   bit      rsp_held;
   sm_rsp_t rsp_last;
-  logic    rst_seen_n = 1'b1;
 
   initial begin
     o_req_valid  = 1'b0;
@@ -66,11 +65,9 @@ module pbl_sm_bfm
 
   always @(posedge i_clk) begin
     // Handshake on the request channel
-    // The first edge in reset resets the block, so a handshake there is
-    // void rather than an error
     if (o_req_valid && i_req_ready) begin
       if (!i_rst_n) begin
-        if (!rst_seen_n) tb_error($sformatf("sm%0d request accepted while in reset", SM_ID));
+        tb_error($sformatf("sm%0d request accepted while in reset", SM_ID));
       end else if (current_id >= 0 && ops.exists(current_id) && !ops[current_id].dropped) begin
         ops[current_id].accepted = 1;
         ops[current_id].t_accept = cycle;
@@ -98,7 +95,6 @@ module pbl_sm_bfm
   // Response scoreboard
   // ---------------------------------------------------------------------------
   always @(posedge i_clk) begin
-    rst_seen_n <= i_rst_n;
     if (!i_rst_n) begin
       o_rsp_ready <= 1'b0;
       rsp_held    <= 1'b0;
