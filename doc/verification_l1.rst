@@ -371,6 +371,11 @@ that name with a different seed. Each starts from a random carveout code.
    * - ``rand_reset``
      - 8,000 requests with three resets in mid-traffic, each with a request
        presented across it, and shared-memory traffic
+   * - ``reset_first``
+     - 12 one-cycle resets under traffic and response backpressure, each in a
+       cycle where a request meets a ready port; the request ready and the
+       response ready are low in every reset cycle, and the request is taken
+       after the init walk and answered once
    * - ``rand_warps``
      - 10,000 requests from all 64 warps
    * - ``rand_malformed``

@@ -244,6 +244,10 @@ test                what it checks
 ``reset_mid``       Three times, random traffic is cut by a reset of 1 to 20
                     cycles at a random point. The reference restarts from the
                     memory image, and a final mix is checked and flushed.
+``reset_one_cycle`` 24 one-cycle resets under response and memory
+                    backpressure. Each channel (response, AR, AW, W) must be
+                    held in the cycle before at least one reset, and the
+                    traffic after the last reset is checked and flushed.
 ``rand_mix``        3,000 requests over 40 tags in 8 sets, flushed and checked.
 ``rand_mix_b``      As ``rand_mix`` with a second random stream.
 ``rand_hot``        2,000 requests over 24 tags in 2 sets, quota 6, memory
@@ -640,6 +644,16 @@ test                       what it checks
                            apart, three times (DR-26). Every load returns the
                            host's data within two fetches of its arrival, and
                            every token is answered.
+``maint_wait_acq``         Variant I. A host-coherent line with its ReadOnce
+                           outstanding has load targets of different sector
+                           masks and write-through stores, and a clean or
+                           clean-invalidate by partition or by range selects
+                           it, with ``TOKEN_SYS_ACQ`` before and during the
+                           walk's wait, eight rounds. Every request and token
+                           is answered and the command ends within 5,000
+                           cycles, and every loaded byte is legal.
+``reset_one_cycle_hc``     Variant I. One-cycle resets under backpressure,
+                           each meeting a held handshake, then traffic checked.
 ========================== ====================================================
 
 5. Atomic vectors
