@@ -1299,6 +1299,24 @@ module tb
   int                  rand_ops = 0;
   bit                  rand_stop = 1'b0;
 
+  // A host byte read after an acquire at cycle floor is the host write that
+  // was last before it, or a later one
+  function automatic bit host_byte_legal(longint addr, byte unsigned got, longint floor);
+    longint word;
+    int     low;
+    bit     ok;
+    word = (addr / 8) * 8;
+    low  = -1;
+    for (int n = 0; n < host_hist_at[word].size(); n++) begin
+      if (host_hist_at[word][n] < floor) low = n;
+    end
+    ok = (low < 0) && (got == u_host.init_byte(addr));
+    for (int n = (low < 0) ? 0 : low; n < host_hist_at[word].size(); n++) begin
+      if (host_hist_val[word][n][8*(addr-word)+:8] == got) ok = 1'b1;
+    end
+    return ok;
+  endfunction
+
   function automatic int owner_of(longint addr);
     return int'((addr / 8) % (NSRC + 1));
   endfunction
@@ -1351,22 +1369,8 @@ module tb
                      )
                      ));
             end else if (hc && (owner_of(addr) == HOST_OWNER) && (acq_at[src] >= 0)) begin
-              // After an acquire, the host write seen prior it, or a later one
-              longint word;
-              int     low;
-              bit     ok;
-              word = (addr / 8) * 8;
-              low  = -1;
-              for (int n = 0; n < host_hist_at[word].size(); n++) begin
-                if (host_hist_at[word][n] < acq_at[src]) low = n;
-              end
-              ok = 1'b0;
-              if (low < 0 && got == u_host.init_byte(addr)) ok = 1'b1;
-              for (int n = (low < 0) ? 0 : low; n < host_hist_at[word].size(); n++) begin
-                if (host_hist_val[word][n][8*(addr-word)+:8] == got) ok = 1'b1;
-              end
               checks++;
-              if (!ok)
+              if (!host_byte_legal(addr, got, acq_at[src]))
                 fail($sformatf(
                      "source %0d read host byte %h = %h, older than its acquire", src, addr, got));
             end
@@ -1929,10 +1933,7 @@ module tb
       if (!load.mask[s]) continue;
       for (int idx = 0; idx < SECTOR_BYTES; idx++) begin
         longint       addr;
-        longint       word;
         byte unsigned got;
-        bit           ok;
-        int           low;
         addr = load.line * LINE_BYTES + s * SECTOR_BYTES + idx;
         got  = data[8*(s*SECTOR_BYTES+idx)+:8];
         if (owner_of(addr) == load.src) begin
@@ -1946,17 +1947,8 @@ module tb
                  load.own[8*(s*SECTOR_BYTES+idx)+:8]
                  ));
         end else if (owner_of(addr) == HOST_OWNER) begin
-          word = (addr / 8) * 8;
-          low  = -1;
-          for (int n = 0; n < host_hist_at[word].size(); n++) begin
-            if (host_hist_at[word][n] < load.floor) low = n;
-          end
-          ok = (low < 0) && (got == u_host.init_byte(addr));
-          for (int n = (low < 0) ? 0 : low; n < host_hist_at[word].size(); n++) begin
-            if (host_hist_val[word][n][8*(addr-word)+:8] == got) ok = 1'b1;
-          end
           checks++;
-          if (!ok)
+          if (!host_byte_legal(addr, got, load.floor))
             fail($sformatf(
                  "source %0d read host byte %h = %h, older than its acquire", load.src, addr, got));
         end
