@@ -742,15 +742,15 @@ path is the worst setup path at the slow corner.
      - Commit
    * - ``xbar_in-D``
      - routed
-     - 12,399
-     - +531.7
-     - +651.1
-     - +53.8
-     - +6.3
+     - 12,159
+     - +475.0
+     - +906.4
+     - +47.5
+     - +9.0
      - 0
      - 0
-     - ``i_part[2]`` to ``o_req_hdr[94]``
-     - ``ff72ed8``
+     - ``i_grant[0]`` to ``route_hdr_r[49]``
+     - ``9973272``
    * - ``xbar_voq-D``
      - placed (``3_place``)
      - 20,008
@@ -764,15 +764,15 @@ path is the worst setup path at the slow corner.
      - ``50542bd``
    * - ``xbar_alloc-D``
      - routed
-     - 1,482
-     - +389.1
-     - +885.5
-     - +107.7
-     - +53.8
+     - 1,415
+     - +392.0
+     - +888.1
+     - +28.8
+     - +16.3
      - 0
      - 0
      - ``grant_phase_r`` to ``o_accept_valid[1]``
-     - ``2391951``
+     - ``9973272``
    * - ``xbar_dst-D``
      - placed
      - 12,920
@@ -786,15 +786,15 @@ path is the worst setup path at the slow corner.
      - ``c9f5db1``
    * - ``xbar_out-D``
      - routed
-     - 8,404
-     - +37.6
-     - +425.3
-     - +33.3
-     - +13.1
+     - 8,392
+     - +144.7
+     - +472.3
+     - +26.4
+     - +11.3
      - 0
      - 0
-     - ``i_req_hdr[297]`` to ``o_grant[2]``
-     - ``c10a94f``
+     - ``i_req_hdr[92]`` to ``o_grant[4]``
+     - ``9973272``
    * - ``l1_pipe-D``
      - placed, before the boundary registers
      - 48,904
@@ -827,7 +827,7 @@ path is the worst setup path at the slow corner.
      - 0
      - not run
      - ``rd_pair_r[0]`` to ``o_rdata[529]``
-     - ``74ac579``
+     - ``74ac579``, not in the repository
    * - ``l1_mshr-D``
      - placed, before the boundary registers
      - 25,329
@@ -918,15 +918,15 @@ path is the worst setup path at the slow corner.
      - ``1af9841``
    * - ``l2_inq_part-D``
      - routed
-     - 5,858
-     - +222.6
-     - +606.9
-     - +31.0
-     - +10.8
+     - 6,463
+     - +338.2
+     - +596.5
+     - +25.9
+     - +11.7
      - 0
      - 0
-     - ``i_pop_valid`` to ``win_hdr_r[1][64]``
-     - ``8e00038``
+     - ``i_push_hdr[94]`` to ``win_hdr_r[1][96]``
+     - ``9973272``
    * - ``l2_inq_store-D``
      - passed clock tree synthesis at ``157b4f4``; global routing overflowed
        (517 overflows); not run since at 15% utilization
@@ -971,7 +971,7 @@ path is the worst setup path at the slow corner.
      - 0
      - not run
      - ``u_arb.prio_r[4]`` to ``o_wr[39]``
-     - ``5a45cb5``
+     - ``5a45cb5``, not in the repository
    * - ``l2_mem_axi-D``
      - routed, hold fails at the fast corner
      - 12,087
@@ -996,72 +996,72 @@ path is the worst setup path at the slow corner.
      - ``7a26e10``
    * - ``l2_maint-D``
      - routed
-     - 3,182
-     - +516.4
-     - +643.0
-     - +26.0
-     - +13.0
+     - 3,204
+     - +506.7
+     - +632.4
+     - +30.4
+     - +12.9
      - 0
      - 0
      - ``i_again`` to ``o_set_want``
-     - ``15aee05``
+     - ``076176f``
    * - ``l2_atomic-D``
      - routed
-     - 6,649
-     - +42.4
-     - +735.2
-     - +17.7
-     - +5.7
+     - 6,842
+     - +250.9
+     - +832.3
+     - +13.2
+     - +5.8
      - 0
      - 0
-     - ``i_amo_64`` to ``u_fadd32.s1_small_r[0]``
-     - ``ff72ed8``
+     - ``i_fp_old[27]`` to ``u_fadd32.s1_small_r[0]``
+     - ``9973272``
    * - ``regs-D``
      - routed
-     - 12,417
-     - +37.7
-     - +389.4
-     - +23.2
+     - 11,897
+     - +98.3
+     - +432.6
+     - +20.4
+     - +8.3
+     - 0
+     - 0
+     - ``i_apb_paddr[3]`` to ``rdata_r[15]``
+     - ``076176f``
+   * - ``regs-I``
+     - routed
+     - 12,239
+     - +93.9
+     - +433.3
+     - +23.1
      - +9.9
      - 0
      - 0
-     - ``i_apb_paddr[3]`` to ``o_commit_req``
-     - ``ff72ed8``
-   * - ``regs-I``
-     - routed
-     - 11,837
-     - +98.0
-     - +446.0
-     - +15.4
-     - +4.8
-     - 0
-     - 0
-     - ``i_apb_paddr[5]`` to ``o_maint_req``
-     - ``4263b4a``
+     - ``i_apb_paddr[4]`` to ``o_maint_req``
+     - ``076176f``
    * - ``reconfig-D``
      - routed
-     - 6,856
-     - +491.9
-     - +632.6
-     - +18.5
-     - +5.3
+     - 6,926
+     - +428.3
+     - +604.2
+     - +27.8
+     - +12.0
      - 0
      - 0
-     - ``i_maint_busy[1]`` to ``o_maint_done``
-     - ``2391951``
+     - ``i_commit_req`` to ``o_reject``
+     - ``076176f``
    * - ``reconfig-I``
      - routed
-     - 6,915
-     - +444.9
-     - +617.6
-     - +26.7
-     - +3.5
+     - 6,924
+     - +414.6
+     - +595.4
+     - +23.7
+     - +7.6
      - 0
      - 0
-     - ``i_quiesced[1]`` to ``o_maint_cmd[21]``
-     - ``4263b4a``
+     - ``i_maint[71]`` to ``o_reject``
+     - ``076176f``
    * - ``sys_d-D``
-     - routed
+     - routed, RTL changed since
      - 21,622
      - +162.8
      - +607.8
@@ -1073,29 +1073,28 @@ path is the worst setup path at the slow corner.
      - ``157b4f4``
    * - ``sys_i-D``
      - routed
-     - 8,722
-     - +286.9
-     - +519.1
-     - +42.1
-     - +20.2
+     - 10,318
+     - +247.6
+     - +521.1
+     - +41.8
+     - +20.1
      - 0
      - 0
-     - ``i_slc_awvalid[1]`` to ``o_slc_awready[0]``
-     - ``7a26e10``
+     - ``i_rst_n`` to ``o_slc_wready[3]``
+     - ``076176f``
 
-Twelve builds are routed (``xbar_alloc-D``, ``xbar_out-D``, ``xbar_in-D``,
-``reconfig-D``, ``reconfig-I``, ``regs-D``, ``regs-I``, ``sys_d-D``, ``sys_i-D``,
-``l2_inq_part-D``, ``l2_maint-D`` and ``l2_atomic-D``), and ``make pnr-report`` run on the build
-folder of each finds it clean at both corners. The RTL of ``sys_d-D`` is the
-same at ``157b4f4`` and at the head of the branch.
-``l2_maint-D`` ran through the whole flow at ``15aee05``.
-``xbar_alloc-D`` was routed at ``2391951`` with the port delays counted
-from the ideal clock edge, where it met with +276.6 ps of setup slack at the
-slow corner and +5.8 ps of hold slack at the fast corner. Its routed
-database was timed again with the current SDC (section 5) for the table.
-``reconfig-D`` was placed at ``2391951`` and taken from clock tree synthesis
-to the end with the current SDC (``74ac579``). The RTL of both units is the
-same at ``2391951`` and at the commits of this table.
+Eleven builds are routed on the delivered RTL (``xbar_alloc-D``,
+``xbar_out-D``, ``xbar_in-D``, ``reconfig-D``, ``reconfig-I``, ``regs-D``,
+``regs-I``, ``sys_i-D``, ``l2_inq_part-D``, ``l2_maint-D`` and
+``l2_atomic-D``), and ``make pnr-report`` run on the build folder of each finds
+it clean at both corners. The row of ``sys_d-D`` gives its run at ``157b4f4``;
+its RTL has changed since (RVALID and BVALID low in the first cycle of reset),
+and its run at ``076176f`` had not finished. Each was taken
+through the whole flow by ``make pnr`` from the commit in its row, and the RTL
+that each of these builds reads is the same at that commit and at the head of
+main. ``regs-D``, ``regs-I`` and ``reconfig-D`` were synthesized from a merge
+of the same branches as ``076176f``, whose RTL of these units is the same as at
+``076176f``.
 
 A build without a variant parameter is laid out once, as variant D. Builds
 marked as placed before a change have not been placed again since. ``l2_mshr-D``
@@ -1158,11 +1157,9 @@ platform's halo of 10 um, and the power grid, placement and detailed
 placement of ``l1_data-D`` complete. Its clock tree synthesis was started
 and stopped to free the machine for other builds.
 
-Two builds meet by less than 60 ps. In ``l2_mem_axi-D`` (+3.1 ps) the
+One build meets by less than 60 ps. In ``l2_mem_axi-D`` (+3.1 ps) the
 memory read ready is decoded from the ID of the beat on the R channel,
 through the fill-space check of its sector, and leaves the unit in the same
-cycle. In ``xbar_out-D`` (+52.7 ps after placement, +37.6 ps routed) the
-grant to an input stage follows from the header of its request in the same
 cycle.
 
 The tag pipeline was laid out whole (``l2_tag-D``, 50,363 placed instances)
@@ -1401,9 +1398,10 @@ was done.
        matches to T3, applying the allocation and release of each cycle.
        The T3 hit is the OR of 64 flip-flops. Assertions check that the T3
        line is the T1 line of two cycles before and that the hit equals the
-       compare of the T3 line. The run at ``5a45cb5`` meets with +125.4 ps
-       (``make pnr-place-timing``), and the hit outputs are no longer among
-       its 30 worst endpoints.
+       compare of the T3 line. A placement run at a commit that is not in
+       the repository (``5a45cb5``) met with +125.4 ps (``make
+       pnr-place-timing``), and the hit outputs were no longer among its 30
+       worst endpoints.
    * - ``xbar-D`` (whole, earlier RTL)
      - ``i_rsp_valid`` through the VOQ push to the write mask of the VOQ
        payload macros (512 loads), and ``i_rst_n`` to the same pins through

@@ -1263,7 +1263,7 @@ excluded. The table lists the exclusions.
      - Reason
    * - ``pbl_secded_enc.sv`` lines 17 and 19
      - ``check_mask`` is a constant function, run only at elaboration
-   * - ``pbl_l2_tag_back.sv`` line 424, ``if`` arm
+   * - ``pbl_l2_tag_back.sv`` line 437, ``if`` arm
      - The function serves only the assertion ``a_tags_unique``, and the arm
        marks its failure
 
@@ -1273,10 +1273,9 @@ although the arm runs (checked on a small example). The six arms of
 function in ``pbl_l2_sys.sv`` are of this kind. They are left in the figures
 as misses, not excluded.
 
-The figures below were printed by the coverage stage of the last
-``.ci/run`` at seed 1 on 2 cores, at ``4a40fcf``. Every cover item of
-section 8 was hit. The checkers added to the slice and crossbar testbenches
-after it are testbench code and count no RTL point.
+The figures below were printed by ``make coverage-report`` at ``f346749`` on
+the coverage data of the last ``.ci/run`` (``5376574``, seed 1, 8 cores).
+Every cover item of section 8 was hit.
 
 The table gives lines and branches per unit (folder of ``rtl/``), hit and
 total.
@@ -1288,26 +1287,26 @@ total.
      - Lines
      - Branches
    * - ``rtl/common``
-     - 70 of 70 (100.0%)
+     - 74 of 74 (100.0%)
      - 52 of 52 (100.0%)
    * - ``rtl/l1``
-     - 838 of 839 (99.9%)
-     - 394 of 396 (99.5%)
+     - 897 of 898 (99.9%)
+     - 407 of 408 (99.8%)
    * - ``rtl/l2``
-     - 1,866 of 1,896 (98.4%)
-     - 845 of 866 (97.6%)
+     - 2,055 of 2,078 (98.9%)
+     - 928 of 947 (98.0%)
    * - ``rtl/sys``
-     - 264 of 264 (100.0%)
+     - 267 of 267 (100.0%)
      - 110 of 110 (100.0%)
    * - ``rtl/top``
      - 573 of 576 (99.5%)
-     - 222 of 230 (96.5%)
+     - 221 of 229 (96.5%)
    * - ``rtl/xbar``
-     - 342 of 342 (100.0%)
-     - 128 of 128 (100.0%)
+     - 351 of 351 (100.0%)
+     - 130 of 130 (100.0%)
    * - Total
-     - 3,953 of 3,987 (99.1%)
-     - 1,751 of 1,782 (98.3%)
+     - 4,217 of 4,244 (99.4%)
+     - 1,848 of 1,876 (98.5%)
 
 ``pbl_core.sv``, ``pbl_top_d.sv``, ``pbl_top_i.sv``, ``pbl_l2_tag.sv`` and
 ``pbl_l2_inq.sv`` are

@@ -110,26 +110,23 @@ their total. Every stage runs, and `make ci` fails at the end if any failed.
 Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with bitwuzla, eqy,
 ccache, GNU `time` and Python 3 must be on the path; `.ci/run` installs the
 Debian packages among them. CI has 120 minutes on as few as 2 cores, so
-`make ci` must stay within 9,000 CPU seconds. The last `.ci/run` (4 cores
-by `taskset -c 0-3`, clean clone at `9a8a1fd`, empty HOME, with a layout run
-and a 16 x 16 test build on the other four cores for most of it) passed in
-2,934 s of wall time and 9,401 CPU seconds, over that budget, as the table
-gives by stage. It was not repeated on 2 idle cores. Against the previous
-run (at `4a40fcf`, 2 cores, layout runs on four other cores) every stage
-took more, the builds of `dv/top/d4x4` and `dv/top/i4x4` 549 and 669 CPU
-seconds against 406 and 380, so part of the rise is the load of the other
-jobs and part the new tests and mutant rows; the two parts were not
-measured apart. The commits after `9a8a1fd` add the `dv/l2` test
-`partq_backlog` and run mutant M40 against it (rerun alone: see the known
-issues), and change documents.
+`make ci` must stay within 9,000 CPU seconds. The last `.ci/run` (clean
+clone at `5376574`, empty HOME, `CI=true`, 8 cores shared with four layout
+runs) took 1,859 s of wall time and 7,918 CPU seconds, as the table gives by
+stage. Every stage passed except `coverage`, whose report stopped on an
+exclusion line that the tag pipeline's new port had moved off its point;
+with the exclusion moved (`f346749`), `make coverage-report` on the same
+coverage data passed. The commits after `f346749` change documents, except `f2e8c18`, which
+merges two copies of a check in the `dv/l2i` bench (`dv/l2i`: 17 passed).
+The run was not repeated on 2 cores.
 
 | Stage | Wall (s) | CPU (s) | Result |
 |---|---|---|---|
-| `lint` | 182 | 608 | passed |
-| `test` | 1,683 | 5,844 | 318 tests passed (builds 3,273 CPU s, of which `dv/top/d16x16s` 1,086, `dv/top/d4x4` 549 and `dv/top/i4x4` 669; tests 2,565) |
-| `coverage` | 8 | 8 | 99.0% of lines (4,061 of 4,100), 98.3% of branches (1,817 of 1,849), every cover point hit |
-| `mutants` | 818 | 2,678 | 39 rows killed, 3 proved equivalent, 1 waived (M40 was not yet a `ci` row) |
-| `formal` | 243 | 263 | 18 tasks passed |
+| `lint` | 177 | 559 | passed |
+| `test` | 1,013 | 5,375 | 347 tests passed (builds 2,755 CPU s, of which `dv/top/d16x16s` 941, `dv/top/d4x4` 505 and `dv/top/i4x4` 512; tests 2,610) |
+| `coverage` | 12 | 11 | failed on the moved exclusion; at `f346749` 99.4% of lines (4,217 of 4,244), 98.5% of branches (1,848 of 1,876), every cover point hit |
+| `mutants` | 370 | 1,668 | 40 rows killed, 3 proved equivalent, 1 waived |
+| `formal` | 287 | 305 | 18 tasks passed |
 
 `dv/run.py` builds each `dv/<area>/tb*.f` and runs the tests of the matching
 `tests*.txt`, sharing the cores (`nproc`, or the CPU affinity) and the memory
@@ -173,7 +170,7 @@ runs the following, in addition.
 
 | Bench | Tests in `make test-long` only | Last run |
 |---|---|---|
-| `dv/top/d4x4`, `dv/top/i4x4` | litmus parts 2 to 7 (30 each), and the `*_long` tests (317 each: 63 further parts of each litmus, `host_mp_long` and `reconf_rand_long`) | parts 2 to 7 passed in `make test` of the last 8-core `.ci/run`, on the RTL before the host port and sequencer changes of this landing; the `*_long` tests were not run on this RTL |
+| `dv/top/d4x4`, `dv/top/i4x4` | litmus parts 2 to 7 (30 each), and the `*_long` tests (317 in `d4x4`, 318 in `i4x4`: 63 further parts of each litmus, `host_mp_long`, `reconf_rand_long` and, in `i4x4`, `sys_acq_maint_long`) | `host_mp_long` and `reconf_rand_long` in both builds and `sys_acq_maint_long` passed at seed 1 at `5376574`, each run alone on the `.ci/run` build (`host_mp_long` and `reconf_rand_long` also at seeds 2 and 3 at `86f4b38`, on the RTL before this landing's fixes); litmus parts 2 to 7 passed in `make test` of an earlier 8-core `.ci/run`, on earlier RTL; the long litmus parts were not run on this RTL |
 | `dv/top/d16x16s` | `rand_small` (moved out of CI for time, 326 CPU s at `9a8a1fd`), `regs`, `directed`, `acq_storm`, `isolation`, `miss_bw`, `miss_bw_sector` (known: 35.9% against 80%) and litmus parts other than `litmus_mp_part1` (40) | `miss_bw`, `isolation` and 15 litmus parts (MP 2, 3, 5; SB, WRC, IRIW, CoRR 1 to 3) passed at `4263b4a`; the rest passed in `make test` of an earlier 8-core `.ci/run`, on earlier RTL |
 | `dv/top/i16x16s` | all 40 | passed in `make test` of the last 8-core `.ci/run`, on the same earlier RTL |
 | `dv/top/d16x16`, `dv/top/i16x16` | full size, 324 and 325 (`sys_atomic` in `i16x16`) | 16 tests of `d16x16` and 19 of `i16x16` run alone at `ff72ed8`, all passed, see the known issues |
@@ -199,36 +196,40 @@ in Icarus Verilog and checks its control outputs after reset, and
 ## Measured results
 
 The figures below were printed by the tests named, at seed 1, in the
-`make test` stage of the last `.ci/run` (at `3e4388d`), unless the row
+`make test` stage of the last `.ci/run` (at `5376574`), unless the row
 says otherwise.
 
 | Target (requirement) | Measured | Test (make target) |
 |---|---|---|
-| L2 hit bandwidth, 85% of 16 x 32 B/clk with 16 SMs | 93.7% (D) and 93.5% (I) of 16 x 32 B/clk with 16 SMs at full size (at `ff72ed8`); 92.1% (D) with 16 SMs and 64 sets per slice at `3e4388d`; 97.5% (D and I) of 4 x 32 B/clk with 4 SMs; 93.7% (I) with 16 SMs in an earlier run | `hit_bw_long` in `dv/top/d16x16` and `i16x16` (`make test-long` lists, run alone at `ff72ed8`); `hit_bw` in `dv/top/d16x16s`, `d4x4`, `i4x4` (`make test`); `i16x16s` (`make test-long`, not run on this RTL) |
+| L2 hit bandwidth, 85% of 16 x 32 B/clk with 16 SMs | 92.5% (D) of 16 x 32 B/clk with 16 SMs and 64 sets per slice; 97.5% (D and I) of 4 x 32 B/clk with 4 SMs; at full size 93.7% (D) and 93.5% (I) at `ff72ed8`, on earlier RTL | `hit_bw` in `dv/top/d16x16s`, `d4x4`, `i4x4` (`make test`); `hit_bw_long` in `dv/top/d16x16` and `i16x16` (`make test-long` lists, run alone at `ff72ed8`) |
 | Crossbar response network alone, uniform traffic | 98.8% of 4 x 32 B/clk; 96.0% of 16 x 32 B/clk in an earlier run | `dv/xbar` `tb_4x4` `uniform` (`make test`); `dv/xbar` `uniform` at 16 x 16 (`make test-long`, not run on this RTL) |
-| Miss path, 80% of one port at 300 cycles | into one slice at 150, 300 and 400 cycles: 100.0%, 100.0% and 89.5% from 4 SMs in `dv/top/d4x4`, and 100.0%, 100.0% and 90.2% from 4 and from 8 SMs in `dv/top/d16x16s` and at full size before the widened fetch in `dv/top/d16x16` and `i16x16` (the 96 MSHRs bound it at 400 cycles, with 90.7 lines in flight on average); the slice alone delivers 1.000, 1.000 and 0.881 R beats per cycle; variant I 100.0%, 100.0% and 89.5% from 4 SMs in `dv/top/i4x4` | `miss_bw` in `dv/top/d4x4`, `i4x4` (`make test`) and `dv/top/d16x16s` (`make test-long`, run at `4263b4a`); `miss_bw_long` in `dv/top/d16x16` and `i16x16` (run alone at `ff72ed8`); `dv/l2` `stream_bw` (`make test`) |
-| GPU acquire, 4 cycles or fewer | worst 2; 4 under an acquire storm, also with 16 SMs; SYS acquire in variant I worst 106 cycles | `acq_latency`, `acq_storm` (`make test`); every `dv/l1` test checks it |
+| Miss path, 80% of one port at 300 cycles | into one slice at 150, 300 and 400 cycles from 4 SMs: 100.0%, 100.0% and 89.5% in `dv/top/d4x4` and in `dv/top/i4x4` (the 96 MSHRs bound it at 400 cycles); the slice alone delivers 1.000, 1.000 and 0.881 R beats per cycle; from 8 SMs in `dv/top/d16x16s` 100.0%, 100.0% and 90.2% at `4263b4a`, and at full size before the widened fetch at `ff72ed8` | `miss_bw` in `dv/top/d4x4`, `i4x4`, `dv/l2` `stream_bw` (`make test`); `miss_bw` in `dv/top/d16x16s` and `miss_bw_long` in `dv/top/d16x16`, `i16x16` (`make test-long`, run on earlier RTL) |
+| GPU acquire, 4 cycles or fewer | worst 2; 4 under an acquire storm; SYS acquire in variant I worst 106 cycles | `acq_latency`, `acq_storm` in `dv/top/d4x4`, `i4x4` (`make test`); every `dv/l1` test checks it |
 | Release, 10 cycles or fewer after the last write ack | worst 1 at the top level; worst 5 in `dv/l1` `dr19` under a hit stream | `rel_latency`, `dv/l1` `dr19` (`make test`) |
-| Isolation: partition 1 keeps 90% while partition 0 shrinks from 8 to 4 ways, shrink within 12,000 cycles | full size (16 slices of 512 KiB, 16,384 dirty lines, 65,536 write-back beats): 100.1% (D) and 100.0% (I) kept, shrink in 7,125 (D) and 7,083 (I) cycles; 100.0% (D) and 100.1% (I) kept and shrink in 2,043 and 2,055 cycles at 4 slices of 64 sets; 99.8% kept and shrink in 2,223 cycles at 16 slices of 64 sets | `isolation_long` in `dv/top/d16x16` and `i16x16` (`make test-long` lists, run alone at `ff72ed8`); `isolation` in `dv/top/d4x4`, `i4x4` (`make test`) and `dv/top/d16x16s` (`make test-long`, run at `4263b4a`) |
+| Isolation: partition 1 keeps 90% while partition 0 shrinks from 8 to 4 ways, shrink within 12,000 cycles | 100.0% kept (D and I), shrink in 2,043 (D) and 2,028 (I) cycles at 4 slices of 64 sets; at full size 100.1% (D) and 100.0% (I) kept and shrink in 7,125 and 7,083 cycles at `ff72ed8`, and 99.8% kept, shrink in 2,223 cycles at 16 slices of 64 sets at `4263b4a` | `isolation` in `dv/top/d4x4`, `i4x4` (`make test`); `isolation_long` in `dv/top/d16x16`, `i16x16` and `isolation` in `dv/top/d16x16s` (`make test-long`, run on earlier RTL) |
 | Replay of 16 waiting loads after a fill, last answer within 40 cycles | 29 cycles | `dv/l2` `replay_burst_dr20` (`make test`) |
-| Requests for different sectors of one missing line in one memory round trip (widened fetch) | four loads of the four sectors a cycle apart at 400 cycles of latency answered within latency + 40 cycles (bound latency + 64), 26 cycles after the last R beat (bound 32); a 4-beat host read of a missing line in 457 cycles at 400 cycles of latency (1,694 before the widened fetch); `HOST_PART` holds of 553 and 178 cycles (about 1,500 before) | `dv/l2` `widen_four`, `dv/top/d4x4` `host_id_order`, `host_dr21` (`make test`) |
-| Sector stream, the four sectors of each line loaded by four SMs, 80% of one port at 300 cycles | not met: 38.3%, 35.9% and 28.3% at 150, 300 and 400 cycles from 16 SMs (four groups of four), where the L1 MSHRs allow 100%; 37.5%, 35.0% and 27.5% from 4 SMs, where 128 one-sector L1 MSHRs allow at most 43% at 300 cycles, which the test takes as its bound there; the slice's 128-entry target pool bounds it at about 39% at 300 cycles and each one-sector load's two T0 slots at 50% (known issues, miss path) | `miss_bw_sector` in `dv/top/d16x16s` (`make test-long`, run alone at `ed33b8f`, listed as known), `dv/top/d4x4` and `i4x4` (`make test`) |
-| Hc loads beside a warp looping on SYS acquires (variant I, DR-26) | worst 587 cycles at seed 1 (788 over seeds 1 to 12 at `9a8a1fd`) against the bound of 1,000, every value checked | `sys_acq_loop` in `dv/top/i4x4`, `acq_loop_dr26` in `dv/l2i` (`make test`) |
-| 533 MHz on ASAP7 | not signed off: routed with no router DRC violation and no negative setup or hold slack at the slow and fast corners, `xbar_alloc-D` (setup +389.1 ps slow, hold +53.8 ps fast), `reconfig-D` (+491.9, +5.3), `reconfig-I` (+444.9, +3.5), `regs-I` (+98.0, +4.8), `xbar_out-D` (+37.6, +13.1), `l2_maint-D` (+516.4, +13.0), `l2_atomic-D` (+42.4, +5.7), `sys_d-D` (+162.8, +8.1) and `regs-D` (+37.7, +9.9); every other build that was placed meets after placement (closest `l2_mem_axi-D`, +3.1 ps); several builds were timed only before placement | `make pnr`, `make pnr-report`; `make pnr-place-resized`, `make pnr-place-timing` (see `doc/implementation.rst` section 7) |
+| Requests for different sectors of one missing line in one memory round trip (widened fetch) | four loads of the four sectors a cycle apart at 400 cycles of latency answered within latency + 40 cycles (bound latency + 64), 26 cycles after the last R beat (bound 32); a 4-beat host read of a missing line in 457 cycles at 400 cycles of latency; `HOST_PART` holds of 553 and 178 cycles | `dv/l2` `widen_four`, `dv/top/d4x4` `host_id_order`, `host_dr21` (`make test`) |
+| Sector stream, the four sectors of each line loaded by four SMs, 80% of one port at 300 cycles | not met: 37.5%, 35.0% and 27.5% at 150, 300 and 400 cycles from 4 SMs (D and I), where 128 one-sector L1 MSHRs allow at most 42.7% at 300 cycles, which the test takes as its bound there; 38.3%, 35.9% and 28.3% from 16 SMs at `ed33b8f`; the slice's 128-entry target pool bounds it at about 39% at 300 cycles and each one-sector load's two T0 slots at 50% (known issues, miss path) | `miss_bw_sector` in `dv/top/d4x4` and `i4x4` (`make test`), `dv/top/d16x16s` (`make test-long`, listed as known) |
+| Hc loads beside a warp looping on SYS acquires (variant I, DR-26) | worst 578 cycles against the bound of 1,000, every value checked | `sys_acq_loop` in `dv/top/i4x4`, `acq_loop_dr26` in `dv/l2i` (`make test`) |
+| Maintenance command beside SYS acquires on a pending host-coherent line (variant I) | every request answered and the command ended in each of 12 rounds, worst round 456 cycles against the test's bound of 5,648; 64 rounds of `sys_acq_maint_long` passed at `5376574` | `sys_acq_maint` in `dv/top/i4x4` (`make test`), `sys_acq_maint_long` (`make test-long`) |
+| 533 MHz on ASAP7 | not signed off: routed with no router DRC violation and no negative setup or hold slack at the slow and fast corners, on the delivered RTL: `xbar_alloc-D` (setup +392.0 ps slow, hold +16.3 ps fast), `xbar_out-D` (+144.7, +11.3), `xbar_in-D` (+475.0, +9.0), `l2_inq_part-D` (+338.2, +11.7) and `l2_atomic-D` (+250.9, +5.8) at `9973272`, `regs-D` (+98.3, +8.3), `regs-I` (+93.9, +9.9), `reconfig-D` (+428.3, +12.0), `reconfig-I` (+414.6, +7.6), `l2_maint-D` (+506.7, +12.9) and `sys_i-D` (+247.6, +20.1) at `076176f`; every other build that was placed meets after placement on earlier RTL (closest `l2_mem_axi-D`, +3.1 ps); several builds were timed only before placement | `make pnr`, `make pnr-report`; `make pnr-place-resized`, `make pnr-place-timing` (see `doc/implementation.rst` section 7) |
 
-Lists of `make test-long` were run in part, on the RTL before this run's L1,
-fence and tag pipeline changes; see the known issues.
+Lists of `make test-long` were run in part, most of them on earlier RTL;
+the table of `make test-long` above gives what was run where.
 
 ## Release status
 
 Release 1.0 is held back by the following.
 
-- `make pnr`: 12 of the layout builds are routed clean at both corners; the
-  others are placed only, failing or not run (`doc/implementation.rst`
-  section 7).
-- `make synth-whole` fails at `b20866a`: the L1 by 68.7 ps (D) and 26.9 ps
-  (I) on 1 and 10 endpoints, the variant D slice by 73.6 ps on 29; the
-  crossbar meets; the variant I slice run had not finished.
+- `make pnr`: 11 of the layout builds are routed clean at both corners on
+  the delivered RTL, and `sys_d-D` was still in detailed routing; the others are placed only, on earlier RTL, failing or
+  not run (`doc/implementation.rst` section 7).
+- `make synth-whole` was last run before this landing's RTL changes. The
+  L1 met by +1.4 ps (D) and +0.0 ps (I) and the variant D slice by +1.7 ps
+  on the branches that `053f956` merged, and the variant I slice failed by
+  148.2 ps at `ff2cda0` (`doc/implementation.rst` section 8.3). It was not
+  run after the AND of `o_sm_req_ready` with `i_rst_n` at the end of the
+  L1's request ready path or after the slice's swept-set port.
 - The `make test-long` lists have not been run in full on one commit, and
   the full-size lists only in part.
 - No gate-level `rand_small` with the crossbar, L1 or slice netlist has run
@@ -241,12 +242,18 @@ Release 1.0 is held back by the following.
 
 Each line gives the issue and its reason. The design is not ready for release.
 
-- Timing and layout: twelve reduced layout builds are routed with no router
+- Timing and layout: eleven reduced layout builds are routed with no router
   DRC violation and no negative setup or hold slack at the slow and fast
-  corners (`xbar_alloc-D`, `xbar_out-D`, `xbar_in-D`, `reconfig-D`,
-  `reconfig-I`, `regs-D`, `regs-I`, `sys_d-D`, `sys_i-D`, `l2_inq_part-D`,
-  `l2_maint-D`, `l2_atomic-D`; `make pnr-report`). The other builds have placement
-  timing or timing before placement only (`doc/implementation.rst` section
+  corners, each from a commit whose RTL of that build is the delivered RTL
+  (`xbar_alloc-D`, `xbar_out-D`, `xbar_in-D`, `l2_inq_part-D` and
+  `l2_atomic-D` at `9973272`; `reconfig-D`, `reconfig-I`, `regs-D`,
+  `regs-I`, `sys_i-D` and `l2_maint-D` at `076176f`; `make pnr-report`).
+  `sys_d-D` was routed clean at `157b4f4`, and its run on the delivered RTL
+  (`076176f`, host-port valids low in reset) had not finished. The RTL of `l1_pipe-D`, `l2_tag_front-D`, `l2_tag_back-D`,
+  `l2_tag_back-I` and `l2_mem_axi-D` changed after their last layout runs
+  (the SM request ready, the swept-set port of the tag pipeline, the memory
+  port's valids in reset), and they were not laid out again. The other
+  builds have placement timing or timing before placement only (`doc/implementation.rst` section
   7): `l1_out-D` meets after placement (+143.2 ps) and did not finish global
   routing, `l2_mem_axi-D` is routed and meets setup but misses hold at the
   fast corner by 2.2 ps at a macro address input, the input-queue bank build
@@ -354,9 +361,10 @@ Each line gives the issue and its reason. The design is not ready for release.
   eqy in `make mutants`, and M26 is waived (it differs only while all 32 L1
   MSHRs are valid, when P0 admission lets no load allocate); every other row
   is run in CI against its test. The top-level wiring was in neither draw.
-- Coverage: the `coverage` stage of the last full `.ci/run` counted 99.1% of
-  lines (3,953 of 3,987) and 98.3% of branches (1,751 of 1,782) over the 53
-  files of `rtl/` that have points, with every test-plan cover item hit.
+- Coverage: `make coverage-report` at `f346749` on the data of the last
+  `.ci/run` counted 99.4% of lines (4,217 of 4,244) and 98.5% of branches
+  (1,848 of 1,876) over the 53 files of `rtl/` that have points, with every
+  test-plan cover item hit.
   `pbl_l2_tag_park` has 77.8% of lines and 57.1% of branches, and
   `pbl_l2_sys` about 96% and 92%, because Verilator 5.052 counts no hit on
   `case` arms that return from a function. `pbl_core`, both tops,
@@ -416,6 +424,35 @@ Each line gives the issue and its reason. The design is not ready for release.
   cycle, which is a change of the plan. The widened fetch is refused
   for a request whose line entry was lost to a tag error, for stores and for
   host-coherent stores and atomics, which fetch at replay as before.
+- Reset: every ready of the block and the valids of the AXI and ACE5-Lite
+  ports are low in every reset cycle. The SM response valids, `o_sm_idle_req`
+  and `o_irq` can still show the state from before the edge in the first
+  cycle of a reset (`doc/interface.rst` section 1). The look-back
+  assertions (`$past`, `$stable`, `|=>`) skip the first cycle after a reset,
+  so an attempt that starts in that cycle is not checked. In Verilator 5.052
+  only a `$past` in a same-cycle implication was seen to fire after a
+  one-cycle reset (`a_shadow_frozen_in_commit`, `a_flip_held`,
+  `a_host_part_while_idle`); the `|=>` properties were changed the same way
+  without a failing case. The AND of `o_sm_req_ready` with `i_rst_n` sits at
+  the end of the L1's request ready path, and `make synth-whole` was not run
+  after it.
+- System acquire walk (variant I): a SYS acquire walk clears a pending
+  host-coherent line once, at its first visit of the set, so it no longer
+  livelocks against a maintenance walk that waits for that line
+  (`sys_acq_maint` in `dv/top/i4x4`, `maint_wait_acq` in `dv/l2i`). On every
+  retry of a held set the walk still drops the set's valid host-coherent
+  lines that are not pending, which costs refetches, not progress. No
+  variant I test runs the way or bucket moves of a commit beside SYS
+  acquires; they take the maintenance walk's path. `reconf_rand` meets no
+  host or system-port traffic, and `sys_acq_maint`'s bound of 6 x `NUM_SM`
+  fabric round trips plus 32 cycles a set is the testbench's own, because
+  the specification gives no walk rate.
+- Error log: when one slice reports a memory read error and a write error in
+  the same cycle, the read error is logged; no test reaches that case.
+- Host read rate: no committed test checks the bound of `doc/interface.rst`
+  section 5.5 (256 beats of L2 hits within 268 cycles); a scratch run, not
+  committed, gave 259 to 262 cycles in `dv/top/d4x4` and 259 in
+  `dv/top/d16x16s`.
 - The reference model lets an acquiring warp synchronise with releases it
   learnt of only through another warp's release, which may be stricter than
   the memory model requires. Its memory grows with every written byte (about
