@@ -111,7 +111,7 @@ Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with bitwuzla, eqy,
 ccache, GNU `time` and Python 3 must be on the path; `.ci/run` installs the
 Debian packages among them. CI has 120 minutes on as few as 2 cores, so
 `make ci` must stay within 9,000 CPU seconds. The last `.ci/run` (clean
-clone at `5376574`, empty HOME, `CI=true`, 8 cores shared with four layout
+clone at `5376574`, empty HOME, `CI=true`, 8 cores shared with two or three layout
 runs) took 1,859 s of wall time and 7,918 CPU seconds, as the table gives by
 stage. Every stage passed except `coverage`, whose report stopped on an
 exclusion line that the tag pipeline's new port had moved off its point;
