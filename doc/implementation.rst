@@ -1089,7 +1089,8 @@ Eleven builds are routed on the delivered RTL (``xbar_alloc-D``,
 ``l2_atomic-D``), and ``make pnr-report`` run on the build folder of each finds
 it clean at both corners. The row of ``sys_d-D`` gives its run at ``157b4f4``;
 its RTL has changed since (RVALID and BVALID low in the first cycle of reset),
-and its run at ``076176f`` had not finished. Each was taken
+and its run at ``076176f`` was stopped in detailed routing, in the second pass
+with 4,071 violations open after the first, before it finished. Each was taken
 through the whole flow by ``make pnr`` from the commit in its row, and the RTL
 that each of these builds reads is the same at that commit and at the head of
 main. ``regs-D``, ``regs-I`` and ``reconfig-D`` were synthesized from a merge

@@ -222,8 +222,8 @@ the table of `make test-long` above gives what was run where.
 Release 1.0 is held back by the following.
 
 - `make pnr`: 11 of the layout builds are routed clean at both corners on
-  the delivered RTL, and `sys_d-D` was still in detailed routing; the others are placed only, on earlier RTL, failing or
-  not run (`doc/implementation.rst` section 7).
+  the delivered RTL, and the run of `sys_d-D` on it was stopped in detailed
+  routing; the others are placed only, on earlier RTL, failing or not run (`doc/implementation.rst` section 7).
 - `make synth-whole` was last run before this landing's RTL changes. The
   L1 met by +1.4 ps (D) and +0.0 ps (I) and the variant D slice by +1.7 ps
   on the branches that `053f956` merged, and the variant I slice failed by
@@ -249,7 +249,8 @@ Each line gives the issue and its reason. The design is not ready for release.
   `l2_atomic-D` at `9973272`; `reconfig-D`, `reconfig-I`, `regs-D`,
   `regs-I`, `sys_i-D` and `l2_maint-D` at `076176f`; `make pnr-report`).
   `sys_d-D` was routed clean at `157b4f4`, and its run on the delivered RTL
-  (`076176f`, host-port valids low in reset) had not finished. The RTL of `l1_pipe-D`, `l2_tag_front-D`, `l2_tag_back-D`,
+  (`076176f`, host-port valids low in reset) was stopped in detailed routing
+  (second pass, 4,071 violations open after the first) before it finished. The RTL of `l1_pipe-D`, `l2_tag_front-D`, `l2_tag_back-D`,
   `l2_tag_back-I` and `l2_mem_axi-D` changed after their last layout runs
   (the SM request ready, the swept-set port of the tag pipeline, the memory
   port's valids in reset), and they were not laid out again. The other
