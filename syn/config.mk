@@ -109,8 +109,11 @@ endif
 ifeq ($(PBL_UNIT),l1_pipe)
 export DESIGN_NAME        = pbl_l1_pipe
 # about 7,300 port bits need a die perimeter of about 710 um, and global
-# placement did not converge at 20%
+# placement did not converge at 20%. At 12% and a density of 0.60 the cells
+# sat in the middle of the die and global routing congested between them and
+# the pins, so they are spread at 0.30.
 PBL_UTILIZATION          := 12
+PBL_PLACE_DENSITY        := 0.30
 else ifeq ($(PBL_UNIT),l1_lines)
 export DESIGN_NAME        = pbl_l1_lines
 else ifeq ($(PBL_UNIT),l1_data)
@@ -187,4 +190,4 @@ export PBL_HOLD_BUFFER_PERCENT = 100
 # A unit with more port bits than pin positions on the edge of a 30% die sets
 # its own lower utilization, which widens the die for its pins.
 export CORE_UTILIZATION = $(or $(PBL_UTILIZATION),30)
-export PLACE_DENSITY    = 0.60
+export PLACE_DENSITY    = $(or $(PBL_PLACE_DENSITY),0.60)
