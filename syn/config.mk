@@ -109,9 +109,9 @@ endif
 ifeq ($(PBL_UNIT),l1_pipe)
 export DESIGN_NAME        = pbl_l1_pipe
 # about 7,300 port bits need a die perimeter of about 710 um, and global
-# placement did not converge at 20%. At 12% and a density of 0.60 the cells
-# sat in the middle of the die and global routing congested between them and
-# the pins, so they are spread at 0.30.
+# placement did not converge at 20%. At 12% and a density of 0.60 global
+# placement missed its routability target and global routing had not
+# converged after 12 of 30 congestion passes, so the cells are spread at 0.30.
 PBL_UTILIZATION          := 12
 PBL_PLACE_DENSITY        := 0.30
 else ifeq ($(PBL_UNIT),l1_lines)
