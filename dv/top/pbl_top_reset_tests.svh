@@ -768,6 +768,399 @@ task automatic test_sys_acq_maint(int rounds);
 endtask
 
 // ===========================================================================
+// Commit beside SYS acquires on host-coherent lines (I)
+// ===========================================================================
+// A round has 3 x NUM_SM requests on a few lines, and each line carries its
+// system-port transactions one at a time. As in walk_round_bound, a request
+// needs at most two round trips of the fabric latency plus 100 cycles, and
+// the bound adds them as if every line shared one port. The commit runs one
+// walk (WAYS or BUCKET_CLEAN) beside the walks of the acquires, and a token
+// queued during a walk is answered after the next, so at most three passes
+// over the sets run, at 32 cycles a set. The steps without work, the drain
+// tokens and the STATUS polls are covered by 200 cycles.
+function automatic longint commit_round_bound();
+  return 2 * 3 * longint'(NUM_SM) * (host_lat_max + 100) + 3 * 32 * SLICE_SETS + 200;
+endfunction
+
+// System-port handshakes and responses of the round's lines, by cycle
+bit     commit_watch_line [longint];
+longint commit_line_events[longint] [$];
+
+// Walk passes held at a set of a round line, keyed slice x SLICE_SETS + set
+bit     commit_probe_key  [int];
+int     commit_walk_waits;
+
+function automatic void note_commit_event(longint line);
+  if (commit_watch_line.exists(line)) commit_line_events[line].push_back(cycle);
+endfunction
+
+if (VARIANT != 0) begin : g_commit_watch_i
+  longint txn_line[1<<SYS_ID_W];
+
+  // A slice keeps a local ID for one transaction at a time, whichever channel
+  // it uses, so one table maps read and write IDs to their lines
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (g_variant_i.sys_arvalid && g_variant_i.sys_arready) begin
+        txn_line[g_variant_i.sys_arid] = line_base(g_variant_i.sys_araddr);
+        note_commit_event(txn_line[g_variant_i.sys_arid]);
+      end
+      if (g_variant_i.sys_awvalid && g_variant_i.sys_awready) begin
+        txn_line[g_variant_i.sys_awid] = line_base(g_variant_i.sys_awaddr);
+        note_commit_event(txn_line[g_variant_i.sys_awid]);
+      end
+      if (g_variant_i.sys_rvalid && g_variant_i.sys_rready && g_variant_i.sys_rlast)
+        note_commit_event(txn_line[g_variant_i.sys_rid]);
+      if (g_variant_i.sys_bvalid && g_variant_i.sys_bready)
+        note_commit_event(txn_line[g_variant_i.sys_bid]);
+    end
+  end
+
+  // Walk passes held by pending ways, at T4 of each slice
+  for (genvar slice = 0; slice < NUM_SLICE; slice++) begin : g_walk_probe
+    always @(posedge clk) begin
+      if (rst_n && g_variant_i.u_dut.u_core.g_slice[slice].u_slice.u_tag.u_back.t4_valid_r &&
+          g_variant_i.u_dut.u_core.g_slice[slice].u_slice.u_tag.u_back.t4_act_r.walk_wait &&
+          (g_variant_i.u_dut.u_core.g_slice[slice].u_slice.u_tag.u_back.t4_act_r.wait_ways != '0) &&
+          commit_probe_key.exists(
+              slice * SLICE_SETS + int'(longint'(
+              g_variant_i.u_dut.u_core.g_slice[slice].u_slice.u_tag.u_back.t4_op_r.hdr.line
+              ) % SLICE_SETS)
+          ))
+        commit_walk_waits++;
+    end
+  end
+end
+
+// Every live register equals its shadow, and both equal the set written
+task automatic check_live_shadow(string what);
+  logic [APB_ADDR_W-1:0] offsets[$];
+  logic [APB_DATA_W-1:0] words  [$];
+  logic [APB_DATA_W-1:0] word;
+  int                    errors;
+  errors = error_count;
+  offsets.push_back(REG_HOST_PART);
+  words.push_back(APB_DATA_W'(cfg_host_part));
+  for (int r = 0; r < 2; r++) begin
+    word = '0;
+    for (int k = 0; k < 8; k++) if (8 * r + k < NUM_SM) word[4*k+:3] = 3'(cfg_sm_part[8*r+k]);
+    offsets.push_back(REG_SM_PART0 + 4 * r);
+    words.push_back(word);
+    word = '0;
+    for (int k = 0; k < 8; k++) if (8 * r + k < NUM_SM) word[4*k+:4] = 4'(cfg_carve[8*r+k]);
+    offsets.push_back(REG_CARVEOUT0 + 4 * r);
+    words.push_back(word);
+  end
+  for (int p = 0; p < NUM_PART; p++) begin
+    offsets.push_back(REG_WAY_MASK + 4 * p);
+    words.push_back(APB_DATA_W'(cfg_way_mask[p]));
+    offsets.push_back(REG_QUOTA + 4 * p);
+    words.push_back(APB_DATA_W'(cfg_quota[p]));
+  end
+  for (int r = 0; r < 8; r++) begin
+    word = '0;
+    for (int k = 0; k < 8; k++) word[4*k+:4] = 4'(cfg_bucket[8*r+k]);
+    offsets.push_back(REG_BUCKET + 4 * r);
+    words.push_back(word);
+  end
+  foreach (offsets[k]) begin
+    expect_reg(offsets[k], words[k]);
+    expect_reg(offsets[k] + LIVE_OFFSET, words[k]);
+  end
+  if (error_count != errors) $display("live and shadow registers differ after %s", what);
+endtask
+
+// Events of the lines inside a window of cycles
+function automatic int events_within(longint lines[$], longint first, longint last);
+  int count;
+  count = 0;
+  foreach (lines[k]) begin
+    if (!commit_line_events.exists(lines[k])) continue;
+    foreach (commit_line_events[lines[k]][n])
+    count += commit_line_events[lines[k]][n] >= first && commit_line_events[lines[k]][n] <= last;
+  end
+  return count;
+endfunction
+
+int commit_rounds_ways;
+int commit_rounds_ways_pending;
+int commit_rounds_ways_waited;
+int commit_rounds_bucket;
+int commit_rounds_drain_pending;
+
+task automatic commit_round(int round, bit move_ways);
+  longint                   lines       [$];
+  longint                   moving      [$];
+  longint                   start;
+  longint                   bound;
+  longint                   poll_start;
+  longint                   seen_first  [8];
+  longint                   seen_last   [8];
+  logic    [APB_DATA_W-1:0] status;
+  int                       delay;
+  int                       ids         [$];
+  sm_req_t                  reqs        [$];
+  int                       sms         [$];
+  int                       at          [$];
+  string                    text;
+  string                    what;
+  int                       open;
+  int                       events;
+  string                    step_name;
+  int                       waits;
+  longint                   reads_start;
+
+  // Lines and the shadow set
+  if (move_ways) begin
+    int free;
+    int new_mask;
+    lines.delete();
+    begin
+      longint base;
+      int     count;
+      count = $urandom_range(3, 1);
+      base  = alloc_lines(count);
+      for (int k = 0; k < count; k++) lines.push_back(base + k * LINE_BYTES);
+    end
+    moving = lines;
+
+    // Every way of partition 0 moves, so a pending line is in a moving way
+    free   = 'hffff & ~live_way_mask[0];
+    do begin
+      new_mask = 0;
+      for (int way = 0; way < L2_WAYS; way++)
+      if (free[way] && $urandom_range(1)) new_mask |= 1 << way;
+    end while ($countones(
+        new_mask
+    ) < 2 || $countones(
+        new_mask
+    ) > 8);
+    cfg_way_mask[0] = new_mask;
+    what = $sformatf("partition 0 ways %04x to %04x", live_way_mask[0], new_mask);
+  end else begin
+    int     bucket;
+    int     old_slice;
+    longint addr;
+    bucket    = $urandom_range(NUM_BUCKET - 1);
+    old_slice = bucket_slice[bucket];
+    lines_in_bucket(alloc_lines(1), bucket, $urandom_range(3, 1), lines);
+    moving = lines;
+
+    // A line of another bucket on the old slice stays put
+    if ($urandom_range(1)) begin
+      addr = next_line_addr;
+      while (bucket_hash(
+          addr
+      ) == bucket || slice_of_line(
+          addr, NUM_SLICE
+      ) != old_slice)
+      addr += LINE_BYTES;
+      next_line_addr = addr + LINE_BYTES;
+      lines.push_back(addr);
+    end
+    cfg_bucket[bucket] = (old_slice + $urandom_range(NUM_SLICE - 1, 1)) % NUM_SLICE;
+    what = $sformatf("bucket %0d from slice %0d to %0d", bucket, old_slice, cfg_bucket[bucket]);
+  end
+  commit_watch_line.delete();
+  commit_line_events.delete();
+  commit_probe_key.delete();
+  foreach (lines[k]) begin
+    hc_line[lines[k]] = 1;
+    commit_watch_line[lines[k]] = 1;
+    commit_probe_key[
+        slice_of_line(lines[k], NUM_SLICE)*SLICE_SETS+int'((lines[k]>>LINE_OFF_W)%SLICE_SETS)] = 1;
+  end
+  commit_walk_waits = 0;
+  cfg_write_shadow();
+  u_apb.write(REG_IRQ_STATUS, 32'h7f);
+
+  // Three requests per SM, one per warp, each to one of the lines, with one
+  // of each kind from SM 0
+  for (int sm = 0; sm < NUM_SM; sm++) begin
+    int kinds[3];
+    int turn;
+    turn = $urandom_range(2);
+    foreach (kinds[j]) kinds[j] = (sm == 0) ? (turn + j) % 3 : $urandom_range(2);
+    foreach (kinds[j]) begin
+      sm_req_t req;
+      longint  line;
+      line = lines[$urandom_range(lines.size()-1)];
+      case (kinds[j])
+        0: begin
+          logic [NUM_SECTOR-1:0] mask;
+          case ($urandom_range(
+              3
+          ))
+            0:       mask = 4'h5;
+            1:       mask = 4'ha;
+            2:       mask = 4'h9;
+            default: mask = 4'hf;
+          endcase
+          req = load_req(j, line, mask, scope_e'($urandom_range(2)));
+        end
+        1: begin
+          logic [LINE_BYTES-1:0] bytes;
+          logic [    LINE_W-1:0] data;
+          int                    offset;
+          offset            = $urandom_range(LINE_BYTES - 1);
+          bytes             = '0;
+          data              = '0;
+          bytes[offset]     = 1'b1;
+          data[offset*8+:8] = 8'($urandom());
+          req               = store_req(j, line, bytes, data, scope_e'($urandom_range(2)));
+        end
+        default: req = fence_req(j, SCOPE_SYS, FENCE_ACQ);
+      endcase
+      reqs.push_back(req);
+      sms.push_back(sm);
+      at.push_back($urandom_range(3));
+    end
+  end
+
+  // Requests in cycles 0 to 3, COMMIT written 0 to 15 cycles after the
+  // first, then STATUS polled until BUSY falls. A poll's value is that of a
+  // cycle between its start and its end, so a step seen from the end of its
+  // first poll to the start of its last one ran throughout.
+  delay       = $urandom_range(15);
+  bound       = commit_round_bound();
+  start       = cycle;
+  reads_start = sys_reads_once;
+  foreach (seen_first[step]) begin
+    seen_first[step] = NEVER;
+    seen_last[step]  = -1;
+  end
+  status = '0;
+  fork
+    begin
+      wait_cycles(delay);
+      u_apb.write(REG_COMMIT, 32'h1);
+      do begin
+        int step;
+        poll_start = cycle;
+        u_apb.read(REG_STATUS, status);
+        step = int'(status[STATUS_STEP_LSB+:STATUS_STEP_W]) % 8;
+        if (status[STATUS_BUSY_BIT]) begin
+          if (seen_first[step] == NEVER) seen_first[step] = cycle;
+          seen_last[step] = poll_start;
+        end
+      end while (status[STATUS_BUSY_BIT] && cycle - start < bound && !finished);
+    end
+  join_none
+  for (int c = 0; c < 4; c++) begin
+    foreach (reqs[k]) if (at[k] == c) ids.push_back(push_req(sms[k], reqs[k]));
+    wait_cycles(1);
+  end
+
+  text = "";
+  foreach (reqs[k]) text = {text, $sformatf(" sm%0d@%0d %s;", sms[k], at[k], op_text(reqs[k]))};
+  $display("[%0d] round %0d: %s, COMMIT after %0d cycles, %0d lines from 0x%010x:%s", cycle, round,
+           what, delay, lines.size(), lines[0], text);
+
+  // Every request answered and the commit ended within the bound
+  do begin
+    open = 0;
+    foreach (ids[k]) open += !ops[ids[k]].done;
+    if (open != 0) wait_cycles(8);
+  end while (open != 0 && cycle - start < bound && !finished);
+  if (open != 0) begin
+    text = "";
+    foreach (ids[k])
+    if (!ops[ids[k]].done)
+      text = {text, $sformatf(" sm%0d %s;", ops[ids[k]].sm, op_text(ops[ids[k]].req))};
+    tb_error($sformatf(
+             "round %0d: %0d of %0d requests unanswered %0d cycles after the first, %0d ReadOnce since:%s",
+             round,
+             open,
+             ids.size(),
+             bound,
+             sys_reads_once - reads_start,
+             text
+             ));
+    return;
+  end
+  wait fork;
+  if (status[STATUS_BUSY_BIT]) begin
+    tb_error($sformatf(
+             "round %0d: commit (%s) still busy %0d cycles after the first request, STATUS %08x",
+             round,
+             what,
+             bound,
+             status
+             ));
+    return;
+  end
+  if (int'(status[STATUS_CODE_LSB+:STATUS_CODE_W]) != COMMIT_OK)
+    tb_error($sformatf(
+             "round %0d: commit (%s) answered code %0d",
+             round,
+             what,
+             status[STATUS_CODE_LSB+:STATUS_CODE_W]
+             ));
+  expect_reg(REG_IRQ_STATUS, 32'h1 << IRQ_COMMIT_DONE, 32'h7f);
+  cfg_make_live();
+  check_live_shadow($sformatf("round %0d", round));
+
+  // A system-port event of a moving line while its step ran shows a line
+  // pending in a moving way, or in a draining bucket
+  waits = commit_walk_waits;
+  if (move_ways) begin
+    events    = events_within(moving, seen_first[2], seen_last[2]);
+    step_name = "WAYS";
+    commit_rounds_ways++;
+    commit_rounds_ways_pending += events != 0;
+    commit_rounds_ways_waited += waits != 0;
+  end else begin
+    events    = events_within(moving, seen_first[3], seen_last[3]);
+    step_name = "DRAIN";
+    commit_rounds_bucket++;
+    commit_rounds_drain_pending += events != 0;
+  end
+  $display(
+      "[%0d] round %0d done in %0d cycles (bound %0d): %0d port events of moving lines in step %s, %0d walk waits",
+      cycle, round, cycle - start, bound, events, step_name, waits);
+endtask
+
+task automatic test_sys_acq_commit(int rounds);
+  bit first_ways;
+  if (VARIANT == 0 || NUM_SLICE < 2) begin
+    tb_error("sys_acq_commit is a variant I test with two slices or more");
+    return;
+  end
+  wait_init_done();
+  cfg_reset_values();
+  host_lat_min = 10;
+  host_lat_max = 50;
+  host_stall_pct = 0;
+
+  // Partition 0 on eight ways, so that each way move can be to a disjoint mask
+  cfg_way_mask[0] = 'h00ff;
+  cfg_apply("partition 0 on ways 0 to 7");
+  check_live_shadow("the first commit");
+
+  commit_rounds_ways          = 0;
+  commit_rounds_ways_pending  = 0;
+  commit_rounds_ways_waited   = 0;
+  commit_rounds_bucket        = 0;
+  commit_rounds_drain_pending = 0;
+  first_ways                  = 1'($urandom_range(1));
+  for (int round = 0; round < rounds && !finished; round++)
+    commit_round(round, (round % 2 == 0) ^ first_ways);
+  quiesce();
+  $display("%0d of %0d way rounds had a pending line in a moving way (%0d with walk waits)",
+           commit_rounds_ways_pending, commit_rounds_ways, commit_rounds_ways_waited);
+  $display("%0d of %0d bucket rounds had a pending line of the bucket in DRAIN",
+           commit_rounds_drain_pending, commit_rounds_bucket);
+  if (!finished && commit_rounds_ways_waited == 0)
+    tb_error("no WAYS walk waited on a pending line of a round");
+  if (!finished && commit_rounds_ways_pending == 0)
+    tb_error("no round line was pending in a moving way during WAYS");
+  if (!finished && commit_rounds_drain_pending == 0)
+    tb_error("no round line of a moving bucket was pending during DRAIN");
+  host_lat_min = 40;
+  host_lat_max = 200;
+endtask
+
+// ===========================================================================
 // Dispatch
 // ===========================================================================
 `define PBL_RESET_TEST(NAME, CALL) \
@@ -785,5 +1178,6 @@ endtask
 `PBL_RESET_TEST("reset_commit_edge", test_reset_commit_edge())
 `PBL_RESET_TEST("ready_in_reset", test_ready_in_reset())
 `PBL_RESET_TEST("sys_acq_maint", test_sys_acq_maint(test_rounds == 500 ? 64 : 12))
+`PBL_RESET_TEST("sys_acq_commit", test_sys_acq_commit(test_rounds == 500 ? 64 : 12))
 
 `undef PBL_RESET_TEST
