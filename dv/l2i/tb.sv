@@ -2165,6 +2165,252 @@ module tb
   endtask
 
   // ===========================================================================
+  // Maintenance walk held by a lost tag entry beside system acquires
+  // ===========================================================================
+  // A host-coherent line has its first ReadOnce out for 300 cycles, with load
+  // and write-through targets of every source. Two bits of its pending entry
+  // flip, so the entry is lost while the MSHR still owns the way, and then a
+  // maintenance command starts. The lost way holds the walk whatever the
+  // selection, so a range that leaves the line out is held as well.
+  // TOKEN_SYS_ACQ arrive before the command and while the walk is held, and
+  // the host rewrites its words of the line during the hold.
+  //
+  // Bound: the first ReadOnce, then at most two round trips of 50 cycles of
+  // host latency plus 100 cycles of slice queues per request, and three
+  // passes of the walker over the sets (the command's walk, the walk running
+  // when it starts and the walk of the tokens queued during it) at 32 cycles
+  // a set.
+  localparam int TAG_WAIT_FIRST = 300;
+
+  task automatic test_tag_err_wait_acq();
+    logic [3:0] masks[4];
+    masks = '{4'h5, 4'hA, 4'h9, 4'hF};
+    for (int src = 0; src < NSRC; src++) acq_at[src] = -1;
+    for (int round = 0; round < 12; round++) begin
+      longint                                                 line;
+      longint                                                 start;
+      longint                                                 deadline;
+      longint                                                 sent;
+      int                                                     requests;
+      int                                                     way;
+      int                                                     uncorr;
+      bit                                                     early_tokens;
+      bit                                                     selected;
+      maint_cmd_t                                             cmd;
+      xreq_flit_t                                             tflit;
+      xrsp_flit_t                                             rsp;
+      logic                       [pbl_l2_tag_pkg::ROW_W-1:0] row;
+      pbl_l2_tag_pkg::tag_entry_t                             entry;
+      line = hc_line(140 + round, 48 + round);
+      walk_set = longint'(line[SET_W-1:0]);
+      walk_waits = 0;
+      walk_loads.delete();
+      walk_others.delete();
+      early_tokens = (round / 2 % 2 == 1);
+      start = cycle;
+
+      // The first load's ReadOnce stays out, the others join its MSHR
+      u_host.lat_min = TAG_WAIT_FIRST;
+      u_host.lat_max = TAG_WAIT_FIRST;
+      walk_load(0, line, masks[round%4]);
+      while (!sys_ar_line.exists(
+          line
+      ) || sys_ar_line[line].size() == 0) begin
+        if (cycle > start + WAIT_LIMIT) fail("no ReadOnce of the line");
+        @(posedge clk);
+      end
+      u_host.lat_min = 10;
+      u_host.lat_max = 50;
+      for (int src = 0; src < NSRC; src++) begin
+        walk_load(src, line, masks[(src+round+1)%4]);
+        if ((src + round) % 2 == 0) walk_store(src, line);
+        else walk_load(src, line, masks[(src+round+2)%4]);
+        if (!early_tokens || (src % 2 == 0)) walk_store(src, line);
+      end
+
+      // Two bits of the pending entry flip. The injection forces the tag
+      // write port for a cycle, so it waits until every request has left
+      // its queue and the slice writes no tag row.
+      while (send_q.size() != 0 || credit != PARTQ_DEPTH) begin
+        if (cycle > start + WAIT_LIMIT) fail("requests of the line not taken");
+        @(posedge clk);
+      end
+      settle(8);
+      row = u_slice.u_tag.u_front.u_tag_ram.g_model.mem_r[SET_W'(line)];
+      way = -1;
+      for (int w = 0; w < L2_WAYS; w++) begin
+        entry = row[w*pbl_l2_tag_pkg::CODE_W+:pbl_l2_tag_pkg::ENTRY_W];
+        if (entry.lv && (longint'(entry.tag) == (line >> SET_W))) way = w;
+      end
+      if (way < 0) fail($sformatf("round %0d: no tag entry for line %h", round, line));
+      entry = row[way*pbl_l2_tag_pkg::CODE_W+:pbl_l2_tag_pkg::ENTRY_W];
+      if (!entry.pend || !entry.hc)
+        fail($sformatf("round %0d: entry of line %h not pending and host-coherent", round, line));
+      pbl_l2_ecc_tb_pkg::tag_set = int'(SET_W'(line));
+      pbl_l2_ecc_tb_pkg::tag_flip_bit.delete();
+      pbl_l2_ecc_tb_pkg::tag_flip_bit.push_back(way * pbl_l2_tag_pkg::CODE_W + 12 + round);
+      pbl_l2_ecc_tb_pkg::tag_flip_bit.push_back(way * pbl_l2_tag_pkg::CODE_W + 31 - round);
+      pbl_l2_ecc_tb_pkg::tag_injected = 0;
+      pbl_l2_ecc_tb_pkg::tag_armed = 1'b1;
+      uncorr = tag_uncorr_events;
+      settle(4);
+      if (pbl_l2_ecc_tb_pkg::tag_injected != 1) fail("tag row not rewritten for injection");
+
+      // Selections of the software commands and of the commit steps, each
+      // choosing the line or leaving it out
+      cmd = '0;
+      cmd.act = maint_act_e'(round / 6);
+      case (round % 6)
+        0: begin
+          cmd.sel  = MSEL_PART;
+          cmd.part = '0;
+          selected = 1'b1;
+        end
+        1: begin
+          cmd.sel     = MSEL_RANGE;
+          cmd.line_lo = LINE_ADDR_W'(line - rnd(4));
+          cmd.line_hi = LINE_ADDR_W'(line + rnd(4));
+          selected    = 1'b1;
+        end
+        2: begin
+          cmd.sel     = MSEL_RANGE;
+          cmd.line_lo = LINE_ADDR_W'(line + 1);
+          cmd.line_hi = LINE_ADDR_W'(line + 1 + rnd(4));
+          selected    = 1'b0;
+        end
+        3: begin
+          cmd.sel  = MSEL_HC;
+          selected = 1'b1;
+        end
+        4: begin
+          cmd.sel       = MSEL_WAYS;
+          cmd.ways      = L2_WAYS'(rnd(1 << L2_WAYS));
+          selected      = rnd(2) != 0;
+          cmd.ways[way] = selected;
+        end
+        default: begin
+          int bucket;
+          selected = rnd(2) != 0;
+          bucket   = int'(bucket_of(LINE_ADDR_W'(line)));
+          if (!selected) bucket = (bucket + 1 + rnd(NUM_BUCKET - 1)) % NUM_BUCKET;
+          cmd.sel = MSEL_BUCKET;
+          cmd.buckets[bucket] = 1'b1;
+        end
+      endcase
+
+      // Tokens of sources 1 and 3 in half of the rounds, then the command,
+      // and then the walk must be held at the set
+      if (early_tokens) begin
+        for (int src = 1; src < NSRC; src += 2) begin
+          tflit = token_flit(src);
+          walk_others.push_back(key_of(tflit));
+          send(tflit);
+        end
+        settle(rnd(8));
+      end
+      maint_cmd   <= cmd;
+      maint_start <= 1'b1;
+      @(posedge clk);
+      maint_start <= 1'b0;
+      @(posedge clk);
+      requests = walk_loads.size() + walk_others.size() + 3;
+      deadline = start + TAG_WAIT_FIRST + 2 * requests * (50 + 100) + 3 * SLICE_SETS * 32;
+      while (walk_waits == 0 && maint_busy) begin
+        if (cycle > deadline) fail("maintenance walk never reached the line");
+        @(posedge clk);
+      end
+      if (walk_waits == 0) fail("maintenance walk passed the lost way without waiting on it");
+
+      // The host rewrites its words and source 0 acquires during the hold,
+      // so its next load must see the host writes; source 1 acquires too
+      walk_host_writes(line);
+      @(posedge clk);
+      tflit = token_flit(0);
+      sent  = cycle;
+      send(tflit);
+      begin
+        xreq_flit_t second;
+        second = token_flit(1);
+        walk_others.push_back(key_of(second));
+        send(second);
+      end
+      while (!(rsp_log.exists(
+          key_of(tflit)
+      ) && rsp_log[key_of(
+          tflit
+      )].size() >= 1)) begin
+        if (cycle > deadline) fail("token sent during the held walk not answered");
+        @(posedge clk);
+      end
+      if (rsp_log[key_of(tflit)][0].hdr.kind != XRSP_TOKEN)
+        fail("token answered with another kind");
+      acq_at[0] = sent;
+      walk_load(0, line, 4'hF);
+
+      // Every request answered and the command ended within the bound
+      foreach (walk_loads[n]) begin
+        logic [LINE_W-1:0] data;
+        for (int k = 1; k <= $countones(walk_loads[n].mask); k++) begin
+          while (!(rsp_log.exists(
+              walk_loads[n].key
+          ) && rsp_log[walk_loads[n].key].size() >= k)) begin
+            if (cycle > deadline)
+              fail($sformatf(
+                   "round %0d: load of source %0d mask %b not answered",
+                   round,
+                   walk_loads[n].src,
+                   walk_loads[n].mask
+                   ));
+            @(posedge clk);
+          end
+          rsp = rsp_log[walk_loads[n].key][k-1];
+          if (rsp.hdr.kind != XRSP_DATA) fail("load answered with another kind");
+          if (rsp.hdr.err != ERR_NONE) fail("load answered with an error");
+          if (!walk_loads[n].mask[rsp.hdr.sector])
+            fail("load answered with a sector it did not ask for");
+          data[SECTOR_W*rsp.hdr.sector+:SECTOR_W] = rsp.data;
+        end
+        check_walk_load(walk_loads[n], data);
+      end
+      foreach (walk_others[n]) begin
+        while (!(rsp_log.exists(
+            walk_others[n]
+        ) && rsp_log[walk_others[n]].size() >= 1)) begin
+          if (cycle > deadline)
+            fail($sformatf(
+                 "round %0d: store or token of source %0d txn %0d not answered",
+                 round,
+                 walk_others[n] / TXN_COUNT,
+                 walk_others[n] % TXN_COUNT
+                 ));
+          @(posedge clk);
+        end
+        rsp = rsp_log[walk_others[n]][0];
+        checks++;
+        if (rsp.hdr.err != ERR_NONE) fail("store or token answered with an error");
+      end
+      while (maint_busy) begin
+        if (cycle > deadline) fail($sformatf("round %0d: maintenance command still busy", round));
+        @(posedge clk);
+      end
+      expect_eq(tag_uncorr_events - uncorr, 1, "uncorrectable tag events");
+      $display(
+          "round %0d: %s %s, line selected %0d, early tokens %0d, %0d waits on the set, done after %0d cycles (bound %0d)",
+          round, cmd.sel.name(), cmd.act.name(), selected, early_tokens, walk_waits, cycle - start,
+          deadline - start);
+      quiesce();
+
+      // Host memory holds every stored byte
+      foreach (model[addr]) begin
+        checks++;
+        if (u_host.peek(addr) != model[addr])
+          fail($sformatf(
+               "host byte %h holds %h, last written %h", addr, u_host.peek(addr), model[addr]));
+      end
+    end
+  endtask
+
+  // ===========================================================================
   // One-cycle resets under host backpressure
   // ===========================================================================
   // Handshakes held at the reset edge are counted so that the test shows it
@@ -2294,6 +2540,7 @@ module tb
       "widen_acq": test_widen_acq();
       "acq_loop_dr26": test_acq_loop();
       "maint_wait_acq": test_maint_wait_acq();
+      "tag_err_wait_acq": test_tag_err_wait_acq();
       "reset_one_cycle_hc": test_reset_one_cycle_hc();
       "rand_hc", "rand_hc_b": begin
         u_host.ready_pct = 40 + rnd(60);
