@@ -626,6 +626,29 @@ tests below are listed in each build's ``tests.txt``.
        answered and ``BUSY`` must fall within 6 x ``NUM_SM`` round trips of
        the maximum fabric latency plus 100 cycles, plus 32 cycles per set.
        The reference model checks every load
+   * - ``sys_acq_commit`` (I)
+     - 12 rounds (``_long``: 64) with the fabric answering in 10 to 50
+       cycles, after a commit that gives partition 0 ways 0 to 7. In cycles 0
+       to 3 every SM issues three requests of the kinds of ``sys_acq_maint``,
+       one per warp, to one to three new host-coherent lines, and the
+       ``COMMIT`` transfer starts 0 to 15 cycles after cycle 0. The rounds
+       alternate between two commits. One gives partition 0 a mask of 2 to 8
+       ways disjoint from its old one, so every way in which a round line can
+       be pending moves. The other moves the bucket of the round lines to
+       another slice, and in half of these rounds a line of another bucket on
+       the old slice is loaded and stored as well. Every request must be
+       answered and ``BUSY`` must fall within 6 x ``NUM_SM`` round trips of
+       the maximum fabric latency plus 100 cycles, plus three passes over
+       the sets at 32 cycles a set, plus 200 cycles. ``STATUS.ERROR`` must
+       read 0, ``IRQ_STATUS`` must hold ``COMMIT_DONE`` alone, and every live
+       register must equal its shadow and the values written. The reference
+       model checks every load. ``STATUS`` is polled through the commit, and
+       a system-port transaction of a round line while ``STEP`` reads 2 shows
+       a pending line in a moving way (3, a pending line of the moving bucket
+       in ``DRAIN``). The test fails unless some way round has such a line
+       and a walk pass held at one of its sets, counted by a probe of stage
+       T4 of the slices, and some bucket round has a pending line in
+       ``DRAIN``
    * - ``reconf_edge``
      - Section 7
    * - ``host_commit_rand``, ``host_dr21``, ``host_reject``,

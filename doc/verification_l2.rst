@@ -652,6 +652,28 @@ test                       what it checks
                            walk's wait, eight rounds. Every request and token
                            is answered and the command ends within 5,000
                            cycles, and every loaded byte is legal.
+``tag_err_wait_acq``       Variant I. A host-coherent line has its first
+                           ReadOnce out for 300 cycles, with load targets of
+                           different sector masks and write-through stores of
+                           every source, and two bits of its pending tag entry
+                           flip. A clean or clean-invalidate then starts, 12
+                           rounds, by partition, by a range around the line,
+                           by a range that leaves it out, by ``hc``, by a way
+                           mask and by a bucket, the last two with the line's
+                           way or bucket chosen or left out at random. The
+                           walk must be held at the set in every round,
+                           because a way whose entry was lost holds it
+                           whatever the selection. ``TOKEN_SYS_ACQ`` arrive
+                           before the command in half of the rounds and while
+                           the walk is held in all of them, and the host
+                           rewrites its words of the line during the hold.
+                           Every request and token is answered without error,
+                           the command ends and ``o_evt.tag_uncorr`` pulses
+                           once, within the first ReadOnce plus two round
+                           trips of 150 cycles per request plus three passes
+                           over the sets at 32 cycles a set. Every loaded byte
+                           is legal, and the load after the held token returns
+                           the host's words.
 ``reset_one_cycle_hc``     Variant I. One-cycle resets under backpressure,
                            each meeting a held handshake, then traffic checked.
 ========================== ====================================================
