@@ -338,7 +338,7 @@ AtomicCompare data return, and requires the other slice's ReadOnce loads to
 be answered meanwhile, R never to wait, and every value to be right. ``dv/l2i`` tests one slice in variant I against an ACE5-Lite host
 model with its own memory, latency and backpressure, which executes ReadOnce,
 WriteUnique and the AXI5 atomics with its own arithmetic, and a host agent
-that writes host memory directly (12 tests): host-coherent reads with up to
+that writes host memory directly (18 tests): host-coherent reads with up to
 12 ReadOnce overlapped, write-through ordering (a load behind a store waits
 for its B; a second store is sent after the first B), every integer atomic at
 32 and 64 bits with its ``AWATOP``, every vector of
@@ -350,6 +350,10 @@ per-source ownership of words and host-write history. Its test
 ``dr23_r_ready`` holds the slice's responses while memory fills, ReadOnce
 loads and host atomics return, and fails on any cycle with R valid and not
 ready. Both DR-23 tests fail on the engine that lowered RREADY for a full
-fill path. The top-level tests of
-``pbl_top_i`` are written separately. Timing at 533 MHz has not been run for
-these modules.
+fill path. Further tests cover tag errors on host-coherent lines, a load
+that allocates on a present line after a ReadOnce (DR-22), the widened
+fetch beside SYS acquires, a warp looping on SYS acquires beside
+host-coherent loads, a maintenance walk and a walk held by a lost tag entry
+beside SYS acquires, and a one-cycle reset. The top-level tests of
+``pbl_top_i`` are written separately. The layout of ``pbl_sys_i`` at the
+reduced size is given in :doc:`implementation` (section 7).
