@@ -5,7 +5,9 @@
 
 // Bound into every pbl_sram_2p; only the tag RAM (one row of 16 coded ways per
 // set) acts. On request the chosen row is written again for one cycle, by
-// forcing the write port while the slice is idle, with the listed bits flipped.
+// forcing the write port, with the listed bits flipped. The force waits for a
+// cycle in which the slice itself does not write the RAM, because the forced
+// port would drop that write.
 module pbl_l2_tag_inject #(
     parameter int WIDTH  = 64,
     parameter int ADDR_W = 8
@@ -27,7 +29,7 @@ module pbl_l2_tag_inject #(
       active    = 1'b0;
       tag_armed = 1'b0;
       tag_injected++;
-    end else if (tag_armed && WIDTH == TAG_ROW_W) begin
+    end else if (tag_armed && WIDTH == TAG_ROW_W && !pbl_sram_2p.i_wen) begin
       row_addr = ADDR_W'(tag_set);
       bad_row  = pbl_sram_2p.g_model.mem_r[row_addr];
       foreach (tag_flip_bit[idx]) bad_row[tag_flip_bit[idx]] = ~bad_row[tag_flip_bit[idx]];
