@@ -3,6 +3,20 @@
 // HBM pseudo-channel model, AXI4 256-bit slave
 // =============================================================================
 
+// Error responses held back per port. While hold is set, a port keeps every
+// R beat and B response with an error until its release cycle and then
+// offers it without a stall, so that a test can hand several error reports
+// to the block in one cycle.
+package pbl_mem_hold_pkg;
+  import pbl_pkg::*;
+  import pbl_tb_pkg::*;
+
+  bit hold[MAX_SLICE];
+  longint release_cycle[MAX_SLICE];
+  bit held_r[MAX_SLICE];
+  bit held_b[MAX_SLICE];
+endpackage
+
 module pbl_mem_model
   import pbl_pkg::*;
   import pbl_tb_pkg::*;
@@ -91,6 +105,22 @@ module pbl_mem_model
     o_rresp   = '0;
     o_rlast   = 1'b0;
   end
+
+  function automatic bit error_held(logic [1:0] resp);
+    return pbl_mem_hold_pkg::hold[PORT] && resp != AXI_RESP_OKAY &&
+        cycle < pbl_mem_hold_pkg::release_cycle[PORT];
+  endfunction
+
+  function automatic bit error_released(logic [1:0] resp);
+    return pbl_mem_hold_pkg::hold[PORT] && resp != AXI_RESP_OKAY &&
+        cycle >= pbl_mem_hold_pkg::release_cycle[PORT];
+  endfunction
+
+  // A released error response goes out without a stall
+  function automatic bit offer_now(logic [1:0] resp);
+    if (error_released(resp)) return 1'b1;
+    return $urandom_range(99) >= mem_stall_pct;
+  endfunction
 
   function automatic longint latency();
     if (mem_fixed_lat) return longint'(mem_lat);
@@ -232,7 +262,10 @@ module pbl_mem_model
       // Write response
       if (o_bvalid && i_bready) void'(b_q.pop_front());
       if (!(o_bvalid && !i_bready)) begin
-        if (b_q.size() != 0 && b_q[0].due <= cycle && $urandom_range(99) >= mem_stall_pct) begin
+        if (b_q.size() != 0 && b_q[0].due <= cycle && error_held(b_q[0].resp)) begin
+          pbl_mem_hold_pkg::held_b[PORT] = 1'b1;
+          o_bvalid <= 1'b0;
+        end else if (b_q.size() != 0 && b_q[0].due <= cycle && offer_now(b_q[0].resp)) begin
           o_bvalid <= 1'b1;
           o_bid    <= b_q[0].id;
           o_bresp  <= b_q[0].resp;
@@ -378,7 +411,12 @@ module pbl_mem_model
       o_rvalid <= 1'b0;
       return;
     end
-    if (r_index >= 0 && $urandom_range(99) >= mem_stall_pct) begin
+    if (r_index >= 0 && error_held(ar_q[r_index].resp)) begin
+      pbl_mem_hold_pkg::held_r[PORT] = 1'b1;
+      o_rvalid <= 1'b0;
+      return;
+    end
+    if (r_index >= 0 && offer_now(ar_q[r_index].resp)) begin
       longint                  addr;
       logic   [AXI_DATA_W-1:0] data;
       addr = beat_addr(ar_q[r_index], ar_q[r_index].beat);
