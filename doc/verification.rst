@@ -766,6 +766,18 @@ stalls.
      - One to four stores from different warps of one SM, then a GPU or SYS
        release. Response cycle minus the last store response, which is the
        SM-port view of the last L2 acknowledge.
+   * - ``host_read_rate`` (D)
+     - At most 268 cycles from the first to the last beat of a 256-beat
+       host read of L2 hits
+     - Four rounds at random line-aligned starts, each range of 64 lines
+       spread over the slices. A host INCR write of 256 beats of 32 B with
+       every strobe set, a host read of the range so that every sector is
+       present, 500 idle cycles, then the timed INCR read of 256 beats of
+       32 B with ``RREADY`` high throughout. Every beat must be OKAY with the
+       written bytes, and ``HIT_COUNT`` and ``MISS_COUNT`` of ``HOST_PART``
+       must grow by 256 and 0. Cycles from the handshake of the first beat
+       to that of the last, printed per round and checked for the worst.
+       ``d16x16s`` runs it in ``make test-long``.
    * - ``isolation``
      - Partition 1 keeps at least 90% of its undisturbed hit bandwidth, and
        the shrink ends within 12,000 cycles

@@ -1048,3 +1048,130 @@ task automatic test_host_reset();
   read_back();
   quiesce();
 endtask
+
+// ===========================================================================
+// Host read rate on L2 hits (D)
+// ===========================================================================
+localparam int RATE_BEATS = 256;
+localparam longint RATE_LIMIT = 268;
+
+bit rate_watch;
+
+always @(posedge clk) begin
+  if (rate_watch && rst_n && !host_rready) tb_error("host R ready low during the rate read");
+end
+
+task automatic read_counter(int part, bit miss, output longint value);
+  logic [APB_DATA_W-1:0] data;
+  u_apb.read(REG_HIT_COUNT + APB_ADDR_W'(8 * part) + (miss ? 12'h4 : 12'h0), data);
+  value = longint'(data);
+endtask
+
+// Writes every byte of a 256-beat range, reads it once so that every sector
+// is present, then times a second read of it
+task automatic host_rate_round(int round, output longint span);
+  longint                   start;
+  longint                   hits_before;
+  longint                   misses_before;
+  longint                   hits_after;
+  longint                   misses_after;
+  host_txn                  write_txn;
+  host_txn                  read_txn;
+  logic    [AXI_DATA_W-1:0] written       [$];
+  int                       slices        [int];
+  span  = NEVER;
+  start = alloc_lines(2 * RATE_BEATS / NUM_SECTOR) + longint'($urandom_range(63)) * LINE_BYTES;
+  for (int line = 0; line < RATE_BEATS / NUM_SECTOR; line++)
+    slices[slice_of_line(start+line*LINE_BYTES, NUM_SLICE)] = 1;
+
+  // Every byte written, then read once
+  write_txn = new_host_txn(1, 1, start, RATE_BEATS - 1, 3'd5, AXI_BURST_INCR);
+  for (int beat = 0; beat < RATE_BEATS; beat++) begin
+    logic [AXI_DATA_W-1:0] data;
+    for (int w = 0; w < AXI_DATA_W / 32; w++) data[w*32+:32] = $urandom();
+    write_txn.data.push_back(data);
+    write_txn.strb.push_back('1);
+    written.push_back(data);
+  end
+  host_run(write_txn);
+  host_run(new_host_txn(0, 2, start, RATE_BEATS - 1, 3'd5, AXI_BURST_INCR));
+
+  // Block quiet before the timed read
+  wait_cycles(500);
+  for (int port = 0; port < NUM_SLICE; port++) begin
+    if (mem_open_reads[port] != 0 || mem_awvalid[port] || mem_arvalid[port])
+      tb_error($sformatf("memory port %0d still busy before the timed read", port));
+  end
+  read_counter(cfg_host_part, 0, hits_before);
+  read_counter(cfg_host_part, 1, misses_before);
+
+  // Timed read with R ready high throughout
+  read_txn   = new_host_txn(0, 3, start, RATE_BEATS - 1, 3'd5, AXI_BURST_INCR);
+  rate_watch = 1;
+  host_run(read_txn);
+  rate_watch = 0;
+
+  // Every beat OKAY with the written bytes
+  if (read_txn.resp.size() != RATE_BEATS || read_txn.data.size() != RATE_BEATS) begin
+    tb_error($sformatf(
+             "rate read returned %0d beats, expected %0d", read_txn.resp.size(), RATE_BEATS));
+    return;
+  end
+  for (int beat = 0; beat < RATE_BEATS; beat++) begin
+    if (read_txn.resp[beat] != AXI_RESP_OKAY || read_txn.data[beat] !== written[beat]) begin
+      tb_error($sformatf(
+               "rate read beat %0d at 0x%010x: RRESP %0d, data %s the written bytes",
+               beat,
+               start + beat * AXI_STRB_W,
+               read_txn.resp[beat],
+               read_txn.data[beat] === written[beat] ? "matches" : "differs from"
+               ));
+      return;
+    end
+  end
+
+  // Every sector hit
+  read_counter(cfg_host_part, 0, hits_after);
+  read_counter(cfg_host_part, 1, misses_after);
+  if (((misses_after - misses_before) & 64'hffff_ffff) != 0 ||
+      ((hits_after - hits_before) & 64'hffff_ffff) != RATE_BEATS)
+    tb_error($sformatf(
+             "rate read counted %0d hits and %0d misses, expected %0d hits",
+             (hits_after - hits_before) & 64'hffff_ffff,
+             (misses_after - misses_before) & 64'hffff_ffff,
+             RATE_BEATS
+             ));
+  span = read_txn.t_done - read_txn.t_first;
+  $display(
+      "host_read_rate seed %0d round %0d: %0d beats at 0x%010x over %0d slices in %0d cycles from the first beat to the last (limit %0d)",
+      seed, round, RATE_BEATS, start, slices.num(), span, RATE_LIMIT);
+endtask
+
+task automatic test_host_read_rate();
+  longint spans [$];
+  longint worst;
+  host_stall_pct   = 0;
+  host_rready_hold = 0;
+  worst            = 0;
+  for (int round = 0; round < 4 && error_count == 0; round++) begin
+    longint span;
+    host_rate_round(round, span);
+    spans.push_back(span);
+    if (span > worst) worst = span;
+  end
+  $display("host_read_rate: worst %0d cycles over %0d reads of %0d L2-hit beats (limit %0d)",
+           worst, spans.size(), RATE_BEATS, RATE_LIMIT);
+  if (worst > RATE_LIMIT)
+    tb_error($sformatf("256-beat host read of L2 hits took %0d cycles, above %0d", worst, RATE_LIMIT
+             ));
+endtask
+
+initial begin
+  wait (dispatched);
+  if (test_family == "host_read_rate") begin
+    claimed = 1;
+    if (VARIANT != 0) tb_error("host_read_rate needs variant D");
+    else test_host_read_rate();
+    finish_test();
+  end
+end
