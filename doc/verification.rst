@@ -459,6 +459,26 @@ tests below are listed in each build's ``tests.txt``.
      - Loads of lines whose memory reads answer SLVERR or DECERR get
        ``ERR_DATA``; ``IRQ_STATUS``, ``MEM_INFO`` and ``MEM_ADDR_LO`` log it;
        ``o_irq`` follows the enable and the W1C clear
+   * - ``mem_err_same_cycle``
+     - Memory errors reported in one cycle: a write error in the lower of
+       two slices and a read error in the higher, the reverse, read errors
+       in two slices, write errors in two slices, a read and a write error in
+       one slice (in each of the two), and both kinds in each of two slices,
+       with the slices drawn from the seed. A read error is the SLVERR beat of a
+       one-sector load above sector 0, and a write error the SLVERR B of a
+       write-back of sectors 1 to 3 by an address-range clean. The memory
+       models hold every error beat and B until one release cycle, and a
+       watch at the memory ports fails the test unless all are taken at the
+       same edge. ``MEM_INFO``, ``MEM_ADDR_LO`` and ``MEM_ADDR_HI`` must
+       name the lowest slice and, in that slice, the read (its sector
+       address) before the write (its line address). ``IRQ_STATUS`` bits 2
+       and 3 must show exactly the kinds that failed. Every case runs and
+       prints its outcome, and the test fails at the end if any broke the
+       rule.
+   * - ``mem_err_apart``
+     - The write-low, read-high case of ``mem_err_same_cycle`` with the
+       higher port released one cycle late. It passes only if the port watch
+       reports the handshakes apart (``+expect_error=handshakes``).
    * - ``smem``
      - Random carveout codes per SM through ``CARVEOUT0``, ``CARVEOUT1`` and
        a commit, random row writes and reads on every shared-memory port

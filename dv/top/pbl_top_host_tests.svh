@@ -1175,3 +1175,260 @@ initial begin
     finish_test();
   end
 end
+
+// ===========================================================================
+// Memory error reports in one cycle
+// ===========================================================================
+// First R beat and first B with an error taken at each memory port since
+// the watch was cleared, seen from the testbench side of the ports
+longint err_r_taken[MAX_SLICE];
+longint err_b_taken[MAX_SLICE];
+
+for (genvar port = 0; port < NUM_SLICE; port++) begin : g_err_taken
+  always @(posedge clk) begin
+    if (rst_n && mem_rvalid[port] && mem_rready[port] && mem_rresp[port] != AXI_RESP_OKAY &&
+        err_r_taken[port] == NEVER)
+      err_r_taken[port] = cycle;
+    if (rst_n && mem_bvalid[port] && mem_bready[port] && mem_bresp[port] != AXI_RESP_OKAY &&
+        err_b_taken[port] == NEVER)
+      err_b_taken[port] = cycle;
+  end
+end
+
+function automatic longint line_on_slice(int slice);
+  longint line;
+  do line = alloc_lines(1); while (slice_of_line(line, NUM_SLICE) != slice);
+  return line;
+endfunction
+
+// Cases whose log or interrupt bits broke the rule. Every case runs and
+// prints its outcome, and the test fails at the end if any was wrong.
+int mem_err_wrong;
+int mem_err_cases;
+
+// One read error on each slice of read_slices and one write (B) error on
+// each slice of write_slices, all handed to the block at one clock edge.
+// The ports of skew_slices are released one cycle late.
+task automatic mem_err_case(string name, int read_slices[$], int write_slices[$],
+                            int skew_slices[$] = '{});
+  longint                  write_lines  [$];
+  longint                  read_addrs   [$];
+  int                      load_ids     [$];
+  int                      ports        [int];
+  int                      expect_slice;
+  bit                      expect_write;
+  longint                  expect_addr;
+  longint                  start;
+  longint                  taken;
+  logic   [APB_DATA_W-1:0] data;
+  logic   [APB_DATA_W-1:0] info;
+  logic   [APB_DATA_W-1:0] addr_lo;
+  logic   [APB_DATA_W-1:0] addr_hi;
+  string                   seen;
+  bit                      wrong;
+
+  // Logs cleared, ports held
+  u_apb.write(REG_MEM_INFO, 32'h0);
+  u_apb.write(REG_IRQ_STATUS, 32'hc);
+  expect_reg(REG_MEM_INFO, 32'h0, 32'h1);
+  expect_reg(REG_IRQ_STATUS, 32'h0, 32'hc);
+  foreach (read_slices[k]) ports[read_slices[k]] = 1;
+  foreach (write_slices[k]) ports[write_slices[k]] = 1;
+  for (int port = 0; port < NUM_SLICE; port++) begin
+    err_r_taken[port] = NEVER;
+    err_b_taken[port] = NEVER;
+    pbl_mem_hold_pkg::held_r[port] = 0;
+    pbl_mem_hold_pkg::held_b[port] = 0;
+    pbl_mem_hold_pkg::release_cycle[port] = NEVER;
+    pbl_mem_hold_pkg::hold[port] = ports.exists(port);
+  end
+
+  // Expected log entry: the lowest slice, and there the read
+  expect_slice = NUM_SLICE;
+  expect_write = 0;
+  expect_addr  = 0;
+
+  // Dirty sectors 1 to 3 of one line per write slice, so the write-back
+  // starts above the line address that the log must hold
+  foreach (write_slices[k]) begin
+    int id;
+    write_lines.push_back(line_on_slice(write_slices[k]));
+    err_ranges.push_back('{base: write_lines[k], limit: write_lines[k] + LINE_BYTES,
+                         resp: AXI_RESP_SLVERR});
+    run_op(k % NUM_SM, store_req(
+           k,
+           write_lines[k],
+           {
+             {(LINE_BYTES - SECTOR_BYTES) {1'b1}}, {SECTOR_BYTES{1'b0}}
+           },
+           random_line(),
+           SCOPE_GPU
+           ), id);
+    if (ops[id].rsp.err != ERR_NONE)
+      tb_error($sformatf("store to 0x%010x answered err %0d", write_lines[k], ops[id].rsp.err));
+    if (write_slices[k] < expect_slice) begin
+      expect_slice = write_slices[k];
+      expect_write = 1;
+      expect_addr  = write_lines[k];
+    end
+  end
+
+  // One sector above sector 0 of a line per read slice, on lines above
+  // the cleaned range, so the walk never waits for their fills
+  foreach (read_slices[k]) begin
+    int sector;
+    sector = $urandom_range(NUM_SECTOR - 1, 1);
+    read_addrs.push_back(line_on_slice(read_slices[k]) + sector * SECTOR_BYTES);
+    err_ranges.push_back('{base: line_base(PA_W'(read_addrs[k])),
+                         limit: line_base(PA_W'(read_addrs[k])) + LINE_BYTES,
+                         resp: AXI_RESP_SLVERR});
+    if (read_slices[k] <= expect_slice) begin
+      expect_slice = read_slices[k];
+      expect_write = 0;
+      expect_addr  = read_addrs[k];
+    end
+  end
+
+  // Write-backs by a clean of the written lines, and the loads
+  if (write_lines.size() != 0) begin
+    longint lo;
+    longint hi;
+    lo = write_lines[0];
+    hi = write_lines[0];
+    foreach (write_lines[k]) begin
+      if (write_lines[k] < lo) lo = write_lines[k];
+      if (write_lines[k] > hi) hi = write_lines[k];
+    end
+    u_apb.write(REG_MAINT_LO, APB_DATA_W'(lo & 64'hffff_ff80));
+    u_apb.write(REG_MAINT_LO + 4, APB_DATA_W'((lo >> 32) & 64'hff));
+    u_apb.write(REG_MAINT_HI, APB_DATA_W'(hi & 64'hffff_ff80));
+    u_apb.write(REG_MAINT_HI + 4, APB_DATA_W'((hi >> 32) & 64'hff));
+    u_apb.write(REG_MAINT_CMD, maint_cmd_word(MSEL_RANGE, MACT_CLEAN, 0));
+  end
+  foreach (read_addrs[k])
+    load_ids.push_back(push_req(
+                       k % NUM_SM,
+                       load_req(
+                           8 + k,
+                           read_addrs[k],
+                           NUM_SECTOR'(1) << ((read_addrs[k] % LINE_BYTES) / SECTOR_BYTES),
+                           SCOPE_GPU)
+                       ));
+
+  // Every error response waiting at its port, then all offered at once
+  start = cycle;
+  while (cycle - start < 20000) begin
+    bit ready;
+    ready = 1;
+    foreach (read_slices[k]) ready &= pbl_mem_hold_pkg::held_r[read_slices[k]];
+    foreach (write_slices[k]) ready &= pbl_mem_hold_pkg::held_b[write_slices[k]];
+    if (ready) break;
+    @(posedge clk);
+  end
+  if (cycle - start >= 20000) begin
+    tb_error($sformatf("%s: error responses not all at the memory ports after 20,000 cycles", name
+             ));
+    return;
+  end
+  @(posedge clk);
+  foreach (ports[port]) pbl_mem_hold_pkg::release_cycle[port] = cycle + 2;
+  foreach (skew_slices[k]) pbl_mem_hold_pkg::release_cycle[skew_slices[k]] = cycle + 3;
+
+  // Every error handshake at one edge
+  start = cycle;
+  while (cycle - start < 200) begin
+    bit done;
+    done = 1;
+    foreach (read_slices[k]) done &= err_r_taken[read_slices[k]] != NEVER;
+    foreach (write_slices[k]) done &= err_b_taken[write_slices[k]] != NEVER;
+    if (done) break;
+    @(posedge clk);
+  end
+  taken = NEVER;
+  seen  = "";
+  foreach (read_slices[k]) begin
+    seen = {seen, $sformatf(" R%0d@%0d", read_slices[k], err_r_taken[read_slices[k]])};
+    if (taken == NEVER) taken = err_r_taken[read_slices[k]];
+    if (err_r_taken[read_slices[k]] != taken || taken == NEVER)
+      tb_error($sformatf("%s: memory error handshakes not in one cycle:%s", name, seen));
+  end
+  foreach (write_slices[k]) begin
+    seen = {seen, $sformatf(" B%0d@%0d", write_slices[k], err_b_taken[write_slices[k]])};
+    if (taken == NEVER) taken = err_b_taken[write_slices[k]];
+    if (err_b_taken[write_slices[k]] != taken || taken == NEVER)
+      tb_error($sformatf("%s: memory error handshakes not in one cycle:%s", name, seen));
+  end
+  foreach (ports[port]) pbl_mem_hold_pkg::hold[port] = 0;
+
+  // Loads answer ERR_DATA, the clean ends
+  foreach (load_ids[k]) begin
+    wait_done(load_ids[k]);
+    if (ops[load_ids[k]].rsp.err != ERR_DATA)
+      tb_error($sformatf(
+               "%s: load of 0x%010x with a read error answered err %0d",
+               name,
+               read_addrs[k],
+               ops[load_ids[k]].rsp.err
+               ));
+  end
+  start = cycle;
+  do u_apb.read(REG_STATUS, data); while (data[STATUS_BUSY_BIT] && cycle - start < 20000);
+  if (data[STATUS_BUSY_BIT]) tb_error($sformatf("%s: clean still busy", name));
+
+  // Both interrupt bits where both kinds failed, the log by the rule
+  u_apb.read(REG_IRQ_STATUS, data);
+  u_apb.read(REG_MEM_INFO, info);
+  u_apb.read(REG_MEM_ADDR_LO, addr_lo);
+  u_apb.read(REG_MEM_ADDR_LO + 4, addr_hi);
+  wrong = data[3:2] != {write_slices.size() != 0, read_slices.size() != 0} ||
+      info[5:0] != {4'(expect_slice), expect_write, 1'b1} ||
+      {addr_hi[7:0], addr_lo} != 40'(expect_addr);
+  mem_err_cases++;
+  if (wrong) mem_err_wrong++;
+  $display(
+      "%s:%s taken at cycle %0d; IRQ_STATUS %08x, MEM_INFO %08x, MEM_ADDR %02x_%08x; expected IRQ_STATUS[3:2] %0d%0d, slice %0d %s 0x%010x%s",
+      name, seen, taken, data, info, addr_hi[7:0], addr_lo, write_slices.size() != 0,
+      read_slices.size() != 0, expect_slice, expect_write ? "write" : "read", expect_addr,
+      wrong ? ": against the rule" : "");
+  err_ranges.delete();
+endtask
+
+task automatic test_mem_err_same_cycle(bit skew);
+  int low;
+  int high;
+  if (NUM_SLICE < 2) begin
+    tb_error("mem_err_same_cycle needs two slices");
+    return;
+  end
+  low  = $urandom_range(NUM_SLICE - 2);
+  high = $urandom_range(NUM_SLICE - 1, low + 1);
+  if (skew) begin
+    mem_err_case("write low, read high, high a cycle late", '{high}, '{low}, '{high});
+    return;
+  end
+  mem_err_case("write low, read high", '{high}, '{low});
+  mem_err_case("read low, write high", '{low}, '{high});
+  mem_err_case("reads in two slices", '{low, high}, '{});
+  mem_err_case("writes in two slices", '{}, '{low, high});
+  mem_err_case("read and write in one slice", '{low}, '{low});
+  mem_err_case("read and write in one slice", '{high}, '{high});
+  mem_err_case("read and write low, read and write high", '{low, high}, '{low, high});
+  quiesce();
+  $display("mem_err_same_cycle: %0d of %0d cases logged by the rule",
+           mem_err_cases - mem_err_wrong, mem_err_cases);
+  if (mem_err_wrong != 0)
+    tb_error($sformatf(
+             "%0d of %0d cases of errors in one cycle logged against the rule",
+             mem_err_wrong,
+             mem_err_cases
+             ));
+endtask
+
+initial begin
+  wait (dispatched);
+  if (test_family == "mem_err_same_cycle" || test_family == "mem_err_apart") begin
+    claimed = 1;
+    test_mem_err_same_cycle(test_family == "mem_err_apart");
+    finish_test();
+  end
+end
