@@ -1048,3 +1048,387 @@ task automatic test_host_reset();
   read_back();
   quiesce();
 endtask
+
+// ===========================================================================
+// Host read rate on L2 hits (D)
+// ===========================================================================
+localparam int RATE_BEATS = 256;
+localparam longint RATE_LIMIT = 268;
+
+bit rate_watch;
+
+always @(posedge clk) begin
+  if (rate_watch && rst_n && !host_rready) tb_error("host R ready low during the rate read");
+end
+
+task automatic read_counter(int part, bit miss, output longint value);
+  logic [APB_DATA_W-1:0] data;
+  u_apb.read(REG_HIT_COUNT + APB_ADDR_W'(8 * part) + (miss ? 12'h4 : 12'h0), data);
+  value = longint'(data);
+endtask
+
+// Writes every byte of a 256-beat range, reads it once so that every sector
+// is present, then times a second read of it
+task automatic host_rate_round(int round, output longint span);
+  longint                   start;
+  longint                   hits_before;
+  longint                   misses_before;
+  longint                   hits_after;
+  longint                   misses_after;
+  host_txn                  write_txn;
+  host_txn                  read_txn;
+  logic    [AXI_DATA_W-1:0] written       [$];
+  int                       slices        [int];
+  span  = NEVER;
+  start = alloc_lines(2 * RATE_BEATS / NUM_SECTOR) + longint'($urandom_range(63)) * LINE_BYTES;
+  for (int line = 0; line < RATE_BEATS / NUM_SECTOR; line++)
+    slices[slice_of_line(start+line*LINE_BYTES, NUM_SLICE)] = 1;
+
+  // Every byte written, then read once
+  write_txn = new_host_txn(1, 1, start, RATE_BEATS - 1, 3'd5, AXI_BURST_INCR);
+  for (int beat = 0; beat < RATE_BEATS; beat++) begin
+    logic [AXI_DATA_W-1:0] data;
+    for (int w = 0; w < AXI_DATA_W / 32; w++) data[w*32+:32] = $urandom();
+    write_txn.data.push_back(data);
+    write_txn.strb.push_back('1);
+    written.push_back(data);
+  end
+  host_run(write_txn);
+  host_run(new_host_txn(0, 2, start, RATE_BEATS - 1, 3'd5, AXI_BURST_INCR));
+
+  // Block quiet before the timed read
+  wait_cycles(500);
+  for (int port = 0; port < NUM_SLICE; port++) begin
+    if (mem_open_reads[port] != 0 || mem_awvalid[port] || mem_arvalid[port])
+      tb_error($sformatf("memory port %0d still busy before the timed read", port));
+  end
+  read_counter(cfg_host_part, 0, hits_before);
+  read_counter(cfg_host_part, 1, misses_before);
+
+  // Timed read with R ready high throughout
+  read_txn   = new_host_txn(0, 3, start, RATE_BEATS - 1, 3'd5, AXI_BURST_INCR);
+  rate_watch = 1;
+  host_run(read_txn);
+  rate_watch = 0;
+
+  // Every beat OKAY with the written bytes
+  if (read_txn.resp.size() != RATE_BEATS || read_txn.data.size() != RATE_BEATS) begin
+    tb_error($sformatf(
+             "rate read returned %0d beats, expected %0d", read_txn.resp.size(), RATE_BEATS));
+    return;
+  end
+  for (int beat = 0; beat < RATE_BEATS; beat++) begin
+    if (read_txn.resp[beat] != AXI_RESP_OKAY || read_txn.data[beat] !== written[beat]) begin
+      tb_error($sformatf(
+               "rate read beat %0d at 0x%010x: RRESP %0d, data %s the written bytes",
+               beat,
+               start + beat * AXI_STRB_W,
+               read_txn.resp[beat],
+               read_txn.data[beat] === written[beat] ? "matches" : "differs from"
+               ));
+      return;
+    end
+  end
+
+  // Every sector hit
+  read_counter(cfg_host_part, 0, hits_after);
+  read_counter(cfg_host_part, 1, misses_after);
+  if (((misses_after - misses_before) & 64'hffff_ffff) != 0 ||
+      ((hits_after - hits_before) & 64'hffff_ffff) != RATE_BEATS)
+    tb_error($sformatf(
+             "rate read counted %0d hits and %0d misses, expected %0d hits",
+             (hits_after - hits_before) & 64'hffff_ffff,
+             (misses_after - misses_before) & 64'hffff_ffff,
+             RATE_BEATS
+             ));
+  span = read_txn.t_done - read_txn.t_first;
+  $display(
+      "host_read_rate seed %0d round %0d: %0d beats at 0x%010x over %0d slices in %0d cycles from the first beat to the last (limit %0d)",
+      seed, round, RATE_BEATS, start, slices.num(), span, RATE_LIMIT);
+endtask
+
+task automatic test_host_read_rate();
+  longint spans [$];
+  longint worst;
+  host_stall_pct   = 0;
+  host_rready_hold = 0;
+  worst            = 0;
+  for (int round = 0; round < 4 && error_count == 0; round++) begin
+    longint span;
+    host_rate_round(round, span);
+    spans.push_back(span);
+    if (span > worst) worst = span;
+  end
+  $display("host_read_rate: worst %0d cycles over %0d reads of %0d L2-hit beats (limit %0d)",
+           worst, spans.size(), RATE_BEATS, RATE_LIMIT);
+  if (worst > RATE_LIMIT)
+    tb_error($sformatf("256-beat host read of L2 hits took %0d cycles, above %0d", worst, RATE_LIMIT
+             ));
+endtask
+
+initial begin
+  wait (dispatched);
+  if (test_family == "host_read_rate") begin
+    claimed = 1;
+    if (VARIANT != 0) tb_error("host_read_rate needs variant D");
+    else test_host_read_rate();
+    finish_test();
+  end
+end
+
+// ===========================================================================
+// Memory error reports in one cycle
+// ===========================================================================
+// First R beat and first B with an error taken at each memory port since
+// the watch was cleared, seen from the testbench side of the ports
+longint err_r_taken[MAX_SLICE];
+longint err_b_taken[MAX_SLICE];
+
+for (genvar port = 0; port < NUM_SLICE; port++) begin : g_err_taken
+  always @(posedge clk) begin
+    if (rst_n && mem_rvalid[port] && mem_rready[port] && mem_rresp[port] != AXI_RESP_OKAY &&
+        err_r_taken[port] == NEVER)
+      err_r_taken[port] = cycle;
+    if (rst_n && mem_bvalid[port] && mem_bready[port] && mem_bresp[port] != AXI_RESP_OKAY &&
+        err_b_taken[port] == NEVER)
+      err_b_taken[port] = cycle;
+  end
+end
+
+function automatic longint line_on_slice(int slice);
+  longint line;
+  do line = alloc_lines(1); while (slice_of_line(line, NUM_SLICE) != slice);
+  return line;
+endfunction
+
+// Cases whose log or interrupt bits broke the rule. Every case runs and
+// prints its outcome, and the test fails at the end if any was wrong.
+int mem_err_wrong;
+int mem_err_cases;
+
+// One read error on each slice of read_slices and one write (B) error on
+// each slice of write_slices, all handed to the block at one clock edge.
+// The ports of skew_slices are released one cycle late.
+task automatic mem_err_case(string name, int read_slices[$], int write_slices[$],
+                            int skew_slices[$] = '{});
+  longint                  write_lines  [$];
+  longint                  read_addrs   [$];
+  int                      load_ids     [$];
+  int                      ports        [int];
+  int                      expect_slice;
+  bit                      expect_write;
+  longint                  expect_addr;
+  longint                  start;
+  longint                  taken;
+  logic   [APB_DATA_W-1:0] data;
+  logic   [APB_DATA_W-1:0] info;
+  logic   [APB_DATA_W-1:0] addr_lo;
+  logic   [APB_DATA_W-1:0] addr_hi;
+  string                   seen;
+  bit                      wrong;
+
+  // Logs cleared, ports held
+  u_apb.write(REG_MEM_INFO, 32'h0);
+  u_apb.write(REG_IRQ_STATUS, 32'hc);
+  expect_reg(REG_MEM_INFO, 32'h0, 32'h1);
+  expect_reg(REG_IRQ_STATUS, 32'h0, 32'hc);
+  foreach (read_slices[k]) ports[read_slices[k]] = 1;
+  foreach (write_slices[k]) ports[write_slices[k]] = 1;
+  for (int port = 0; port < NUM_SLICE; port++) begin
+    err_r_taken[port] = NEVER;
+    err_b_taken[port] = NEVER;
+    pbl_mem_hold_pkg::held_r[port] = 0;
+    pbl_mem_hold_pkg::held_b[port] = 0;
+    pbl_mem_hold_pkg::release_cycle[port] = NEVER;
+    pbl_mem_hold_pkg::hold[port] = ports.exists(port);
+  end
+
+  // Expected log entry: the lowest slice, and there the read
+  expect_slice = NUM_SLICE;
+  expect_write = 0;
+  expect_addr  = 0;
+
+  // Dirty sectors 1 to 3 of one line per write slice, so the write-back
+  // starts above the line address that the log must hold
+  foreach (write_slices[k]) begin
+    int id;
+    write_lines.push_back(line_on_slice(write_slices[k]));
+    err_ranges.push_back('{base: write_lines[k], limit: write_lines[k] + LINE_BYTES,
+                         resp: AXI_RESP_SLVERR});
+    run_op(k % NUM_SM, store_req(
+           k,
+           write_lines[k],
+           {
+             {(LINE_BYTES - SECTOR_BYTES) {1'b1}}, {SECTOR_BYTES{1'b0}}
+           },
+           random_line(),
+           SCOPE_GPU
+           ), id);
+    if (ops[id].rsp.err != ERR_NONE)
+      tb_error($sformatf("store to 0x%010x answered err %0d", write_lines[k], ops[id].rsp.err));
+    if (write_slices[k] < expect_slice) begin
+      expect_slice = write_slices[k];
+      expect_write = 1;
+      expect_addr  = write_lines[k];
+    end
+  end
+
+  // One sector above sector 0 of a line per read slice, on lines above
+  // the cleaned range, so the walk never waits for their fills
+  foreach (read_slices[k]) begin
+    int sector;
+    sector = $urandom_range(NUM_SECTOR - 1, 1);
+    read_addrs.push_back(line_on_slice(read_slices[k]) + sector * SECTOR_BYTES);
+    err_ranges.push_back('{base: line_base(PA_W'(read_addrs[k])),
+                         limit: line_base(PA_W'(read_addrs[k])) + LINE_BYTES,
+                         resp: AXI_RESP_SLVERR});
+    if (read_slices[k] <= expect_slice) begin
+      expect_slice = read_slices[k];
+      expect_write = 0;
+      expect_addr  = read_addrs[k];
+    end
+  end
+
+  // Write-backs by a clean of the written lines, and the loads
+  if (write_lines.size() != 0) begin
+    longint lo;
+    longint hi;
+    lo = write_lines[0];
+    hi = write_lines[0];
+    foreach (write_lines[k]) begin
+      if (write_lines[k] < lo) lo = write_lines[k];
+      if (write_lines[k] > hi) hi = write_lines[k];
+    end
+    u_apb.write(REG_MAINT_LO, APB_DATA_W'(lo & 64'hffff_ff80));
+    u_apb.write(REG_MAINT_LO + 4, APB_DATA_W'((lo >> 32) & 64'hff));
+    u_apb.write(REG_MAINT_HI, APB_DATA_W'(hi & 64'hffff_ff80));
+    u_apb.write(REG_MAINT_HI + 4, APB_DATA_W'((hi >> 32) & 64'hff));
+    u_apb.write(REG_MAINT_CMD, maint_cmd_word(MSEL_RANGE, MACT_CLEAN, 0));
+  end
+  foreach (read_addrs[k])
+    load_ids.push_back(push_req(
+                       k % NUM_SM,
+                       load_req(
+                           8 + k,
+                           read_addrs[k],
+                           NUM_SECTOR'(1) << ((read_addrs[k] % LINE_BYTES) / SECTOR_BYTES),
+                           SCOPE_GPU)
+                       ));
+
+  // Every error response waiting at its port, then all offered at once
+  start = cycle;
+  while (cycle - start < 20000) begin
+    bit ready;
+    ready = 1;
+    foreach (read_slices[k]) ready &= pbl_mem_hold_pkg::held_r[read_slices[k]];
+    foreach (write_slices[k]) ready &= pbl_mem_hold_pkg::held_b[write_slices[k]];
+    if (ready) break;
+    @(posedge clk);
+  end
+  if (cycle - start >= 20000) begin
+    tb_error($sformatf("%s: error responses not all at the memory ports after 20,000 cycles", name
+             ));
+    return;
+  end
+  @(posedge clk);
+  foreach (ports[port]) pbl_mem_hold_pkg::release_cycle[port] = cycle + 2;
+  foreach (skew_slices[k]) pbl_mem_hold_pkg::release_cycle[skew_slices[k]] = cycle + 3;
+
+  // Every error handshake at one edge
+  start = cycle;
+  while (cycle - start < 200) begin
+    bit done;
+    done = 1;
+    foreach (read_slices[k]) done &= err_r_taken[read_slices[k]] != NEVER;
+    foreach (write_slices[k]) done &= err_b_taken[write_slices[k]] != NEVER;
+    if (done) break;
+    @(posedge clk);
+  end
+  taken = NEVER;
+  seen  = "";
+  foreach (read_slices[k]) begin
+    seen = {seen, $sformatf(" R%0d@%0d", read_slices[k], err_r_taken[read_slices[k]])};
+    if (taken == NEVER) taken = err_r_taken[read_slices[k]];
+    if (err_r_taken[read_slices[k]] != taken || taken == NEVER)
+      tb_error($sformatf("%s: memory error handshakes not in one cycle:%s", name, seen));
+  end
+  foreach (write_slices[k]) begin
+    seen = {seen, $sformatf(" B%0d@%0d", write_slices[k], err_b_taken[write_slices[k]])};
+    if (taken == NEVER) taken = err_b_taken[write_slices[k]];
+    if (err_b_taken[write_slices[k]] != taken || taken == NEVER)
+      tb_error($sformatf("%s: memory error handshakes not in one cycle:%s", name, seen));
+  end
+  foreach (ports[port]) pbl_mem_hold_pkg::hold[port] = 0;
+
+  // Loads answer ERR_DATA, the clean ends
+  foreach (load_ids[k]) begin
+    wait_done(load_ids[k]);
+    if (ops[load_ids[k]].rsp.err != ERR_DATA)
+      tb_error($sformatf(
+               "%s: load of 0x%010x with a read error answered err %0d",
+               name,
+               read_addrs[k],
+               ops[load_ids[k]].rsp.err
+               ));
+  end
+  start = cycle;
+  do u_apb.read(REG_STATUS, data); while (data[STATUS_BUSY_BIT] && cycle - start < 20000);
+  if (data[STATUS_BUSY_BIT]) tb_error($sformatf("%s: clean still busy", name));
+
+  // Both interrupt bits where both kinds failed, the log by the rule
+  u_apb.read(REG_IRQ_STATUS, data);
+  u_apb.read(REG_MEM_INFO, info);
+  u_apb.read(REG_MEM_ADDR_LO, addr_lo);
+  u_apb.read(REG_MEM_ADDR_LO + 4, addr_hi);
+  wrong = data[3:2] != {write_slices.size() != 0, read_slices.size() != 0} ||
+      info[5:0] != {4'(expect_slice), expect_write, 1'b1} ||
+      {addr_hi[7:0], addr_lo} != 40'(expect_addr);
+  mem_err_cases++;
+  if (wrong) mem_err_wrong++;
+  $display(
+      "%s:%s taken at cycle %0d; IRQ_STATUS %08x, MEM_INFO %08x, MEM_ADDR %02x_%08x; expected IRQ_STATUS[3:2] %0d%0d, slice %0d %s 0x%010x%s",
+      name, seen, taken, data, info, addr_hi[7:0], addr_lo, write_slices.size() != 0,
+      read_slices.size() != 0, expect_slice, expect_write ? "write" : "read", expect_addr,
+      wrong ? ": against the rule" : "");
+  err_ranges.delete();
+endtask
+
+task automatic test_mem_err_same_cycle(bit skew);
+  int low;
+  int high;
+  if (NUM_SLICE < 2) begin
+    tb_error("mem_err_same_cycle needs two slices");
+    return;
+  end
+  low  = $urandom_range(NUM_SLICE - 2);
+  high = $urandom_range(NUM_SLICE - 1, low + 1);
+  if (skew) begin
+    mem_err_case("write low, read high, high a cycle late", '{high}, '{low}, '{high});
+    return;
+  end
+  mem_err_case("write low, read high", '{high}, '{low});
+  mem_err_case("read low, write high", '{low}, '{high});
+  mem_err_case("reads in two slices", '{low, high}, '{});
+  mem_err_case("writes in two slices", '{}, '{low, high});
+  mem_err_case("read and write in one slice", '{low}, '{low});
+  mem_err_case("read and write in one slice", '{high}, '{high});
+  mem_err_case("read and write low, read and write high", '{low, high}, '{low, high});
+  quiesce();
+  $display("mem_err_same_cycle: %0d of %0d cases logged by the rule",
+           mem_err_cases - mem_err_wrong, mem_err_cases);
+  if (mem_err_wrong != 0)
+    tb_error($sformatf(
+             "%0d of %0d cases of errors in one cycle logged against the rule",
+             mem_err_wrong,
+             mem_err_cases
+             ));
+endtask
+
+initial begin
+  wait (dispatched);
+  if (test_family == "mem_err_same_cycle" || test_family == "mem_err_apart") begin
+    claimed = 1;
+    test_mem_err_same_cycle(test_family == "mem_err_apart");
+    finish_test();
+  end
+end
