@@ -1445,7 +1445,9 @@ missing report or a line that it cannot parse.
 
 The table gives each whole unit at ``157b4f4``, the first commit at which
 every build ran through the sizing step, and at ``b20866a``, after the
-changes listed in the next table. Cells and flip-flops are those of
+changes listed in the next table. The L1 was run again at ``0dfac7a``, whose
+RTL is the delivered RTL, and meets in both variants. The slice and the
+crossbar were not run on the delivered RTL. Cells and flip-flops are those of
 synthesis, before the fan-out trees. In the slice the sizing step ends with
 RSZ-0062 (not every violation repaired) after about 1,300 moves, and moved
 the worst slack of ``l2_slice-D`` at ``157b4f4`` from -275.7 ps to
@@ -1476,6 +1478,13 @@ the worst slack of ``l2_slice-D`` at ``157b4f4`` from -275.7 ps to
      - 110
      - -68.7
      - 1
+   * - ``l1-D``
+     - ``0dfac7a``
+     - 129,922
+     - 16,250
+     - 110
+     - +20.1
+     - 0
    * - ``l1-I``
      - ``157b4f4``
      - 129,391
@@ -1490,6 +1499,13 @@ the worst slack of ``l2_slice-D`` at ``157b4f4`` from -275.7 ps to
      - 110
      - -26.9
      - 10
+   * - ``l1-I``
+     - ``0dfac7a``
+     - 131,152
+     - 16,513
+     - 110
+     - +0.3
+     - 0
    * - ``xbar-D``
      - ``157b4f4``
      - 227,993
