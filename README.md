@@ -212,6 +212,8 @@ says otherwise.
 | Sector stream, the four sectors of each line loaded by four SMs, 80% of one port at 300 cycles | not met: 37.5%, 35.0% and 27.5% at 150, 300 and 400 cycles from 4 SMs (D and I), where 128 one-sector L1 MSHRs allow at most 42.7% at 300 cycles, which the test takes as its bound there; 38.3%, 35.9% and 28.3% from 16 SMs at `ed33b8f`; the slice's 128-entry target pool bounds it at about 39% at 300 cycles and each one-sector load's two T0 slots at 50% (known issues, miss path) | `miss_bw_sector` in `dv/top/d4x4` and `i4x4` (`make test`), `dv/top/d16x16s` (`make test-long`, listed as known) |
 | Hc loads beside a warp looping on SYS acquires (variant I, DR-26) | worst 578 cycles against the bound of 1,000, every value checked | `sys_acq_loop` in `dv/top/i4x4`, `acq_loop_dr26` in `dv/l2i` (`make test`) |
 | Maintenance command beside SYS acquires on a pending host-coherent line (variant I) | every request answered and the command ended in each of 12 rounds, worst round 456 cycles against the test's bound of 5,648; 64 rounds of `sys_acq_maint_long` passed at `5376574` | `sys_acq_maint` in `dv/top/i4x4` (`make test`), `sys_acq_maint_long` (`make test-long`) |
+| Commit beside SYS acquires on pending host-coherent lines, and a walk held by a lost tag entry (variant I) | every request answered and every commit ended without error at seeds 1 to 12, worst round 805 cycles against the test's bound of 9,944; 64 rounds of `sys_acq_commit_long` passed at seed 1; in the slice, worst round 912 cycles against 11,244 at seeds 1 to 12 | `sys_acq_commit` in `dv/top/i4x4`, `tag_err_wait_acq` in `dv/l2i` (`make test`), `sys_acq_commit_long` (`make test-long`) |
+| Host read of 256 L2-hit beats within 268 cycles, first beat to last | 258 cycles in each of 32 reads (seeds 1 to 8, four starts each) | `host_read_rate` in `dv/top/d4x4` (`make test`) |
 | 533 MHz on ASAP7 | not signed off: routed with no router DRC violation and no negative setup or hold slack at the slow and fast corners, on the delivered RTL: `xbar_alloc-D` (setup +392.0 ps slow, hold +16.3 ps fast), `xbar_out-D` (+144.7, +11.3), `xbar_in-D` (+475.0, +9.0), `l2_inq_part-D` (+338.2, +11.7) and `l2_atomic-D` (+250.9, +5.8) at `9973272`, `regs-D` (+98.3, +8.3), `regs-I` (+93.9, +9.9), `reconfig-D` (+428.3, +12.0), `reconfig-I` (+414.6, +7.6), `l2_maint-D` (+506.7, +12.9) and `sys_i-D` (+247.6, +20.1) at `076176f`; every other build that was placed meets after placement on earlier RTL (closest `l2_mem_axi-D`, +3.1 ps); several builds were timed only before placement | `make pnr`, `make pnr-report`; `make pnr-place-resized`, `make pnr-place-timing` (see `doc/implementation.rst` section 7) |
 
 Lists of `make test-long` were run in part, most of them on earlier RTL;
@@ -434,26 +436,40 @@ Each line gives the issue and its reason. The design is not ready for release.
   only a `$past` in a same-cycle implication was seen to fire after a
   one-cycle reset (`a_shadow_frozen_in_commit`, `a_flip_held`,
   `a_host_part_while_idle`); the `|=>` properties were changed the same way
-  without a failing case. The AND of `o_sm_req_ready` with `i_rst_n` sits at
-  the end of the L1's request ready path, and `make synth-whole` was not run
-  after it.
+  without a failing case.
 - System acquire walk (variant I): a SYS acquire walk clears a pending
   host-coherent line once, at its first visit of the set, so it no longer
   livelocks against a maintenance walk that waits for that line
   (`sys_acq_maint` in `dv/top/i4x4`, `maint_wait_acq` in `dv/l2i`). On every
   retry of a held set the walk still drops the set's valid host-coherent
-  lines that are not pending, which costs refetches, not progress. No
-  variant I test runs the way or bucket moves of a commit beside SYS
-  acquires; they take the maintenance walk's path. `reconf_rand` meets no
-  host or system-port traffic, and `sys_acq_maint`'s bound of 6 x `NUM_SM`
-  fabric round trips plus 32 cycles a set is the testbench's own, because
-  the specification gives no walk rate.
-- Error log: when one slice reports a memory read error and a write error in
-  the same cycle, the read error is logged; no test reaches that case.
-- Host read rate: no committed test checks the bound of `doc/interface.rst`
-  section 5.5 (256 beats of L2 hits within 268 cycles); a scratch run, not
-  committed, gave 259 to 262 cycles in `dv/top/d4x4` and 259 in
-  `dv/top/d16x16s`.
+  lines that are not pending, which costs refetches, not progress.
+  `sys_acq_commit` runs the way moves of a commit (step `WAYS`) and its
+  bucket moves beside SYS acquires on pending lines; under the
+  specification a bucket's clean (`BUCKET_CLEAN`) never meets a pending
+  line of its bucket, because `DRAIN` ends only when the old slice holds no
+  request or MSHR of it, so the bucket rounds test `DRAIN` waiting on
+  pending lines. A walk held by a lost tag entry is tested in the slice
+  bench only (`tag_err_wait_acq`), because the top bench has no tag
+  injection. `sys_acq_commit` proves that a way round reached a waiting
+  walk by a probe of stage T4 in each slice, the one hierarchical reference
+  into the design from the top bench. `reconf_rand` meets no host or
+  system-port traffic, and the bounds of `sys_acq_maint` and
+  `sys_acq_commit` (fabric round trips per request plus 32 cycles a set)
+  are the testbench's own, because the specification gives no walk rate.
+- Error log: `mem_err_same_cycle` (`dv/top/d4x4` and `i4x4`, listed as
+  known) fails. When a memory read error (R) and a write error (B) are taken
+  at the memory ports at the same edge, `MEM_INFO` and `MEM_ADDR` log the
+  write, in one slice and over a lower slice's read, where
+  `doc/interface.rst` section 6.2 says the read is logged (4 of its 7
+  cases, every seed, both variants). A slice reports a write error in the
+  cycle after its B and a read error when the beat leaves the memory port's
+  two-entry R buffer, so the two reports do not meet in one cycle. Either
+  the read error must be reported from the R handshake, or the
+  specification must state the report timing; neither is done.
+  `mem_err_apart` shows that the test's own watch fails a run in which the
+  two responses are not taken at one edge.
+- Host read rate: `host_read_rate` runs in `dv/top/d4x4` only; its line in
+  `dv/top/d16x16s` (`make test-long`) has not been run.
 - The reference model lets an acquiring warp synchronise with releases it
   learnt of only through another warp's release, which may be stricter than
   the memory model requires. Its memory grows with every written byte (about
