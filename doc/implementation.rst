@@ -895,16 +895,16 @@ path is the worst setup path at the slow corner.
      - ``i_squash_part[1]`` to ``o_look_line[25]``
      - ``1af9841``
    * - ``l2_tag_back-D``
-     - placed
-     - 15,687
-     - +107.4
-     - not run
-     - not run
-     - not run
+     - routed
+     - 15,635
+     - +68.7
+     - +690.4
+     - +28.4
+     - +8.7
      - 0
-     - not run
-     - ``i_t3_op[1]`` to ``o_t4_code[558]``
-     - ``1af9841``
+     - 0
+     - ``i_t3_op[0]`` to ``o_t4_code[100]``
+     - ``c6d584d``
    * - ``l2_tag_back-I``
      - placed
      - 15,844
@@ -1061,16 +1061,16 @@ path is the worst setup path at the slow corner.
      - ``i_maint[71]`` to ``o_reject``
      - ``076176f``
    * - ``sys_d-D``
-     - routed, RTL changed since
-     - 21,622
-     - +162.8
-     - +607.8
-     - +20.3
-     - +8.1
+     - routed
+     - 22,493
+     - +96.7
+     - +595.2
+     - +26.0
+     - +2.8
      - 0
      - 0
-     - ``u_rd.cur_r[1]`` to ``u_rd.final_r[31]``
-     - ``157b4f4``
+     - ``i_wstrb[27]`` to ``u_rd.full_r``
+     - ``c6d584d``
    * - ``sys_i-D``
      - routed
      - 10,318
