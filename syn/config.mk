@@ -111,9 +111,10 @@ export DESIGN_NAME        = pbl_l1_pipe
 # about 7,300 port bits need a die perimeter of about 710 um, and global
 # placement did not converge at 20%. At 12% and a density of 0.60 global
 # placement missed its routability target and global routing had not
-# converged after 12 of 30 congestion passes, so the cells are spread at 0.30.
+# converged after 12 of 30 congestion passes, so the cells are spread over
+# the die at 0.18.
 PBL_UTILIZATION          := 12
-PBL_PLACE_DENSITY        := 0.30
+PBL_PLACE_DENSITY        := 0.18
 else ifeq ($(PBL_UNIT),l1_lines)
 export DESIGN_NAME        = pbl_l1_lines
 else ifeq ($(PBL_UNIT),l1_data)
