@@ -162,8 +162,10 @@ export ADDITIONAL_LIBS  = $(wildcard $(ASAP7)/lib/NLDM/fakeram7_*.lib) \
                           $(wildcard $(ASAP7)/lib/NLDM/fakeregfile_*.lib)
 # The fakeram7 macros keep the platform's halo. A halo of 2 um let macro
 # placement stack them with row slivers in between, whose M2 rails the power
-# grid could not reach (PDN-0179).
-ifneq ($(filter l1 l1_data l2_slice l2_data_bank,$(PBL_UNIT)),)
+# grid could not reach (PDN-0179). In l1_pipe-D the tag and slot macros were
+# lined up along two die edges with 4 um channels, in which global routing
+# overflowed.
+ifneq ($(filter l1 l1_pipe l1_data l2_slice l2_data_bank,$(PBL_UNIT)),)
 export MACRO_PLACE_HALO = 10 10
 else
 export MACRO_PLACE_HALO = 2 2
