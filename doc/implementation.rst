@@ -974,15 +974,15 @@ path is the worst setup path at the slow corner.
      - ``5a45cb5``, not in the repository
    * - ``l2_mem_axi-D``
      - routed, hold fails at the fast corner
-     - 12,087
-     - +6.2
-     - +394.7
-     - +38.1
-     - -2.2
+     - 26,856
+     - +73.8
+     - +556.6
+     - +24.6
+     - -8.8
      - 0
      - 0
-     - ``i_mem_r[260]`` to ``o_mem_rready``
-     - ``7a26e10``
+     - ``_43745_`` to ``r1_data_r[81]``
+     - ``c6d584d``
    * - ``l2_sys-D``
      - not placed, 53,916 cells after the flow's synthesis
      - not run
@@ -1083,19 +1083,17 @@ path is the worst setup path at the slow corner.
      - ``i_rst_n`` to ``o_slc_wready[3]``
      - ``076176f``
 
-Eleven builds are routed on the delivered RTL (``xbar_alloc-D``,
-``xbar_out-D``, ``xbar_in-D``, ``reconfig-D``, ``reconfig-I``, ``regs-D``,
-``regs-I``, ``sys_i-D``, ``l2_inq_part-D``, ``l2_maint-D`` and
-``l2_atomic-D``), and ``make pnr-report`` run on the build folder of each finds
-it clean at both corners. The row of ``sys_d-D`` gives its run at ``157b4f4``;
-its RTL has changed since (RVALID and BVALID low in the first cycle of reset),
-and its run at ``076176f`` was stopped in detailed routing, in the second pass
-with 4,071 violations open after the first, before it finished. Each was taken
-through the whole flow by ``make pnr`` from the commit in its row, and the RTL
-that each of these builds reads is the same at that commit and at the head of
-main. ``regs-D``, ``regs-I`` and ``reconfig-D`` were synthesized from a merge
-of the same branches as ``076176f``, whose RTL of these units is the same as at
-``076176f``.
+Thirteen builds are routed clean on the delivered RTL (``xbar_alloc-D``,
+``xbar_out-D``, ``xbar_in-D``, ``l2_inq_part-D`` and ``l2_atomic-D`` at
+``9973272``, ``reconfig-D``, ``reconfig-I``, ``regs-D``, ``regs-I``,
+``sys_i-D`` and ``l2_maint-D`` at ``076176f``, ``sys_d-D`` and
+``l2_tag_back-D`` at ``c6d584d``), and ``make pnr-report`` run on the build
+folder of each finds it clean at both corners. Each was taken through the
+whole flow by ``make pnr`` from the commit in its row, and the RTL that each
+of these builds reads is the same at that commit and at the head of main.
+``regs-D``, ``regs-I`` and ``reconfig-D`` were synthesized from a merge of the
+same branches as ``076176f``, whose RTL of these units is the same as at
+``076176f``. ``l2_tag_back-D`` is routed for the first time.
 
 A build without a variant parameter is laid out once, as variant D. Builds
 marked as placed before a change have not been placed again since. ``l2_mshr-D``
@@ -1115,12 +1113,23 @@ control to the target RAM address, and the memory read index to the line
 read. The split
 ``l1_pipe-D`` (9,521 cells after synthesis) did not converge in global
 placement at 20% utilization and was stopped after 45 minutes, so its
-utilization is now 12%, which has not been run.
+utilization is now 12%. At 12% with the placement density at 0.30 or 0.18
+and a macro halo of 2 um, macro placement lined the 8 tag and 18 slot data
+macros along two die edges with 4 um channels between them, and global
+routing still held 5,248 and 3,967 congested cells after 10 of its 30
+congestion passes, almost all beside those macros. Both runs were stopped.
+With the platform's halo of 10 um and a density of 0.18 (``3caf27c``) global
+routing converged, and detailed routing had started when it was stopped at
+the end of the session's time, so the build has no routed result.
 
-Three builds failed hold at a macro input. ``l2_mem_axi-D`` was routed with
-no router violation, and at the fast corner the path from ``i_mrd[58]`` to
-the write address of the read-table macro is 2.2 ps short (TNS -2.7 ps),
-although the flow repairs hold with 10 ps to spare at both corners. Clock
+Three builds failed hold at a macro input. ``l2_mem_axi-D`` at ``c6d584d``
+was routed with no router violation, and at the fast corner 34 paths from
+``i_mrd`` to the write data of the read-table macro are short by up to
+8.8 ps (TNS -212.5 ps), although the repair after clock tree synthesis reads
+both corners and works to a margin of 10 ps. It found 11 hold endpoints and
+inserted 11 buffers there. Where the margin is lost between that repair and
+the routed parasitics has not been traced. At ``7a26e10`` the same kind of
+path was 2.2 ps short. Clock
 tree synthesis of ``l2_inq_store-D`` stopped when its hold repair reached the
 flow's buffer limit (RSZ-0060) after 942 buffers, with 32.7 ps of hold
 slack still missing at the write data inputs of the payload macros.
@@ -1157,11 +1166,6 @@ not reach their M2 rails. The units whose arrays become fakeram7 macros
 platform's halo of 10 um, and the power grid, placement and detailed
 placement of ``l1_data-D`` complete. Its clock tree synthesis was started
 and stopped to free the machine for other builds.
-
-One build meets by less than 60 ps. In ``l2_mem_axi-D`` (+3.1 ps) the
-memory read ready is decoded from the ID of the beat on the R channel,
-through the fill-space check of its sector, and leaves the unit in the same
-cycle.
 
 The tag pipeline was laid out whole (``l2_tag-D``, 50,363 placed instances)
 until it was split into ``l2_tag_front`` and ``l2_tag_back``. The cut lies on
