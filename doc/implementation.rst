@@ -1118,9 +1118,12 @@ and a macro halo of 2 um, macro placement lined the 8 tag and 18 slot data
 macros along two die edges with 4 um channels between them, and global
 routing still held 5,248 and 3,967 congested cells after 10 of its 30
 congestion passes, almost all beside those macros. Both runs were stopped.
-With the platform's halo of 10 um and a density of 0.18 (``3caf27c``) global
+With the platform's halo of 10 um and a density of 0.18 (``ef1d02b``) global
 routing converged, and detailed routing had started when it was stopped at
-the end of the session's time, so the build has no routed result.
+its first pass, so the build has no routed result. ``l2_tag_back-I`` at
+``c6d584d`` was stopped in the same way in detailed routing (first passes,
+681 violations open), and ``l2_tag_front-D`` at ``c6d584d`` at the start of
+detailed routing, to free memory for the other builds.
 
 Three builds failed hold at a macro input. ``l2_mem_axi-D`` at ``c6d584d``
 was routed with no router violation, and at the fast corner 34 paths from
