@@ -111,22 +111,18 @@ Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with bitwuzla, eqy,
 ccache, GNU `time` and Python 3 must be on the path; `.ci/run` installs the
 Debian packages among them. CI has 120 minutes on as few as 2 cores, so
 `make ci` must stay within 9,000 CPU seconds. The last `.ci/run` (clean
-clone at `5376574`, empty HOME, `CI=true`, 8 cores shared with two or three layout
-runs) took 1,859 s of wall time and 7,918 CPU seconds, as the table gives by
-stage. Every stage passed except `coverage`, whose report stopped on an
-exclusion line that the tag pipeline's new port had moved off its point;
-with the exclusion moved (`f346749`), `make coverage-report` on the same
-coverage data passed. The commits after `f346749` change documents, except `f2e8c18`, which
-merges two copies of a check in the `dv/l2i` bench (`dv/l2i`: 17 passed).
-The run was not repeated on 2 cores.
+clone at `47dcc61`, empty HOME, `CI=true`, 8 cores shared with three layout
+runs) passed in 2,343 s of wall time and 7,216 CPU seconds, as the table
+gives by stage. The commits after `47dcc61` change documents and the layout
+configuration of `l1_pipe` only. The run was not repeated on 2 cores.
 
 | Stage | Wall (s) | CPU (s) | Result |
 |---|---|---|---|
-| `lint` | 177 | 559 | passed |
-| `test` | 1,013 | 5,375 | 347 tests passed (builds 2,755 CPU s, of which `dv/top/d16x16s` 941, `dv/top/d4x4` 505 and `dv/top/i4x4` 512; tests 2,610) |
-| `coverage` | 12 | 11 | failed on the moved exclusion; at `f346749` 99.4% of lines (4,217 of 4,244), 98.5% of branches (1,848 of 1,876), every cover point hit |
-| `mutants` | 370 | 1,668 | 40 rows killed, 3 proved equivalent, 1 waived |
-| `formal` | 287 | 305 | 18 tasks passed |
+| `lint` | 164 | 477 | passed |
+| `test` | 1,501 | 4,943 | 352 tests passed, 2 known failing (`mem_err_same_cycle` in `dv/top/d4x4` and `i4x4`); builds of `dv/top/d16x16s` 869, `dv/top/d4x4` 524 and `dv/top/i4x4` 521 CPU s |
+| `coverage` | 10 | 10 | passed: 99.4% of lines (4,217 of 4,244), 98.5% of branches (1,848 of 1,876), every cover point hit |
+| `mutants` | 405 | 1,502 | 40 rows killed, 3 proved equivalent, 1 waived |
+| `formal` | 263 | 284 | 18 tasks passed |
 
 `dv/run.py` builds each `dv/<area>/tb*.f` and runs the tests of the matching
 `tests*.txt`, sharing the cores (`nproc`, or the CPU affinity) and the memory
@@ -196,7 +192,7 @@ in Icarus Verilog and checks its control outputs after reset, and
 ## Measured results
 
 The figures below were printed by the tests named, at seed 1, in the
-`make test` stage of the last `.ci/run` (at `5376574`), unless the row
+`make test` stage of the `.ci/run` at `5376574`, unless the row
 says otherwise.
 
 | Target (requirement) | Measured | Test (make target) |
@@ -212,9 +208,9 @@ says otherwise.
 | Sector stream, the four sectors of each line loaded by four SMs, 80% of one port at 300 cycles | not met: 37.5%, 35.0% and 27.5% at 150, 300 and 400 cycles from 4 SMs (D and I), where 128 one-sector L1 MSHRs allow at most 42.7% at 300 cycles, which the test takes as its bound there; 38.3%, 35.9% and 28.3% from 16 SMs at `ed33b8f`; the slice's 128-entry target pool bounds it at about 39% at 300 cycles and each one-sector load's two T0 slots at 50% (known issues, miss path) | `miss_bw_sector` in `dv/top/d4x4` and `i4x4` (`make test`), `dv/top/d16x16s` (`make test-long`, listed as known) |
 | Hc loads beside a warp looping on SYS acquires (variant I, DR-26) | worst 578 cycles against the bound of 1,000, every value checked | `sys_acq_loop` in `dv/top/i4x4`, `acq_loop_dr26` in `dv/l2i` (`make test`) |
 | Maintenance command beside SYS acquires on a pending host-coherent line (variant I) | every request answered and the command ended in each of 12 rounds, worst round 456 cycles against the test's bound of 5,648; 64 rounds of `sys_acq_maint_long` passed at `5376574` | `sys_acq_maint` in `dv/top/i4x4` (`make test`), `sys_acq_maint_long` (`make test-long`) |
-| Commit beside SYS acquires on pending host-coherent lines, and a walk held by a lost tag entry (variant I) | every request answered and every commit ended without error at seeds 1 to 12, worst round 805 cycles against the test's bound of 9,944; 64 rounds of `sys_acq_commit_long` passed at seed 1; in the slice, worst round 912 cycles against 11,244 at seeds 1 to 12 | `sys_acq_commit` in `dv/top/i4x4`, `tag_err_wait_acq` in `dv/l2i` (`make test`), `sys_acq_commit_long` (`make test-long`) |
-| Host read of 256 L2-hit beats within 268 cycles, first beat to last | 258 cycles in each of 32 reads (seeds 1 to 8, four starts each) | `host_read_rate` in `dv/top/d4x4` (`make test`) |
-| 533 MHz on ASAP7 | not signed off: routed with no router DRC violation and no negative setup or hold slack at the slow and fast corners, on the delivered RTL: `xbar_alloc-D` (setup +392.0 ps slow, hold +16.3 ps fast), `xbar_out-D` (+144.7, +11.3), `xbar_in-D` (+475.0, +9.0), `l2_inq_part-D` (+338.2, +11.7) and `l2_atomic-D` (+250.9, +5.8) at `9973272`, `regs-D` (+98.3, +8.3), `regs-I` (+93.9, +9.9), `reconfig-D` (+428.3, +12.0), `reconfig-I` (+414.6, +7.6), `l2_maint-D` (+506.7, +12.9) and `sys_i-D` (+247.6, +20.1) at `076176f`; every other build that was placed meets after placement on earlier RTL (closest `l2_mem_axi-D`, +3.1 ps); several builds were timed only before placement | `make pnr`, `make pnr-report`; `make pnr-place-resized`, `make pnr-place-timing` (see `doc/implementation.rst` section 7) |
+| Commit beside SYS acquires on pending host-coherent lines, and a walk held by a lost tag entry (variant I) | every request answered and every commit ended without error at seeds 1 to 12, worst round 805 cycles against the test's bound of 9,944 (run alone on the bench at `0dfac7a`); 64 rounds of `sys_acq_commit_long` passed at seed 1; in the slice, worst round 912 cycles against 11,244 at seeds 1 to 12 | `sys_acq_commit` in `dv/top/i4x4`, `tag_err_wait_acq` in `dv/l2i` (`make test`), `sys_acq_commit_long` (`make test-long`) |
+| Host read of 256 L2-hit beats within 268 cycles, first beat to last | 258 cycles in each of 32 reads (seeds 1 to 8, four starts each, run alone at `0dfac7a`) | `host_read_rate` in `dv/top/d4x4` (`make test`) |
+| 533 MHz on ASAP7 | not signed off: routed with no router DRC violation and no negative setup or hold slack at the slow and fast corners, on the delivered RTL: `xbar_alloc-D` (setup +392.0 ps slow, hold +16.3 ps fast), `xbar_out-D` (+144.7, +11.3), `xbar_in-D` (+475.0, +9.0), `l2_inq_part-D` (+338.2, +11.7) and `l2_atomic-D` (+250.9, +5.8) at `9973272`, `regs-D` (+98.3, +8.3), `regs-I` (+93.9, +9.9), `reconfig-D` (+428.3, +12.0), `reconfig-I` (+414.6, +7.6), `l2_maint-D` (+506.7, +12.9) and `sys_i-D` (+247.6, +20.1) at `076176f`, `sys_d-D` (+96.7, +2.8) and `l2_tag_back-D` (+68.7, +8.7) at `c6d584d`; `l2_mem_axi-D` is routed at `c6d584d` and misses hold at the fast corner by 8.8 ps; every other build that was placed meets after placement on earlier RTL; several builds were timed only before placement | `make pnr`, `make pnr-report`; `make pnr-place-resized`, `make pnr-place-timing` (see `doc/implementation.rst` section 7) |
 
 Lists of `make test-long` were run in part, most of them on earlier RTL;
 the table of `make test-long` above gives what was run where.
@@ -223,15 +219,16 @@ the table of `make test-long` above gives what was run where.
 
 Release 1.0 is held back by the following.
 
-- `make pnr`: 11 of the layout builds are routed clean at both corners on
-  the delivered RTL, and the run of `sys_d-D` on it was stopped in detailed
-  routing; the others are placed only, on earlier RTL, failing or not run (`doc/implementation.rst` section 7).
-- `make synth-whole` was last run before this landing's RTL changes. The
-  L1 met by +1.4 ps (D) and +0.0 ps (I) and the variant D slice by +1.7 ps
-  on the branches that `053f956` merged, and the variant I slice failed by
-  148.2 ps at `ff2cda0` (`doc/implementation.rst` section 8.3). It was not
-  run after the AND of `o_sm_req_ready` with `i_rst_n` at the end of the
-  L1's request ready path or after the slice's swept-set port.
+- `make pnr`: 13 of the layout builds are routed clean at both corners on
+  the delivered RTL; `l2_mem_axi-D` is routed and misses hold at the fast
+  corner, `l2_tag_front-D`, `l2_tag_back-I` and `l1_pipe-D` were stopped
+  before detailed routing ended, and the others are placed only, on earlier
+  RTL, failing or not run (`doc/implementation.rst` section 7).
+- `make synth-whole`: the whole L1 meets on the delivered RTL (+20.1 ps in
+  D, +0.3 ps in I, at `0dfac7a`). The slice and the crossbar were not run
+  on it; the variant D slice met by +1.7 ps on earlier RTL, and the variant
+  I slice failed by 148.2 ps at `ff2cda0` (`doc/implementation.rst`
+  section 8.3).
 - The `make test-long` lists have not been run in full on one commit, and
   the full-size lists only in part.
 - No gate-level `rand_small` with the crossbar, L1 or slice netlist has run
@@ -244,27 +241,26 @@ Release 1.0 is held back by the following.
 
 Each line gives the issue and its reason. The design is not ready for release.
 
-- Timing and layout: eleven reduced layout builds are routed with no router
-  DRC violation and no negative setup or hold slack at the slow and fast
-  corners, each from a commit whose RTL of that build is the delivered RTL
-  (`xbar_alloc-D`, `xbar_out-D`, `xbar_in-D`, `l2_inq_part-D` and
+- Timing and layout: thirteen reduced layout builds are routed with no
+  router DRC violation and no negative setup or hold slack at the slow and
+  fast corners, each from a commit whose RTL of that build is the delivered
+  RTL (`xbar_alloc-D`, `xbar_out-D`, `xbar_in-D`, `l2_inq_part-D` and
   `l2_atomic-D` at `9973272`; `reconfig-D`, `reconfig-I`, `regs-D`,
-  `regs-I`, `sys_i-D` and `l2_maint-D` at `076176f`; `make pnr-report`).
-  `sys_d-D` was routed clean at `157b4f4`, and its run on the delivered RTL
-  (`076176f`, host-port valids low in reset) was stopped in detailed routing
-  (second pass, 4,071 violations open after the first) before it finished. The RTL of `l1_pipe-D`, `l2_tag_front-D`, `l2_tag_back-D`,
-  `l2_tag_back-I` and `l2_mem_axi-D` changed after their last layout runs
-  (the SM request ready, the swept-set port of the tag pipeline, the memory
-  port's valids in reset), and they were not laid out again. The other
-  builds have placement timing or timing before placement only (`doc/implementation.rst` section
+  `regs-I`, `sys_i-D` and `l2_maint-D` at `076176f`; `sys_d-D` and
+  `l2_tag_back-D` at `c6d584d`; `make pnr-report`). `l2_mem_axi-D` at
+  `c6d584d` is routed with no router violation and meets setup (+73.8 ps),
+  and 34 paths from `i_mrd` to the write data of its read-table macro miss
+  hold at the fast corner by up to 8.8 ps; where the repair's 10 ps margin
+  is lost has not been traced. `l2_tag_back-I` and `l2_tag_front-D` at
+  `c6d584d` and `l1_pipe-D` (global routing converged with the 10 um macro
+  halo) were stopped in detailed routing, so they have no routed result. The other builds have placement timing or timing before placement only (`doc/implementation.rst` section
   7): `l1_out-D` meets after placement (+143.2 ps) and did not finish global
-  routing, `l2_mem_axi-D` is routed and meets setup but misses hold at the
-  fast corner by 2.2 ps at a macro address input, the input-queue bank build
+  routing, the input-queue bank build
   `l2_inq_store-D` met hold after clock tree synthesis with the higher
   buffer limit (3,089 buffers) and overflowed in global routing beside its
   macros, and is now set to 15% utilization, not run; `l2_mshr_table-D`
   was ended by the system for memory in detailed routing, `l1_lines`, `l1_mshr`,
-  `l1_pipe`, `l2_data_bank`, `l2_sys` and the three parts of the L2 MSHR
+  `l2_data_bank`, `l2_sys` and the three parts of the L2 MSHR
   table were not placed on the current RTL, `l1_fence`, `l1_rsp` and
   `l1_data` were placed on earlier RTL only, and before placement `l2_mshr_table-D` misses
   by 0.9 ps and `l2_mshr_lines-D` by 773.8 ps (a buffer chain of the
@@ -290,7 +286,9 @@ Each line gives the issue and its reason. The design is not ready for release.
   slice a target-RAM replay and a crossbar lane into a queue's head clear
   (-73.6 ps, -36.4 ps), the normalize-and-round stage of the fp adders
   (-33.2 ps) and one integer ALU bit (-12.4 ps). The variant I slice was
-  not timed whole at `b20866a`. The port
+  not timed whole at `b20866a`. At `0dfac7a`, whose RTL is the delivered
+  RTL, the whole L1 meets (+20.1 ps in D, +0.3 ps in I); the slice and the
+  crossbar were not run there. The port
   budgets count from the clock pin of one flip-flop of each unit, and the
   skew of that flip-flop against the others is not budgeted. The macro
   libraries have one corner, used at both. Stage T2 of the tag pipeline
