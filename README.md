@@ -166,8 +166,8 @@ runs the following, in addition.
 
 | Bench | Tests in `make test-long` only | Last run |
 |---|---|---|
-| `dv/top/d4x4`, `dv/top/i4x4` | litmus parts 2 to 7 (30 each), and the `*_long` tests (317 in `d4x4`, 318 in `i4x4`: 63 further parts of each litmus, `host_mp_long`, `reconf_rand_long` and, in `i4x4`, `sys_acq_maint_long`) | `host_mp_long` and `reconf_rand_long` in both builds and `sys_acq_maint_long` passed at seed 1 at `5376574`, each run alone on the `.ci/run` build (`host_mp_long` and `reconf_rand_long` also at seeds 2 and 3 at `86f4b38`, on the RTL before this landing's fixes); litmus parts 2 to 7 passed in `make test` of an earlier 8-core `.ci/run`, on earlier RTL; the long litmus parts were not run on this RTL |
-| `dv/top/d16x16s` | `rand_small` (moved out of CI for time, 326 CPU s at `9a8a1fd`), `regs`, `directed`, `acq_storm`, `isolation`, `miss_bw`, `miss_bw_sector` (known: 35.9% against 80%) and litmus parts other than `litmus_mp_part1` (40) | `miss_bw`, `isolation` and 15 litmus parts (MP 2, 3, 5; SB, WRC, IRIW, CoRR 1 to 3) passed at `4263b4a`; the rest passed in `make test` of an earlier 8-core `.ci/run`, on earlier RTL |
+| `dv/top/d4x4`, `dv/top/i4x4` | litmus parts 2 to 7 (30 each), and the `*_long` tests (317 in `d4x4`, 319 in `i4x4`: 63 further parts of each litmus, `host_mp_long`, `reconf_rand_long` and, in `i4x4`, `sys_acq_maint_long` and `sys_acq_commit_long`) | `host_mp_long` and `reconf_rand_long` in both builds and `sys_acq_maint_long` passed at seed 1 at `5376574`, each run alone on the `.ci/run` build (`host_mp_long` and `reconf_rand_long` also at seeds 2 and 3 at `86f4b38`, on the RTL before this landing's fixes); litmus parts 2 to 7 passed in `make test` of an earlier 8-core `.ci/run`, on earlier RTL; the long litmus parts were not run on this RTL |
+| `dv/top/d16x16s` | `rand_small` (moved out of CI for time, 326 CPU s at `9a8a1fd`), `regs`, `directed`, `acq_storm`, `isolation`, `miss_bw`, `miss_bw_sector` (known: 35.9% against 80%), `host_read_rate` (not run) and litmus parts other than `litmus_mp_part1` (40) | `miss_bw`, `isolation` and 15 litmus parts (MP 2, 3, 5; SB, WRC, IRIW, CoRR 1 to 3) passed at `4263b4a`; the rest passed in `make test` of an earlier 8-core `.ci/run`, on earlier RTL |
 | `dv/top/i16x16s` | all 40 | passed in `make test` of the last 8-core `.ci/run`, on the same earlier RTL |
 | `dv/top/d16x16`, `dv/top/i16x16` | full size, 324 and 325 (`sys_atomic` in `i16x16`) | 16 tests of `d16x16` and 19 of `i16x16` run alone at `ff72ed8`, all passed, see the known issues |
 | `dv/top/d1x1`, `dv/top/i1x1` | bring-up builds, 26 and 27 | all passed at `22c2b8e` (`dv/run.py top/d1x1 top/i1x1 --long`) |
