@@ -1956,6 +1956,56 @@ module tb
     end
   endfunction
 
+  // Every load, store and token of a walk round answered, then the command ended
+  task automatic walk_round_answered(int round, longint deadline);
+    xrsp_flit_t rsp;
+    foreach (walk_loads[n]) begin
+      logic [LINE_W-1:0] data;
+      for (int k = 1; k <= $countones(walk_loads[n].mask); k++) begin
+        while (!(rsp_log.exists(
+            walk_loads[n].key
+        ) && rsp_log[walk_loads[n].key].size() >= k)) begin
+          if (cycle > deadline)
+            fail($sformatf(
+                 "round %0d: load of source %0d mask %b not answered",
+                 round,
+                 walk_loads[n].src,
+                 walk_loads[n].mask
+                 ));
+          @(posedge clk);
+        end
+        rsp = rsp_log[walk_loads[n].key][k-1];
+        if (rsp.hdr.kind != XRSP_DATA) fail("load answered with another kind");
+        if (rsp.hdr.err != ERR_NONE) fail("load answered with an error");
+        if (!walk_loads[n].mask[rsp.hdr.sector])
+          fail("load answered with a sector it did not ask for");
+        data[SECTOR_W*rsp.hdr.sector+:SECTOR_W] = rsp.data;
+      end
+      check_walk_load(walk_loads[n], data);
+    end
+    foreach (walk_others[n]) begin
+      while (!(rsp_log.exists(
+          walk_others[n]
+      ) && rsp_log[walk_others[n]].size() >= 1)) begin
+        if (cycle > deadline)
+          fail($sformatf(
+               "round %0d: store or token of source %0d txn %0d not answered",
+               round,
+               walk_others[n] / TXN_COUNT,
+               walk_others[n] % TXN_COUNT
+               ));
+        @(posedge clk);
+      end
+      rsp = rsp_log[walk_others[n]][0];
+      checks++;
+      if (rsp.hdr.err != ERR_NONE) fail("store or token answered with an error");
+    end
+    while (maint_busy) begin
+      if (cycle > deadline) fail($sformatf("round %0d: maintenance command still busy", round));
+      @(posedge clk);
+    end
+  endtask
+
   task automatic walk_load(int src, longint line, logic [3:0] mask);
     xreq_flit_t flit;
     walk_load_t load;
@@ -2105,51 +2155,7 @@ module tb
       walk_load(0, other, 4'hF);
 
       // Every request answered and the command ended within the bound
-      foreach (walk_loads[n]) begin
-        logic [LINE_W-1:0] data;
-        for (int k = 1; k <= $countones(walk_loads[n].mask); k++) begin
-          while (!(rsp_log.exists(
-              walk_loads[n].key
-          ) && rsp_log[walk_loads[n].key].size() >= k)) begin
-            if (cycle > deadline)
-              fail($sformatf(
-                   "round %0d: load of source %0d mask %b not answered",
-                   round,
-                   walk_loads[n].src,
-                   walk_loads[n].mask
-                   ));
-            @(posedge clk);
-          end
-          rsp = rsp_log[walk_loads[n].key][k-1];
-          if (rsp.hdr.kind != XRSP_DATA) fail("load answered with another kind");
-          if (rsp.hdr.err != ERR_NONE) fail("load answered with an error");
-          if (!walk_loads[n].mask[rsp.hdr.sector])
-            fail("load answered with a sector it did not ask for");
-          data[SECTOR_W*rsp.hdr.sector+:SECTOR_W] = rsp.data;
-        end
-        check_walk_load(walk_loads[n], data);
-      end
-      foreach (walk_others[n]) begin
-        while (!(rsp_log.exists(
-            walk_others[n]
-        ) && rsp_log[walk_others[n]].size() >= 1)) begin
-          if (cycle > deadline)
-            fail($sformatf(
-                 "round %0d: store or token of source %0d txn %0d not answered",
-                 round,
-                 walk_others[n] / TXN_COUNT,
-                 walk_others[n] % TXN_COUNT
-                 ));
-          @(posedge clk);
-        end
-        rsp = rsp_log[walk_others[n]][0];
-        checks++;
-        if (rsp.hdr.err != ERR_NONE) fail("store or token answered with an error");
-      end
-      while (maint_busy) begin
-        if (cycle > deadline) fail($sformatf("round %0d: maintenance command still busy", round));
-        @(posedge clk);
-      end
+      walk_round_answered(round, deadline);
       $display("round %0d: %s %s, early tokens %0d, %0d waits on the set, done after %0d cycles",
                round, cmd.sel.name(), cmd.act.name(), early_tokens, walk_waits, cycle - start);
       quiesce();
@@ -2348,51 +2354,7 @@ module tb
       walk_load(0, line, 4'hF);
 
       // Every request answered and the command ended within the bound
-      foreach (walk_loads[n]) begin
-        logic [LINE_W-1:0] data;
-        for (int k = 1; k <= $countones(walk_loads[n].mask); k++) begin
-          while (!(rsp_log.exists(
-              walk_loads[n].key
-          ) && rsp_log[walk_loads[n].key].size() >= k)) begin
-            if (cycle > deadline)
-              fail($sformatf(
-                   "round %0d: load of source %0d mask %b not answered",
-                   round,
-                   walk_loads[n].src,
-                   walk_loads[n].mask
-                   ));
-            @(posedge clk);
-          end
-          rsp = rsp_log[walk_loads[n].key][k-1];
-          if (rsp.hdr.kind != XRSP_DATA) fail("load answered with another kind");
-          if (rsp.hdr.err != ERR_NONE) fail("load answered with an error");
-          if (!walk_loads[n].mask[rsp.hdr.sector])
-            fail("load answered with a sector it did not ask for");
-          data[SECTOR_W*rsp.hdr.sector+:SECTOR_W] = rsp.data;
-        end
-        check_walk_load(walk_loads[n], data);
-      end
-      foreach (walk_others[n]) begin
-        while (!(rsp_log.exists(
-            walk_others[n]
-        ) && rsp_log[walk_others[n]].size() >= 1)) begin
-          if (cycle > deadline)
-            fail($sformatf(
-                 "round %0d: store or token of source %0d txn %0d not answered",
-                 round,
-                 walk_others[n] / TXN_COUNT,
-                 walk_others[n] % TXN_COUNT
-                 ));
-          @(posedge clk);
-        end
-        rsp = rsp_log[walk_others[n]][0];
-        checks++;
-        if (rsp.hdr.err != ERR_NONE) fail("store or token answered with an error");
-      end
-      while (maint_busy) begin
-        if (cycle > deadline) fail($sformatf("round %0d: maintenance command still busy", round));
-        @(posedge clk);
-      end
+      walk_round_answered(round, deadline);
       expect_eq(tag_uncorr_events - uncorr, 1, "uncorrectable tag events");
       $display(
           "round %0d: %s %s, line selected %0d, early tokens %0d, %0d waits on the set, done after %0d cycles (bound %0d)",
