@@ -1121,8 +1121,8 @@ congestion passes, almost all beside those macros. Both runs were stopped.
 With the platform's halo of 10 um and a density of 0.18 (``ef1d02b``) global
 routing converged, and detailed routing had started when it was stopped at
 its first pass, so the build has no routed result. ``l2_tag_back-I`` at
-``c6d584d`` was stopped in the same way in detailed routing (first passes,
-681 violations open), and ``l2_tag_front-D`` at ``c6d584d`` at the start of
+``c6d584d`` was stopped in the same way in detailed routing (later passes,
+61 violations open), and ``l2_tag_front-D`` at ``c6d584d`` at the start of
 detailed routing, to free memory for the other builds.
 
 Three builds failed hold at a macro input. ``l2_mem_axi-D`` at ``c6d584d``
