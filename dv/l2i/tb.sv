@@ -890,6 +890,31 @@ module tb
     return '0;
   endfunction
 
+  // Two bits of a line's pending host-coherent tag entry flipped in the RAM
+  task automatic flip_pending_entry(int round, longint line, int first_bit, int second_bit,
+                                    output int way);
+    logic                       [pbl_l2_tag_pkg::ROW_W-1:0] row;
+    pbl_l2_tag_pkg::tag_entry_t                             entry;
+    row = u_slice.u_tag.u_front.u_tag_ram.g_model.mem_r[SET_W'(line)];
+    way = -1;
+    for (int w = 0; w < L2_WAYS; w++) begin
+      entry = row[w*pbl_l2_tag_pkg::CODE_W+:pbl_l2_tag_pkg::ENTRY_W];
+      if (entry.lv && (longint'(entry.tag) == (line >> SET_W))) way = w;
+    end
+    if (way < 0) fail($sformatf("round %0d: no tag entry for line %h", round, line));
+    entry = row[way*pbl_l2_tag_pkg::CODE_W+:pbl_l2_tag_pkg::ENTRY_W];
+    if (!entry.pend || !entry.hc)
+      fail($sformatf("round %0d: entry of line %h not pending and host-coherent", round, line));
+    pbl_l2_ecc_tb_pkg::tag_set = int'(SET_W'(line));
+    pbl_l2_ecc_tb_pkg::tag_flip_bit.delete();
+    pbl_l2_ecc_tb_pkg::tag_flip_bit.push_back(way * pbl_l2_tag_pkg::CODE_W + first_bit);
+    pbl_l2_ecc_tb_pkg::tag_flip_bit.push_back(way * pbl_l2_tag_pkg::CODE_W + second_bit);
+    pbl_l2_ecc_tb_pkg::tag_injected = 0;
+    pbl_l2_ecc_tb_pkg::tag_armed = 1'b1;
+    settle(4);
+    if (pbl_l2_ecc_tb_pkg::tag_injected != 1) fail("tag row not rewritten for injection");
+  endtask
+
   function automatic void expect_not_valid(longint line, logic [3:0] mask, string what);
     pbl_l2_tag_pkg::tag_entry_t entry;
     bit                         found;
@@ -1075,20 +1100,19 @@ module tb
   // flight wipes the entry; the replays rebuild it, and it must stay
   // host-coherent so that a system acquire still drops it
   task automatic test_tag_err_hc();
-    logic                       [               LINE_W-1:0] data;
-    logic                       [             SECTOR_W-1:0] fresh;
-    logic                       [pbl_l2_tag_pkg::ROW_W-1:0] row;
-    pbl_l2_tag_pkg::tag_entry_t                             entry;
-    err_e                                                   err;
-    xreq_flit_t                                             lflit;
-    xreq_flit_t                                             tflit;
-    xrsp_flit_t                                             rsp;
-    longint                                                 at;
-    longint                                                 line;
-    int                                                     reads;
-    int                                                     way;
-    int                                                     uncorr;
-    bit                                                     found;
+    logic                       [  LINE_W-1:0] data;
+    logic                       [SECTOR_W-1:0] fresh;
+    pbl_l2_tag_pkg::tag_entry_t                entry;
+    err_e                                      err;
+    xreq_flit_t                                lflit;
+    xreq_flit_t                                tflit;
+    xrsp_flit_t                                rsp;
+    longint                                    at;
+    longint                                    line;
+    int                                        reads;
+    int                                        way;
+    int                                        uncorr;
+    bit                                        found;
     for (int round = 0; round < 3; round++) begin
       line = hc_line(60 + round, 23 + round);
       u_host.lat_min = 300;
@@ -1100,25 +1124,8 @@ module tb
       settle(10);
 
       // Two tag bits of the pending entry flip while the fill is out
-      row = u_slice.u_tag.u_front.u_tag_ram.g_model.mem_r[SET_W'(line)];
-      way = -1;
-      for (int w = 0; w < L2_WAYS; w++) begin
-        entry = row[w*pbl_l2_tag_pkg::CODE_W+:pbl_l2_tag_pkg::ENTRY_W];
-        if (entry.lv && (longint'(entry.tag) == (line >> SET_W))) way = w;
-      end
-      if (way < 0) fail($sformatf("round %0d: no tag entry for line %h", round, line));
-      entry = row[way*pbl_l2_tag_pkg::CODE_W+:pbl_l2_tag_pkg::ENTRY_W];
-      if (!entry.pend || !entry.hc)
-        fail($sformatf("round %0d: entry of line %h not pending and host-coherent", round, line));
-      pbl_l2_ecc_tb_pkg::tag_set = int'(SET_W'(line));
-      pbl_l2_ecc_tb_pkg::tag_flip_bit.delete();
-      pbl_l2_ecc_tb_pkg::tag_flip_bit.push_back(way * pbl_l2_tag_pkg::CODE_W + 14 + round);
-      pbl_l2_ecc_tb_pkg::tag_flip_bit.push_back(way * pbl_l2_tag_pkg::CODE_W + 30 - round);
-      pbl_l2_ecc_tb_pkg::tag_injected = 0;
-      pbl_l2_ecc_tb_pkg::tag_armed = 1'b1;
       uncorr = tag_uncorr_events;
-      settle(4);
-      if (pbl_l2_ecc_tb_pkg::tag_injected != 1) fail("tag row not rewritten for injection");
+      flip_pending_entry(round, line, 14 + round, 30 - round, way);
 
       // The fill replays see the error, scrub the row and rebuild the entry
       wait_rsp(key_of(lflit), 1, rsp, at);
@@ -1203,25 +1210,8 @@ module tb
       settle(10);
 
       // Two tag bits of A's entry flip while its ReadOnce is out
-      row   = u_slice.u_tag.u_front.u_tag_ram.g_model.mem_r[SET_W'(line_a)];
-      way_a = -1;
-      for (int w = 0; w < L2_WAYS; w++) begin
-        entry = row[w*pbl_l2_tag_pkg::CODE_W+:pbl_l2_tag_pkg::ENTRY_W];
-        if (entry.lv && (longint'(entry.tag) == (line_a >> SET_W))) way_a = w;
-      end
-      if (way_a < 0) fail($sformatf("round %0d: no tag entry for line %h", round, line_a));
-      entry = row[way_a*pbl_l2_tag_pkg::CODE_W+:pbl_l2_tag_pkg::ENTRY_W];
-      if (!entry.pend || !entry.hc)
-        fail($sformatf("round %0d: entry of line %h not pending and host-coherent", round, line_a));
-      pbl_l2_ecc_tb_pkg::tag_set = int'(SET_W'(line_a));
-      pbl_l2_ecc_tb_pkg::tag_flip_bit.delete();
-      pbl_l2_ecc_tb_pkg::tag_flip_bit.push_back(way_a * pbl_l2_tag_pkg::CODE_W + 17 + round);
-      pbl_l2_ecc_tb_pkg::tag_flip_bit.push_back(way_a * pbl_l2_tag_pkg::CODE_W + 33 - round);
-      pbl_l2_ecc_tb_pkg::tag_injected = 0;
-      pbl_l2_ecc_tb_pkg::tag_armed = 1'b1;
       uncorr = tag_uncorr_events;
-      settle(4);
-      if (pbl_l2_ecc_tb_pkg::tag_injected != 1) fail("tag row not rewritten for injection");
+      flip_pending_entry(round, line_a, 17 + round, 33 - round, way_a);
 
       // Partial store and load miss to other lines of the set
       store_data = SECTOR_W'({rnd64(), rnd64(), rnd64(), rnd64()});
@@ -2193,20 +2183,18 @@ module tb
     masks = '{4'h5, 4'hA, 4'h9, 4'hF};
     for (int src = 0; src < NSRC; src++) acq_at[src] = -1;
     for (int round = 0; round < 12; round++) begin
-      longint                                                 line;
-      longint                                                 start;
-      longint                                                 deadline;
-      longint                                                 sent;
-      int                                                     requests;
-      int                                                     way;
-      int                                                     uncorr;
-      bit                                                     early_tokens;
-      bit                                                     selected;
-      maint_cmd_t                                             cmd;
-      xreq_flit_t                                             tflit;
-      xrsp_flit_t                                             rsp;
-      logic                       [pbl_l2_tag_pkg::ROW_W-1:0] row;
-      pbl_l2_tag_pkg::tag_entry_t                             entry;
+      longint     line;
+      longint     start;
+      longint     deadline;
+      longint     sent;
+      int         requests;
+      int         way;
+      int         uncorr;
+      bit         early_tokens;
+      bit         selected;
+      maint_cmd_t cmd;
+      xreq_flit_t tflit;
+      xrsp_flit_t rsp;
       line = hc_line(140 + round, 48 + round);
       walk_set = longint'(line[SET_W-1:0]);
       walk_waits = 0;
@@ -2242,25 +2230,8 @@ module tb
         @(posedge clk);
       end
       settle(8);
-      row = u_slice.u_tag.u_front.u_tag_ram.g_model.mem_r[SET_W'(line)];
-      way = -1;
-      for (int w = 0; w < L2_WAYS; w++) begin
-        entry = row[w*pbl_l2_tag_pkg::CODE_W+:pbl_l2_tag_pkg::ENTRY_W];
-        if (entry.lv && (longint'(entry.tag) == (line >> SET_W))) way = w;
-      end
-      if (way < 0) fail($sformatf("round %0d: no tag entry for line %h", round, line));
-      entry = row[way*pbl_l2_tag_pkg::CODE_W+:pbl_l2_tag_pkg::ENTRY_W];
-      if (!entry.pend || !entry.hc)
-        fail($sformatf("round %0d: entry of line %h not pending and host-coherent", round, line));
-      pbl_l2_ecc_tb_pkg::tag_set = int'(SET_W'(line));
-      pbl_l2_ecc_tb_pkg::tag_flip_bit.delete();
-      pbl_l2_ecc_tb_pkg::tag_flip_bit.push_back(way * pbl_l2_tag_pkg::CODE_W + 12 + round);
-      pbl_l2_ecc_tb_pkg::tag_flip_bit.push_back(way * pbl_l2_tag_pkg::CODE_W + 31 - round);
-      pbl_l2_ecc_tb_pkg::tag_injected = 0;
-      pbl_l2_ecc_tb_pkg::tag_armed = 1'b1;
       uncorr = tag_uncorr_events;
-      settle(4);
-      if (pbl_l2_ecc_tb_pkg::tag_injected != 1) fail("tag row not rewritten for injection");
+      flip_pending_entry(round, line, 12 + round, 31 - round, way);
 
       // Selections of the software commands and of the commit steps, each
       // choosing the line or leaving it out
