@@ -114,8 +114,9 @@ Debian packages among them. CI has 120 minutes on as few as 2 cores, so
 clone at `47dcc61`, empty HOME, `CI=true`, 8 cores shared with three layout
 runs) passed in 2,343 s of wall time and 7,216 CPU seconds, as the table
 gives by stage. The commits after `47dcc61` change documents, the layout
-configuration of `l1_pipe`, and the `dv/l2i` bench, whose two walk tests
-now wait for their answers through one task (`dv/l2i`: 18 passed). The run was not repeated on 2 cores.
+configuration of `l1_pipe`, and the `dv/l2i` bench, whose walk tests wait
+for their answers through one task and whose three tag-error tests flip
+the pending entry through one task (`dv/l2i`: 18 passed). The run was not repeated on 2 cores.
 
 | Stage | Wall (s) | CPU (s) | Result |
 |---|---|---|---|
