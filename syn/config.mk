@@ -48,6 +48,7 @@ export VERILOG_TOP_PARAMS = SLICE_SETS 64
 # the channel between them and the edge once hold repair had added 3,089
 # buffers at their write data
 PBL_UTILIZATION          := 15
+PBL_HOLD_CELLS           := 1
 else ifeq ($(PBL_UNIT),l2_mshr)
 export DESIGN_NAME        = pbl_l2_mshr
 export VERILOG_TOP_PARAMS = SLICE_SETS 64
@@ -65,6 +66,11 @@ else ifeq ($(PBL_UNIT),l2_wbb)
 export DESIGN_NAME        = pbl_l2_wbb
 else ifeq ($(PBL_UNIT),l2_mem_axi)
 export DESIGN_NAME        = pbl_l2_mem_axi
+# The read data reaches the read-table macro from the port. With 10 ps of
+# margin after clock tree synthesis the routed build still missed hold by
+# 8.8 ps at the fast corner on these paths.
+PBL_HOLD_CELLS           := 1
+PBL_HOLD_MARGIN          := 30
 else ifeq ($(PBL_UNIT),xbar_in)
 export DESIGN_NAME        = pbl_xbar_in
 export VERILOG_TOP_PARAMS = NUM_SLICE 4
@@ -123,6 +129,9 @@ else ifeq ($(PBL_UNIT),l1_mshr)
 export DESIGN_NAME        = pbl_l1_mshr
 else ifeq ($(PBL_UNIT),l1_out)
 export DESIGN_NAME        = pbl_l1_out
+# The slot data macros take 1,152 write data bits from the port, and detailed
+# placement could not place all the BUFx2 hold buffers that they needed
+PBL_HOLD_CELLS           := 1
 else ifeq ($(PBL_UNIT),l1_fence)
 export DESIGN_NAME        = pbl_l1_fence
 export VERILOG_TOP_PARAMS = VARIANT VARIANT_$(PBL_VARIANT) NUM_SLICE 4
@@ -181,7 +190,7 @@ export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Hold is repaired with 10 ps to spare, because a repair to zero left
 # port-to-flop paths a fraction of a picosecond short at the fast corner
-export HOLD_SLACK_MARGIN = 10
+export HOLD_SLACK_MARGIN = $(or $(PBL_HOLD_MARGIN),10)
 # Every input of a fakeram7 macro needs 50 ps of hold. Where the write data
 # comes straight from the ports, hold repair needs more buffers than the
 # flow's limit of 20% of the cells, so the repair after clock tree synthesis
@@ -190,6 +199,12 @@ export HOLD_SLACK_MARGIN = 10
 export SKIP_CTS_REPAIR_TIMING  = 1
 export POST_CTS_TCL            = $(PBL_ROOT)/syn/cts_repair.tcl
 export PBL_HOLD_BUFFER_PERCENT = 100
+# The platform keeps its hold buffers (HB1xp67 to HB4xp67) out of use with the
+# other small cells. A HB4xp67 adds about 35 ps at the fast corner against
+# 13 ps for a BUFx2, so a unit whose macros take wide write data from the ports
+# sets PBL_HOLD_CELLS and repairs hold with them first.
+export PBL_HOLD_CELLS := $(if $(PBL_HOLD_CELLS),HB1xp67_ASAP7_75t_R HB2xp67_ASAP7_75t_R \
+                           HB3xp67_ASAP7_75t_R HB4xp67_ASAP7_75t_R)
 # A unit with more port bits than pin positions on the edge of a 30% die sets
 # its own lower utilization, which widens the die for its pins.
 export CORE_UTILIZATION = $(or $(PBL_UTILIZATION),30)
