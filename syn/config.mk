@@ -62,6 +62,8 @@ export DESIGN_NAME        = pbl_l2_mshr_lists
 else ifeq ($(PBL_UNIT),l2_data_bank)
 export DESIGN_NAME        = pbl_l2_data_bank
 export VERILOG_TOP_PARAMS = SLICE_SETS 64
+else ifeq ($(PBL_UNIT),l2_data_rsp)
+export DESIGN_NAME        = pbl_l2_data_rsp
 else ifeq ($(PBL_UNIT),l2_wbb)
 export DESIGN_NAME        = pbl_l2_wbb
 else ifeq ($(PBL_UNIT),l2_mem_axi)

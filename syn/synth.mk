@@ -113,32 +113,55 @@ synth-whole:
 # -----------------------------------------------------------------------------
 # The L1, the crossbar and the slice are past 40,000 cells at the reduced size,
 # so they are laid out by their sub-units. Units without a variant parameter
-# are laid out once, as variant D.
-PNR_BUILDS ?= regs-D regs-I reconfig-D reconfig-I sys_d-D sys_i-D \
-              l1_pipe-D l1_lines-D l1_data-D l1_mshr-D l1_out-D l1_fence-D l1_fence-I l1_rsp-D \
-              l2_tag_front-D l2_tag_back-D l2_tag_back-I l2_inq_part-D l2_inq_store-D l2_mshr_table-D l2_mshr_lines-D l2_mshr_lists-D \
-              l2_data_bank-D \
-              l2_wbb-D l2_mem_axi-D \
-              l2_sys-D l2_maint-D l2_atomic-D \
-              xbar_in-D xbar_out-D xbar_voq-D xbar_alloc-D xbar_dst-D
-PNR_CORES  ?= 2
+# are laid out once, as variant D. The largest builds come first, so that the
+# parallel jobs end close together.
+PNR_BUILDS ?= l2_sys-D l2_data_bank-D l2_tag_front-D l1_fence-I l1_fence-D l1_lines-D \
+              l2_wbb-D l1_data-D l2_mem_axi-D l2_mshr_table-D l1_mshr-D l2_mshr_lines-D \
+              sys_d-D l1_rsp-D xbar_voq-D l2_mshr_lists-D l1_out-D l2_tag_back-I \
+              l2_tag_back-D xbar_dst-D regs-I xbar_in-D regs-D sys_i-D l1_pipe-D \
+              xbar_out-D l2_data_rsp-D reconfig-D reconfig-I l2_atomic-D l2_inq_part-D \
+              l2_inq_store-D l2_maint-D xbar_alloc-D
 PNR_TARGET ?= finish
 PNR_PLACE_ODB ?= 3_place.odb
-PNR_FLOW    = $(MAKE) --no-print-directory -C $(SYN_DIR)/pnr/$$build -f $(FLOW_HOME)/Makefile \
+
+# A detailed router takes up to about 9 GB, so one build runs for every 10 GB
+# of memory and two cores, and each build gets an equal share of the cores.
+PNR_NPROC  := $(shell nproc)
+PNR_MEM_GB := $(shell awk '/^MemTotal/ { print int($$2 / 1048576) }' /proc/meminfo)
+PNR_JOBS   ?= $(shell n=$$(( $(PNR_MEM_GB) / 10 )); c=$$(( $(PNR_NPROC) / 2 )); \
+                [ $$c -lt $$n ] && n=$$c; [ $$n -lt 1 ] && n=1; echo $$n)
+PNR_CORES  ?= $(shell c=$$(( $(PNR_NPROC) / $(PNR_JOBS) )); [ $$c -lt 1 ] && c=1; echo $$c)
+
+PNR_FLOW    = $(MAKE) --no-print-directory -j1 -C $(SYN_DIR)/pnr/$$build -f $(FLOW_HOME)/Makefile \
                 DESIGN_CONFIG=$(CURDIR)/syn/config.mk PBL_UNIT=$${build%-*} \
                 PBL_VARIANT=$${build\#\#*-} WORK_HOME=$(CURDIR)/$(SYN_DIR)/pnr/$$build \
                 NUM_CORES=$(PNR_CORES)
 
-.PHONY: pnr pnr-corners pnr-report pnr-place-resized pnr-place-timing
+.PHONY: pnr pnr-corners pnr-report pnr-place-resized pnr-place-timing \
+        $(addprefix pnr-build-,$(PNR_BUILDS))
 
-# Builds run one after another, each in build/syn/pnr/<unit>-<variant>. A
-# finished build is timed at every corner on its routed parasitics.
+# Every build runs, in build/syn/pnr/<unit>-<variant> with its output in
+# make.log there, even after another has failed. A finished build is timed at
+# every corner on its routed parasitics, and the target then fails unless
+# every build is routed clean at both corners (pnr-report).
 pnr:
-	for build in $(PNR_BUILDS); do \
-	  mkdir -p $(SYN_DIR)/pnr/$$build; \
-	  $(PNR_FLOW) $(PNR_TARGET) || exit 1; \
-	  if [ "$(PNR_TARGET)" = finish ]; then $(PNR_CORNERS) || exit 1; fi; \
-	done
+	@echo "pnr: $(words $(PNR_BUILDS)) builds, $(PNR_JOBS) at a time on $(PNR_CORES) cores each"
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-build-,$(PNR_BUILDS)) || status=1; \
+	if [ "$(PNR_TARGET)" = finish ]; then $(MAKE) --no-print-directory pnr-report || status=1; fi; \
+	exit $$status
+
+$(addprefix pnr-build-,$(PNR_BUILDS)): pnr-build-%:
+	@build=$*; mkdir -p $(SYN_DIR)/pnr/$$build; \
+	echo "pnr: $$build started $$(date +%H:%M)"; \
+	if { $(PNR_FLOW) $(PNR_TARGET) && \
+	     { [ "$(PNR_TARGET)" != finish ] || $(PNR_CORNERS); }; } \
+	     > $(SYN_DIR)/pnr/$$build/make.log 2>&1; then \
+	  echo "pnr: $$build ended $$(date +%H:%M)"; \
+	else \
+	  echo "pnr: $$build failed $$(date +%H:%M), see $(SYN_DIR)/pnr/$$build/make.log"; \
+	  tail -n 5 $(SYN_DIR)/pnr/$$build/make.log; exit 1; \
+	fi
 
 # Routed timing at every corner of finished builds
 PNR_CORNERS = $(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/route_sta.tcl RUN_LOG_NAME_STEM=6_corners
