@@ -66,6 +66,10 @@ else ifeq ($(PBL_UNIT),l2_data_rsp)
 export DESIGN_NAME        = pbl_l2_data_rsp
 else ifeq ($(PBL_UNIT),l2_wbb)
 export DESIGN_NAME        = pbl_l2_wbb
+# Each of the four sector macros takes 288 write data bits from the port.
+# Detailed placement could not place 568 cells once 8,400 BUFx2 hold buffers
+# were in.
+PBL_HOLD_CELLS           := 1
 else ifeq ($(PBL_UNIT),l2_mem_axi)
 export DESIGN_NAME        = pbl_l2_mem_axi
 # The read data reaches the read-table macro from the port. With 10 ps of
@@ -142,6 +146,9 @@ export DESIGN_NAME        = pbl_l1_rsp
 # 6,286 port bits need a die perimeter of 603 um, against 534 um at 30%.
 # At 20% global routing overflowed on M6 above the pin rows at the edges.
 PBL_UTILIZATION          := 14
+# The response macros take 1,024 write data bits from the port, and detailed
+# placement could not place all of the 8,476 BUFx2 hold buffers.
+PBL_HOLD_CELLS           := 1
 endif
 
 export DESIGN_NICKNAME = pbl_$(PBL_UNIT)_$(PBL_VARIANT)
