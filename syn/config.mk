@@ -138,6 +138,10 @@ export DESIGN_NAME        = pbl_l1_out
 # The slot data macros take 1,152 write data bits from the port, and detailed
 # placement could not place all the BUFx2 hold buffers that they needed
 PBL_HOLD_CELLS           := 1
+# With a halo of 2 um global routing overflowed (1,088 overflows, 22% of the
+# layers used) between the 18 slot data macros. They take the platform's halo
+# of 10 um, which needs the die of 15%.
+PBL_UTILIZATION          := 15
 else ifeq ($(PBL_UNIT),l1_fence)
 export DESIGN_NAME        = pbl_l1_fence
 export VERILOG_TOP_PARAMS = VARIANT VARIANT_$(PBL_VARIANT) NUM_SLICE 4
@@ -182,8 +186,8 @@ export ADDITIONAL_LIBS  = $(wildcard $(ASAP7)/lib/NLDM/fakeram7_*.lib) \
 # placement stack them with row slivers in between, whose M2 rails the power
 # grid could not reach (PDN-0179). In l1_pipe-D the tag and slot macros were
 # lined up along two die edges with 4 um channels, in which global routing
-# overflowed.
-ifneq ($(filter l1 l1_pipe l1_data l2_slice l2_data_bank,$(PBL_UNIT)),)
+# overflowed, and in l1_out-D global routing overflowed between the macros.
+ifneq ($(filter l1 l1_pipe l1_out l1_data l2_slice l2_data_bank,$(PBL_UNIT)),)
 export MACRO_PLACE_HALO = 10 10
 else
 export MACRO_PLACE_HALO = 2 2
