@@ -124,13 +124,15 @@ PNR_BUILDS ?= l2_sys-D l2_data_bank-D l2_tag_front-D l1_fence-I l1_fence-D l1_li
 PNR_TARGET ?= finish
 PNR_PLACE_ODB ?= 3_place.odb
 
-# A detailed router takes up to about 9 GB, so one build runs for every 10 GB
-# of memory and two cores, and each build gets an equal share of the cores.
+# The detailed router of one build took up to 13 GB (l1_mshr-D), and the
+# system ended routers that ran beside others. One build runs for every 14 GB
+# of memory and two cores, on an equal share of at most four cores.
 PNR_NPROC  := $(shell nproc)
 PNR_MEM_GB := $(shell awk '/^MemTotal/ { print int($$2 / 1048576) }' /proc/meminfo)
-PNR_JOBS   ?= $(shell n=$$(( $(PNR_MEM_GB) / 10 )); c=$$(( $(PNR_NPROC) / 2 )); \
+PNR_JOBS   ?= $(shell n=$$(( $(PNR_MEM_GB) / 14 )); c=$$(( $(PNR_NPROC) / 2 )); \
                 [ $$c -lt $$n ] && n=$$c; [ $$n -lt 1 ] && n=1; echo $$n)
-PNR_CORES  ?= $(shell c=$$(( $(PNR_NPROC) / $(PNR_JOBS) )); [ $$c -lt 1 ] && c=1; echo $$c)
+PNR_CORES  ?= $(shell c=$$(( $(PNR_NPROC) / $(PNR_JOBS) )); [ $$c -gt 4 ] && c=4; \
+                [ $$c -lt 1 ] && c=1; echo $$c)
 
 PNR_FLOW    = $(MAKE) --no-print-directory -j1 -C $(SYN_DIR)/pnr/$$build -f $(FLOW_HOME)/Makefile \
                 DESIGN_CONFIG=$(CURDIR)/syn/config.mk PBL_UNIT=$${build%-*} \
