@@ -186,8 +186,9 @@ export ADDITIONAL_LIBS  = $(wildcard $(ASAP7)/lib/NLDM/fakeram7_*.lib) \
 # placement stack them with row slivers in between, whose M2 rails the power
 # grid could not reach (PDN-0179). In l1_pipe-D the tag and slot macros were
 # lined up along two die edges with 4 um channels, in which global routing
-# overflowed, and in l1_out-D global routing overflowed between the macros.
-ifneq ($(filter l1 l1_pipe l1_out l1_data l2_slice l2_data_bank,$(PBL_UNIT)),)
+# overflowed, and in l1_out-D and l1_rsp-D global routing overflowed between
+# the macros.
+ifneq ($(filter l1 l1_pipe l1_out l1_rsp l1_data l2_slice l2_data_bank,$(PBL_UNIT)),)
 export MACRO_PLACE_HALO = 10 10
 else
 export MACRO_PLACE_HALO = 2 2
