@@ -106,6 +106,9 @@ laid out once, as variant D.
    * - ``l2_data_bank``
      - ``pbl_l2_data_bank`` (with its atomic unit)
      - ``SLICE_SETS`` = 64
+   * - ``l2_data_rsp``
+     - ``pbl_l2_data_rsp`` (response merge of the sector banks)
+     - none
    * - ``l2_wbb``, ``l2_mem_axi``, ``l2_sys``
      - ``pbl_l2_wbb``, ``pbl_l2_mem_axi``, ``pbl_l2_sys``
      - none
@@ -130,11 +133,13 @@ laid out once, as variant D.
 
 The whole units ``l1``, ``l2_slice`` and ``xbar`` remain selectable in the
 config. Laying out by sub-units leaves the glue logic of ``pbl_l1``,
-``pbl_l2_slice``, ``pbl_l2_back``, ``pbl_l2_data`` and ``pbl_xbar`` (mainly
-the destination select of the response network) and the data response merge
-(``pbl_l2_data_rsp``) without a layout of their own. The builds ``l2_maint``
-and ``l2_atomic`` repeat engines that are already inside ``l2_tag_front`` and
-``l2_data_bank``.
+``pbl_l2_slice``, ``pbl_l2_back``, ``pbl_l2_data`` and ``pbl_xbar`` (a few
+registers and counters, and the destination select of the response network)
+without a layout of its own. ``make synth-whole`` times it with the
+sub-units (section 8.3). ``l2_data_bank`` and ``l2_sys`` are laid out whole,
+although the flow's synthesis gives them more than 40,000 cells. The builds
+``l2_maint`` and ``l2_atomic`` repeat engines that are already inside
+``l2_tag_front`` and ``l2_data_bank``.
 
 The layout steps are run by two targets. ``make pnr-place-resized
 PNR_BUILDS=<build>`` runs the flow through global placement and its repair
@@ -536,7 +541,8 @@ and one netlist serves every slice, so a case analysis would time only one of
 them. Hold is repaired in layout with 10 ps to spare (``HOLD_SLACK_MARGIN``),
 because a repair to zero left ``l2_atomic-D`` 0.4 ps short at the fast
 corner on an input-to-register path. With the margin the same build meets
-hold by 5.7 ps at the fast corner.
+hold by 5.7 ps at the fast corner. ``l2_mem_axi`` repairs hold with 30 ps to
+spare (section 7.1).
 
 In layout the port delays count from the clock pin of the first flip-flop
 that ``all_registers`` returns, so after clock tree synthesis they include
@@ -666,65 +672,106 @@ timing.
 7. Layout results
 =================
 
-``make pnr PNR_BUILDS=<build>`` takes each build through the whole flow,
-from synthesis to detailed routing, fill and the final report. The flow
-fails a build whose detailed routing leaves a net unrouted. After the final
-step ``syn/route_sta.tcl`` reads the routed database with the parasitics
-that the flow extracted, propagates the clocks and writes the worst slack,
-TNS and failing endpoints of setup and hold at the slow (WC) and fast (BC)
-corners to ``6_corners.rpt``. ``make pnr-corners`` runs this step alone.
-``make pnr-report PNR_BUILDS="<builds>"`` prints one table of these reports
-with the router's violation count (``5_route_drc.rpt``, checked against the
-stage metrics). It fails on a missing build, a missing report or section,
-a line it cannot parse, and a build that is not clean.
+``make pnr`` takes every build of ``PNR_BUILDS`` (section 1) through the
+whole flow, from synthesis to detailed routing, fill and the final report,
+in ``build/syn/pnr/<build>``, and keeps the output of each build in
+``make.log`` there. The builds run side by side, largest first, one for
+every 10 GB of memory and two cores (``PNR_JOBS``, two on a machine of 8
+cores and 24 GB), and each gets an equal share of the cores
+(``PNR_CORES``). A failing build does not stop the others. The flow fails a
+build whose detailed routing leaves a net unrouted. After the final step
+``syn/route_sta.tcl`` reads the routed database with the parasitics that the
+flow extracted, propagates the clocks and writes the worst slack, TNS and
+failing endpoints of setup and hold at the slow (WC) and fast (BC) corners
+to ``6_corners.rpt``. ``make pnr`` ends with ``make pnr-report``, which
+prints one table of these reports with the router's violation count
+(``5_route_drc.rpt``, checked against the stage metrics). It fails on a
+missing build, a missing report or section, a line it cannot parse, and a
+build that is not clean, so ``make pnr`` passes only when every build is
+routed with no router violation and no negative setup or hold slack at
+either corner. ``make pnr-corners`` reruns the timing step alone.
 
 Placement alone is run by ``make pnr-place-resized PNR_BUILDS=<build>`` and
 timed by ``make pnr-place-timing PNR_BUILDS=<build>
 PNR_PLACE_ODB=3_4_place_resized.odb``, or on ``3_place.odb`` after ``make
 pnr PNR_TARGET=place``.
 
-The die of each build is sized by ``CORE_UTILIZATION``, which is 30% unless
-the unit sets ``PBL_UTILIZATION`` in the config. The edge of the die has
-about ten pin positions per micrometre on layers M4 and M5, so a unit with
-many port bits on little logic needs a larger die than 30% gives. The table
-gives the units that set a lower utilization, with their port bits at the
-reduced size.
+7.1 Floorplan and hold settings
+-------------------------------
 
-.. list-table:: Units with a lower utilization
+The die of each build is sized by ``CORE_UTILIZATION``, which is 30% unless
+the unit sets ``PBL_UTILIZATION`` in the config. The fakeram7 macros of
+``l1_data`` and ``l2_data_bank`` keep the platform's macro halo of 10 um,
+because with 2 um macro placement stacked them with slivers of rows between
+them whose M2 rails the power grid could not reach (PDN-0179). Every input
+of a fakeram7 or fakeregfile macro has a hold requirement of 50 ps, and
+where the write data comes straight from a port each bit needs that delay
+in buffers. The config therefore skips the flow's repair after clock tree
+synthesis, whose buffer limit is 20% of the cells, and runs the same repair
+from ``syn/cts_repair.tcl`` with a limit of 100%
+(``PBL_HOLD_BUFFER_PERCENT``), followed by the same detailed placement. The
+platform keeps its hold buffers (``HB1xp67`` to ``HB4xp67``) out of use with
+its other small cells. A unit that sets ``PBL_HOLD_CELLS`` repairs hold with
+them first: ``HB4xp67`` adds about 35 ps at the fast corner, against 13 ps
+for ``BUFx2``. The table gives the units that change these settings.
+
+.. list-table:: Layout settings by unit
    :header-rows: 1
 
    * - Build
-     - Port bits
-     - Die perimeter needed at 30% (um)
-     - Utilization (%)
+     - Setting
+     - Reason
    * - ``xbar_out``
-     - 2,528
-     - 243 (199 available)
-     - 16
+     - utilization 16%
+     - 2,528 port bits need a die perimeter of 243 um, against 199 um at 30%
    * - ``sys_i``
-     - 3,542
-     - 340 (232 available)
-     - 11
+     - utilization 11%
+     - 3,542 port bits need a die perimeter of 340 um, against 232 um at 30%
    * - ``l1_rsp``
-     - 6,286
-     - 603 (534 available)
-     - 20
+     - utilization 14%, hold cells
+     - 6,286 port bits need 603 um of perimeter (534 um at 30%), and at 20%
+       global routing overflowed on M6 above the pin rows. Detailed placement
+       could not place all of the 8,476 ``BUFx2`` hold buffers at the
+       1,024 write data bits of the response macros.
    * - ``l1_pipe``
-     - 7,250 (before its split)
-     - about 710 (estimated for the split pipeline)
-     - 12 (did not converge at 20)
+     - utilization 12%, placement density 0.18, macro halo 10 um
+     - About 7,300 port bits need about 710 um of perimeter, and with a 2 um
+       halo global routing overflowed in 4 um channels between the 26
+       macros lined up along two die edges.
+   * - ``l1_out``
+     - utilization 15%, macro halo 10 um, hold cells
+     - With a 2 um halo global routing overflowed between the 18 slot data
+       macros (1,088 overflows with 22% of the layers used). Detailed
+       placement could not place two of the ``BUFx2`` hold buffers at their
+       1,152 write data bits, and ``HB4xp67`` cut the hold buffers to 1,376.
+   * - ``l2_inq_store``
+     - utilization 15%, hold cells
+     - Twelve macros fill half the core at 30%, and the hold repair reached
+       the flow's buffer limit at their write data.
+   * - ``l2_wbb``
+     - hold cells
+     - Detailed placement could not place 568 cells once 8,400 ``BUFx2``
+       hold buffers were in at the 1,152 write data bits of the four sector
+       macros.
+   * - ``l2_mem_axi``
+     - hold cells, hold margin 30 ps
+     - With ``BUFx2`` and a margin of 10 ps the routed build missed hold by
+       8.8 ps at the fast corner, from ``i_mrd`` to the read-table macro.
 
-The table gives every layout build, one row per build. Step says how far
-the build went on the commit given. A routed build (``make pnr``) is timed by
-``syn/route_sta.tcl`` on its extracted parasitics with propagated clocks, and
-its figures are those of ``make pnr-report``. A placed build was timed by
-``make pnr-place-timing`` after global placement and its repair
-(``3_4_place_resized.odb``), or after detailed placement (``3_place.odb``)
-where the step says so, at the slow corner with ideal clocks. Cells are
-counted without fill and tap cells for a routed build and as all placed
-instances for a placed one. A worst slack is given with its sign, so a
-positive figure meets. TNS is the setup TNS at the slow corner. The worst
-path is the worst setup path at the slow corner.
+7.2 Results
+-----------
+
+The table gives every layout build, one row per build, with the commit it
+was run from. Step says how far the build went. A routed build is timed by
+``syn/route_sta.tcl`` on its extracted parasitics with propagated clocks,
+and its figures are those of ``make pnr-report``. Cells are counted without
+fill and tap cells. A build that did not finish detailed routing gives the
+figures of the flow's own timing after global routing (``5_1_grt.json``),
+which are the worst of both corners with global-routing parasitics, and
+counts every standard cell including the tap cells. A worst
+slack is given with its sign, so a positive figure meets. TNS is the setup
+TNS at the slow corner. The worst path is the worst setup path at the slow
+corner.
 
 .. list-table:: Reduced layout builds
    :header-rows: 1
@@ -752,16 +799,16 @@ path is the worst setup path at the slow corner.
      - ``i_grant[0]`` to ``route_hdr_r[49]``
      - ``9973272``
    * - ``xbar_voq-D``
-     - placed (``3_place``)
-     - 20,008
-     - +438.7
-     - not run
-     - not run
-     - not run
+     - routed
+     - 19,028
+     - +402.5
+     - +685.2
+     - +57.9
+     - +21.8
      - 0
-     - not run
-     - ``i_dst[1]`` to ``next_r[14]``
-     - ``50542bd``
+     - 0
+     - ``i_rst_n`` to ``hdr_mem_r[50][0]``
+     - ``114eff4``
    * - ``xbar_alloc-D``
      - routed
      - 1,415
@@ -774,16 +821,16 @@ path is the worst setup path at the slow corner.
      - ``grant_phase_r`` to ``o_accept_valid[1]``
      - ``9973272``
    * - ``xbar_dst-D``
-     - placed
-     - 12,920
-     - +526.1
-     - not run
-     - not run
-     - not run
+     - routed
+     - 12,198
+     - +532.2
+     - +648.6
+     - +54.1
+     - +19.9
      - 0
-     - not run
+     - 0
      - ``i_ready`` to ``o_credit``
-     - ``c9f5db1``
+     - ``836b88c``
    * - ``xbar_out-D``
      - routed
      - 8,392
@@ -796,104 +843,104 @@ path is the worst setup path at the slow corner.
      - ``i_req_hdr[92]`` to ``o_grant[4]``
      - ``9973272``
    * - ``l1_pipe-D``
-     - placed, before the boundary registers
-     - 48,904
-     - -711.6
+     - global routing; detailed routing not run
+     - 37,772
+     - -2.8
      - not run
      - not run
+     - +17.6 (both corners)
+     - -2.8
      - not run
-     - -77,709.5
-     - not run
-     - ``i_sm_req[1205]`` to ``o_slot_alloc``
-     - ``6a4a5bb``
+     - ``p4_op_r[0]`` to ``o_rsp[950]``
+     - ``114eff4``
    * - ``l1_lines-D``
+     - global routing; detailed routing not run
+     - 29,308
+     - +226.5
      - not run
      - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - 
-   * - ``l1_data-D``
-     - placed (``3_place``)
-     - 55,766
-     - +99.6
-     - not run
-     - not run
-     - not run
+     - +50.4 (both corners)
      - 0
      - not run
-     - ``rd_pair_r[0]`` to ``o_rdata[529]``
-     - ``74ac579``, not in the repository
+     - ``i_open_way[0]`` to ``o_rd_epoch[1]``
+     - ``114eff4``
+   * - ``l1_data-D``
+     - global routing; detailed routing not run
+     - 58,292
+     - -2.0
+     - not run
+     - not run
+     - +3.7 (both corners)
+     - -2.0
+     - not run
+     - ``rd_pair_r[0]`` to ``o_rdata[592]``
+     - ``114eff4``
    * - ``l1_mshr-D``
-     - placed, before the boundary registers
-     - 25,329
-     - -451.0
+     - global routing; detailed routing ended by the system at 13 GB in its first pass
+     - 28,590
+     - +0.7
      - not run
      - not run
+     - +26.5 (both corners)
+     - 0
      - not run
-     - -1,668.2
-     - not run
-     - ``i_lu_line[4]`` to ``o_lu_subset``
-     - ``c9f5db1``
+     - ``i_fill_idx[3]`` to ``u_inst_q.mem_r[2][0]``
+     - ``836b88c``
    * - ``l1_out-D``
-     - placed
-     - 16,672
-     - +143.2
+     - global routing; detailed routing ended by the system at 10 GB in its first pass
+     - 24,097
+     - +57.7
      - not run
      - not run
-     - not run
+     - +17.5 (both corners)
      - 0
      - not run
      - ``i_xrsp[261]`` to ``o_store_acked``
-     - ``4263b4a``
+     - ``550743f``
    * - ``l1_fence-D``
-     - placed
-     - 32,743
-     - +209.2
+     - global routing; detailed routing not run
+     - 33,460
+     - +141.0
      - not run
      - not run
-     - not run
+     - +42.3 (both corners)
      - 0
      - not run
-     - ``gen_busy_r[2]`` to ``fstate_r[76]``
-     - ``f3df763``
+     - ``i_rsp_fire`` to ``load_zero_r[33]``
+     - ``836b88c``
    * - ``l1_fence-I``
+     - global routing; detailed routing not run
+     - 35,392
+     - +26.9
      - not run
      - not run
+     - +43.8 (both corners)
+     - 0
      - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - 
+     - ``fstate_r[373]`` to ``fstate_r[117]``
+     - ``114eff4``
    * - ``l1_rsp-D``
-     - placed
-     - 20,917
-     - +249.4
+     - global routing with no overflow; detailed routing not run
+     - 26,896
+     - +47.8
      - not run
      - not run
-     - not run
+     - +15.4 (both corners)
      - 0
      - not run
-     - ``i_fence_valid`` to ``o_ans_grant``
-     - ``c732113``
+     - ``out_valid_r`` to ``o_sm_rsp[369]``
+     - ``e99d1e4``
    * - ``l2_tag_front-D``
-     - placed
-     - 38,091
-     - +39.9
+     - global routing; detailed routing not run
+     - 40,283
+     - -14.3
      - not run
      - not run
+     - -4.1 (both corners)
+     - -14.9
      - not run
-     - 0
-     - not run
-     - ``i_squash_part[1]`` to ``o_look_line[25]``
-     - ``1af9841``
+     - ``i_walk_same[2]`` to ``o_issue_part[1]``
+     - ``836b88c``
    * - ``l2_tag_back-D``
      - routed
      - 15,635
@@ -906,16 +953,16 @@ path is the worst setup path at the slow corner.
      - ``i_t3_op[0]`` to ``o_t4_code[100]``
      - ``c6d584d``
    * - ``l2_tag_back-I``
-     - placed
-     - 15,844
-     - +155.8
+     - global routing; detailed routing ended by the system at 6 GB in its second pass (5,815 violations open)
+     - 16,916
+     - +97.8
      - not run
      - not run
-     - not run
+     - +10.2 (both corners)
      - 0
      - not run
-     - ``i_t3_op[1]`` to ``o_t4_code[327]``
-     - ``1af9841``
+     - ``i_t3_op[120]`` to ``o_t4_code[367]``
+     - ``836b88c``
    * - ``l2_inq_part-D``
      - routed
      - 6,463
@@ -928,72 +975,104 @@ path is the worst setup path at the slow corner.
      - ``i_push_hdr[94]`` to ``win_hdr_r[1][96]``
      - ``9973272``
    * - ``l2_inq_store-D``
-     - passed clock tree synthesis at ``157b4f4``; global routing overflowed
-       (517 overflows); not run since at 15% utilization
-     - 4,682
-     - +196.3
+     - global routing; detailed routing ended by the system at 7 GB with 10 violations open
+     - 8,375
+     - -72.9
      - not run
      - not run
+     - -53.2 (both corners)
+     - -412.9
      - not run
+     - ``i_refill_want[1]`` to ``g_hdr[1].u_hdr.g_macro.g_row[0].g_col[0].g_shape.u_macro``
+     - ``bbda39b``
+   * - ``l2_mshr_table-D``
+     - global routing; detailed routing ended by the system at 10 GB in its first pass
+     - 46,321
+     - +0.9
+     - not run
+     - not run
+     - +40.3 (both corners)
      - 0
      - not run
-     - ``i_issue_part[1]`` to ``o_issue_set[2]``
-     - ``8e00038``
-   * - ``l2_mshr-D``
-     - stopped in macro placement (80,252 cells)
+     - ``i_fill[5]`` to ``u_readyq.mem_r[75][1]``
+     - ``114eff4``
+   * - ``l2_mshr_lines-D``
+     - global routing; detailed routing not run
+     - 29,350
+     - -47.3
      - not run
      - not run
+     - +34.1 (both corners)
+     - -494.2
+     - not run
+     - ``i_look_set[5]`` to ``o_look_ways[5]``
+     - ``114eff4``
+   * - ``l2_mshr_lists-D``
+     - global routing; detailed routing not run
+     - 35,397
+     - +1.4
      - not run
      - not run
+     - +14.0 (both corners)
+     - 0
      - not run
-     - not run
-     - not run
-     - not run
-     - 
+     - ``i_cur_idx[1]`` to ``cur_ptr_r[4]``
+     - ``114eff4``
    * - ``l2_data_bank-D``
-     - not placed, 46,419 cells after the flow's synthesis
+     - global routing; detailed routing ended by the system at 8 GB in its first pass
+     - 74,138
+     - +10.0
      - not run
      - not run
+     - +18.3 (both corners)
+     - 0
      - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - ``7a26e10``
+     - ``st_r[3][74]`` to ``u_array.g_macro.g_row[0].g_gr[1].g_col[2].g_shape.u_macro``
+     - ``bbda39b``
+   * - ``l2_data_rsp-D``
+     - routed
+     - 20,805
+     - +343.7
+     - +564.2
+     - +28.6
+     - +11.9
+     - 0
+     - 0
+     - ``i_rb_valid[1]`` to ``o_rb_pop[1]``
+     - ``114eff4``
    * - ``l2_wbb-D``
-     - placed
-     - 31,998
-     - +125.4
+     - global routing; detailed routing not run
+     - 34,803
+     - +221.0
      - not run
      - not run
-     - not run
+     - +15.3 (both corners)
      - 0
      - not run
-     - ``u_arb.prio_r[4]`` to ``o_wr[39]``
-     - ``5a45cb5``, not in the repository
+     - ``i_alloc_valid`` to ``t2_match_r[29]``
+     - ``42154f9``
    * - ``l2_mem_axi-D``
-     - routed, hold fails at the fast corner
-     - 26,856
-     - +73.8
-     - +556.6
-     - +24.6
-     - -8.8
+     - routed
+     - 27,411
+     - +71.9
+     - +551.6
+     - +55.5
+     - +7.1
      - 0
      - 0
-     - ``_43745_`` to ``r1_data_r[81]``
-     - ``c6d584d``
+     - ``_43745_/Q`` to ``r1_data_r[81]``
+     - ``bbda39b``
    * - ``l2_sys-D``
-     - not placed, 53,916 cells after the flow's synthesis
+     - global routing; detailed routing not run
+     - 59,528
+     - +47.2
      - not run
      - not run
+     - -18.7 (both corners)
+     - 0
      - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - ``7a26e10``
+     - ``i_rst_n`` to ``o_err_addr[15]``
+     - ``bbda39b``
    * - ``l2_maint-D``
      - routed
      - 3,204
@@ -1083,205 +1162,32 @@ path is the worst setup path at the slow corner.
      - ``i_rst_n`` to ``o_slc_wready[3]``
      - ``076176f``
 
-Thirteen builds are routed clean on the delivered RTL (``xbar_alloc-D``,
-``xbar_out-D``, ``xbar_in-D``, ``l2_inq_part-D`` and ``l2_atomic-D`` at
-``9973272``, ``reconfig-D``, ``reconfig-I``, ``regs-D``, ``regs-I``,
-``sys_i-D`` and ``l2_maint-D`` at ``076176f``, ``sys_d-D`` and
-``l2_tag_back-D`` at ``c6d584d``), and ``make pnr-report`` run on the build
-folder of each finds it clean at both corners. Each was taken through the
-whole flow by ``make pnr`` from the commit in its row, and the RTL that each
-of these builds reads is the same at that commit and at the head of main.
-``regs-D``, ``regs-I`` and ``reconfig-D`` were synthesized from a merge of the
-same branches as ``076176f``, whose RTL of these units is the same as at
-``076176f``. ``l2_tag_back-D`` is routed for the first time.
+Of the 34 builds, 17 are routed clean. Thirteen of them were run
+from earlier commits and not run again after the changes to the layout
+settings (``xbar_in-D``, ``xbar_alloc-D``, ``xbar_out-D``,
+``l2_inq_part-D`` and ``l2_atomic-D`` at ``9973272``, ``regs-D``,
+``regs-I``, ``reconfig-D``, ``reconfig-I``, ``sys_i-D`` and ``l2_maint-D``
+at ``076176f``, ``sys_d-D`` and ``l2_tag_back-D`` at ``c6d584d``). The RTL
+that each of them reads is the same at its commit and at the head of main,
+and none of their units sets a setting of section 7.1 that changed since,
+so the config gives them the same flow. They were run one at a time with 2
+cores each, where ``make pnr`` now gives a build up to 4. Four were run from the commits in their rows and are routed clean (``xbar_dst-D``, ``xbar_voq-D``, ``l2_data_rsp-D`` and ``l2_mem_axi-D``), and the config of their units is the same at the head of main. With the hold cells and the margin of 30 ps ``l2_mem_axi-D`` meets hold at the fast corner by 7.1 ps, so 23 ps of the margin is lost between the repair after global routing and the routed parasitics.
 
-A build without a variant parameter is laid out once, as variant D. Builds
-marked as placed before a change have not been placed again since. ``l2_mshr-D``
-was stopped in macro placement, because its 80,252 cells after synthesis are
-twice the 40,000-cell limit. The MSHR table is now split into three layout
-builds, ``l2_mshr_table-D``, ``l2_mshr_lines-D`` and ``l2_mshr_lists-D``
-(26,280, 24,251 and 19,970 cells after synthesis by ``syn/synth.tcl`` at 64
-sets, before the replay stream release added 97 flip-flops), which have not
-been laid out apart from ``l2_mshr_table-D`` at ``157b4f4``. It passed
-clock tree synthesis with no hold violation and global routing with no
-overflow, and its detailed router was ended by the system at 12.3 GB, half
-way through its first pass with 2,742 violations open, while other jobs
-held the rest of the machine. The table's RTL has changed since
-(``470954b``). The split adds paths between the parts that were inside one
-unit: the list length of the commanded MSHR to its release, the stream
-control to the target RAM address, and the memory read index to the line
-read. The split
-``l1_pipe-D`` (9,521 cells after synthesis) did not converge in global
-placement at 20% utilization and was stopped after 45 minutes, so its
-utilization is now 12%. At 12% with the placement density at 0.30 or 0.18
-and a macro halo of 2 um, macro placement lined the 8 tag and 18 slot data
-macros along two die edges with 4 um channels between them, and global
-routing still held 5,248 and 3,967 congested cells after 10 of its 30
-congestion passes, almost all beside those macros. Both runs were stopped.
-With the platform's halo of 10 um and a density of 0.18 (``ef1d02b``) global
-routing converged, and detailed routing had started when it was stopped at
-its first pass, so the build has no routed result. ``l2_tag_back-I`` at
-``c6d584d`` was stopped in the same way in detailed routing (later passes,
-61 violations open), and ``l2_tag_front-D`` at ``c6d584d`` at the start of
-detailed routing, to free memory for the other builds.
+The other builds have no routed result in this state, so ``make pnr``
+fails. Builds whose figures after global routing are negative will fail
+when routed unless their paths are changed (section 8.2): ``l2_mshr_lines-D``,
+``l2_inq_store-D``, ``l2_tag_front-D``, ``l2_sys-D``, ``l1_pipe-D`` and
+``l1_data-D``. ``l1_out-D`` and ``l1_rsp-D`` pass global routing only with the 10 um macro halo, and neither has a routed result.
 
-Three builds failed hold at a macro input. ``l2_mem_axi-D`` at ``c6d584d``
-was routed with no router violation, and at the fast corner 34 paths from
-``i_mrd`` to the write data of the read-table macro are short by up to
-8.8 ps (TNS -212.5 ps), although the repair after clock tree synthesis reads
-both corners and works to a margin of 10 ps. It found 11 hold endpoints and
-inserted 11 buffers there. Where the margin is lost between that repair and
-the routed parasitics has not been traced. At ``7a26e10`` the same kind of
-path was 2.2 ps short. Clock
-tree synthesis of ``l2_inq_store-D`` stopped when its hold repair reached the
-flow's buffer limit (RSZ-0060) after 942 buffers, with 32.7 ps of hold
-slack still missing at the write data inputs of the payload macros.
-``l1_out-D`` (``3497535``) stopped in the same way after 3,389 buffers, 10.4
-ps short at the write data of the slot data macros. With the higher limit
-(below) the hold repair of ``l2_inq_store-D`` at ``157b4f4`` inserted 3,089
-buffers and met, and global routing then ended with 517 overflows in the
-channel between the twelve macros and the die edge, with the layers used to
-17% overall. The twelve macros fill about half of the core at 30%
-utilization, so the build is now laid out at 15%, which has not been run.
-
-The cause is the macro library. Every input of a fakeram7 macro has a hold
-requirement of 50 ps, and where the write data comes straight from a port
-(minimum input delay 0) each bit needs that delay in buffers. The flow's
-repair after clock tree synthesis inserts at most 20% of the cell count. The
-config now skips that repair and runs the same repair from
-``syn/cts_repair.tcl`` with a limit of 100% (``PBL_HOLD_BUFFER_PERCENT``),
-followed by the same detailed placement.
-
-The detailed routing of ``l1_lines-D`` (``5396315``) was ended by the
-system when the machine ran out of memory, at a peak of 7.1 GB for the
-router. ``l1_fence-D`` (``72b3c99``) passed clock tree synthesis and global
-routing and was stopped in detailed routing (30% done, 2,448 violations
-open, 7.3 GB) to free the machine. ``l1_pipe-D`` (``5396315``, 12%) ended
-global placement without reaching its routability target and was stopped in
-the congestion iterations of global routing (12 of 30). None of these has a
-routed result.
-
-``l1_data-D`` stopped in the power grid step (PDN-0179) while the fakeram7
-macros had a placement halo of 2 um. Macro placement then stacked the bank
-macros with slivers of standard-cell rows between them, and the grid could
-not reach their M2 rails. The units whose arrays become fakeram7 macros
-(``l1``, ``l1_data``, ``l2_slice`` and ``l2_data_bank``) now keep the
-platform's halo of 10 um, and the power grid, placement and detailed
-placement of ``l1_data-D`` complete. Its clock tree synthesis was started
-and stopped to free the machine for other builds.
-
-The tag pipeline was laid out whole (``l2_tag-D``, 50,363 placed instances)
-until it was split into ``l2_tag_front`` and ``l2_tag_back``. The cut lies on
-the T3 registers, so stage T2 (section 8.1) stays whole inside the front, from
-the tag RAM to the T3 registers, and the T3 decision of the back is timed from
-its ports with the input budget. Before its boundary registers
-``l1_pipe-D`` was above the 40,000-cell limit at 48,904 placed instances.
-The split pipeline has 9,521 cells after synthesis.
-
-The L1 was started whole (``l1-D``) and stopped after the flow's synthesis,
-because it had 298,830 cells, 45,628 flip-flops and 102 macros, most of them
-in the way tag arrays. The crossbar was laid out whole on the earlier RTL at
-171,573 cells, and its placement took 81 minutes in global placement alone
-with a WNS of -2,772.5 ps after resizing. Both are now laid out by sub-units.
-
-The builds that were not placed on the current RTL were timed after the
-flow's synthesis, at the slow corner with no wires. The L1 builds were timed
-with a driver of BUFx16f on every input, because placement buffers the ports,
-and once more with every delay raised by 43%, so that the logic fits in 70% of
-the cycle. The L2 builds were buffered with ``repair_design -pre_placement``
-(fan-out 16, no parasitics) and then timed. The scripts of these runs are not
-project targets. The table gives the worst slack of each build.
-
-.. list-table:: Timing before placement
-   :header-rows: 1
-
-   * - Build
-     - Cells
-     - Worst slack (ps)
-     - With 30% for wires (ps)
-     - Worst path
-   * - ``l1_pipe-D``
-     - 9,634
-     - +271.7
-     - +65.8
-     - ``o_close_mask``, 479 ps of logic between the port budgets
-   * - ``l1_mshr-D``
-     - 16,195
-     - +403.9
-     - +21.3
-     - the fill-completion check
-   * - ``l1_lines-D``
-     - 29,189
-     - +702.5
-     - +448.3
-     - register to register
-   * - ``l1_fence-D``
-     - 32,218
-     - +507.7
-     - +59.1
-     - ``fstate_r[62]`` to ``fstate_r[63]`` (bump eligibility over 64 warps)
-   * - ``l1_fence-I``
-     - 33,314
-     - +452.9
-     - +83.0
-     - ``gen_busy_r[1]`` to ``o_bump``
-   * - ``l1_rsp-D``
-     - 11,794
-     - +482.9
-     - +267.8
-     - grants to the SM port
-   * - ``l1_data-D``
-     - 27,292
-     - +873.9
-     - +706.5
-     - register to register
-   * - ``l2_inq-D`` (before its split)
-     - 36,393
-     - +400.9
-     - not run
-     - ``i_pop_part[2]`` to the header RAM read enable
-   * - ``l2_data_bank-D``
-     - 45,578
-     - +530.9
-     - not run
-     - ``q_rd_r[0]`` to ``o_cmd_issue``
-   * - ``l2_sys-D``
-     - 41,020
-     - +489.1
-     - not run
-     - the system engine after its fp adder operands were registered
-   * - ``l2_mshr_table-D``
-     - 28,181
-     - -0.9
-     - not run
-     - the stream start to ``o_load_idx``
-   * - ``l2_mshr_lists-D``
-     - 23,850
-     - +306.8
-     - not run
-     - the free-target search, now a tree from flip-flops
-   * - ``l2_mshr_lines-D``
-     - 24,251
-     - -773.8
-     - not run
-     - ``i_read_idx[0]`` to ``o_read_line``, through a chain of 36 buffers
-       that the pre-placement repair built on its 1,800 loads
-
-The ``l2_mshr_lines-D`` figure comes from the buffer chain, which a placed
-buffer tree would not build. Its logic alone is about 560 ps in the 750 ps
-between the port budgets.
-
-The flow's own synthesis (``make pnr PNR_BUILDS=<build> PNR_TARGET=synth``)
-gives ``l2_data_bank-D`` 46,419 cells and ``l2_sys-D`` 53,916 cells, which is
-past the 40,000-cell limit of a whole-unit layout, so neither has been
-placed. It gave the input queues 48,513 cells as one unit (``l2_inq-D``).
-They are now laid out as one partition queue (``l2_inq_part-D``, 5,738 cells
-after the flow's synthesis, eight instances in a slice) and the payload and
-header banks with the refill arbiter (``l2_inq_store-D``, 1,404 cells, 12 of
-them macros). ``pbl_l2_inq`` only connects them. The split puts port budgets
-on two paths that were inside one unit: a pop from T4 through the refill
-request of its queue to the arbiter and the header RAM read, and a queue
-head through the issue-set select to the same-set flag of every queue.
+Detailed routing took 5 to 13 GB per build here, far more than its cell
+count suggests, and it grew through the first pass (``xbar_dst-D`` reached
+5.3 GB with 12,198 cells, ``l1_mshr-D`` 13 GB at 40% of its first pass).
+Where the memory goes was not traced. With three or four routers side by
+side on 24 GB the system ended six of them, as the table gives. A second
+run of ``l2_tag_back-I`` and the run of ``l2_wbb-D`` were stopped in
+detailed routing unfinished. ``make pnr`` therefore runs one build for every
+14 GB of memory, which is one at a time on a machine of 24 GB. A run of
+every build one after another was not made or timed.
 
 8. Failing paths and open points
 ================================
@@ -1350,81 +1256,48 @@ of node decisions.
 8.2 Failing paths
 -----------------
 
-The table gives every build with failing endpoints, its worst path and what
-was done.
+The table gives every build of section 7.2 that fails its timing after
+global routing, with its worst paths. None of them is fixed in this state.
 
-.. list-table:: Failing paths after global placement
+.. list-table:: Failing paths after global routing
    :header-rows: 1
 
    * - Build
      - Worst path
      - Slack (ps)
-     - Status
-   * - ``l2_tag-D``
-     - ``i_head_hdr`` to ``o_issue_part`` and ``o_issue_valid``, through the
-       T0 same-set compare against T1 and the partition arbiter (12 logic
-       cells). Both ports carry the 30% budget, so the path has 750 ps.
-     - -27.9
-     - Fixed. The partition queues now compare the set of their next head
-       with the operation issued at T0 one cycle early and register the
-       result, so T0 arbitrates on flip-flops. The split tag pipeline
-       (``l2_tag_front-D``, ``l2_tag_back-D`` and ``l2_tag_back-I``) meets.
+     - Cause
+   * - ``l2_mshr_lines-D``
+     - ``i_look_set`` to ``o_look_ways``, setup
+     - -47.3
+     - The tag pipeline's line lookup is compared against every MSHR and
+       returned in the same cycle. Since the MSHR table was split the path
+       runs between two port budgets, which leave it 750 ps.
+   * - ``l2_inq_store-D``
+     - ``i_refill_want`` to a header macro, setup; ``i_push_flit`` to a
+       header macro, hold
+     - -72.9, -53.2
+     - The refill request selects the header RAM read in the cycle it
+       arrives, so setup at the macro inputs leaves no room for the hold
+       buffers that the write data needs.
+   * - ``l2_tag_front-D``
+     - ``i_walk_same`` to ``o_issue_part``, setup; ``i_t4_code`` to the tag
+       RAM, hold
+     - -14.3, -4.1
+     - The walk's same-set flag reaches the T0 partition arbiter in the
+       cycle it arrives. The tag RAM write data comes from the port.
+   * - ``l2_sys-D``
+     - ``i_sys_r`` to the return-data macro, hold
+     - -18.7
+     - The R data of the system port is written to the macro straight from
+       the port, and the unit repairs hold with ``BUFx2`` only.
    * - ``l1_pipe-D``
-     - ``i_sm_req`` to ``o_slot_alloc`` through the request decode and the
-       slot allocation (13 logic cells and 8 buffers), and ``i_sm_req`` to
-       ``o_slot_wdata`` (store data into the slot payload). The 30 worst
-       endpoints are all outputs to the outbound unit.
-     - -711.6
-     - Fixed in the RTL and not placed again. The tables allocate in P1 from
-       pipeline registers, the outbound unit copies the store data in P3
-       from the pipeline's slot RAM, and the line state has moved to
-       ``pbl_l1_lines``.
-   * - ``l1_mshr-D``
-     - ``i_lu_line`` to ``o_lu_subset``, the line lookup of the pipeline
-       compared against every MSHR and returned in the same cycle
-     - -451.0
-     - Fixed in the RTL and not placed again. The lookup is compared in P1
-       and its result is registered for P2.
-   * - ``l1_fence-D``
-     - ``gen_cnt_r`` to ``o_rsp``, from the outstanding-write counters
-       through the fence decision to the response port (34 logic cells and
-       buffers)
-     - -867.7
-     - Fixed. The response and token outputs, the counter zero flags, the
-       generation busy bits and the bump permission are registered, and the
-       arbitration is flattened. The run at ``f3df763`` meets with
-       +209.2 ps. The later change that shows a waiting fence response
-       straight from its register (``c732113``) has not been placed.
-   * - ``l2_wbb-D``
-     - ``i_pw_line`` to ``o_pw_hit``, the posted-write lookup of the tag
-       pipeline compared against every write-back buffer entry and returned
-       in the same cycle (three buffers and 9 logic cells). Both ports carry
-       the 30% budget, so the path has 750 ps.
-     - -113.2
-     - Fixed. The tag pipeline does not stall between T1 and T3, so the
-       buffer compares the T1 line (port 0) and carries the 64 per-entry
-       matches to T3, applying the allocation and release of each cycle.
-       The T3 hit is the OR of 64 flip-flops. Assertions check that the T3
-       line is the T1 line of two cycles before and that the hit equals the
-       compare of the T3 line. A placement run at a commit that is not in
-       the repository (``5a45cb5``) met with +125.4 ps (``make
-       pnr-place-timing``), and the hit outputs were no longer among its 30
-       worst endpoints.
-   * - ``xbar-D`` (whole, earlier RTL)
-     - ``i_rsp_valid`` through the VOQ push to the write mask of the VOQ
-       payload macros (512 loads), and ``i_rst_n`` to the same pins through
-       ``o_ready``
-     - -2,772.5
-     - Fixed. A single-granule ``pbl_sram_2p`` ties its write mask high, and
-       the VOQ ready is registered (low in the first cycle after reset).
-       ``xbar_voq-D`` meets with +438.7 ps.
-   * - ``regs-D``
-     - ``i_apb_paddr`` to ``o_apb_prdata`` through the register read
-       multiplexer (8 logic cells after the address buffers)
-     - -27.3
-     - Fixed. Read data is now registered in the APB setup phase, where the
-       address is already stable, and the access phase drives it with no
-       wait state. The second run meets with +107.2 ps.
+     - ``p4_op_r`` to ``o_rsp``, setup
+     - -2.8
+     - Output budget of the response port.
+   * - ``l1_data-D``
+     - ``rd_pair_r`` to ``o_rdata``, setup
+     - -2.0
+     - Output budget of the read data port.
 
 8.3 Paths across sub-unit boundaries
 ------------------------------------
@@ -1761,13 +1634,11 @@ per-warp take, with six gates after the select in place of two.
 
 The following were not run in this state of the RTL:
 
-* The layout builds listed in section 7 as not run or as placed before a
-  change.
-* Clock tree synthesis and routing of every build that section 7 does not
-  list as routed. For those builds there is no routed timing, no hold check
-  with propagated clocks, no fast-corner figure and no router DRC count.
-  The hold figures that ``syn/place_sta.tcl`` prints are read with ideal
-  clocks and are not a hold check.
+* Detailed routing of every build that section 7.2 does not list as
+  routed. For those builds there is no routed timing, no fast-corner setup
+  figure and no router DRC count.
+* ``make pnr`` as one run of every build on one commit. The builds of
+  section 7.2 were run one by one, from the commits in their rows.
 * The gate-level ``rand_small`` (``make gate-test``) with the crossbar, L1
   or slice netlist, in both variants (section 9.3).
 * Layouts at full size. Only ``make synth`` (section 6) covers them.

@@ -184,8 +184,14 @@ times the whole L1, slice and crossbar with 30% of the cycle left for
 wires, to find paths that cross more than one sub-unit boundary). `make pnr` lays out the
 reduced build; the L1, the crossbar and the L2 slice are past 40,000 cells
 there, so they are laid out by their sub-units from the one configuration and
-SDC in `syn/` (the tag pipeline as its front and back halves; every build is
-listed in `doc/implementation.rst`). `make gate-synth` maps the units of the
+SDC in `syn/` (the tag pipeline as its front and back halves, the data bank
+and the system engine whole; the registers, sequencer and system ports are
+laid out whole; every build is listed in `doc/implementation.rst`). It runs
+every build, one for every 14 GB of memory (one at a time on 24 GB) on up to
+four cores, keeps each build's output in `build/syn/pnr/<build>/make.log`,
+and ends with `make pnr-report`, which fails unless every build is routed
+with no router violation and no negative setup or hold slack at both
+corners. `make gate-synth` maps the units of the
 reduced build to unit netlists, `make gate-xstart` starts each of them from X
 in Icarus Verilog and checks its control outputs after reset, and
 `make gate-test` runs `rand_small` on the netlists in Verilator
@@ -212,7 +218,7 @@ says otherwise.
 | Maintenance command beside SYS acquires on a pending host-coherent line (variant I) | every request answered and the command ended in each of 12 rounds, worst round 456 cycles against the test's bound of 5,648; 64 rounds of `sys_acq_maint_long` passed at `5376574` | `sys_acq_maint` in `dv/top/i4x4` (`make test`), `sys_acq_maint_long` (`make test-long`) |
 | Commit beside SYS acquires on pending host-coherent lines, and a walk held by a lost tag entry (variant I) | every request answered and every commit ended without error at seeds 1 to 12, worst round 805 cycles against the test's bound of 9,944 (run alone on the bench at `0dfac7a`); 64 rounds of `sys_acq_commit_long` passed at seed 1; in the slice, worst round 912 cycles against 11,244 at seeds 1 to 12 | `sys_acq_commit` in `dv/top/i4x4`, `tag_err_wait_acq` in `dv/l2i` (`make test`), `sys_acq_commit_long` (`make test-long`) |
 | Host read of 256 L2-hit beats within 268 cycles, first beat to last | 258 cycles in each of 32 reads (seeds 1 to 8, four starts each, run alone at `0dfac7a`) | `host_read_rate` in `dv/top/d4x4` (`make test`) |
-| 533 MHz on ASAP7 | not signed off: routed with no router DRC violation and no negative setup or hold slack at the slow and fast corners, on the delivered RTL: `xbar_alloc-D` (setup +392.0 ps slow, hold +16.3 ps fast), `xbar_out-D` (+144.7, +11.3), `xbar_in-D` (+475.0, +9.0), `l2_inq_part-D` (+338.2, +11.7) and `l2_atomic-D` (+250.9, +5.8) at `9973272`, `regs-D` (+98.3, +8.3), `regs-I` (+93.9, +9.9), `reconfig-D` (+428.3, +12.0), `reconfig-I` (+414.6, +7.6), `l2_maint-D` (+506.7, +12.9) and `sys_i-D` (+247.6, +20.1) at `076176f`, `sys_d-D` (+96.7, +2.8) and `l2_tag_back-D` (+68.7, +8.7) at `c6d584d`; `l2_mem_axi-D` is routed at `c6d584d` and misses hold at the fast corner by 8.8 ps; every other build that was placed meets after placement on earlier RTL; several builds were timed only before placement | `make pnr`, `make pnr-report`; `make pnr-place-resized`, `make pnr-place-timing` (see `doc/implementation.rst` section 7) |
+| 533 MHz on ASAP7 | not met: 17 of the 34 layout builds are routed with no router DRC violation and no negative setup or hold slack at the slow and fast corners; `xbar_dst-D`, `xbar_voq-D`, `l2_data_rsp-D` and `l2_mem_axi-D` (setup +71.9 ps slow, hold +7.1 ps fast) were routed clean from the changed layout settings and thirteen from earlier commits; six fail their timing after global routing and eleven have no routed result | `make pnr`, `make pnr-report` (see `doc/implementation.rst` section 7) |
 
 Lists of `make test-long` were run in part, most of them on earlier RTL;
 the table of `make test-long` above gives what was run where.
@@ -221,11 +227,10 @@ the table of `make test-long` above gives what was run where.
 
 Release 1.0 is held back by the following.
 
-- `make pnr`: 13 of the layout builds are routed clean at both corners on
-  the delivered RTL; `l2_mem_axi-D` is routed and misses hold at the fast
-  corner, `l2_tag_front-D`, `l2_tag_back-I` and `l1_pipe-D` were stopped
-  before detailed routing ended, and the others are placed only, on earlier
-  RTL, failing or not run (`doc/implementation.rst` section 7).
+- `make pnr` fails: 17 of the 34 layout builds are routed clean, six fail
+  their timing after global routing, and the detailed routing of the other
+  eleven was not run or was ended by the system for memory (5 to 13 GB a
+  build, `doc/implementation.rst` section 7).
 - `make synth-whole`: the whole L1 meets on the delivered RTL (+20.1 ps in
   D, +0.3 ps in I, at `0dfac7a`). The slice and the crossbar were not run
   on it; the variant D slice met by +1.7 ps on earlier RTL, and the variant
@@ -243,56 +248,50 @@ Release 1.0 is held back by the following.
 
 Each line gives the issue and its reason. The design is not ready for release.
 
-- Timing and layout: thirteen reduced layout builds are routed with no
-  router DRC violation and no negative setup or hold slack at the slow and
-  fast corners, each from a commit whose RTL of that build is the delivered
-  RTL (`xbar_alloc-D`, `xbar_out-D`, `xbar_in-D`, `l2_inq_part-D` and
-  `l2_atomic-D` at `9973272`; `reconfig-D`, `reconfig-I`, `regs-D`,
-  `regs-I`, `sys_i-D` and `l2_maint-D` at `076176f`; `sys_d-D` and
-  `l2_tag_back-D` at `c6d584d`; `make pnr-report`). `l2_mem_axi-D` at
-  `c6d584d` is routed with no router violation and meets setup (+73.8 ps),
-  and 34 paths from `i_mrd` to the write data of its read-table macro miss
-  hold at the fast corner by up to 8.8 ps; where the repair's 10 ps margin
-  is lost has not been traced. `l2_tag_back-I` and `l2_tag_front-D` at
-  `c6d584d` and `l1_pipe-D` (global routing converged with the 10 um macro
-  halo) were stopped in detailed routing, so they have no routed result. The other builds have placement timing or timing before placement only (`doc/implementation.rst` section
-  7): `l1_out-D` meets after placement (+143.2 ps) and did not finish global
-  routing, the input-queue bank build
-  `l2_inq_store-D` met hold after clock tree synthesis with the higher
-  buffer limit (3,089 buffers) and overflowed in global routing beside its
-  macros, and is now set to 15% utilization, not run; `l2_mshr_table-D`
-  was ended by the system for memory in detailed routing, `l1_lines`, `l1_mshr`,
-  `l2_data_bank`, `l2_sys` and the three parts of the L2 MSHR
-  table were not placed on the current RTL, `l1_fence`, `l1_rsp` and
-  `l1_data` were placed on earlier RTL only, and before placement `l2_mshr_table-D` misses
-  by 0.9 ps and `l2_mshr_lines-D` by 773.8 ps (a buffer chain of the
-  pre-placement repair on a net of 1,800 loads, about 190 ps of margin
-  without it, not shown by a run). `l2_data_bank-D` (46,419 cells) and
-  `l2_sys-D` (53,916) are past the 40,000-cell limit of a whole-unit layout
-  in the flow's synthesis; the flow here cannot hold a laid-out sub-unit as
-  a black box in its parent, and the testbench and cover binds read signals
-  inside both, so their split is not done. Paths that
-  cross several sub-unit boundaries in one cycle are timed by
+- Timing and layout: `make pnr` fails. Of the 34 layout builds, 17 are
+  routed clean at both corners: the five crossbar parts, `l2_data_rsp-D`,
+  `l2_mem_axi-D`, `l2_tag_back-D`, `l2_inq_part-D`, `l2_atomic-D`,
+  `l2_maint-D`, `regs-D`, `regs-I`, `reconfig-D`, `reconfig-I`, `sys_d-D`
+  and `sys_i-D` (`make pnr-report` on each build folder). The thirteen from
+  earlier commits were not run again after the layout settings changed; the
+  config gives their units the same flow as at those commits. After global
+  routing six builds fail timing, and they need RTL or floorplan changes
+  that are not made: `l2_mshr_lines-D` by 47.3 ps from `i_look_set` to
+  `o_look_ways` (the MSHR line lookup, between two port budgets since the
+  MSHR table was split), `l2_inq_store-D` by 72.9 ps setup and 53.2 ps hold
+  at its header macros (setup and hold both tight at the macro inputs),
+  `l2_tag_front-D` by 14.3 ps from `i_walk_same` to `o_issue_part` and by
+  4.1 ps hold at the tag RAM, `l2_sys-D` by 18.7 ps hold at its return-data
+  macro, `l1_pipe-D` by 2.8 ps and `l1_data-D` by 2.0 ps into output ports.
+  `l1_out-D` and `l1_rsp-D` pass global routing only with the 10 um macro
+  halo, and neither has a routed result. The detailed router took 5 to 13 GB
+  per build; with three or four side by side on 24 GB the system ended six
+  of them, and the other builds (`l1_lines-D`, `l1_mshr-D`, `l1_out-D`,
+  `l1_fence-D`, `l1_fence-I`, `l1_rsp-D`, `l2_tag_back-I`,
+  `l2_mshr_table-D`, `l2_mshr_lists-D`, `l2_data_bank-D` and `l2_wbb-D`)
+  have figures after global routing only (`doc/implementation.rst` section
+  7.2). Why the router needs this much memory was not traced. The glue logic
+  of the L1, slice, data array and crossbar tops has no layout of its own.
+  Paths that cross several sub-unit boundaries in one cycle are timed by
   `make synth-whole` (whole L1, slice at 64 sets and 4 x 4 crossbar through
-  the flow's synthesis, every delay raised by 1/0.7 for wires, gates
-  sized, `doc/implementation.rst` section 8.3). At `157b4f4` it failed every
-  build: the L1 by 84.5 ps (D) and 80.8 ps (I), the crossbar by 215.7 ps
-  from `i_sm_part`, the slice by 191.4 ps (D, 4,808 endpoints) and 446.7 ps
-  (I, 7,691), on the MSHR read request through the memory port and back,
-  the R channel into RREADY, the fp adders, the quota and way-mask
-  compares, the input-queue windows and the T4 command into the target
-  lists. After the fixes of those paths, at `b20866a`, the crossbar meets
-  (+128.5 ps) and the failures left are the L1 ready path (-68.7 ps D,
-  -10.4 ps I, worse than before the fence offer although its logic is the
-  same), the variant I fence arbitration (-26.9 ps), and in the variant D
-  slice a target-RAM replay and a crossbar lane into a queue's head clear
-  (-73.6 ps, -36.4 ps), the normalize-and-round stage of the fp adders
-  (-33.2 ps) and one integer ALU bit (-12.4 ps). The variant I slice was
-  not timed whole at `b20866a`. At `0dfac7a`, whose RTL is the delivered
-  RTL, the whole L1 meets (+20.1 ps in D, +0.3 ps in I); the slice and the
-  crossbar were not run there. The port
-  budgets count from the clock pin of one flip-flop of each unit, and the
-  skew of that flip-flop against the others is not budgeted. The macro
+  the flow's synthesis, every delay raised by 1/0.7 for wires, gates sized,
+  `doc/implementation.rst` section 8.3). At `157b4f4` it failed every build:
+  the L1 by 84.5 ps (D) and 80.8 ps (I), the crossbar by 215.7 ps from
+  `i_sm_part`, the slice by 191.4 ps (D, 4,808 endpoints) and 446.7 ps (I,
+  7,691), on the MSHR read request through the memory port and back, the R
+  channel into RREADY, the fp adders, the quota and way-mask compares, the
+  input-queue windows and the T4 command into the target lists. After the
+  fixes of those paths, at `b20866a`, the crossbar meets (+128.5 ps) and the
+  failures left are the L1 ready path (-68.7 ps D, -10.4 ps I, worse than
+  before the fence offer although its logic is the same), the variant I
+  fence arbitration (-26.9 ps), and in the variant D slice a target-RAM
+  replay and a crossbar lane into a queue's head clear (-73.6 ps, -36.4 ps),
+  the normalize-and-round stage of the fp adders (-33.2 ps) and one integer
+  ALU bit (-12.4 ps). The variant I slice was not timed whole at `b20866a`.
+  At `0dfac7a`, whose RTL is the delivered RTL, the whole L1 meets (+20.1 ps
+  in D, +0.3 ps in I); the slice and the crossbar were not run there. The
+  port budgets count from the clock pin of one flip-flop of each unit, and
+  the skew of that flip-flop against the others is not budgeted. The macro
   libraries have one corner, used at both. Stage T2 of the tag pipeline
   meets with +250.6 ps at 64 sets (DR-12); 256 sets were not laid out.
 - Area: a full-size slice has 70,159 flip-flops (`make synth-l2_slice` at
