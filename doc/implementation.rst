@@ -179,7 +179,7 @@ because the ABC bundled with this Yosys stops with a segmentation fault in
 ``&nf``, ``stime``, ``buffer`` and ``upsize`` on these units. The
 netlist is therefore neither buffered nor sized, and high-fanout nets drive
 their loads directly. Its slack figures say where logic is deep, and the
-placed netlists of section 7 are the ones that count for timing.
+routed builds of section 7 are the ones that count for timing.
 
 3. SRAM arrays
 ==============
@@ -492,8 +492,8 @@ still in flip-flops (section 3).
    * - Total
      - 45,847
 
-The reduced crossbar has 33,338 flip-flops, against 21,619 in the flow run of
-the earlier RTL (section 7), because its destination payloads are now
+The reduced crossbar has 33,338 flip-flops, against 21,619 in a flow run of
+the earlier RTL, because its destination payloads are now
 flip-flops. No crossbar array is over 4,096 bits and in flip-flops. The largest are the
 destination payloads (8 x 256), the VOQ headers (64 x 24) and the input and
 hold FIFOs (8 x 107).
@@ -550,8 +550,7 @@ the insertion delay of the tree at each corner. This models a neighbouring
 unit whose registers sit on the same tree. Counted from the ideal clock edge,
 an input-to-register hold check carried the whole insertion delay (up to
 254 ps), and hold repair stopped at its buffer limit in ``xbar_in-D``,
-``sys_d-D`` and ``reconfig-D``. Before clock tree synthesis the clock is
-ideal, so the placed figures of section 7 are unchanged by it. The
+``sys_d-D`` and ``reconfig-D``. The
 reference flip-flop is one sink of the tree, and its skew against the other
 sinks (tens of picoseconds) is not budgeted.
 
@@ -666,7 +665,7 @@ Every worst path of this table is set by the fan-out of an unbuffered net,
 not by the depth of its logic. The crossbar's worst path, for example, has
 eight cells from ``deq_dst_r`` of a response VOQ to its list heads, and 93 ns
 of its 102 ns are one AOI21 driving 985 loads. These figures therefore
-serve only to compare runs, and the placed netlists of section 7 decide the
+serve only to compare runs, and the routed builds of section 7 decide the
 timing.
 
 7. Layout results
