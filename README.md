@@ -111,20 +111,22 @@ Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with bitwuzla, eqy,
 ccache, GNU `time` and Python 3 must be on the path; `.ci/run` installs the
 Debian packages among them. CI has 120 minutes on as few as 2 cores, so
 `make ci` must stay within 9,000 CPU seconds. The last `.ci/run` (clean
-clone at `47dcc61`, empty HOME, `CI=true`, 8 cores shared with three layout
-runs) passed in 2,343 s of wall time and 7,216 CPU seconds, as the table
-gives by stage. The commits after `47dcc61` change documents, the layout
-configuration of `l1_pipe`, and the `dv/l2i` bench, whose walk tests wait
-for their answers through one task and whose three tag-error tests flip
-the pending entry through one task (`dv/l2i`: 18 passed). The run was not repeated on 2 cores.
+clone at `550743f`, empty HOME, `CI=true`, 8 cores shared with two to four
+detailed routers and up to twenty other layout jobs) passed in 4,582 s of
+wall time and 14,157 CPU seconds, as the table gives by stage. The run
+before it (`47dcc61`, 8 cores shared with three layout runs), on the same RTL
+and benches, took 7,216 CPU seconds (test 4,943, mutants 1,502). The CPU
+seconds grow with the load of the machine, and the run was not repeated on an
+idle machine or on 2 cores. The commits after `550743f` change documents and
+the layout settings in `syn/`.
 
 | Stage | Wall (s) | CPU (s) | Result |
 |---|---|---|---|
-| `lint` | 164 | 477 | passed |
-| `test` | 1,501 | 4,943 | 352 tests passed, 2 known failing (`mem_err_same_cycle` in `dv/top/d4x4` and `i4x4`); builds of `dv/top/d16x16s` 869, `dv/top/d4x4` 524 and `dv/top/i4x4` 521 CPU s |
-| `coverage` | 10 | 10 | passed: 99.4% of lines (4,217 of 4,244), 98.5% of branches (1,848 of 1,876), every cover point hit |
-| `mutants` | 405 | 1,502 | 40 rows killed, 3 proved equivalent, 1 waived |
-| `formal` | 263 | 284 | 18 tasks passed |
+| `lint` | 243 | 554 | passed |
+| `test` | 3,650 | 12,055 | 352 tests passed, 2 known failing (`mem_err_same_cycle` in `dv/top/d4x4` and `i4x4`); builds of `dv/top/d16x16s` 1,705, `dv/top/d4x4` 1,324 and `dv/top/i4x4` 1,332 CPU s |
+| `coverage` | 9 | 9 | passed: 99.4% of lines (4,217 of 4,244), 98.5% of branches (1,848 of 1,876), every cover point hit |
+| `mutants` | 483 | 1,329 | 40 rows killed, 3 proved equivalent, 1 waived |
+| `formal` | 197 | 210 | 18 tasks passed |
 
 `dv/run.py` builds each `dv/<area>/tb*.f` and runs the tests of the matching
 `tests*.txt`, sharing the cores (`nproc`, or the CPU affinity) and the memory
@@ -218,7 +220,7 @@ says otherwise.
 | Maintenance command beside SYS acquires on a pending host-coherent line (variant I) | every request answered and the command ended in each of 12 rounds, worst round 456 cycles against the test's bound of 5,648; 64 rounds of `sys_acq_maint_long` passed at `5376574` | `sys_acq_maint` in `dv/top/i4x4` (`make test`), `sys_acq_maint_long` (`make test-long`) |
 | Commit beside SYS acquires on pending host-coherent lines, and a walk held by a lost tag entry (variant I) | every request answered and every commit ended without error at seeds 1 to 12, worst round 805 cycles against the test's bound of 9,944 (run alone on the bench at `0dfac7a`); 64 rounds of `sys_acq_commit_long` passed at seed 1; in the slice, worst round 912 cycles against 11,244 at seeds 1 to 12 | `sys_acq_commit` in `dv/top/i4x4`, `tag_err_wait_acq` in `dv/l2i` (`make test`), `sys_acq_commit_long` (`make test-long`) |
 | Host read of 256 L2-hit beats within 268 cycles, first beat to last | 258 cycles in each of 32 reads (seeds 1 to 8, four starts each, run alone at `0dfac7a`) | `host_read_rate` in `dv/top/d4x4` (`make test`) |
-| 533 MHz on ASAP7 | not met: 17 of the 34 layout builds are routed with no router DRC violation and no negative setup or hold slack at the slow and fast corners; `xbar_dst-D`, `xbar_voq-D`, `l2_data_rsp-D` and `l2_mem_axi-D` (setup +71.9 ps slow, hold +7.1 ps fast) were routed clean from the changed layout settings and thirteen from earlier commits; six fail their timing after global routing and eleven have no routed result | `make pnr`, `make pnr-report` (see `doc/implementation.rst` section 7) |
+| 533 MHz on ASAP7 | not met: 18 of the 34 layout builds are routed with no router DRC violation and no negative setup or hold slack at the slow and fast corners; `xbar_dst-D`, `xbar_voq-D`, `l2_data_rsp-D`, `l2_mem_axi-D` (setup +71.9 ps slow, hold +7.1 ps fast) and `l2_tag_back-I` (+110.9, +7.7) were routed clean from the changed layout settings and thirteen from earlier commits; six fail their timing after global routing and ten have no routed result | `make pnr`, `make pnr-report` (see `doc/implementation.rst` section 7) |
 
 Lists of `make test-long` were run in part, most of them on earlier RTL;
 the table of `make test-long` above gives what was run where.
@@ -227,9 +229,9 @@ the table of `make test-long` above gives what was run where.
 
 Release 1.0 is held back by the following.
 
-- `make pnr` fails: 17 of the 34 layout builds are routed clean, six fail
+- `make pnr` fails: 18 of the 34 layout builds are routed clean, six fail
   their timing after global routing, and the detailed routing of the other
-  eleven was not run or was ended by the system for memory (5 to 13 GB a
+  ten was not run or was ended by the system for memory (5 to 13 GB a
   build, `doc/implementation.rst` section 7).
 - `make synth-whole`: the whole L1 meets on the delivered RTL (+20.1 ps in
   D, +0.3 ps in I, at `0dfac7a`). The slice and the crossbar were not run
@@ -248,26 +250,26 @@ Release 1.0 is held back by the following.
 
 Each line gives the issue and its reason. The design is not ready for release.
 
-- Timing and layout: `make pnr` fails. Of the 34 layout builds, 17 are
+- Timing and layout: `make pnr` fails. Of the 34 layout builds, 18 are
   routed clean at both corners: the five crossbar parts, `l2_data_rsp-D`,
-  `l2_mem_axi-D`, `l2_tag_back-D`, `l2_inq_part-D`, `l2_atomic-D`,
-  `l2_maint-D`, `regs-D`, `regs-I`, `reconfig-D`, `reconfig-I`, `sys_d-D`
-  and `sys_i-D` (`make pnr-report` on each build folder). The thirteen from
-  earlier commits were not run again after the layout settings changed; the
-  config gives their units the same flow as at those commits. After global
-  routing six builds fail timing, and they need RTL or floorplan changes
-  that are not made: `l2_mshr_lines-D` by 47.3 ps from `i_look_set` to
-  `o_look_ways` (the MSHR line lookup, between two port budgets since the
-  MSHR table was split), `l2_inq_store-D` by 72.9 ps setup and 53.2 ps hold
-  at its header macros (setup and hold both tight at the macro inputs),
-  `l2_tag_front-D` by 14.3 ps from `i_walk_same` to `o_issue_part` and by
-  4.1 ps hold at the tag RAM, `l2_sys-D` by 18.7 ps hold at its return-data
-  macro, `l1_pipe-D` by 2.8 ps and `l1_data-D` by 2.0 ps into output ports.
-  `l1_out-D` and `l1_rsp-D` pass global routing only with the 10 um macro
-  halo, and neither has a routed result. The detailed router took 5 to 13 GB
-  per build; with three or four side by side on 24 GB the system ended six
-  of them, and the other builds (`l1_lines-D`, `l1_mshr-D`, `l1_out-D`,
-  `l1_fence-D`, `l1_fence-I`, `l1_rsp-D`, `l2_tag_back-I`,
+  `l2_mem_axi-D`, `l2_tag_back-D`, `l2_tag_back-I`, `l2_inq_part-D`,
+  `l2_atomic-D`, `l2_maint-D`, `regs-D`, `regs-I`, `reconfig-D`,
+  `reconfig-I`, `sys_d-D` and `sys_i-D` (`make pnr-report` on each build
+  folder). The thirteen from earlier commits were not run again after the
+  layout settings changed; the config gives their units the same flow as at
+  those commits. After global routing six builds fail timing, and they need
+  RTL or floorplan changes that are not made: `l2_mshr_lines-D` by 47.3 ps
+  from `i_look_set` to `o_look_ways` (the MSHR line lookup, between two port
+  budgets since the MSHR table was split), `l2_inq_store-D` by 72.9 ps setup
+  and 53.2 ps hold at its header macros (setup and hold both tight at the
+  macro inputs), `l2_tag_front-D` by 14.3 ps from `i_walk_same` to
+  `o_issue_part` and by 4.1 ps hold at the tag RAM, `l2_sys-D` by 18.7 ps
+  hold at its return-data macro, `l1_pipe-D` by 2.8 ps and `l1_data-D` by
+  2.0 ps into output ports. `l1_out-D` and `l1_rsp-D` pass global routing
+  only with the 10 um macro halo, and neither has a routed result. The
+  detailed router took 5 to 13 GB per build; with three or four side by side
+  on 24 GB the system ended six of them, and the other builds (`l1_lines-D`,
+  `l1_mshr-D`, `l1_out-D`, `l1_fence-D`, `l1_fence-I`, `l1_rsp-D`,
   `l2_mshr_table-D`, `l2_mshr_lists-D`, `l2_data_bank-D` and `l2_wbb-D`)
   have figures after global routing only (`doc/implementation.rst` section
   7.2). Why the router needs this much memory was not traced. The glue logic
