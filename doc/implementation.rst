@@ -853,7 +853,7 @@ corner.
      - ``p4_op_r[0]`` to ``o_rsp[950]``
      - ``114eff4``
    * - ``l1_lines-D``
-     - global routing; detailed routing not run
+     - global routing; detailed routing stopped unfinished in its second pass
      - 29,308
      - +226.5
      - not run
@@ -952,15 +952,15 @@ corner.
      - ``i_t3_op[0]`` to ``o_t4_code[100]``
      - ``c6d584d``
    * - ``l2_tag_back-I``
-     - global routing; detailed routing ended by the system at 6 GB in its second pass (5,815 violations open)
-     - 16,916
-     - +97.8
-     - not run
-     - not run
-     - +10.2 (both corners)
+     - routed
+     - 15,937
+     - +110.9
+     - +660.7
+     - +18.9
+     - +7.7
      - 0
-     - not run
-     - ``i_t3_op[120]`` to ``o_t4_code[367]``
+     - 0
+     - ``i_t3_hit[5]`` to ``o_t4_code[151]``
      - ``836b88c``
    * - ``l2_inq_part-D``
      - routed
@@ -1161,32 +1161,40 @@ corner.
      - ``i_rst_n`` to ``o_slc_wready[3]``
      - ``076176f``
 
-Of the 34 builds, 17 are routed clean. Thirteen of them were run
-from earlier commits and not run again after the changes to the layout
-settings (``xbar_in-D``, ``xbar_alloc-D``, ``xbar_out-D``,
-``l2_inq_part-D`` and ``l2_atomic-D`` at ``9973272``, ``regs-D``,
-``regs-I``, ``reconfig-D``, ``reconfig-I``, ``sys_i-D`` and ``l2_maint-D``
-at ``076176f``, ``sys_d-D`` and ``l2_tag_back-D`` at ``c6d584d``). The RTL
-that each of them reads is the same at its commit and at the head of main,
-and none of their units sets a setting of section 7.1 that changed since,
-so the config gives them the same flow. They were run one at a time with 2
-cores each, where ``make pnr`` now gives a build up to 4. Four were run from the commits in their rows and are routed clean (``xbar_dst-D``, ``xbar_voq-D``, ``l2_data_rsp-D`` and ``l2_mem_axi-D``), and the config of their units is the same at the head of main. With the hold cells and the margin of 30 ps ``l2_mem_axi-D`` meets hold at the fast corner by 7.1 ps, so 23 ps of the margin is lost between the repair after global routing and the routed parasitics.
+Of the 34 builds, 18 are routed clean. Thirteen of them were run from earlier
+commits and not run again after the changes to the layout settings
+(``xbar_in-D``, ``xbar_alloc-D``, ``xbar_out-D``, ``l2_inq_part-D`` and
+``l2_atomic-D`` at ``9973272``, ``regs-D``, ``regs-I``, ``reconfig-D``,
+``reconfig-I``, ``sys_i-D`` and ``l2_maint-D`` at ``076176f``, ``sys_d-D`` and
+``l2_tag_back-D`` at ``c6d584d``). The RTL that each of them reads is the same
+at its commit and at the head of main, and none of their units sets a setting
+of section 7.1 that changed since, so the config gives them the same flow.
+They were run one at a time with 2 cores each, where ``make pnr`` now gives a
+build up to 4. Five were run from the commits in their rows and are routed
+clean (``xbar_dst-D``, ``xbar_voq-D``, ``l2_data_rsp-D``, ``l2_mem_axi-D`` and
+``l2_tag_back-I``), and the config of their units is the same at the head of
+main. With the hold cells and the margin of 30 ps ``l2_mem_axi-D`` meets hold
+at the fast corner by 7.1 ps, so 23 ps of the margin is lost between the
+repair after global routing and the routed parasitics.
 
-The other builds have no routed result in this state, so ``make pnr``
-fails. Builds whose figures after global routing are negative will fail
-when routed unless their paths are changed (section 8.2): ``l2_mshr_lines-D``,
+The other builds have no routed result in this state, so ``make pnr`` fails.
+Builds whose figures after global routing are negative will fail when routed
+unless their paths are changed (section 8.2): ``l2_mshr_lines-D``,
 ``l2_inq_store-D``, ``l2_tag_front-D``, ``l2_sys-D``, ``l1_pipe-D`` and
-``l1_data-D``. ``l1_out-D`` and ``l1_rsp-D`` pass global routing only with the 10 um macro halo, and neither has a routed result.
+``l1_data-D``. ``l1_out-D`` and ``l1_rsp-D`` pass global routing only with the
+10 um macro halo, and neither has a routed result.
 
-Detailed routing took 5 to 13 GB per build here, far more than its cell
-count suggests, and it grew through the first pass (``xbar_dst-D`` reached
-5.3 GB with 12,198 cells, ``l1_mshr-D`` 13 GB at 40% of its first pass).
-Where the memory goes was not traced. With three or four routers side by
-side on 24 GB the system ended six of them, as the table gives. A second
-run of ``l2_tag_back-I`` and the run of ``l2_wbb-D`` were stopped in
-detailed routing unfinished. ``make pnr`` therefore runs one build for every
-14 GB of memory, which is one at a time on a machine of 24 GB. A run of
-every build one after another was not made or timed.
+Detailed routing took 5 to 13 GB per build here, far more than its cell count
+suggests, and it grew through the first pass (``xbar_dst-D`` reached 5.3 GB
+with 12,198 cells, ``l1_mshr-D`` 13 GB at 40% of its first pass). Where the
+memory goes was not traced. With three or four routers side by side on 24 GB
+the system ended six of them (``l2_tag_back-I``, ``l2_mshr_table-D``,
+``l2_data_bank-D``, ``l2_inq_store-D``, ``l1_out-D`` and ``l1_mshr-D``).
+``make pnr`` therefore runs one build for every 14 GB of memory, which is one
+at a time on a machine of 24 GB. ``l2_tag_back-I`` was then run again beside
+one other router and is routed clean. The run of ``l2_wbb-D`` was stopped in
+detailed routing unfinished, and so was ``l1_lines-D``. A run of every build
+one after another was not made or timed.
 
 8. Failing paths and open points
 ================================
