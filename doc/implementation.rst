@@ -1040,7 +1040,7 @@ corner.
      - ``i_rb_valid[1]`` to ``o_rb_pop[1]``
      - ``114eff4``
    * - ``l2_wbb-D``
-     - global routing; detailed routing not run
+     - global routing; detailed routing stopped unfinished in its first pass
      - 34,803
      - +221.0
      - not run
@@ -1059,7 +1059,7 @@ corner.
      - +7.1
      - 0
      - 0
-     - ``_43745_/Q`` to ``r1_data_r[81]``
+     - ``_43745_`` to ``r1_data_r[81]``
      - ``bbda39b``
    * - ``l2_sys-D``
      - global routing; detailed routing not run
