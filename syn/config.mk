@@ -32,6 +32,9 @@ endif
 ifeq ($(PBL_UNIT),l2_tag_front)
 export DESIGN_NAME        = pbl_l2_tag_front
 export VERILOG_TOP_PARAMS = SLICE_SETS 64
+# The tag RAM takes its write data from the port, and with BUFx2 alone the
+# routed hold at the fast corner stayed 4.1 ps short after global routing
+PBL_HOLD_CELLS           := 1
 else ifeq ($(PBL_UNIT),l2_tag_back)
 export DESIGN_NAME        = pbl_l2_tag_back
 export VERILOG_TOP_PARAMS = VARIANT VARIANT_$(PBL_VARIANT) SLICE_SETS 64
@@ -110,6 +113,10 @@ export VERILOG_TOP_PARAMS = NUM_SLICE 4
 PBL_UTILIZATION          := 11
 else ifeq ($(PBL_UNIT),l2_sys)
 export DESIGN_NAME        = pbl_l2_sys
+# The R data of the system port is written to the return-data macro straight
+# from the port, and with BUFx2 alone hold missed by 18.7 ps after global
+# routing
+PBL_HOLD_CELLS           := 1
 else ifeq ($(PBL_UNIT),l2_maint)
 export DESIGN_NAME        = pbl_l2_maint
 export VERILOG_TOP_PARAMS = SLICE_SETS 64
