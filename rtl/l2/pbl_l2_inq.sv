@@ -36,10 +36,10 @@ module pbl_l2_inq
     output logic       [          NUM_PART-1:0]               o_nonempty
 );
 
-  // Six head entries cover the four issued operations in T1 to T4, the one
-  // issuing at T0 and the two-cycle refill from the header RAM, so one
+  // Seven head entries cover the four issued operations in T1 to T4, the one
+  // issuing at T0 and the three-cycle refill from the header RAM, so one
   // partition can issue every cycle from a backlog.
-  localparam int HEAD_DEPTH = 6;
+  localparam int HEAD_DEPTH = 7;
   localparam int HEAD_W = $clog2(HEAD_DEPTH);
   localparam int SLOT_W = $clog2(PARTQ_DEPTH);
   localparam int SET_W = $clog2(SLICE_SETS);

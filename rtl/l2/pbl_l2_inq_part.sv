@@ -8,7 +8,7 @@ module pbl_l2_inq_part
 #(
     parameter int SLICE_SETS = 256,
     parameter int PART       = 0,
-    parameter int HEAD_DEPTH = 6,
+    parameter int HEAD_DEPTH = 7,
     parameter int HEAD_W     = $clog2(HEAD_DEPTH),
     parameter int SLOT_W     = $clog2(PARTQ_DEPTH),
     parameter int SET_W      = $clog2(SLICE_SETS)

@@ -10,7 +10,7 @@ module pbl_l2_inq_store
     // verilator lint_off UNUSEDPARAM
     parameter int SLICE_SETS = 256,
     // verilator lint_on UNUSEDPARAM
-    parameter int HEAD_DEPTH = 6,
+    parameter int HEAD_DEPTH = 7,
     parameter int HEAD_W     = $clog2(HEAD_DEPTH),
     parameter int SLOT_W     = $clog2(PARTQ_DEPTH)
 ) (
@@ -42,34 +42,68 @@ module pbl_l2_inq_store
   localparam int PAY_ADDR_W = PART_W + SLOT_W;
   localparam int HDR_W = $bits(xreq_hdr_t);
 
-  logic                                   same_part;
-  logic [SLICE_LANES-1:0][PAY_ADDR_W-1:0] pay_waddr;
-  logic [SLICE_LANES-1:0]                 pay_wen;
-  logic [SLICE_LANES-1:0][  SECTOR_W-1:0] pay_rdata;
-  logic [ PAY_ADDR_W-1:0]                 pay_raddr;
-  logic                                   read_bank_r;
+  logic                                        same_part;
+  logic      [SLICE_LANES-1:0][PAY_ADDR_W-1:0] push_addr;
+  logic      [SLICE_LANES-1:0]                 write_valid_r;
+  logic      [SLICE_LANES-1:0][PAY_ADDR_W-1:0] write_addr_r;
+  logic      [SLICE_LANES-1:0][  SECTOR_W-1:0] write_data_r;
+  xreq_hdr_t [SLICE_LANES-1:0]                 write_hdr_r;
 
-  logic [     PART_W-1:0]                 refill_part;
-  logic                                   refill_any;
-  logic [ PAY_ADDR_W-1:0]                 hdr_raddr;
-  logic [SLICE_LANES-1:0]                 hdr_ren;
-  logic [SLICE_LANES-1:0][     HDR_W-1:0] hdr_rdata;
+  logic      [SLICE_LANES-1:0][  SECTOR_W-1:0] pay_rdata;
+  logic      [ PAY_ADDR_W-1:0]                 pay_raddr;
+  logic      [SLICE_LANES-1:0]                 pay_hit;
+  logic                                        read_bank_r;
+  logic                                        bypass_r;
+  logic      [   SECTOR_W-1:0]                 bypass_data_r;
 
-  logic                                   land_valid_r;
-  logic [     PART_W-1:0]                 land_part_r;
-  logic [     HEAD_W-1:0]                 land_index_r;
-  logic                                   land_bank_r;
+  logic      [     PART_W-1:0]                 refill_part;
+  logic                                        refill_any;
+  logic                                        hdr_read_r;
+  logic      [ PAY_ADDR_W-1:0]                 hdr_raddr_r;
+  logic      [     HEAD_W-1:0]                 hdr_index_r;
+  logic                                        hdr_bank_r;
+  logic      [SLICE_LANES-1:0]                 hdr_ren;
+  logic      [SLICE_LANES-1:0][     HDR_W-1:0] hdr_rdata;
+
+  logic                                        land_valid_r;
+  logic      [     PART_W-1:0]                 land_part_r;
+  logic      [     HEAD_W-1:0]                 land_index_r;
+  logic                                        land_bank_r;
+
+  // ---------------------------------------------------------------------------
+  // Write stage
+  // ---------------------------------------------------------------------------
+  // Both banks are written one cycle after the push, so every macro input is
+  // driven from a flop. The macros need 50 ps of hold on every input, which
+  // the port paths could not get without losing setup.
+  // Lane 1 lands one slot further when lane 0 targets the same queue
+  assign same_part = i_push_valid[0] && (i_push_flit[0].hdr.part == i_push_flit[1].hdr.part);
+  assign push_addr[0] = {i_push_flit[0].hdr.part, i_tail[i_push_flit[0].hdr.part]};
+  assign push_addr[1] = {
+    i_push_flit[1].hdr.part, i_tail[i_push_flit[1].hdr.part] + SLOT_W'(same_part)
+  };
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_valid_r <= '0;
+    end else begin
+      write_valid_r <= i_push_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < SLICE_LANES; lane++) begin
+      if (i_push_valid[lane]) begin
+        write_addr_r[lane] <= push_addr[lane];
+        write_data_r[lane] <= i_push_flit[lane].data;
+        write_hdr_r[lane]  <= i_push_flit[lane].hdr;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Payload banks, one per lane
   // ---------------------------------------------------------------------------
-  // Lane 1 lands one slot further when lane 0 targets the same queue
-  assign same_part = i_push_valid[0] && (i_push_flit[0].hdr.part == i_push_flit[1].hdr.part);
-  assign pay_waddr[0] = {i_push_flit[0].hdr.part, i_tail[i_push_flit[0].hdr.part]};
-  assign pay_waddr[1] = {
-    i_push_flit[1].hdr.part, i_tail[i_push_flit[1].hdr.part] + SLOT_W'(same_part)
-  };
-  assign pay_wen = i_push_valid;
   assign pay_raddr = {i_issue_part, i_issue_slot[i_issue_part]};
 
   for (genvar lane = 0; lane < SLICE_LANES; lane++) begin : g_pay
@@ -81,23 +115,39 @@ module pbl_l2_inq_store
         .i_ren  (i_issue_valid),
         .i_raddr(pay_raddr),
         .o_rdata(pay_rdata[lane]),
-        .i_wen  (pay_wen[lane]),
-        .i_waddr(pay_waddr[lane]),
-        .i_wdata(i_push_flit[lane].data)
+        .i_wen  (write_valid_r[lane]),
+        .i_waddr(write_addr_r[lane]),
+        .i_wdata(write_data_r[lane])
     );
+
+    assign pay_hit[lane] = write_valid_r[lane] && (write_addr_r[lane] == pay_raddr);
+  end
+
+  // An entry that went straight into its head window can issue in the cycle
+  // after its push, while its payload is still in the write stage. The
+  // payload is then taken from the write stage instead of the bank.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bypass_r <= 1'b0;
+    end else if (i_issue_valid) begin
+      bypass_r <= (pay_hit != '0);
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_issue_valid) read_bank_r <= i_issue_bank[i_issue_part];
+    bypass_data_r <= write_data_r[pay_hit[1]];
   end
 
-  assign o_issue_data = pay_rdata[read_bank_r];
+  assign o_issue_data = bypass_r ? bypass_data_r : pay_rdata[read_bank_r];
 
   // ---------------------------------------------------------------------------
   // Header banks, one per lane
   // ---------------------------------------------------------------------------
   // Every header is written at its payload address. Only entries that found
   // the window full or a backlog ahead of them are read back, one per cycle.
+  // The grant is registered and the bank is read in the next cycle, so the
+  // header lands two cycles after the grant.
   pbl_rr_arb #(
       .N(NUM_PART)
   ) u_refill_arb (
@@ -110,10 +160,31 @@ module pbl_l2_inq_store
       .o_valid    (refill_any)
   );
 
-  assign hdr_raddr = {refill_part, i_refill_slot[refill_part]};
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hdr_read_r   <= 1'b0;
+      land_valid_r <= 1'b0;
+    end else begin
+      hdr_read_r   <= refill_any;
+      land_valid_r <= hdr_read_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (refill_any) begin
+      hdr_raddr_r <= {refill_part, i_refill_slot[refill_part]};
+      hdr_index_r <= i_refill_index[refill_part];
+      hdr_bank_r  <= i_refill_bank[refill_part];
+    end
+    if (hdr_read_r) begin
+      land_part_r  <= hdr_raddr_r[SLOT_W+:PART_W];
+      land_index_r <= hdr_index_r;
+      land_bank_r  <= hdr_bank_r;
+    end
+  end
 
   for (genvar lane = 0; lane < SLICE_LANES; lane++) begin : g_hdr
-    assign hdr_ren[lane] = refill_any && (i_refill_bank[refill_part] == 1'(lane));
+    assign hdr_ren[lane] = hdr_read_r && (hdr_bank_r == 1'(lane));
 
     pbl_sram_2p #(
         .DEPTH(PAY_DEPTH),
@@ -121,28 +192,12 @@ module pbl_l2_inq_store
     ) u_hdr (
         .i_clk  (i_clk),
         .i_ren  (hdr_ren[lane]),
-        .i_raddr(hdr_raddr),
+        .i_raddr(hdr_raddr_r),
         .o_rdata(hdr_rdata[lane]),
-        .i_wen  (pay_wen[lane]),
-        .i_waddr(pay_waddr[lane]),
-        .i_wdata(i_push_flit[lane].hdr)
+        .i_wen  (write_valid_r[lane]),
+        .i_waddr(write_addr_r[lane]),
+        .i_wdata(write_hdr_r[lane])
     );
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      land_valid_r <= 1'b0;
-    end else begin
-      land_valid_r <= refill_any;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (refill_any) begin
-      land_part_r  <= refill_part;
-      land_index_r <= i_refill_index[refill_part];
-      land_bank_r  <= i_refill_bank[refill_part];
-    end
   end
 
   assign o_land_valid = land_valid_r;
@@ -156,6 +211,16 @@ module pbl_l2_inq_store
 `ifndef SYNTHESIS
   a_refill_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_refill_grant));
+  a_bypass_one_lane :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue_valid |-> $onehot0(pay_hit));
+
+  // An entry left in the bank is asked for in the cycle after its push at the
+  // earliest, and read a cycle later, once the write stage has written it
+  for (genvar lane = 0; lane < SLICE_LANES; lane++) begin : g_check
+    a_refill_after_write :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        hdr_read_r |-> !(write_valid_r[lane] && (write_addr_r[lane] == hdr_raddr_r)));
+  end
 `endif
 
 endmodule
