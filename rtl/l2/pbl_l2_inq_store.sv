@@ -42,47 +42,46 @@ module pbl_l2_inq_store
   localparam int PAY_ADDR_W = PART_W + SLOT_W;
   localparam int HDR_W = $bits(xreq_hdr_t);
 
-  logic                                        same_part;
-  logic      [SLICE_LANES-1:0][PAY_ADDR_W-1:0] push_addr;
-  logic      [SLICE_LANES-1:0]                 write_valid_r;
-  logic      [SLICE_LANES-1:0][PAY_ADDR_W-1:0] write_addr_r;
-  logic      [SLICE_LANES-1:0][  SECTOR_W-1:0] write_data_r;
-  xreq_hdr_t [SLICE_LANES-1:0]                 write_hdr_r;
+  logic                                      same_part;
+  logic      [SLICE_LANES-1:0][  SLOT_W-1:0] push_slot;
+  logic      [SLICE_LANES-1:0]               write_valid_r;
+  logic      [SLICE_LANES-1:0][  PART_W-1:0] write_part_r;
+  logic      [SLICE_LANES-1:0][  SLOT_W-1:0] write_slot_r;
+  logic      [SLICE_LANES-1:0][SECTOR_W-1:0] write_data_r;
+  xreq_hdr_t [SLICE_LANES-1:0]               write_hdr_r;
 
-  logic      [SLICE_LANES-1:0][  SECTOR_W-1:0] pay_rdata;
-  logic      [ PAY_ADDR_W-1:0]                 pay_raddr;
-  logic      [SLICE_LANES-1:0]                 pay_hit;
-  logic                                        read_bank_r;
-  logic                                        bypass_r;
-  logic      [   SECTOR_W-1:0]                 bypass_data_r;
+  logic      [SLICE_LANES-1:0][SECTOR_W-1:0] pay_rdata;
+  logic      [ PAY_ADDR_W-1:0]               pay_raddr;
+  logic      [SLICE_LANES-1:0]               pay_hit;
+  logic                                      read_bank_r;
+  logic                                      bypass_r;
+  logic      [   SECTOR_W-1:0]               bypass_data_r;
 
-  logic      [     PART_W-1:0]                 refill_part;
-  logic                                        refill_any;
-  logic                                        hdr_read_r;
-  logic      [ PAY_ADDR_W-1:0]                 hdr_raddr_r;
-  logic      [     HEAD_W-1:0]                 hdr_index_r;
-  logic                                        hdr_bank_r;
-  logic      [SLICE_LANES-1:0]                 hdr_ren;
-  logic      [SLICE_LANES-1:0][     HDR_W-1:0] hdr_rdata;
+  logic      [     PART_W-1:0]               refill_part;
+  logic                                      refill_any;
+  logic                                      hdr_read_r;
+  logic      [ PAY_ADDR_W-1:0]               hdr_raddr_r;
+  logic      [     HEAD_W-1:0]               hdr_index_r;
+  logic                                      hdr_bank_r;
+  logic      [SLICE_LANES-1:0]               hdr_ren;
+  logic      [SLICE_LANES-1:0][   HDR_W-1:0] hdr_rdata;
 
-  logic                                        land_valid_r;
-  logic      [     PART_W-1:0]                 land_part_r;
-  logic      [     HEAD_W-1:0]                 land_index_r;
-  logic                                        land_bank_r;
+  logic                                      land_valid_r;
+  logic      [     PART_W-1:0]               land_part_r;
+  logic      [     HEAD_W-1:0]               land_index_r;
+  logic                                      land_bank_r;
 
   // ---------------------------------------------------------------------------
   // Write stage
   // ---------------------------------------------------------------------------
+  // Lane 1 lands one slot further when lane 0 targets the same queue
+  assign same_part = i_push_valid[0] && (i_push_flit[0].hdr.part == i_push_flit[1].hdr.part);
+  assign push_slot[0] = i_tail[i_push_flit[0].hdr.part];
+  assign push_slot[1] = i_tail[i_push_flit[1].hdr.part] + SLOT_W'(same_part);
+
   // Both banks are written one cycle after the push, so every macro input is
   // driven from a flop. The macros need 50 ps of hold on every input, which
   // the port paths could not get without losing setup.
-  // Lane 1 lands one slot further when lane 0 targets the same queue
-  assign same_part = i_push_valid[0] && (i_push_flit[0].hdr.part == i_push_flit[1].hdr.part);
-  assign push_addr[0] = {i_push_flit[0].hdr.part, i_tail[i_push_flit[0].hdr.part]};
-  assign push_addr[1] = {
-    i_push_flit[1].hdr.part, i_tail[i_push_flit[1].hdr.part] + SLOT_W'(same_part)
-  };
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       write_valid_r <= '0;
@@ -94,7 +93,8 @@ module pbl_l2_inq_store
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < SLICE_LANES; lane++) begin
       if (i_push_valid[lane]) begin
-        write_addr_r[lane] <= push_addr[lane];
+        write_part_r[lane] <= i_push_flit[lane].hdr.part;
+        write_slot_r[lane] <= push_slot[lane];
         write_data_r[lane] <= i_push_flit[lane].data;
         write_hdr_r[lane]  <= i_push_flit[lane].hdr;
       end
@@ -116,11 +116,14 @@ module pbl_l2_inq_store
         .i_raddr(pay_raddr),
         .o_rdata(pay_rdata[lane]),
         .i_wen  (write_valid_r[lane]),
-        .i_waddr(write_addr_r[lane]),
+        .i_waddr({write_part_r[lane], write_slot_r[lane]}),
         .i_wdata(write_data_r[lane])
     );
 
-    assign pay_hit[lane] = write_valid_r[lane] && (write_addr_r[lane] == pay_raddr);
+    // Compare with the slot of the written queue, so the late issue grant
+    // passes only a queue compare
+    assign pay_hit[lane] = write_valid_r[lane] && (write_part_r[lane] == i_issue_part) &&
+        (write_slot_r[lane] == i_issue_slot[write_part_r[lane]]);
   end
 
   // An entry that went straight into its head window can issue in the cycle
@@ -195,7 +198,7 @@ module pbl_l2_inq_store
         .i_raddr(hdr_raddr_r),
         .o_rdata(hdr_rdata[lane]),
         .i_wen  (write_valid_r[lane]),
-        .i_waddr(write_addr_r[lane]),
+        .i_waddr({write_part_r[lane], write_slot_r[lane]}),
         .i_wdata(write_hdr_r[lane])
     );
   end
@@ -219,7 +222,8 @@ module pbl_l2_inq_store
   for (genvar lane = 0; lane < SLICE_LANES; lane++) begin : g_check
     a_refill_after_write :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        hdr_read_r |-> !(write_valid_r[lane] && (write_addr_r[lane] == hdr_raddr_r)));
+        hdr_read_r |-> !(write_valid_r[lane] &&
+        ({write_part_r[lane], write_slot_r[lane]} == hdr_raddr_r)));
   end
 `endif
 
