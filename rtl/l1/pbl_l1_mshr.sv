@@ -82,6 +82,8 @@ module pbl_l1_mshr
   logic       [    NUM_MSHR-1:0]                  free_now;
   logic       [  NUM_SECTOR-1:0]                  fill_onehot;
   logic       [    NUM_MSHR-1:0][ NUM_SECTOR-1:0] missing;
+  logic       [    NUM_MSHR-1:0][ NUM_SECTOR-1:0] last_sector;
+  logic       [    NUM_MSHR-1:0]                  fill_done;
   logic                                           fill_last;
   logic       [         IDX_W:0]                  free_cnt_nxt;
 
@@ -209,14 +211,23 @@ module pbl_l1_mshr
   // Entry updates
   // ---------------------------------------------------------------------------
   assign fill_onehot = NUM_SECTOR'(1) << i_fill_sector;
-  assign fill_last   = ((missing[i_fill_idx] & ~fill_onehot) == '0);
   assign free_now    = valid_r & answered_r & installed_r;
 
-  // Sectors still to arrive, masked before the entry select to keep the
-  // completion check short
+  // The sector whose fill would complete each entry is worked out from the
+  // registers, so the fill port only decodes its index and picks one bit.
+  // The queue pushes hang off the OR of the picked bits.
   always_comb begin
-    for (int idx = 0; idx < NUM_MSHR; idx++) missing[idx] = req_r[idx] & ~arrived_r[idx];
+    for (int idx = 0; idx < NUM_MSHR; idx++) begin
+      missing[idx] = req_r[idx] & ~arrived_r[idx];
+      for (int sec = 0; sec < NUM_SECTOR; sec++) begin
+        last_sector[idx][sec] = ((missing[idx] & ~(NUM_SECTOR'(1) << sec)) == '0);
+      end
+      fill_done[idx] = i_fill_valid && (i_fill_idx == IDX_W'(idx)) &&
+          last_sector[idx][i_fill_sector];
+    end
   end
+
+  assign fill_last = (fill_done != '0);
 
   always_comb begin
     valid_nxt = valid_r & ~free_now;
@@ -247,7 +258,7 @@ module pbl_l1_mshr
       end
 
       // fill arrival
-      if (i_fill_valid && fill_last) complete_r[i_fill_idx] <= 1'b1;
+      complete_r <= complete_r | fill_done;
 
       // answers and install
       if (ans_issue && ans_last) answered_r[ans_idx_r] <= 1'b1;
@@ -358,7 +369,7 @@ module pbl_l1_mshr
   ) u_inst_q (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (i_fill_valid && fill_last),
+      .i_push (fill_last),
       .i_data (i_fill_idx),
       .i_pop  (i_inst_pop),
       .o_data (o_inst_idx),
@@ -387,14 +398,16 @@ module pbl_l1_mshr
   assign take_ok = ans_free && done_empty;
 
   // fill_last arrives late, so it is the last term of each gate
-  assign fill_take = (i_fill_valid && take_ok) && fill_last;
-  assign done_push = (i_fill_valid && !take_ok) && fill_last;
+  assign fill_take = take_ok && fill_last;
+  assign done_push = !take_ok && fill_last;
   assign ans_load = done_pop || fill_take;
   assign load_idx = done_empty ? i_fill_idx : done_head;
 
-  // A load that merges in the cycle of the last fill is answered from it
+  // A load that merges in the cycle of the last fill is answered from it.
+  // While the done queue is empty the count is loaded only by fill_take, so
+  // the increment needs done_empty alone and stays off the completion decode.
   assign load_cnt  = count_r[load_idx] +
-      MERGE_CNT_W'(fill_take && i_merge_valid && (i_merge_idx == i_fill_idx));
+      MERGE_CNT_W'(done_empty && i_merge_valid && (i_merge_idx == i_fill_idx));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -493,7 +506,7 @@ module pbl_l1_mshr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ans_issue |-> (valid_r[ans_idx_r] && complete_r[ans_idx_r] && !answered_r[ans_idx_r]));
   a_queues_not_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_fill_valid && fill_last) |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_last |->
       (!done_full && !inst_full));
   a_ans_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
