@@ -92,6 +92,7 @@ module pbl_l2_mshr
 
   logic                                     cmd_alloc;
   logic       [     MSHR_W-1:0]             cmd_idx;
+  logic                                     freed;
 
   // Allocation for the lines; the table and the lists decode the command
   // themselves
@@ -113,7 +114,7 @@ module pbl_l2_mshr
       .o_free_idx     (free_idx),
       .o_free_cnt     (free_cnt),
       .o_part_cnt     (part_cnt),
-      .o_freed        (o_freed),
+      .o_freed        (freed),
       .i_cmd_valid    (i_cmd_valid),
       .i_cmd          (i_cmd),
       .i_cmd_direct   (i_cmd_direct),
@@ -166,6 +167,8 @@ module pbl_l2_mshr
       .i_alloc_idx (cmd_idx),
       .i_alloc_line(i_cmd.line),
       .i_alloc_way (i_cmd.way),
+      .i_free      (freed),
+      .i_free_idx  (MSHR_W'(i_cmd.mshr)),
       .i_stage_idx (stage_idx),
       .o_stage_way (stage_way),
       .i_read_idx  (read_idx),
@@ -209,6 +212,7 @@ module pbl_l2_mshr
   // Outputs at the full-size widths
   // ---------------------------------------------------------------------------
   assign o_look_match   = L2_MSHRS'(look_match);
+  assign o_freed        = freed;
   assign o_free_idx     = L2_MSHR_W'(free_idx);
   assign o_free_cnt     = (L2_MSHR_W + 1)'(free_cnt);
   assign o_tgt_free_cnt = TGT_CNT_W'(tgt_free_cnt);
