@@ -227,19 +227,26 @@ module pbl_l2_tag_front
   // ---------------------------------------------------------------------------
   // T0 select
   // ---------------------------------------------------------------------------
-  logic                can_issue;
-  logic                issue_walk;
-  logic                stage_set_ok;
-  logic [NUM_PART-1:0] eligible;
-  logic [NUM_PART-1:0] head_clear;
-  logic [NUM_PART-1:0] issued_part_r;
-  logic                issued_replay_r;
-  logic                issued_walk_r;
-  logic [  PART_W-1:0] part_idx;
-  logic                part_any;
-  logic                issue_mshr;
-  logic                issue_queue;
-  op_t                 t0_op;
+  logic                     can_issue;
+  logic                     issue_walk;
+  logic                     stage_set_ok;
+  logic      [NUM_PART-1:0] eligible;
+  logic      [NUM_PART-1:0] head_clear;
+  logic      [NUM_PART-1:0] issued_part_r;
+  logic                     issued_replay_r;
+  logic                     issued_walk_r;
+  logic      [NUM_PART-1:0] part_grant;
+  logic      [  PART_W-1:0] part_idx;
+  xreq_hdr_t                part_hdr;
+  logic                     part_any;
+  logic      [  PART_W-1:0] part_next_r;
+  logic      [NUM_PART-1:0] part_upper;
+  logic                     upper_any;
+  logic      [  PART_W-1:0] upper_idx;
+  logic      [  PART_W-1:0] lowest_idx;
+  logic                     issue_mshr;
+  logic                     issue_queue;
+  op_t                      t0_op;
 
   function automatic logic set_clear(input logic [LINE_ADDR_W-1:0] line, input logic token);
     return token || !t1_valid_r || !uses_set(t1_op_r.src, t1_op_r.hdr.kind) ||
@@ -272,17 +279,47 @@ module pbl_l2_tag_front
     end
   end
 
-  pbl_rr_arb #(
+  // Round-robin from the queue after the last one issued. The index is found
+  // straight from the requests and the one-hot grant is decoded from it, so
+  // the wide header select hangs off the end of the path to o_issue_part
+  // rather than lying on it.
+  always_comb begin
+    for (int p = 0; p < NUM_PART; p++) begin
+      part_upper[p] = (PART_W'(p) >= part_next_r);
+    end
+  end
+
+  pbl_lowest_set #(
       .N(NUM_PART)
-  ) u_part_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (eligible),
-      .i_advance  (issue_queue),
-      .o_grant    (),
-      .o_grant_idx(part_idx),
-      .o_valid    (part_any)
+  ) u_upper_pick (
+      .i_vec  (eligible & part_upper),
+      .o_valid(upper_any),
+      .o_idx  (upper_idx)
   );
+
+  pbl_lowest_set #(
+      .N(NUM_PART)
+  ) u_lowest_pick (
+      .i_vec  (eligible),
+      .o_valid(part_any),
+      .o_idx  (lowest_idx)
+  );
+
+  assign part_idx = upper_any ? upper_idx : lowest_idx;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PART; p++) begin
+      part_grant[p] = part_any && (part_idx == PART_W'(p));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      part_next_r <= '0;
+    end else if (issue_queue) begin
+      part_next_r <= (part_idx == PART_W'(NUM_PART - 1)) ? '0 : part_idx + 1'b1;
+    end
+  end
 
   // Walk and queues take turns when both are ready
   assign issue_mshr = can_issue && i_stage_valid && stage_set_ok && !squashed(
@@ -303,7 +340,7 @@ module pbl_l2_tag_front
       issued_walk_r   <= 1'b0;
     end else begin
       for (int p = 0; p < NUM_PART; p++) begin
-        issued_part_r[p] <= issue_queue && (part_idx == PART_W'(p));
+        issued_part_r[p] <= issue_queue && part_grant[p];
       end
       issued_replay_r <= issue_mshr;
       issued_walk_r   <= issue_walk && !walk_answer_want;
@@ -313,9 +350,16 @@ module pbl_l2_tag_front
   assign o_walk_set = walk_set;
 
   always_comb begin
+    part_hdr = '0;
+    for (int p = 0; p < NUM_PART; p++) begin
+      part_hdr = part_hdr | (i_head_hdr[p] & {$bits(xreq_hdr_t) {part_grant[p]}});
+    end
+  end
+
+  always_comb begin
     t0_op     = '0;
     t0_op.src = OPSRC_QUEUE;
-    t0_op.hdr = i_head_hdr[part_idx];
+    t0_op.hdr = part_hdr;
     if (issue_mshr) begin
       t0_op = i_stage_op;
     end else if (issue_walk) begin
@@ -619,6 +663,25 @@ module pbl_l2_tag_front
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {issue_mshr, issue_walk, issue_queue}
   ));
+
+  // The queue picked is the first eligible one at or after the pointer
+  function automatic logic [PART_W-1:0] part_distance(input logic [PART_W-1:0] part);
+    return (part >= part_next_r) ? part - part_next_r : PART_W'(NUM_PART) - part_next_r + part;
+  endfunction
+
+  for (genvar p = 0; p < NUM_PART; p++) begin : g_part_order
+    a_part_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        eligible[p] |-> (part_any && (part_distance(
+        PART_W'(p)
+    ) >= part_distance(
+        part_idx
+    ))));
+  end
+  a_part_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      part_grant
+  ) && ((part_grant & ~eligible) == '0));
   // The set compare made at T1 against T3 matches the operation now in T4
   a_near_t4 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
