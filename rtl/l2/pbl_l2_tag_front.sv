@@ -230,6 +230,7 @@ module pbl_l2_tag_front
   logic                     can_issue;
   logic                     issue_walk;
   logic                     stage_set_ok;
+  logic                     stage_pick;
   logic      [NUM_PART-1:0] eligible;
   logic      [NUM_PART-1:0] head_clear;
   logic      [NUM_PART-1:0] issued_part_r;
@@ -321,12 +322,13 @@ module pbl_l2_tag_front
     end
   end
 
-  // Walk and queues take turns when both are ready
-  assign issue_mshr = can_issue && i_stage_valid && stage_set_ok && !squashed(
-      i_stage_valid, i_stage_op
-  );
-  assign issue_walk = can_issue && !issue_mshr && walk_ready && (!part_any || walk_turn);
-  assign issue_queue = can_issue && !issue_mshr && !issue_walk && part_any;
+  // Walk and queues take turns when both are ready. Each issue is written out
+  // from the offers rather than from the issue above it, so o_issue_valid
+  // does not wait for the walk decision.
+  assign stage_pick = i_stage_valid && stage_set_ok && !squashed(i_stage_valid, i_stage_op);
+  assign issue_mshr = can_issue && stage_pick;
+  assign issue_walk = can_issue && !stage_pick && walk_ready && (!part_any || walk_turn);
+  assign issue_queue = can_issue && !stage_pick && part_any && !(walk_ready && walk_turn);
   assign o_stage_accept = issue_mshr;
   assign o_issue_valid = issue_queue;
   assign o_issue_part = part_idx;
