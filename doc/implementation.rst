@@ -100,7 +100,7 @@ laid out once, as variant D.
      - ``SLICE_SETS`` = 64
    * - ``l2_mshr_table``, ``l2_mshr_lines``, ``l2_mshr_lists``
      - ``pbl_l2_mshr_table`` (entry states, queues, staging, memory reads),
-       ``pbl_l2_mshr_lines`` (line and way of each MSHR, lookups),
+       ``pbl_l2_mshr_lines`` (line and way of each MSHR, owned ways per set, lookups),
        ``pbl_l2_mshr_lists`` (target pool, lists, stream pointer)
      - none, ``SLICE_SETS`` = 64, none
    * - ``l2_data_bank``
@@ -371,14 +371,18 @@ RAM.
      - 71,397
 
 The partition input queues held 16 headers of 102 bits per partition in
-flip-flops (13,056 bits). They now keep six head entries per partition in
-flip-flops (4,896 bits) and every header in two header RAMs, one per
+flip-flops (13,056 bits). They now keep seven head entries per partition in
+flip-flops (5,712 bits) and every header in two header RAMs, one per
 crossbar lane, at the address of its payload. A push goes straight into the
 head entries while its queue has nothing waiting in RAM. Older entries are
 read back in order, one per cycle across the slice, as the head entries
-drain. Six entries cover the four issued operations in T1 to T4, the one
-issuing at T0 and the two-cycle refill, so one partition can still issue
-every cycle from a backlog. The ports and their timing are unchanged.
+drain. The refill grant is registered before the header RAM is read, so a
+refill takes three cycles. Seven entries cover the four issued operations in
+T1 to T4, the one issuing at T0 and the three-cycle refill, so one partition
+can still issue every cycle from a backlog. Both RAMs are written from a
+write stage one cycle after the push, so every macro input except the
+payload read address is driven from a flip-flop. The ports and their timing
+are unchanged.
 
 Each bank keeps the write data of its command queue (16 x 256) and its fill
 sectors (8 x 256) in one payload RAM of 24 x 256, described in section 3.3 of

@@ -632,6 +632,11 @@ paths within this rule.
      - SM response ready and the answer grant to the fill buffer and target
        RAM reads
 
+The MSHRs decode the completion of a fill per entry: each entry keeps ready,
+from its own registers, the sector whose fill would complete it, so a fill
+flit only selects one bit per MSHR and the completion queues take the OR of
+those bits.
+
 P0 counts the store slots, store table entries and atomic table entries in
 use (``slot_cnt_r``, ``store_used_r``, ``atomic_used_r``) and admits a store or
 atomic only while one of each is free. The outbound unit chooses the table

@@ -36,7 +36,7 @@ module                   contents
 ``pbl_l2_mshr_table``    MSHR states, free slots and counts, replay queues
                          and staging, widening, memory read queues and read
                          counts
-``pbl_l2_mshr_lines``    line and way of each MSHR, line and owned-way lookups
+``pbl_l2_mshr_lines``    line and way of each MSHR, owned ways of each set, lookups
 ``pbl_l2_mshr_lists``    target pool, target lists, stream pointer and the
                          targets recorded by a system acquire mark
 ``pbl_l2_mshr``          connections of the three MSHR parts only
@@ -99,7 +99,9 @@ A flit is written into the queue selected by its ``hdr.part`` field in the
 cycle it arrives. When both lanes carry flits for one queue in the same
 cycle, the flit on lane 0 is placed ahead of the other. Headers are kept in
 flops and the 32 B payloads in two 1R1W RAMs, one per lane, so two payloads
-can be written in every cycle.
+can be written in every cycle. The payload and header RAMs are written one
+cycle after the flit arrives, from a write stage, and a request that issues in
+the cycle after it arrives takes its payload from the write stage.
 
 The crossbar holds PARTQ_DEPTH credits per queue and sends only with a
 credit, so a queue never overflows. A queue entry is removed only when its
@@ -503,8 +505,10 @@ A correctable tag entry error is written back corrected and the operation
 replays, so the hit path does not wait for correction. Every entry of the
 set with an uncorrectable error is invalidated (its dirty data is lost) and
 the operation replays. The reservation of a way owned by an MSHR is held
-outside the tag entry, in the MSHR's set and way, which T1 looks up for
-every operation. A way whose entry is lost therefore stays out of victim
+outside the tag entry, in a table of owned ways with one row per set beside
+the MSHR lines. An allocation sets the bit of its set and way, and the
+release of the MSHR clears it. T1 reads the row of its set for every
+operation. A way whose entry is lost therefore stays out of victim
 selection until its MSHR is freed, and it holds the set walker (section
 12.2). Every target replay writes the whole owned entry: ``tag`` from the
 MSHR's line, ``lv`` set, ``pend`` set until the last target, ``valid`` from

@@ -465,7 +465,8 @@ test                   what it checks
 -------------------------
 
 The parts of ``pbl_l2_mshr`` hold the concurrent assertions below
-(``a_lines_distinct`` in ``pbl_l2_mshr_lines``, the target counts and
+(``a_lines_distinct``, ``a_ways_distinct``, ``a_owned_ways`` and
+``a_free_busy`` in ``pbl_l2_mshr_lines``, the target counts and
 ``a_busy_has_target`` in ``pbl_l2_mshr_lists``, the others in
 ``pbl_l2_mshr_table``), and every test of
 ``dv/l2`` and ``dv/l2i`` runs them. The formal task ``l2_mshr:prove`` proves
@@ -481,6 +482,11 @@ assertion                what it checks
 ``a_fetch_not_empty``    every allocate and re-arm command names a sector to
                          fetch
 ``a_lines_distinct``     no two live MSHRs hold the same line
+``a_ways_distinct``      no two live MSHRs own the same way of a set
+``a_owned_ways``         the owned ways read for the looked-up set are the
+                         ways of the live MSHRs of that set
+``a_free_busy``          a release names a live MSHR and never comes with an
+                         allocation
 ``a_mshr_count``         free count plus live MSHRs equals the table size
 ``a_part_count``         the partition counts add up to the live MSHRs
 ``a_tgt_free_count``     the free target count equals the free slots
