@@ -124,7 +124,7 @@ module pbl_l1
   logic       [   MSHR_IDX_W-1:0] inst_done_idx;
   logic                           fill_valid;
 
-  logic                           data_rd;
+  logic       [   NUM_SECTOR-1:0] data_rd;
   logic       [   NUM_SECTOR-1:0] data_wr;
   logic       [     L1_WAY_W-1:0] data_way;
   logic       [     L1_SET_W-1:0] data_set;

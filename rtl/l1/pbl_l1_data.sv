@@ -10,8 +10,8 @@ module pbl_l1_data
     input  logic                   i_clk,
     input  logic                   i_rst_n,
     input  logic [     L1_WAY_W:0] i_carve_ways,
-    // Pipeline access, read data one cycle later
-    input  logic                   i_rd,
+    // Pipeline access, read data one cycle later, zero in sectors not read
+    input  logic [ NUM_SECTOR-1:0] i_rd,
     input  logic [ NUM_SECTOR-1:0] i_wr,
     input  logic [   L1_WAY_W-1:0] i_way,
     input  logic [   L1_SET_W-1:0] i_set,
@@ -33,7 +33,7 @@ module pbl_l1_data
   logic [  L1_SET_W-1:0]                               smem_set;
   logic                                                smem_inside;
   logic [  NUM_PAIR-1:0][NUM_SECTOR-1:0][SECTOR_W-1:0] bank_rdata;
-  logic [    PAIR_W-1:0]                               rd_pair_r;
+  logic [NUM_SECTOR-1:0][  NUM_PAIR-1:0]               rd_sel_r;
   logic                                                smem_rd_d1_r;
   logic                                                smem_hit_d1_r;
   logic [    PAIR_W-1:0]                               smem_pair_d1_r;
@@ -68,7 +68,7 @@ module pbl_l1_data
           addr = smem_row;
           wdata = i_smem_wdata[sec*SECTOR_W+:SECTOR_W];
         end else begin
-          en    = (i_rd || i_wr[sec]) && (pipe_pair == PAIR_W'(pair));
+          en    = (i_rd[sec] || i_wr[sec]) && (pipe_pair == PAIR_W'(pair));
           we    = i_wr[sec];
           addr  = pipe_row;
           wdata = i_wdata[sec*SECTOR_W+:SECTOR_W];
@@ -92,11 +92,27 @@ module pbl_l1_data
   // ---------------------------------------------------------------------------
   // Read paths
   // ---------------------------------------------------------------------------
+  // The pair is decoded one-hot per sector with the read and registered, so
+  // o_rdata is an AND-OR of the bank outputs with no select logic before the
+  // port. A sector that was not read returns zero, which masks the hit
+  // response.
   always_ff @(posedge i_clk) begin
-    if (i_rd) rd_pair_r <= pipe_pair;
+    for (int sec = 0; sec < NUM_SECTOR; sec++) begin
+      for (int pair = 0; pair < NUM_PAIR; pair++) begin
+        rd_sel_r[sec][pair] <= i_rd[sec] && (pipe_pair == PAIR_W'(pair));
+      end
+    end
   end
 
-  assign o_rdata = bank_rdata[rd_pair_r];
+  always_comb begin
+    o_rdata = '0;
+    for (int sec = 0; sec < NUM_SECTOR; sec++) begin
+      for (int pair = 0; pair < NUM_PAIR; pair++) begin
+        o_rdata[sec*SECTOR_W+:SECTOR_W] = o_rdata[sec*SECTOR_W+:SECTOR_W] |
+            ({SECTOR_W{rd_sel_r[sec][pair]}} & bank_rdata[pair][sec]);
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -120,9 +136,9 @@ module pbl_l1_data
 `ifndef SYNTHESIS
   a_pipe_not_shared :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_rd || (i_wr != '0)) |-> ({1'b0, i_way} >= i_carve_ways));
+      ((i_rd | i_wr) != '0) |-> ({1'b0, i_way} >= i_carve_ways));
   a_pipe_one_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_rd && (i_wr != '0)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !((i_rd != '0) && (i_wr != '0)));
   a_carve_pairs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_carve_ways[0]);
 `endif

@@ -92,7 +92,7 @@ module pbl_l1_pipe
     input  logic       [     L1_WAYS-1:0] i_rd_valid,
     input  way_epoch_t                    i_rd_epoch,
     // Data array
-    output logic                          o_data_rd,
+    output logic       [  NUM_SECTOR-1:0] o_data_rd,
     output logic       [  NUM_SECTOR-1:0] o_data_wr,
     output logic       [    L1_WAY_W-1:0] o_data_way,
     output logic       [    L1_SET_W-1:0] o_data_set,
@@ -129,13 +129,13 @@ module pbl_l1_pipe
   logic                          p3_cand_valid_r;
   logic       [  MSHR_IDX_W-1:0] p3_cand_idx_r;
   logic                          p4_valid_r;
-  l1_op_e                        p4_op_r;
+  logic                          p4_rsp_valid_r;
   sm_op_e                        p4_sm_op_r;
   logic       [      WARP_W-1:0] p4_warp_r;
   logic       [   REQ_TAG_W-1:0] p4_tag_r;
   logic                          p4_phase_r;
-  logic       [  NUM_SECTOR-1:0] p4_mask_r;
-  logic                          p4_hit_r;
+  err_e                          p4_err_r;
+  logic                          p4_counted_r;
   logic                          p4_merge_r;
   logic       [  NUM_SECTOR-1:0] p4_wr_sectors_r;
   logic       [    L1_WAY_W-1:0] p4_way_r;
@@ -144,7 +144,7 @@ module pbl_l1_pipe
   l1_outq_t                      enq_r;
 
   logic                          p3_enq;
-  logic                          p4_needs_rsp;
+  logic                          p3_needs_rsp;
 
   // Reservations taken at P0
   logic                          bubble_r;
@@ -490,6 +490,7 @@ module pbl_l1_pipe
   // P3 writes, visible to P2 in the same cycle
   logic                        p3_inst_open;
   logic                        p3_inst_open_r;
+  logic                        p3_install_r;
   logic                        p3_tag_we;
   tag_entry_t                  p3_tag_entry;
   logic       [  L1_SET_W-1:0] p3_set;
@@ -569,6 +570,7 @@ module pbl_l1_pipe
     p3_match_r      <= p2_match_vec;
     p3_cand_valid_r <= p2_cand_valid;
     p3_cand_idx_r   <= p2_cand_idx;
+    p3_install_r    <= (p2_op_r.op == OP_INSTALL);
   end
 
   // Store and atomic data for P3. The data is written here at acceptance and
@@ -702,8 +704,8 @@ module pbl_l1_pipe
   // ---------------------------------------------------------------------------
   // Every write is a whole sector. A store that covers part of a hit sector
   // reads the way pair in P3 and writes the merged sectors from P4, into the
-  // slot P0 left empty behind it.
-  logic                  p4_merge_wr;
+  // slot P0 left empty behind it. A read takes the sectors of the operation
+  // only, and the banks return zero in the others.
   logic [    LINE_W-1:0] p4_merged;
   logic [NUM_SECTOR-1:0] p3_data_wr;
   logic                  p3_data_rd;
@@ -712,7 +714,6 @@ module pbl_l1_pipe
                                      (p3_store_hit && p3_op_r.merge));
   assign p3_data_wr = (p3_valid_r && p3_inst_open) ? p3_op_r.sector_mask :
       (p3_valid_r && p3_store_hit && !p3_op_r.merge) ? p3_store_sectors : '0;
-  assign p4_merge_wr = p4_valid_r && p4_merge_r;
 
   always_comb begin
     for (int byte_idx = 0; byte_idx < LINE_BYTES; byte_idx++) begin
@@ -722,18 +723,18 @@ module pbl_l1_pipe
   end
 
   always_comb begin
-    if (p4_merge_wr) begin
-      o_data_rd    = 1'b0;
+    if (p4_merge_r) begin
+      o_data_rd    = '0;
       o_data_wr    = p4_wr_sectors_r;
       o_data_way   = p4_way_r;
       o_data_set   = p4_set_r;
       o_data_wdata = p4_merged;
     end else begin
-      o_data_rd    = p3_data_rd;
+      o_data_rd    = p3_data_rd ? p3_op_r.sector_mask : '0;
       o_data_wr    = p3_data_wr;
       o_data_way   = p3_way_r;
       o_data_set   = p3_set;
-      o_data_wdata = (p3_op_r.op == OP_INSTALL) ? i_inst_rdata : slot_rdata[LINE_W-1:0];
+      o_data_wdata = p3_install_r ? i_inst_rdata : slot_rdata[LINE_W-1:0];
     end
   end
 
@@ -802,39 +803,40 @@ module pbl_l1_pipe
   // ---------------------------------------------------------------------------
   // P4 response and merge write-back
   // ---------------------------------------------------------------------------
-  logic [LINE_W-1:0] p4_masked;
+  // The response fields are decoded in P3, so that the response port is driven
+  // by flops and the bank read data alone.
+  assign p3_needs_rsp = (p3_op_r.op == OP_MALFORMED) || ((p3_op_r.op == OP_LOAD) && p3_hit_r);
 
   always_ff @(posedge i_clk) begin
-    p4_op_r         <= p3_op_r.op;
+    if (!i_rst_n) begin
+      p4_rsp_valid_r <= 1'b0;
+      p4_merge_r     <= 1'b0;
+    end else begin
+      p4_rsp_valid_r <= p3_valid_r && p3_needs_rsp;
+      p4_merge_r     <= p3_valid_r && p3_store_hit && p3_op_r.merge;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     p4_sm_op_r      <= p3_op_r.sm_op;
     p4_warp_r       <= p3_op_r.warp;
     p4_tag_r        <= p3_op_r.tag;
     p4_phase_r      <= p3_op_r.phase;
-    p4_mask_r       <= p3_op_r.sector_mask;
-    p4_hit_r        <= p3_hit_r;
-    p4_merge_r      <= p3_store_hit && p3_op_r.merge;
+    p4_err_r        <= (p3_op_r.op == OP_MALFORMED) ? ERR_MALFORMED : ERR_NONE;
+    p4_counted_r    <= (p3_op_r.sm_op == SM_LOAD) || (p3_op_r.sm_op == SM_ATOMIC);
     p4_wr_sectors_r <= p3_store_sectors;
     p4_way_r        <= p3_way_r;
     p4_set_r        <= p3_set;
     enq_r           <= p3_outq;
   end
 
-  always_comb begin
-    for (int sec = 0; sec < NUM_SECTOR; sec++) begin
-      p4_masked[sec*SECTOR_W+:SECTOR_W] =
-          p4_mask_r[sec] ? i_data_rdata[sec*SECTOR_W+:SECTOR_W] : '0;
-    end
-  end
-
-  assign p4_needs_rsp   = p4_valid_r && ((p4_op_r == OP_MALFORMED) ||
-      ((p4_op_r == OP_LOAD) && p4_hit_r));
-  assign o_rsp_valid = p4_needs_rsp;
+  assign o_rsp_valid = p4_rsp_valid_r;
   assign o_rsp.rsp.op = p4_sm_op_r;
   assign o_rsp.rsp.warp = p4_warp_r;
   assign o_rsp.rsp.tag = p4_tag_r;
-  assign o_rsp.rsp.err = (p4_op_r == OP_MALFORMED) ? ERR_MALFORMED : ERR_NONE;
-  assign o_rsp.rsp.data = (p4_op_r == OP_MALFORMED) ? '0 : p4_masked;
-  assign o_rsp.counted = (p4_sm_op_r == SM_LOAD) || (p4_sm_op_r == SM_ATOMIC);
+  assign o_rsp.rsp.err = p4_err_r;
+  assign o_rsp.rsp.data = i_data_rdata;
+  assign o_rsp.counted = p4_counted_r;
   assign o_rsp.phase = p4_phase_r;
 
   assign o_idle = !p1_valid_r && !p2_valid_r && !p3_valid_r && !p4_valid_r && !enq_valid_r &&
@@ -879,7 +881,7 @@ module pbl_l1_pipe
   a_one_hit_way :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p2_valid_r |-> $onehot0(p2_match));
   a_merge_slot_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p4_merge_wr |-> !p3_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p4_merge_r |-> !p3_valid_r);
   a_bubble_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) bubble_r |=> !p1_valid_r);
   a_outq_resv_bound :
