@@ -126,7 +126,7 @@ module pbl_l1_pipe
   logic       [  NUM_SECTOR-1:0] p3_sectors_r;
   logic                          p3_use_rr_r;
   logic       [    L1_MSHRS-1:0] p3_match_r;
-  logic                          p3_cand_valid_r;
+  logic       [    L1_MSHRS-1:0] p3_cand_r;
   logic       [  MSHR_IDX_W-1:0] p3_cand_idx_r;
   logic                          p4_valid_r;
   logic                          p4_rsp_valid_r;
@@ -486,6 +486,7 @@ module pbl_l1_pipe
   logic       [  L1_MSHRS-1:0] p2_match_vec;
   logic                        p2_cand_valid;
   logic       [MSHR_IDX_W-1:0] p2_cand_idx;
+  logic       [  L1_MSHRS-1:0] p2_cand_sel;
 
   // P3 writes, visible to P2 in the same cycle
   logic                        p3_inst_open;
@@ -553,6 +554,11 @@ module pbl_l1_pipe
     end
   end
 
+  // The merge candidate of a CTA load is registered one-hot, so the P3 check of
+  // the MSHR state is an AND-OR and not a select by index.
+  assign p2_cand_sel = (p2_cand_valid && (p2_op_r.op == OP_LOAD) &&
+      (p2_op_r.scope == SCOPE_CTA)) ? (L1_MSHRS'(1) << p2_cand_idx) : '0;
+
   // The open bit of an install's MSHR is read in P2 with the bump and closes of
   // this cycle applied, which is its value in P3, so the P3 forward into the P2
   // compare starts at a flop.
@@ -562,15 +568,15 @@ module pbl_l1_pipe
   end
 
   always_ff @(posedge i_clk) begin
-    p3_present_r    <= p2_present;
-    p3_hit_r        <= p2_hit;
-    p3_way_r        <= p2_way;
-    p3_sectors_r    <= p2_sectors;
-    p3_use_rr_r     <= !p2_present && !p2_free_found;
-    p3_match_r      <= p2_match_vec;
-    p3_cand_valid_r <= p2_cand_valid;
-    p3_cand_idx_r   <= p2_cand_idx;
-    p3_install_r    <= (p2_op_r.op == OP_INSTALL);
+    p3_present_r  <= p2_present;
+    p3_hit_r      <= p2_hit;
+    p3_way_r      <= p2_way;
+    p3_sectors_r  <= p2_sectors;
+    p3_use_rr_r   <= !p2_present && !p2_free_found;
+    p3_match_r    <= p2_match_vec;
+    p3_cand_r     <= p2_cand_sel;
+    p3_cand_idx_r <= p2_cand_idx;
+    p3_install_r  <= (p2_op_r.op == OP_INSTALL);
   end
 
   // Store and atomic data for P3. The data is written here at acceptance and
@@ -607,6 +613,7 @@ module pbl_l1_pipe
   // ---------------------------------------------------------------------------
   logic                      p3_cta;
   logic                      p3_merge;
+  logic     [  L1_MSHRS-1:0] p3_mergeable;
   logic                      p3_store_hit;
   logic     [NUM_SECTOR-1:0] p3_store_sectors;
   logic     [NUM_SECTOR-1:0] p3_sectors_cleared;
@@ -614,8 +621,8 @@ module pbl_l1_pipe
 
   assign p3_set = p3_op_r.line[L1_SET_W-1:0];
   assign p3_cta = (p3_op_r.scope == SCOPE_CTA);
-  assign p3_merge     = (p3_op_r.op == OP_LOAD) && p3_cta && !p3_hit_r && p3_cand_valid_r &&
-      i_mshr_open[p3_cand_idx_r] && !i_mshr_complete[p3_cand_idx_r] && !i_mshr_full[p3_cand_idx_r];
+  assign p3_mergeable = p3_cand_r & i_mshr_open & ~i_mshr_complete & ~i_mshr_full;
+  assign p3_merge = !p3_hit_r && (p3_mergeable != '0);
   assign p3_alloc = (p3_op_r.op == OP_LOAD) && !(p3_cta && p3_hit_r) && !p3_merge;
   assign p3_inst_open = p3_inst_open_r;
   assign p3_sectors_cleared = p3_sectors_r & ~p3_op_r.sector_mask;
@@ -646,8 +653,11 @@ module pbl_l1_pipe
   assign o_target.tag = p3_op_r.tag;
   assign o_target.phase = p3_op_r.phase;
   assign o_target.sector_mask = p3_op_r.sector_mask;
-  assign o_close_mask = (p3_valid_r && (p3_alloc || (p3_op_r.op == OP_STORE) ||
-      (p3_op_r.op == OP_ATOMIC))) ? p3_match_r : '0;
+  // Only one MSHR of a line is open at a time, so a load that merges finds every
+  // other MSHR of its line closed. The mask therefore leaves out a candidate that
+  // can still merge, in place of waiting for the merge decision.
+  assign o_close_mask = (p3_valid_r && (((p3_op_r.op == OP_LOAD) && !(p3_cta && p3_hit_r)) ||
+      (p3_op_r.op == OP_STORE) || (p3_op_r.op == OP_ATOMIC))) ? (p3_match_r & ~p3_mergeable) : '0;
   assign o_inst_done = p3_valid_r && (p3_op_r.op == OP_INSTALL);
   assign o_inst_done_idx = p3_op_r.mshr;
 
