@@ -154,14 +154,19 @@ P0.
      - Tag compare with line-valid and epoch check, MSHR lookup result,
        victim choice, store slot read, fill buffer read for an install
    * - P3
-     - Data bank read of the hit way pair, or whole-sector write of a store
-       or install, or merge read of a partial store; MSHR allocate, merge or
+     - Data bank read of the requested sectors of the hit way pair, or
+       whole-sector write of a store or install, or merge read of the sectors
+       of a partial store; MSHR allocate, merge or
        close; tag write; copy of the store or atomic data into the outbound
        slot RAM. P3 is the L1 ordering point.
    * - P4
      - Hit or malformed response into the output register or the hit
        response buffer; merge write of a partial store; outbound entry into
        the outbound queue
+
+The data banks return the sectors read in the previous cycle and zero in
+every other sector, which masks the hit response, so the response port is
+driven by P4 registers and the bank read data alone.
 
 The table lists the reservations P0 takes. Each is a registered count, so
 ``o_sm_req_ready`` never depends on a later stage in the same cycle.
@@ -643,7 +648,9 @@ atomic only while one of each is free. The outbound unit chooses the table
 entry in P1 from its own valid bits, and the count guarantees that one is
 free. Two short port-to-port paths remain by design: the SM request to
 ``o_sm_req_ready`` and to the acceptance inputs of the fence engine, and the
-MSHR state through the P3 merge decision to the MSHR commands.
+MSHR state through the P3 merge decision to the MSHR allocate and merge
+commands. The close mask leaves out a merge candidate that is still open, not
+filled and not full, so it does not wait for the merge decision.
 
 The pipeline offers a fence to the fence engine (``o_fence_offer``) with the
 ready terms of a fence, and neither the ready nor the offer selects the fence
