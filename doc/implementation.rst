@@ -756,6 +756,20 @@ for ``BUFx2``. The table gives the units that change these settings.
      - Detailed placement could not place 568 cells once 8,400 ``BUFx2``
        hold buffers were in at the 1,152 write data bits of the four sector
        macros.
+   * - ``l1_mshr``
+     - hold cells
+     - The fill buffer macros take their write data from the fill port, and
+       with ``BUFx2`` alone hold missed by 2.3 ps after global routing.
+   * - ``l2_tag_front``
+     - hold cells
+     - The tag RAM takes its write data from the port, and with ``BUFx2``
+       alone hold stayed 4.1 ps short at the fast corner after global
+       routing.
+   * - ``l2_sys``
+     - hold cells
+     - The R data of the system port is written to the return-data macro
+       straight from the port, and with ``BUFx2`` alone hold missed by
+       18.7 ps after global routing.
    * - ``l2_mem_axi``
      - hold cells, hold margin 30 ps
      - With ``BUFx2`` and a margin of 10 ps the routed build missed hold by

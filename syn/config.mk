@@ -140,6 +140,9 @@ else ifeq ($(PBL_UNIT),l1_data)
 export DESIGN_NAME        = pbl_l1_data
 else ifeq ($(PBL_UNIT),l1_mshr)
 export DESIGN_NAME        = pbl_l1_mshr
+# The fill buffer macros take their write data from the fill port, and with
+# BUFx2 alone hold missed by 2.3 ps after global routing
+PBL_HOLD_CELLS           := 1
 else ifeq ($(PBL_UNIT),l1_out)
 export DESIGN_NAME        = pbl_l1_out
 # The slot data macros take 1,152 write data bits from the port, and detailed
