@@ -861,15 +861,15 @@ corner.
      - ``9973272``
    * - ``l1_pipe-D``
      - global routing; detailed routing not run
-     - 37,772
-     - -2.8
+     - 40,371
+     - +9.7
      - not run
      - not run
-     - +17.6 (both corners)
-     - -2.8
+     - +15.3 (both corners)
+     - 0
      - not run
-     - ``p4_op_r[0]`` to ``o_rsp[950]``
-     - ``114eff4``
+     - ``i_sm_req[1206]`` to ``o_acc_store``
+     - ``7b15c73``
    * - ``l1_lines-D``
      - global routing; detailed routing stopped unfinished in its second pass
      - 29,308
@@ -883,15 +883,15 @@ corner.
      - ``114eff4``
    * - ``l1_data-D``
      - global routing; detailed routing not run
-     - 58,292
-     - -2.0
+     - 60,225
+     - +3.8
      - not run
      - not run
-     - +3.7 (both corners)
-     - -2.0
+     - +10.0 (both corners)
+     - 0
      - not run
-     - ``rd_pair_r[0]`` to ``o_rdata[592]``
-     - ``114eff4``
+     - ``i_carve_ways[2]`` to ``g_pair[2].g_sec[3].u_bank.g_macro.g_row[0].g_gr[0].g_col[0].g_shape.u_macro``
+     - ``08806ea``
    * - ``l1_mshr-D``
      - global routing; detailed routing ended by the system at 13 GB in its first pass
      - 28,590
@@ -949,15 +949,15 @@ corner.
      - ``e99d1e4``
    * - ``l2_tag_front-D``
      - global routing; detailed routing not run
-     - 40,283
-     - -14.3
+     - 38,984
+     - +11.1
      - not run
      - not run
-     - -4.1 (both corners)
-     - -14.9
+     - +10.5 (both corners)
+     - 0
      - not run
-     - ``i_walk_same[2]`` to ``o_issue_part[1]``
-     - ``836b88c``
+     - ``i_squash_part[1]`` to ``o_look_line[15]``
+     - ``f157459``
    * - ``l2_tag_back-D``
      - routed
      - 15,635
@@ -982,26 +982,26 @@ corner.
      - ``836b88c``
    * - ``l2_inq_part-D``
      - routed
-     - 6,463
-     - +338.2
-     - +596.5
-     - +25.9
-     - +11.7
+     - 7,321
+     - +281.6
+     - +600.1
+     - +36.9
+     - +17.6
      - 0
      - 0
-     - ``i_push_hdr[94]`` to ``win_hdr_r[1][96]``
-     - ``9973272``
+     - ``i_push_hdr[94]`` to ``win_hdr_r[2][82]``
+     - ``40765e2``
    * - ``l2_inq_store-D``
-     - global routing; detailed routing ended by the system at 7 GB with 10 violations open
-     - 8,375
-     - -72.9
+     - global routing; detailed routing stopped unfinished in its first pass
+     - 11,391
+     - +36.8
      - not run
      - not run
-     - -53.2 (both corners)
-     - -412.9
+     - +10.2 (both corners)
+     - 0
      - not run
-     - ``i_refill_want[1]`` to ``g_hdr[1].u_hdr.g_macro.g_row[0].g_col[0].g_shape.u_macro``
-     - ``bbda39b``
+     - ``i_issue_part[0]`` to ``g_pay[1].u_pay.g_macro.g_row[0].g_col[1].g_shape.u_macro``
+     - ``40765e2``
    * - ``l2_mshr_table-D``
      - global routing; detailed routing ended by the system at 10 GB in its first pass
      - 46,321
@@ -1015,15 +1015,15 @@ corner.
      - ``114eff4``
    * - ``l2_mshr_lines-D``
      - global routing; detailed routing not run
-     - 29,350
-     - -47.3
+     - 34,876
+     - +34.0
      - not run
      - not run
-     - +34.1 (both corners)
-     - -494.2
+     - +32.7 (both corners)
+     - 0
      - not run
-     - ``i_look_set[5]`` to ``o_look_ways[5]``
-     - ``114eff4``
+     - ``i_stage_idx[1]`` to ``o_stage_way[3]``
+     - ``7419bfa``
    * - ``l2_mshr_lists-D``
      - global routing; detailed routing not run
      - 35,397
