@@ -893,16 +893,16 @@ corner.
      - ``i_carve_ways[2]`` to ``g_pair[2].g_sec[3].u_bank.g_macro.g_row[0].g_gr[0].g_col[0].g_shape.u_macro``
      - ``08806ea``
    * - ``l1_mshr-D``
-     - global routing; detailed routing ended by the system at 13 GB in its first pass
-     - 28,590
-     - +0.7
+     - global routing; detailed routing running when this table was written
+     - 26,437
+     - +22.9
      - not run
      - not run
-     - +26.5 (both corners)
+     - +9.7 (both corners)
      - 0
      - not run
-     - ``i_fill_idx[3]`` to ``u_inst_q.mem_r[2][0]``
-     - ``836b88c``
+     - ``i_fill_idx[1]`` to ``u_inst_q.mem_r[5][3]``
+     - ``af9a36c``
    * - ``l1_out-D``
      - global routing; detailed routing ended by the system at 10 GB in its first pass
      - 24,097
@@ -992,16 +992,16 @@ corner.
      - ``i_push_hdr[94]`` to ``win_hdr_r[2][82]``
      - ``40765e2``
    * - ``l2_inq_store-D``
-     - global routing; detailed routing stopped unfinished in its first pass
-     - 11,391
-     - +36.8
-     - not run
-     - not run
-     - +10.2 (both corners)
+     - routed
+     - 8,667
+     - +93.6
+     - +568.1
+     - +37.6
+     - +8.4
      - 0
-     - not run
+     - 0
      - ``i_issue_part[0]`` to ``g_pay[1].u_pay.g_macro.g_row[0].g_col[1].g_shape.u_macro``
-     - ``40765e2``
+     - ``af9a36c``
    * - ``l2_mshr_table-D``
      - global routing; detailed routing ended by the system at 10 GB in its first pass
      - 46,321
@@ -1014,7 +1014,7 @@ corner.
      - ``i_fill[5]`` to ``u_readyq.mem_r[75][1]``
      - ``114eff4``
    * - ``l2_mshr_lines-D``
-     - global routing; detailed routing not run
+     - global routing; detailed routing stopped unfinished in its first pass
      - 34,876
      - +34.0
      - not run

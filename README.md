@@ -111,22 +111,20 @@ Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with bitwuzla, eqy,
 ccache, GNU `time` and Python 3 must be on the path; `.ci/run` installs the
 Debian packages among them. CI has 120 minutes on as few as 2 cores, so
 `make ci` must stay within 9,000 CPU seconds. The last `.ci/run` (clean
-clone at `550743f`, empty HOME, `CI=true`, 8 cores shared with two to four
-detailed routers and up to twenty other layout jobs) passed in 4,582 s of
-wall time and 14,157 CPU seconds, as the table gives by stage. The run
-before it (`47dcc61`, 8 cores shared with three layout runs), on the same RTL
-and benches, took 7,216 CPU seconds (test 4,943, mutants 1,502). The CPU
-seconds grow with the load of the machine, and the run was not repeated on an
-idle machine or on 2 cores. The commits after `550743f` change documents and
-the layout settings in `syn/`.
+clone at `af9a36c`, empty HOME, `CI=true`, 8 cores shared with three layout
+runs) passed in 1,542 s of wall time and 6,373 CPU seconds, as the table
+gives by stage. The CPU seconds grow with the load of the machine, and the
+run was not repeated on an idle machine or on 2 cores. The commits after
+`af9a36c` change documents and the layout settings in `syn/`, not the RTL or
+the benches.
 
 | Stage | Wall (s) | CPU (s) | Result |
 |---|---|---|---|
-| `lint` | 243 | 554 | passed |
-| `test` | 3,650 | 12,055 | 352 tests passed, 2 known failing (`mem_err_same_cycle` in `dv/top/d4x4` and `i4x4`); builds of `dv/top/d16x16s` 1,705, `dv/top/d4x4` 1,324 and `dv/top/i4x4` 1,332 CPU s |
-| `coverage` | 9 | 9 | passed: 99.4% of lines (4,217 of 4,244), 98.5% of branches (1,848 of 1,876), every cover point hit |
-| `mutants` | 483 | 1,329 | 40 rows killed, 3 proved equivalent, 1 waived |
-| `formal` | 197 | 210 | 18 tasks passed |
+| `lint` | 148 | 518 | passed |
+| `test` | 872 | 4,375 | 352 tests passed, 2 known failing (`mem_err_same_cycle` in `dv/top/d4x4` and `i4x4`); builds of `dv/top/d16x16s` 831, `dv/top/d4x4` 477 and `dv/top/i4x4` 486 CPU s |
+| `coverage` | 9 | 9 | passed: 99.4% of lines (4,282 of 4,309), 98.5% of branches (1,875 of 1,904), every cover point hit |
+| `mutants` | 309 | 1,259 | 40 rows killed, 3 proved equivalent, 1 waived |
+| `formal` | 204 | 212 | 18 tasks passed |
 
 `dv/run.py` builds each `dv/<area>/tb*.f` and runs the tests of the matching
 `tests*.txt`, sharing the cores (`nproc`, or the CPU affinity) and the memory
@@ -170,12 +168,12 @@ runs the following, in addition.
 
 | Bench | Tests in `make test-long` only | Last run |
 |---|---|---|
-| `dv/top/d4x4`, `dv/top/i4x4` | litmus parts 2 to 7 (30 each), and the `*_long` tests (317 in `d4x4`, 319 in `i4x4`: 63 further parts of each litmus, `host_mp_long`, `reconf_rand_long` and, in `i4x4`, `sys_acq_maint_long` and `sys_acq_commit_long`) | `host_mp_long` and `reconf_rand_long` in both builds and `sys_acq_maint_long` passed at seed 1 at `5376574`, each run alone on the `.ci/run` build (`host_mp_long` and `reconf_rand_long` also at seeds 2 and 3 at `86f4b38`, on the RTL before this landing's fixes); litmus parts 2 to 7 passed in `make test` of an earlier 8-core `.ci/run`, on earlier RTL; the long litmus parts were not run on this RTL |
+| `dv/top/d4x4`, `dv/top/i4x4` | litmus parts 2 to 7 (30 each), and the `*_long` tests (317 in `d4x4`, 319 in `i4x4`: 63 further parts of each litmus, `host_mp_long`, `reconf_rand_long` and, in `i4x4`, `sys_acq_maint_long` and `sys_acq_commit_long`) | `host_mp_long` and `reconf_rand_long` in both builds and `sys_acq_maint_long` passed at seed 1 at `5376574`, each run alone on the `.ci/run` build there (`host_mp_long` and `reconf_rand_long` also at seeds 2 and 3 at `86f4b38`), on earlier RTL; litmus parts 2 to 7 passed in `make test` of an earlier 8-core `.ci/run`, on earlier RTL; the long litmus parts were not run on this RTL |
 | `dv/top/d16x16s` | `rand_small` (moved out of CI for time, 326 CPU s at `9a8a1fd`), `regs`, `directed`, `acq_storm`, `isolation`, `miss_bw`, `miss_bw_sector` (known: 35.9% against 80%), `host_read_rate` (not run) and litmus parts other than `litmus_mp_part1` (40) | `miss_bw`, `isolation` and 15 litmus parts (MP 2, 3, 5; SB, WRC, IRIW, CoRR 1 to 3) passed at `4263b4a`; the rest passed in `make test` of an earlier 8-core `.ci/run`, on earlier RTL |
-| `dv/top/i16x16s` | all 40 | passed in `make test` of the last 8-core `.ci/run`, on the same earlier RTL |
+| `dv/top/i16x16s` | all 40 | passed in `make test` of an earlier 8-core `.ci/run`, on earlier RTL |
 | `dv/top/d16x16`, `dv/top/i16x16` | full size, 324 and 325 (`sys_atomic` in `i16x16`) | 16 tests of `d16x16` and 19 of `i16x16` run alone at `ff72ed8`, all passed, see the known issues |
 | `dv/top/d1x1`, `dv/top/i1x1` | bring-up builds, 26 and 27 | all passed at `22c2b8e` (`dv/run.py top/d1x1 top/i1x1 --long`) |
-| `dv/l2` `tb_s256`, `dv/l1` `tb_i16`, `dv/reconfig` `tb_16`, `dv/xbar` `tb`, `dv/sysd/top/d1x1` | unit benches that repeat a unit at its full size or in the other variant (256-set slice, L1 with 16 slices in variant I, sequencer and crossbar at 16 x 16, host port through a 1 x 1 top), all their tests | passed in `make test` of the last 8-core `.ci/run`, on the earlier RTL |
+| `dv/l2` `tb_s256`, `dv/l1` `tb_i16`, `dv/reconfig` `tb_16`, `dv/xbar` `tb`, `dv/sysd/top/d1x1` | unit benches that repeat a unit at its full size or in the other variant (256-set slice, L1 with 16 slices in variant I, sequencer and crossbar at 16 x 16, host port through a 1 x 1 top), all their tests | passed in `make test` of an earlier 8-core `.ci/run`, on earlier RTL |
 
 `make coverage` builds the CI benches with coverage and reports
 (`dv/coverage/`). `make model` runs the protocol models with rumur (Debian
@@ -202,24 +200,24 @@ in Icarus Verilog and checks its control outputs after reset, and
 ## Measured results
 
 The figures below were printed by the tests named, at seed 1, in the
-`make test` stage of the `.ci/run` at `5376574`, unless the row
+`make test` stage of the `.ci/run` at `af9a36c`, unless the row
 says otherwise.
 
 | Target (requirement) | Measured | Test (make target) |
 |---|---|---|
-| L2 hit bandwidth, 85% of 16 x 32 B/clk with 16 SMs | 92.5% (D) of 16 x 32 B/clk with 16 SMs and 64 sets per slice; 97.5% (D and I) of 4 x 32 B/clk with 4 SMs; at full size 93.7% (D) and 93.5% (I) at `ff72ed8`, on earlier RTL | `hit_bw` in `dv/top/d16x16s`, `d4x4`, `i4x4` (`make test`); `hit_bw_long` in `dv/top/d16x16` and `i16x16` (`make test-long` lists, run alone at `ff72ed8`) |
+| L2 hit bandwidth, 85% of 16 x 32 B/clk with 16 SMs | 92.3% (D) of 16 x 32 B/clk with 16 SMs and 64 sets per slice; 97.5% (D and I) of 4 x 32 B/clk with 4 SMs; at full size 93.7% (D) and 93.5% (I) at `ff72ed8`, on earlier RTL | `hit_bw` in `dv/top/d16x16s`, `d4x4`, `i4x4` (`make test`); `hit_bw_long` in `dv/top/d16x16` and `i16x16` (`make test-long` lists, run alone at `ff72ed8`) |
 | Crossbar response network alone, uniform traffic | 98.8% of 4 x 32 B/clk; 96.0% of 16 x 32 B/clk in an earlier run | `dv/xbar` `tb_4x4` `uniform` (`make test`); `dv/xbar` `uniform` at 16 x 16 (`make test-long`, not run on this RTL) |
-| Miss path, 80% of one port at 300 cycles | into one slice at 150, 300 and 400 cycles from 4 SMs: 100.0%, 100.0% and 89.5% in `dv/top/d4x4` and in `dv/top/i4x4` (the 96 MSHRs bound it at 400 cycles); the slice alone delivers 1.000, 1.000 and 0.881 R beats per cycle; from 8 SMs in `dv/top/d16x16s` 100.0%, 100.0% and 90.2% at `4263b4a`, and at full size before the widened fetch at `ff72ed8` | `miss_bw` in `dv/top/d4x4`, `i4x4`, `dv/l2` `stream_bw` (`make test`); `miss_bw` in `dv/top/d16x16s` and `miss_bw_long` in `dv/top/d16x16`, `i16x16` (`make test-long`, run on earlier RTL) |
+| Miss path, 80% of one port at 300 cycles | into one slice at 150, 300 and 400 cycles from 4 SMs: 100.0%, 100.0% and 89.5% in `dv/top/d4x4` and in `dv/top/i4x4` (the 96 MSHRs bound it at 400 cycles); the slice alone delivers 1.000, 1.000 and 0.881 R beats per cycle; from 8 SMs in `dv/top/d16x16s` 100.0%, 100.0% and 90.2% at `4263b4a`, and at full size before the widened fetch at `ff72ed8`, both on earlier RTL | `miss_bw` in `dv/top/d4x4`, `i4x4`, `dv/l2` `stream_bw` (`make test`); `miss_bw` in `dv/top/d16x16s` and `miss_bw_long` in `dv/top/d16x16`, `i16x16` (`make test-long`, run on earlier RTL) |
 | GPU acquire, 4 cycles or fewer | worst 2; 4 under an acquire storm; SYS acquire in variant I worst 106 cycles | `acq_latency`, `acq_storm` in `dv/top/d4x4`, `i4x4` (`make test`); every `dv/l1` test checks it |
 | Release, 10 cycles or fewer after the last write ack | worst 1 at the top level; worst 5 in `dv/l1` `dr19` under a hit stream | `rel_latency`, `dv/l1` `dr19` (`make test`) |
-| Isolation: partition 1 keeps 90% while partition 0 shrinks from 8 to 4 ways, shrink within 12,000 cycles | 100.0% kept (D and I), shrink in 2,043 (D) and 2,028 (I) cycles at 4 slices of 64 sets; at full size 100.1% (D) and 100.0% (I) kept and shrink in 7,125 and 7,083 cycles at `ff72ed8`, and 99.8% kept, shrink in 2,223 cycles at 16 slices of 64 sets at `4263b4a` | `isolation` in `dv/top/d4x4`, `i4x4` (`make test`); `isolation_long` in `dv/top/d16x16`, `i16x16` and `isolation` in `dv/top/d16x16s` (`make test-long`, run on earlier RTL) |
+| Isolation: partition 1 keeps 90% while partition 0 shrinks from 8 to 4 ways, shrink within 12,000 cycles | 100.1% (D) and 99.9% (I) kept, shrink in 2,055 (D) and 2,028 (I) cycles at 4 slices of 64 sets; at full size 100.1% (D) and 100.0% (I) kept and shrink in 7,125 and 7,083 cycles at `ff72ed8`, and 99.8% kept, shrink in 2,223 cycles at 16 slices of 64 sets at `4263b4a`, both on earlier RTL | `isolation` in `dv/top/d4x4`, `i4x4` (`make test`); `isolation_long` in `dv/top/d16x16`, `i16x16` and `isolation` in `dv/top/d16x16s` (`make test-long`, run on earlier RTL) |
 | Replay of 16 waiting loads after a fill, last answer within 40 cycles | 29 cycles | `dv/l2` `replay_burst_dr20` (`make test`) |
 | Requests for different sectors of one missing line in one memory round trip (widened fetch) | four loads of the four sectors a cycle apart at 400 cycles of latency answered within latency + 40 cycles (bound latency + 64), 26 cycles after the last R beat (bound 32); a 4-beat host read of a missing line in 457 cycles at 400 cycles of latency; `HOST_PART` holds of 553 and 178 cycles | `dv/l2` `widen_four`, `dv/top/d4x4` `host_id_order`, `host_dr21` (`make test`) |
-| Sector stream, the four sectors of each line loaded by four SMs, 80% of one port at 300 cycles | not met: 37.5%, 35.0% and 27.5% at 150, 300 and 400 cycles from 4 SMs (D and I), where 128 one-sector L1 MSHRs allow at most 42.7% at 300 cycles, which the test takes as its bound there; 38.3%, 35.9% and 28.3% from 16 SMs at `ed33b8f`; the slice's 128-entry target pool bounds it at about 39% at 300 cycles and each one-sector load's two T0 slots at 50% (known issues, miss path) | `miss_bw_sector` in `dv/top/d4x4` and `i4x4` (`make test`), `dv/top/d16x16s` (`make test-long`, listed as known) |
-| Hc loads beside a warp looping on SYS acquires (variant I, DR-26) | worst 578 cycles against the bound of 1,000, every value checked | `sys_acq_loop` in `dv/top/i4x4`, `acq_loop_dr26` in `dv/l2i` (`make test`) |
-| Maintenance command beside SYS acquires on a pending host-coherent line (variant I) | every request answered and the command ended in each of 12 rounds, worst round 456 cycles against the test's bound of 5,648; 64 rounds of `sys_acq_maint_long` passed at `5376574` | `sys_acq_maint` in `dv/top/i4x4` (`make test`), `sys_acq_maint_long` (`make test-long`) |
-| Commit beside SYS acquires on pending host-coherent lines, and a walk held by a lost tag entry (variant I) | every request answered and every commit ended without error at seeds 1 to 12, worst round 805 cycles against the test's bound of 9,944 (run alone on the bench at `0dfac7a`); 64 rounds of `sys_acq_commit_long` passed at seed 1; in the slice, worst round 912 cycles against 11,244 at seeds 1 to 12 | `sys_acq_commit` in `dv/top/i4x4`, `tag_err_wait_acq` in `dv/l2i` (`make test`), `sys_acq_commit_long` (`make test-long`) |
-| Host read of 256 L2-hit beats within 268 cycles, first beat to last | 258 cycles in each of 32 reads (seeds 1 to 8, four starts each, run alone at `0dfac7a`) | `host_read_rate` in `dv/top/d4x4` (`make test`) |
+| Sector stream, the four sectors of each line loaded by four SMs, 80% of one port at 300 cycles | not met: 37.5%, 35.0% and 27.5% at 150, 300 and 400 cycles from 4 SMs (D and I), where 128 one-sector L1 MSHRs allow at most 42.7% at 300 cycles, which the test takes as its bound there; 38.3%, 35.9% and 28.3% from 16 SMs at `ed33b8f`, on earlier RTL; the slice's 128-entry target pool bounds it at about 39% at 300 cycles and each one-sector load's two T0 slots at 50% (known issues, miss path) | `miss_bw_sector` in `dv/top/d4x4` and `i4x4` (`make test`), `dv/top/d16x16s` (`make test-long`, listed as known) |
+| Hc loads beside a warp looping on SYS acquires (variant I, DR-26) | worst 527 cycles against the bound of 1,000, every value checked | `sys_acq_loop` in `dv/top/i4x4`, `acq_loop_dr26` in `dv/l2i` (`make test`) |
+| Maintenance command beside SYS acquires on a pending host-coherent line (variant I) | every request answered and the command ended in each of 12 rounds, worst round 565 cycles against the test's bound of 5,648; 64 rounds of `sys_acq_maint_long` passed at `5376574`, on earlier RTL | `sys_acq_maint` in `dv/top/i4x4` (`make test`), `sys_acq_maint_long` (`make test-long`) |
+| Commit beside SYS acquires on pending host-coherent lines, and a walk held by a lost tag entry (variant I) | every request answered and every commit ended without error, worst round 749 cycles against the test's bound of 9,944; at seeds 1 to 12, run alone on the bench at `0dfac7a` on earlier RTL, worst 805, and 64 rounds of `sys_acq_commit_long` passed at seed 1 there; in the slice, worst round 912 cycles against 11,244 | `sys_acq_commit` in `dv/top/i4x4`, `tag_err_wait_acq` in `dv/l2i` (`make test`), `sys_acq_commit_long` (`make test-long`) |
+| Host read of 256 L2-hit beats within 268 cycles, first beat to last | 258 cycles in each of 4 reads; 258 in each of 32 reads (seeds 1 to 8, four starts each), run alone at `0dfac7a` on earlier RTL | `host_read_rate` in `dv/top/d4x4` (`make test`) |
 | 533 MHz on ASAP7 | not met: 18 of the 34 layout builds are routed with no router DRC violation and no negative setup or hold slack at the slow and fast corners; `xbar_dst-D`, `xbar_voq-D`, `l2_data_rsp-D`, `l2_mem_axi-D` (setup +71.9 ps slow, hold +7.1 ps fast) and `l2_tag_back-I` (+110.9, +7.7) were routed clean from the changed layout settings and thirteen from earlier commits; six fail their timing after global routing and ten have no routed result | `make pnr`, `make pnr-report` (see `doc/implementation.rst` section 7) |
 
 Lists of `make test-long` were run in part, most of them on earlier RTL;
