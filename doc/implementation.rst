@@ -564,13 +564,9 @@ sinks (tens of picoseconds) is not budgeted.
 The table gives the results of ``make synth``, one row per target. Cells
 include the macros. Standard-cell area is the Liberty area of the mapped cells
 without the macros. WNS and TNS are the setup figures at the slow corner on
-the unbuffered netlist. Every row was run before the cell libraries were
-sorted for ABC (section 2), so the cell counts and areas are those of a
-mapping without inverters and buffers and will change when the runs are
-repeated. Flip-flops and macros are mapped before ABC and do not depend on it.
-The ``synth-xbar`` row is from earlier RTL. The other rows were run at
-``4263b4a``, where their TNS was not kept (``synth-sys_i`` gave the figures
-of the earlier run).
+the unbuffered netlist. Every row is from one ``make synth`` at
+``af9a36c``, whose RTL is the delivered RTL (25 minutes on 8 cores shared
+with layout runs).
 
 .. list-table:: Synthesis results at full size
    :header-rows: 1
@@ -583,63 +579,66 @@ of the earlier run).
      - WNS (ps)
      - TNS (ns)
    * - ``synth-l1``
-     - 113,215
-     - 14,887
+     - 125,167
+     - 16,573
      - 110
-     - 17,618
-     - -61,311
-     - -274,428
+     - 19,485
+     - -197,907
+     - -371,883
    * - ``synth-l2_slice``
-     - 521,896
-     - 94,425
-     - 159
-     - 86,615
-     - -42,799
-     - -788,227
+     - 527,354
+     - 80,919
+     - 175
+     - 83,947
+     - -37,811
+     - -406,933
    * - ``synth-l2_sys``
-     - 39,085
-     - 7,218
-     - 6
-     - 6,775
-     - -10,634
-     - -32,285
+     - 42,986
+     - 7,570
+     - 10
+     - 7,138
+     - -7,125
+     - -20,675
    * - ``synth-xbar``
-     - 1,011,122
-     - 127,130
+     - 1,181,375
+     - 127,198
      - 196
-     - 159,859
-     - -100,121
-     - -793,900
+     - 175,187
+     - -21,044
+     - -1,119,968
    * - ``synth-regs``
-     - 13,449
+     - 13,959
      - 3,187
      - 0
-     - 2,473
-     - -3,735
-     - -1,989
+     - 2,510
+     - -2,479
+     - -1,545
    * - ``synth-reconfig``
-     - 7,789
-     - 1,196
+     - 8,454
+     - 1,199
      - 0
-     - 1,279
-     - -4,609
-     - -1,460
+     - 1,314
+     - -1,163
+     - -340
    * - ``synth-sys_d``
-     - 12,075
-     - 2,797
+     - 19,508
+     - 3,539
      - 4
-     - 2,129
-     - -9,358
-     - -8,851
+     - 3,117
+     - -2,263
+     - -1,527
    * - ``synth-sys_i``
-     - 11,203
+     - 11,827
      - 978
      - 0
-     - 1,559
-     - -8,057
-     - -6,112
+     - 1,656
+     - -9,175
+     - -6,117
 
-The whole design is counted from these rows, one unit count times its
+The whole design was counted from the rows of earlier runs (the
+``synth-xbar`` row on earlier RTL, the others at ``4263b4a``), before the
+cell libraries were sorted for ABC, and was not counted again from the rows
+above; it took one unit count times its
 instances (16 L1s and 16 slices, and in variant I one ``pbl_l2_sys`` per
 slice). Variant I reuses the variant D rows of the L1, the sequencer and the
 crossbar, because ``make synth`` builds those units in variant D only.
@@ -661,14 +660,12 @@ crossbar, because ``make synth`` builds those units in variant D only.
      - 4,916
 
 With its way tag arrays in flip-flops (section 3) the L1 had 251,927 cells
-and 45,847 flip-flops. The crossbar row was run with the commands of
-``synth-xbar`` and time stamps in the log. It took 27 minutes with a memory
-peak of 4.7 GB.
+and 45,847 flip-flops.
 
 Every worst path of this table is set by the fan-out of an unbuffered net,
-not by the depth of its logic. The crossbar's worst path, for example, has
-eight cells from ``deq_dst_r`` of a response VOQ to its list heads, and 93 ns
-of its 102 ns are one AOI21 driving 985 loads. These figures therefore
+not by the depth of its logic. In the earlier crossbar run, for example,
+the worst path had eight cells from ``deq_dst_r`` of a response VOQ to its
+list heads, and 93 ns of its 102 ns were one AOI21 driving 985 loads. These figures therefore
 serve only to compare runs, and the routed builds of section 7 decide the
 timing.
 
@@ -679,8 +676,8 @@ timing.
 whole flow, from synthesis to detailed routing, fill and the final report,
 in ``build/syn/pnr/<build>``, and keeps the output of each build in
 ``make.log`` there. The builds run side by side, largest first, one for
-every 10 GB of memory and two cores (``PNR_JOBS``, two on a machine of 8
-cores and 24 GB), and each gets an equal share of the cores
+every 14 GB of memory and two cores (``PNR_JOBS``, one at a time on a
+machine of 24 GB), and each gets an equal share of at most four cores
 (``PNR_CORES``). A failing build does not stop the others. The flow fails a
 build whose detailed routing leaves a net unrouted. After the final step
 ``syn/route_sta.tcl`` reads the routed database with the parasitics that the
@@ -1350,9 +1347,16 @@ missing report or a line that it cannot parse.
 
 The table gives each whole unit at ``157b4f4``, the first commit at which
 every build ran through the sizing step, and at ``b20866a``, after the
-changes listed in the next table. The L1 was run again at ``0dfac7a``, whose
-RTL is the delivered RTL, and meets in both variants. The slice and the
-crossbar were not run on the delivered RTL. Cells and flip-flops are those of
+changes listed in the next table. The L1 was run again at ``0dfac7a``,
+where it met in both variants, and at ``af9a36c``, whose RTL is the
+delivered RTL: there variant D meets by 0.1 ps and variant I fails by
+18.1 ps at 40 endpoints, all in the token arbiter of the fence engine, from
+a ``F_TOKEN`` state bit through the 64-warp round-robin pick into the token
+mask (``mask_r``) and the token warp register (``o_tok_warp``). The fence
+engine's RTL is the same at both commits; the L1 around it changed in its
+pipeline, data array and MSHRs, and the synthesis and sizing of the whole L1
+gave this path 18.4 ps less. The slice and the crossbar were not run on the
+delivered RTL. Cells and flip-flops are those of
 synthesis, before the fan-out trees. In the slice the sizing step ends with
 RSZ-0062 (not every violation repaired) after about 1,300 moves, and moved
 the worst slack of ``l2_slice-D`` at ``157b4f4`` from -275.7 ps to
@@ -1390,6 +1394,13 @@ the worst slack of ``l2_slice-D`` at ``157b4f4`` from -275.7 ps to
      - 110
      - +20.1
      - 0
+   * - ``l1-D``
+     - ``af9a36c``
+     - 124,360
+     - 16,291
+     - 110
+     - +0.1
+     - 0
    * - ``l1-I``
      - ``157b4f4``
      - 129,391
@@ -1411,6 +1422,13 @@ the worst slack of ``l2_slice-D`` at ``157b4f4`` from -275.7 ps to
      - 110
      - +0.3
      - 0
+   * - ``l1-I``
+     - ``af9a36c``
+     - 125,896
+     - 16,554
+     - 110
+     - -18.1
+     - 40
    * - ``xbar-D``
      - ``157b4f4``
      - 227,993

@@ -231,11 +231,12 @@ Release 1.0 is held back by the following.
   their timing after global routing, and the detailed routing of the other
   ten was not run or was ended by the system for memory (5 to 13 GB a
   build, `doc/implementation.rst` section 7).
-- `make synth-whole`: the whole L1 meets on the delivered RTL (+20.1 ps in
-  D, +0.3 ps in I, at `0dfac7a`). The slice and the crossbar were not run
-  on it; the variant D slice met by +1.7 ps on earlier RTL, and the variant
-  I slice failed by 148.2 ps at `ff2cda0` (`doc/implementation.rst`
-  section 8.3).
+- `make synth-whole`: on the delivered RTL (`af9a36c`) the whole L1 meets
+  in variant D (+0.1 ps) and fails by 18.1 ps in variant I, at 40
+  endpoints in the token arbiter of the fence engine. The slice and the
+  crossbar were not run on it; the variant D slice met by +1.7 ps on
+  earlier RTL, and the variant I slice failed by 148.2 ps at `ff2cda0`
+  (`doc/implementation.rst` section 8.3).
 - The `make test-long` lists have not been run in full on one commit, and
   the full-size lists only in part.
 - No gate-level `rand_small` with the crossbar, L1 or slice netlist has run
@@ -288,19 +289,24 @@ Each line gives the issue and its reason. The design is not ready for release.
   replay and a crossbar lane into a queue's head clear (-73.6 ps, -36.4 ps),
   the normalize-and-round stage of the fp adders (-33.2 ps) and one integer
   ALU bit (-12.4 ps). The variant I slice was not timed whole at `b20866a`.
-  At `0dfac7a`, whose RTL is the delivered RTL, the whole L1 meets (+20.1 ps
-  in D, +0.3 ps in I); the slice and the crossbar were not run there. The
+  At `0dfac7a` the whole L1 met (+20.1 ps in D, +0.3 ps in I). At
+  `af9a36c`, whose RTL is the delivered RTL, it meets by 0.1 ps in D and
+  fails by 18.1 ps in I, from a `F_TOKEN` state bit of the fence engine
+  through its 64-warp round-robin token pick into the token mask and the
+  token warp register; the fence engine's RTL is the same at both commits,
+  and no change for this path is made. The slice and the crossbar were not
+  run on the delivered RTL. The
   port budgets count from the clock pin of one flip-flop of each unit, and
   the skew of that flip-flop against the others is not budgeted. The macro
   libraries have one corner, used at both. Stage T2 of the tag pipeline
   meets with +250.6 ps at 64 sets (DR-12); 256 sets were not laid out.
-- Area: a full-size slice has 70,159 flip-flops (`make synth-l2_slice` at
-  `4263b4a`), most of them in queue headers, result buffers and pipeline
-  registers. At full size the whole design has 1,502,239 flip-flops and
-  4,760 macros in variant D and 1,619,662 and 4,916 in variant I, and about
-  9.5 and 10.1 million cells (`doc/implementation.rst` section 6). The cell
-  counts were taken before the cell libraries were sorted for ABC and will
-  change when `make synth` is run again.
+- Area: a full-size slice has 80,919 flip-flops and 175 macros (`make
+  synth` at `af9a36c`), most of the flip-flops in queue headers, result
+  buffers and pipeline registers. Counted from earlier synthesis runs (at
+  `4263b4a`, the crossbar on earlier RTL), the whole design at full size had
+  1,502,239 flip-flops and 4,760 macros in variant D and 1,619,662 and 4,916
+  in variant I, and about 9.5 and 10.1 million cells; the count was not
+  repeated from the run at `af9a36c` (`doc/implementation.rst` section 6).
 - Gate level: `make gate-xstart-d` and `make gate-xstart-i` pass for every
   unit netlist of both variants (registers, sequencer, system port,
   crossbar, L1 and slice) on the RTL of `ff72ed8`, each started from X on
