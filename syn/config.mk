@@ -115,8 +115,9 @@ else ifeq ($(PBL_UNIT),l2_sys)
 export DESIGN_NAME        = pbl_l2_sys
 # The R data of the system port is written to the return-data macro straight
 # from the port, and with BUFx2 alone hold missed by 18.7 ps after global
-# routing
+# routing, and with the hold cells and 10 ps of margin by 8.7 ps
 PBL_HOLD_CELLS           := 1
+PBL_HOLD_MARGIN          := 30
 else ifeq ($(PBL_UNIT),l2_maint)
 export DESIGN_NAME        = pbl_l2_maint
 export VERILOG_TOP_PARAMS = SLICE_SETS 64
@@ -141,8 +142,11 @@ export DESIGN_NAME        = pbl_l1_data
 else ifeq ($(PBL_UNIT),l1_mshr)
 export DESIGN_NAME        = pbl_l1_mshr
 # The fill buffer macros take their write data from the fill port, and with
-# BUFx2 alone hold missed by 2.3 ps after global routing
+# BUFx2 alone hold missed by 2.3 ps after global routing. With the hold
+# cells and 10 ps of margin the routed build still missed hold by 8.1 ps at
+# the fast corner, from i_fill_idx to a fill macro's write address.
 PBL_HOLD_CELLS           := 1
+PBL_HOLD_MARGIN          := 30
 else ifeq ($(PBL_UNIT),l1_out)
 export DESIGN_NAME        = pbl_l1_out
 # The slot data macros take 1,152 write data bits from the port, and detailed
