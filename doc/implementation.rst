@@ -754,19 +754,23 @@ for ``BUFx2``. The table gives the units that change these settings.
        hold buffers were in at the 1,152 write data bits of the four sector
        macros.
    * - ``l1_mshr``
-     - hold cells
+     - hold cells, hold margin 30 ps
      - The fill buffer macros take their write data from the fill port, and
-       with ``BUFx2`` alone hold missed by 2.3 ps after global routing.
+       with ``BUFx2`` alone hold missed by 2.3 ps after global routing. With
+       the hold cells and a margin of 10 ps the routed build missed hold by
+       8.1 ps at the fast corner, from ``i_fill_idx`` to a fill macro's
+       write address.
    * - ``l2_tag_front``
      - hold cells
      - The tag RAM takes its write data from the port, and with ``BUFx2``
        alone hold stayed 4.1 ps short at the fast corner after global
        routing.
    * - ``l2_sys``
-     - hold cells
+     - hold cells, hold margin 30 ps
      - The R data of the system port is written to the return-data macro
-       straight from the port, and with ``BUFx2`` alone hold missed by
-       18.7 ps after global routing.
+       straight from the port, and hold missed by 18.7 ps after global
+       routing with ``BUFx2`` alone, and by 8.7 ps with the hold cells and a
+       margin of 10 ps.
    * - ``l2_mem_axi``
      - hold cells, hold margin 30 ps
      - With ``BUFx2`` and a margin of 10 ps the routed build missed hold by
@@ -868,16 +872,16 @@ corner.
      - ``i_sm_req[1206]`` to ``o_acc_store``
      - ``7b15c73``
    * - ``l1_lines-D``
-     - global routing; detailed routing stopped unfinished in its second pass
-     - 29,308
-     - +226.5
-     - not run
-     - not run
-     - +50.4 (both corners)
+     - routed
+     - 27,584
+     - +240.5
+     - +728.0
+     - +90.8
+     - +42.6
      - 0
-     - not run
-     - ``i_open_way[0]`` to ``o_rd_epoch[1]``
-     - ``114eff4``
+     - 0
+     - ``i_open_way[0]`` to ``o_rd_epoch[0]``
+     - ``af9a36c``
    * - ``l1_data-D``
      - global routing; detailed routing not run
      - 60,225
@@ -890,16 +894,16 @@ corner.
      - ``i_carve_ways[2]`` to ``g_pair[2].g_sec[3].u_bank.g_macro.g_row[0].g_gr[0].g_col[0].g_shape.u_macro``
      - ``08806ea``
    * - ``l1_mshr-D``
-     - global routing; detailed routing running when this table was written
-     - 26,437
-     - +22.9
+     - global routing; detailed routing not run with these settings (routed at ``af9a36c`` with a hold margin of 10 ps: no router violation, setup +62.4 ps slow, hold -8.1 ps fast)
+     - 26,921
+     - +33.1
      - not run
      - not run
-     - +9.7 (both corners)
+     - +27.9 (both corners)
      - 0
      - not run
-     - ``i_fill_idx[1]`` to ``u_inst_q.mem_r[5][3]``
-     - ``af9a36c``
+     - ``i_fill_idx[1]`` to ``u_inst_q.mem_r[6][2]``
+     - ``13f1c10``
    * - ``l1_out-D``
      - global routing; detailed routing ended by the system at 10 GB in its first pass
      - 24,097
@@ -1078,15 +1082,15 @@ corner.
      - ``bbda39b``
    * - ``l2_sys-D``
      - global routing; detailed routing not run
-     - 59,528
-     - +47.2
+     - 58,297
+     - +53.1
      - not run
      - not run
-     - -18.7 (both corners)
+     - +27.0 (both corners)
      - 0
      - not run
-     - ``i_rst_n`` to ``o_err_addr[15]``
-     - ``bbda39b``
+     - ``finish_r[14]`` to ``o_rsp[46]``
+     - ``13f1c10``
    * - ``l2_maint-D``
      - routed
      - 3,204
@@ -1176,40 +1180,41 @@ corner.
      - ``i_rst_n`` to ``o_slc_wready[3]``
      - ``076176f``
 
-Of the 34 builds, 18 are routed clean. Thirteen of them were run from earlier
+Of the 34 builds, 20 are routed clean. Twelve of them were run from earlier
 commits and not run again after the changes to the layout settings
-(``xbar_in-D``, ``xbar_alloc-D``, ``xbar_out-D``, ``l2_inq_part-D`` and
-``l2_atomic-D`` at ``9973272``, ``regs-D``, ``regs-I``, ``reconfig-D``,
-``reconfig-I``, ``sys_i-D`` and ``l2_maint-D`` at ``076176f``, ``sys_d-D`` and
-``l2_tag_back-D`` at ``c6d584d``). The RTL that each of them reads is the same
-at its commit and at the head of main, and none of their units sets a setting
-of section 7.1 that changed since, so the config gives them the same flow.
-They were run one at a time with 2 cores each, where ``make pnr`` now gives a
-build up to 4. Five were run from the commits in their rows and are routed
-clean (``xbar_dst-D``, ``xbar_voq-D``, ``l2_data_rsp-D``, ``l2_mem_axi-D`` and
-``l2_tag_back-I``), and the config of their units is the same at the head of
-main. With the hold cells and the margin of 30 ps ``l2_mem_axi-D`` meets hold
-at the fast corner by 7.1 ps, so 23 ps of the margin is lost between the
-repair after global routing and the routed parasitics.
+(``xbar_in-D``, ``xbar_alloc-D``, ``xbar_out-D`` and ``l2_atomic-D`` at
+``9973272``, ``regs-D``, ``regs-I``, ``reconfig-D``, ``reconfig-I``,
+``sys_i-D`` and ``l2_maint-D`` at ``076176f``, ``sys_d-D`` and
+``l2_tag_back-D`` at ``c6d584d``). The RTL file of each of their units is the
+same at its commit and at the head of main, and none of their units sets a
+setting of section 7.1 that changed since, so the config gives them the same
+flow. They were run one at a time with 2 cores each, where ``make pnr`` now
+gives a build up to 4. Eight were run from the commits in their rows
+(``xbar_dst-D``, ``xbar_voq-D``, ``l2_data_rsp-D``, ``l2_mem_axi-D``,
+``l2_tag_back-I``, ``l2_inq_part-D``, ``l2_inq_store-D`` and ``l1_lines-D``),
+and the config
+of their units is the same at the head of main. With the hold cells and the
+margin of 30 ps ``l2_mem_axi-D`` meets hold at the fast corner by 7.1 ps, so
+23 ps of the margin is lost between the repair after global routing and the
+routed parasitics. In ``l1_mshr-D``, routed with a margin of 10 ps, the
+routed hold at the fast corner was 17.8 ps below the figure after global
+routing (-8.1 ps against +9.7 ps); it now repairs with 30 ps, as does
+``l2_sys-D``, and neither was routed with it.
 
-The other builds have no routed result in this state, so ``make pnr`` fails.
-Builds whose figures after global routing are negative will fail when routed
-unless their paths are changed (section 8.2): ``l2_mshr_lines-D``,
-``l2_inq_store-D``, ``l2_tag_front-D``, ``l2_sys-D``, ``l1_pipe-D`` and
-``l1_data-D``. ``l1_out-D`` and ``l1_rsp-D`` pass global routing only with the
-10 um macro halo, and neither has a routed result.
-
-Detailed routing took 5 to 13 GB per build here, far more than its cell count
-suggests, and it grew through the first pass (``xbar_dst-D`` reached 5.3 GB
-with 12,198 cells, ``l1_mshr-D`` 13 GB at 40% of its first pass). Where the
-memory goes was not traced. With three or four routers side by side on 24 GB
-the system ended six of them (``l2_tag_back-I``, ``l2_mshr_table-D``,
-``l2_data_bank-D``, ``l2_inq_store-D``, ``l1_out-D`` and ``l1_mshr-D``).
-``make pnr`` therefore runs one build for every 14 GB of memory, which is one
-at a time on a machine of 24 GB. ``l2_tag_back-I`` was then run again beside
-one other router and is routed clean. The run of ``l2_wbb-D`` was stopped in
-detailed routing unfinished, and so was ``l1_lines-D``. A run of every build
-one after another was not made or timed.
+The other 13 builds meet at both corners after global routing and have no
+routed result, so ``make pnr`` fails. The detailed router holds every worker
+of a batch until the batch ends, and a batch is a quarter of the die
+(``FlexDR::getBatchInfo`` gives a 2 x 2 checkerboard in the OpenROAD source
+that was read; the installed binary was not inspected). Its memory therefore
+grew through the first quarter of its first pass and then levelled off: peaks
+of 6.5 GB in ``l2_inq_store-D`` (8,667 cells), 10.3 GB in ``l1_lines-D``
+(29,308 cells), 10.9 GB in ``l2_mshr_lines-D`` (34,876 cells, first pass) and
+13.9 GB in ``l1_mshr-D`` (23,529 cells), each run beside at most one other
+router. The macros and the low utilization of several builds widen the die,
+and so the batches. ``make pnr`` therefore runs one build for every 14 GB of
+memory, which is one at a time on a machine of 24 GB, and detailed routing
+of a build of about 30,000 cells took 60 to 90 minutes on three cores. A run
+of every build one after another was not made or timed.
 
 8. Failing paths and open points
 ================================
@@ -1278,48 +1283,17 @@ of node decisions.
 8.2 Failing paths
 -----------------
 
-The table gives every build of section 7.2 that fails its timing after
-global routing, with its worst paths. None of them is fixed in this state.
-
-.. list-table:: Failing paths after global routing
-   :header-rows: 1
-
-   * - Build
-     - Worst path
-     - Slack (ps)
-     - Cause
-   * - ``l2_mshr_lines-D``
-     - ``i_look_set`` to ``o_look_ways``, setup
-     - -47.3
-     - The tag pipeline's line lookup is compared against every MSHR and
-       returned in the same cycle. Since the MSHR table was split the path
-       runs between two port budgets, which leave it 750 ps.
-   * - ``l2_inq_store-D``
-     - ``i_refill_want`` to a header macro, setup; ``i_push_flit`` to a
-       header macro, hold
-     - -72.9, -53.2
-     - The refill request selects the header RAM read in the cycle it
-       arrives, so setup at the macro inputs leaves no room for the hold
-       buffers that the write data needs.
-   * - ``l2_tag_front-D``
-     - ``i_walk_same`` to ``o_issue_part``, setup; ``i_t4_code`` to the tag
-       RAM, hold
-     - -14.3, -4.1
-     - The walk's same-set flag reaches the T0 partition arbiter in the
-       cycle it arrives. The tag RAM write data comes from the port.
-   * - ``l2_sys-D``
-     - ``i_sys_r`` to the return-data macro, hold
-     - -18.7
-     - The R data of the system port is written to the macro straight from
-       the port, and the unit repairs hold with ``BUFx2`` only.
-   * - ``l1_pipe-D``
-     - ``p4_op_r`` to ``o_rsp``, setup
-     - -2.8
-     - Output budget of the response port.
-   * - ``l1_data-D``
-     - ``rd_pair_r`` to ``o_rdata``, setup
-     - -2.0
-     - Output budget of the read data port.
+No build of section 7.2 fails its timing after global routing at its
+commit there; at each of those commits the unit's RTL files and
+``rtl/common`` are those of the delivered RTL.
+The margins of 15 ps or less after global routing, which routing can take
+away, are those of ``l1_data-D`` (setup +3.8 ps), ``l1_pipe-D`` (+9.7 ps),
+``l2_tag_front-D`` (+11.1 ps setup, +10.5 ps hold), ``l2_mshr_table-D``
+(+0.9 ps) and ``l2_mshr_lists-D`` (+1.4 ps). The one routed build that
+misses is ``l1_mshr-D`` at ``af9a36c``, with a hold margin of 10 ps: hold
+fails by 8.1 ps at the fast corner from ``i_fill_idx`` to the write address
+of a fill buffer macro, where global routing had given +9.7 ps. Its hold
+margin is now 30 ps (section 7.1), and it was not routed again with it.
 
 8.3 Paths across sub-unit boundaries
 ------------------------------------

@@ -218,7 +218,7 @@ says otherwise.
 | Maintenance command beside SYS acquires on a pending host-coherent line (variant I) | every request answered and the command ended in each of 12 rounds, worst round 565 cycles against the test's bound of 5,648; 64 rounds of `sys_acq_maint_long` passed at `5376574`, on earlier RTL | `sys_acq_maint` in `dv/top/i4x4` (`make test`), `sys_acq_maint_long` (`make test-long`) |
 | Commit beside SYS acquires on pending host-coherent lines, and a walk held by a lost tag entry (variant I) | every request answered and every commit ended without error, worst round 749 cycles against the test's bound of 9,944; at seeds 1 to 12, run alone on the bench at `0dfac7a` on earlier RTL, worst 805, and 64 rounds of `sys_acq_commit_long` passed at seed 1 there; in the slice, worst round 912 cycles against 11,244 | `sys_acq_commit` in `dv/top/i4x4`, `tag_err_wait_acq` in `dv/l2i` (`make test`), `sys_acq_commit_long` (`make test-long`) |
 | Host read of 256 L2-hit beats within 268 cycles, first beat to last | 258 cycles in each of 4 reads; 258 in each of 32 reads (seeds 1 to 8, four starts each), run alone at `0dfac7a` on earlier RTL | `host_read_rate` in `dv/top/d4x4` (`make test`) |
-| 533 MHz on ASAP7 | not met: 18 of the 34 layout builds are routed with no router DRC violation and no negative setup or hold slack at the slow and fast corners; `xbar_dst-D`, `xbar_voq-D`, `l2_data_rsp-D`, `l2_mem_axi-D` (setup +71.9 ps slow, hold +7.1 ps fast) and `l2_tag_back-I` (+110.9, +7.7) were routed clean from the changed layout settings and thirteen from earlier commits; six fail their timing after global routing and ten have no routed result | `make pnr`, `make pnr-report` (see `doc/implementation.rst` section 7) |
+| 533 MHz on ASAP7 | not met: 20 of the 34 layout builds are routed with no router DRC violation and no negative setup or hold slack at the slow and fast corners, `l2_inq_store-D` (setup +93.6 ps slow, hold +8.4 ps fast), `l1_lines-D` (+240.5, +42.6) and `l2_inq_part-D` (+281.6, +17.6) among them on the delivered RTL; `l1_mshr-D` routed with hold 8.1 ps short at the fast corner before its hold margin was raised, and was not routed again; the other 13 meet after global routing and have no routed result | `make pnr`, `make pnr-report` (see `doc/implementation.rst` section 7) |
 
 Lists of `make test-long` were run in part, most of them on earlier RTL;
 the table of `make test-long` above gives what was run where.
@@ -227,10 +227,11 @@ the table of `make test-long` above gives what was run where.
 
 Release 1.0 is held back by the following.
 
-- `make pnr` fails: 18 of the 34 layout builds are routed clean, six fail
-  their timing after global routing, and the detailed routing of the other
-  ten was not run or was ended by the system for memory (5 to 13 GB a
-  build, `doc/implementation.rst` section 7).
+- `make pnr` fails: 20 of the 34 layout builds are routed clean,
+  `l1_mshr-D` was routed with a hold miss of 8.1 ps before its hold margin
+  was raised, and the other 13 meet after global routing but have no
+  routed result, because their detailed routing takes 6 to 14 GB and an
+  hour or more each (`doc/implementation.rst` section 7).
 - `make synth-whole`: on the delivered RTL (`af9a36c`) the whole L1 meets
   in variant D (+0.1 ps) and fails by 18.1 ps in variant I, at 40
   endpoints in the token arbiter of the fence engine. The slice and the
@@ -249,30 +250,38 @@ Release 1.0 is held back by the following.
 
 Each line gives the issue and its reason. The design is not ready for release.
 
-- Timing and layout: `make pnr` fails. Of the 34 layout builds, 18 are
-  routed clean at both corners: the five crossbar parts, `l2_data_rsp-D`,
-  `l2_mem_axi-D`, `l2_tag_back-D`, `l2_tag_back-I`, `l2_inq_part-D`,
-  `l2_atomic-D`, `l2_maint-D`, `regs-D`, `regs-I`, `reconfig-D`,
-  `reconfig-I`, `sys_d-D` and `sys_i-D` (`make pnr-report` on each build
-  folder). The thirteen from earlier commits were not run again after the
-  layout settings changed; the config gives their units the same flow as at
-  those commits. After global routing six builds fail timing, and they need
-  RTL or floorplan changes that are not made: `l2_mshr_lines-D` by 47.3 ps
-  from `i_look_set` to `o_look_ways` (the MSHR line lookup, between two port
-  budgets since the MSHR table was split), `l2_inq_store-D` by 72.9 ps setup
-  and 53.2 ps hold at its header macros (setup and hold both tight at the
-  macro inputs), `l2_tag_front-D` by 14.3 ps from `i_walk_same` to
-  `o_issue_part` and by 4.1 ps hold at the tag RAM, `l2_sys-D` by 18.7 ps
-  hold at its return-data macro, `l1_pipe-D` by 2.8 ps and `l1_data-D` by
-  2.0 ps into output ports. `l1_out-D` and `l1_rsp-D` pass global routing
-  only with the 10 um macro halo, and neither has a routed result. The
-  detailed router took 5 to 13 GB per build; with three or four side by side
-  on 24 GB the system ended six of them, and the other builds (`l1_lines-D`,
-  `l1_mshr-D`, `l1_out-D`, `l1_fence-D`, `l1_fence-I`, `l1_rsp-D`,
-  `l2_mshr_table-D`, `l2_mshr_lists-D`, `l2_data_bank-D` and `l2_wbb-D`)
-  have figures after global routing only (`doc/implementation.rst` section
-  7.2). Why the router needs this much memory was not traced. The glue logic
-  of the L1, slice, data array and crossbar tops has no layout of its own.
+- Timing and layout: `make pnr` fails. Of the 34 layout builds, 20 are
+  routed clean at both corners (`make pnr-report` on each build folder):
+  the five crossbar parts, `l2_data_rsp-D`, `l2_mem_axi-D`,
+  `l2_tag_back-D`, `l2_tag_back-I`, `l2_inq_part-D` (at `40765e2`),
+  `l2_inq_store-D` and `l1_lines-D` (at `af9a36c`), `l2_atomic-D`, `l2_maint-D`, `regs-D`,
+  `regs-I`, `reconfig-D`, `reconfig-I`, `sys_d-D` and `sys_i-D`; at each
+  build's commit its unit's RTL file is that of the delivered RTL. Those
+  routed before the last change of the layout settings were not run again
+  after it; the config gives their units the same flow. `l1_mshr-D` was
+  routed at `af9a36c` with no router violation and +62.4 ps of setup, but
+  missed hold by 8.1 ps at the fast corner at a fill macro's write address;
+  its hold margin is now 30 ps, with which global routing gives +27.9 ps,
+  and it was not routed again. The other 13 builds have figures after
+  global routing only, where every one meets at both corners
+  (`doc/implementation.rst` sections 7.2 and 8.2), with thin margins in
+  `l2_mshr_table-D` (+0.9 ps setup), `l2_mshr_lists-D` (+1.4 ps),
+  `l1_data-D` (+3.8 ps), `l1_pipe-D` (+9.7 ps) and `l2_tag_front-D`
+  (+11.1 ps setup, +10.5 ps hold): `l2_mshr_lines-D`,
+  `l2_tag_front-D`, `l2_sys-D`, `l1_pipe-D`, `l1_data-D`, `l1_out-D`,
+  `l1_fence-D`, `l1_fence-I`, `l1_rsp-D`, `l2_wbb-D`, `l2_mshr_table-D`,
+  `l2_mshr_lists-D` and `l2_data_bank-D`. Their detailed routing was not
+  run to its end for memory and time: the router holds every worker of a
+  batch, a quarter of the die in its first pass, until the batch ends
+  (`FlexDR::getBatchInfo` in the OpenROAD source), so its memory grows
+  through the first quarter of that pass and then levels off, at 6.5 GB
+  for `l2_inq_store-D` (8,667 cells), 10.3 GB for `l1_lines-D`, 10.9 GB
+  for `l2_mshr_lines-D` and 13.9 GB for `l1_mshr-D`; with the 60,000-cell
+  builds this leaves one router at a time on 24 GB, and a 30,000-cell
+  build took 60 to 90 minutes of routing on three cores. A full `make pnr`
+  (one build at a time on 24 GB) was not run on one commit. The glue
+  logic of the L1, slice, data array and crossbar tops has no layout of
+  its own.
   Paths that cross several sub-unit boundaries in one cycle are timed by
   `make synth-whole` (whole L1, slice at 64 sets and 4 x 4 crossbar through
   the flow's synthesis, every delay raised by 1/0.7 for wires, gates sized,
