@@ -545,8 +545,8 @@ and one netlist serves every slice, so a case analysis would time only one of
 them. Hold is repaired in layout with 10 ps to spare (``HOLD_SLACK_MARGIN``),
 because a repair to zero left ``l2_atomic-D`` 0.4 ps short at the fast
 corner on an input-to-register path. With the margin the same build meets
-hold by 5.7 ps at the fast corner. ``l2_mem_axi`` repairs hold with 30 ps to
-spare (section 7.1).
+hold by 5.7 ps at the fast corner. ``l2_mem_axi``, ``l1_mshr`` and
+``l2_sys`` repair hold with 30 ps to spare (section 7.1).
 
 In layout the port delays count from the clock pin of the first flip-flop
 that ``all_registers`` returns, so after clock tree synthesis they include
